@@ -1,0 +1,2 @@
++incdir+rtl/pkg
+rtl/pkg/esk_pkg.sv
