@@ -34,6 +34,7 @@
     logic [esk_pkg::file_w(CFG)-1:0] file; \
     logic [esk_pkg::row_w(CFG)-1:0]  row; \
     logic                            rescan; \
+    logic                            csr; \
     logic                            nonempty; \
     logic [5:0]                      first; \
   } esk_row_evt_t; \

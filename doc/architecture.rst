@@ -1,0 +1,515 @@
+============================
+Esker-AIA architecture
+============================
+
+Esker-AIA is a RISC-V Advanced Interrupt Architecture subsystem for up to 32 harts: a four-domain
+APLIC for up to 1023 wired sources, per-hart IMSIC interrupt files (machine, supervisor and guest
+files) held inside the block so that they keep working while the harts are clock-gated or off, an
+AXI4 MSI aperture, an AXI4 MSI master for targets outside the block and a direct internal message
+channel from the APLIC to the block's own interrupt files.
+
+The programming model is that of "The RISC-V Advanced Interrupt Architecture", Version 1.0
+(ratified), chapters on the IMSIC, the APLIC and the CSRs. Where that specification leaves a choice
+to the implementation, or where a detail is not certain, the choice made here is stated in this
+document or in the register specification (section "Interpretations" at the end of each).
+
+.. contents::
+   :local:
+
+Block diagram
+=============
+
+::
+
+                    fabric clock domain                                  hart clock domains
+   AXI4 slave  +-------------+  set (port 0)   +-----------+ row events +--------------+
+   IMSIC  ---->| MSI ingress |---------------->|           |----------->| top-identity |
+   aperture    | write buffer|<-- done mask ---| file bank |<-- rescan -| engine       |
+               +-------------+                 | 8 banks,  |            +--------------+
+                                   set (port 1)| eip/eie   |                 |   | meip, seip,
+               +-----------------+ credited    | SRAM rows |<-- CSR rows --+   | geip (fabric)
+               | delivery router |------------>|           |               |   v
+               | direct channel  |<- credits --+-----------+    +---------------------+
+               +-----------------+                              | hart CSR channel    |==> CSR port,
+                 ^          |  external MSIs                    | engine + crossings  |    meip, seip,
+                 | messages +----> AXI4 master (MSI writes)     | + line synchronizers|    geip, sgeip
+               +--------------+                                 +---------------------+    per hart
+               | MSI notifier |  per-domain scans, 8 in flight
+               +--------------+
+                 ^  eligible sources, target reads, pending clears
+   AXI4 slave  +--------------------+      +------------------+  always-on domain
+   APLIC  ---->| APLIC domain block |<-----| wired-source     |<======= 512 interrupt wires
+   regions     | root + 3 children  |      | gateway          |-------> activity (always-on)
+               +--------------------+      +------------------+
+                                           +------------------+
+   Q-channel, wake pairs <================>| power and quiesce|  (clock gates, always-on slice)
+                                           +------------------+
+
+Clocks and resets
+=================
+
+==================  ================================================  ==================
+clock               what runs on it                                   reset
+==================  ================================================  ==================
+``clk_fabric_i``    every unit's datapath and the AXI ports           ``rst_fabric_ni``
+``clk_hart_i[c]``   the hart half of the CSR crossings of cluster c   ``rst_hart_ni[c]``
+                    and the synchronizers of its interrupt lines
+``clk_aon_i``       the always-on slice: input activity detection,    ``rst_aon_ni``
+                    the Q-channel and the wake pairs
+==================  ================================================  ==================
+
+After reset the file bank and the APLIC target array clear every RAM row (one row per bank per
+cycle) before their ports become ready; every interrupt file and target reads zero after reset.
+
+The three are asynchronous to one another. Every reset input is asserted asynchronously and
+released through ``esk_rst_sync`` in its own domain. Every signal that crosses between domains
+goes through a common cell: ``esk_sync`` for levels and quasi-static values, ``esk_cdc_req_rsp``
+for the CSR request/response crossing. Reference clocks for the ASAP7 flow: fabric 500 MHz,
+hart 450 MHz, always-on 100 MHz.
+
+Units
+=====
+
+==================  ==================  ===========================================================
+unit                folder              boundary
+==================  ==================  ===========================================================
+MSI ingress         ``msi_ingress``     AXI4 aperture slave; decodes each write beat to hart, file
+                                        and identity; holds up to WriteBufDepth writes until the
+                                        file bank commits them; answers B and R
+interrupt file bank ``file_bank``       eip and eie of every file in NumBanks single-port SRAM
+                                        banks; a three-stage read-modify-write pipeline per bank;
+                                        two set ports, a CSR row port, a rescan read port
+top-identity engine ``top_identity``    per-file row summary and cached top identity; eidelivery
+                                        and eithreshold; meip, seip and guest lines (fabric domain)
+hart CSR channel    ``csr_channel``     per hart: the CSR crossing, the fabric-side CSR engine
+                                        (select decode, claim, hgeie), the line synchronizers
+wired-source        ``gateway``         synchronizers, rectification and edge detection per source;
+gateway                                 the always-on activity detector
+APLIC domain block  ``aplic``           AXI4 region slave; per-source ownership, mode, pending and
+                                        enable; the target array; msiaddrcfg; genmsi
+MSI notifier        ``msi_notifier``    per-domain scan over pending-and-enabled words; target read,
+                                        address formation, route check; up to MsiInFlight messages
+delivery router     ``delivery_router`` internal messages to the file bank over the credited direct
+                                        channel; external messages to the AXI master
+AXI master          ``axi_master``      (not yet built) MSI writes to targets outside the block
+IDC                 ``idc``             (not yet built) direct-mode delivery for harts 0..3
+power controller    ``power``           (not yet built) clock gating, Q-channel, wake
+==================  ==================  ===========================================================
+
+The top level ``rtl/top/esk_aia_top.sv`` instantiates every unit that exists. The outputs of a
+unit not yet built are tied at the top to their safe idle values; each tie-off is in the README's
+known-issues list.
+
+Interfaces
+==========
+
+All interfaces between units are in the fabric domain unless stated. Structs whose widths follow
+the configuration are declared by ``ESK_TYPEDEF_ALL`` in ``rtl/pkg/esk_typedef.svh`` and passed as
+type parameters. Valid/ready handshakes follow the AXI rule: valid never waits for ready, and once
+valid is high the payload is stable until the transfer. Bit vectors indexed by source run
+``[NumSources:0]``; bit 0 (no source 0 exists) is always zero.
+
+Set ports (ingress and direct channel to file bank)
+---------------------------------------------------
+
+``esk_set_req_t {hart, file, id, tag}``. Port 0 carries aperture writes, port 1 the direct channel.
+The identity is always 1..NumIds: the sender drops identity 0 and identities above NumIds itself.
+
+* Port 0 is valid/ready. ``set_ready`` may depend on the request's bank (the bank's port-0 queue
+  has room); the ingress registers its request so this is one mux level.
+* Port 1 is credited: the router sends only while it holds a credit (``esk_credit_cnt`` with
+  DirectDepth credits); the file bank returns one credit per entry leaving its direct FIFO.
+* Completion: per port, a mask ``set_done[set_tags-1:0]`` with bit t high for one cycle when the
+  write-back of the request tagged t is done (the RAM write of its row happens in that cycle or
+  has happened). Several bits may be high in one cycle (different banks). A sender does not reuse
+  a tag before its done bit.
+* Ordering: requests of one port to one bank are applied in order; there is no order between
+  banks, or between the two ports.
+
+CSR row port (CSR engine to file bank)
+--------------------------------------
+
+``esk_bank_csr_req_t {hart, file, row, eie, func, data, mask}`` valid/ready,
+``esk_bank_csr_rsp_t {hart, rdata}`` valid only (the engine always accepts). ``rdata`` is the
+row before the operation, ``func`` one of Read, Write, Set, Clear applied under ``mask``. A claim
+is a Clear of one eip bit. Responses return in request order per bank; the engine has at most one
+operation outstanding per hart, so the ``hart`` field routes the response.
+
+Row events (file bank to top-identity engine)
+---------------------------------------------
+
+``esk_row_evt_t {hart, file, row, rescan, nonempty, first}``, one per bank per cycle, valid only.
+Every read-modify-write and every rescan read of an eip row produces one event in its last stage,
+carrying the row's pending-and-enabled state afterwards: ``nonempty = |(eip & eie)`` and
+``first`` = the lowest set bit of ``eip & eie``. ``rescan`` marks the answer to a rescan read, ``csr`` an operation of the CSR row port.
+Events of one row are produced in the order its operations were applied.
+
+Rescan port (top-identity engine to file bank)
+----------------------------------------------
+
+``esk_rescan_req_t {hart, file, row}`` valid/ready: read one row and produce a row event with
+``rescan`` set. A rescan read has priority over set traffic in its bank (one slot per claim, eie
+clear or eip clear).
+
+Claim notice (CSR engine to top-identity engine)
+-----------------------------------------------
+
+``claim_valid, claim_hart, claim_file``: a claim of file f of hart h was answered this cycle.
+The engine raises ``top_busy[h][f]`` from the next cycle until the claim's Clear has produced
+its row event (``csr`` set) and any rescan it starts has finished.
+
+Interrupt-register port (CSR engine to top-identity engine)
+-----------------------------------------------------------
+
+``esk_ireg_req_t {hart, file, sel, we, wdata}`` valid only; ``esk_ireg_rsp_t {hart, rdata}`` valid
+one cycle later with the old value. eidelivery and eithreshold are flops in the engine.
+
+Top identities and lines (top-identity engine to CSR channel)
+-------------------------------------------------------------
+
+Flat arrays, registered: ``top_id[h][f]`` (the threshold-filtered top identity of file f of hart
+h, 0 when none), ``top_busy[h][f]`` (a claim or rescan is in progress and ``top_id`` is not to be used),
+``meip[h]``, ``seip[h]``, ``geip[h][g-1]`` for guest g (fabric domain).
+
+APLIC to notifier
+-----------------
+
+* ``msi_pend[d][NumSources:0]``: sources eligible for an MSI in domain d: active in d, pending,
+  enabled, d's domaincfg.IE = 1 and DM = 1 (MSI). Registered.
+* Target reads: ``esk_tgt_rd_req_t {src}`` valid/ready, ``esk_tgt_rd_rsp_t {src, target}`` valid
+  only, some cycles later, in order.
+* ``msi_addr_cfg`` (``esk_pkg::msi_addr_cfg_t``): the root's msiaddrcfg fields; ``dom_ie[d]``,
+  ``dom_dm[d]``.
+* Configuration changes, one cycle pulses: ``src_cfg_wr {valid, src}`` when a source's sourcecfg
+  (including delegation) or target changes; ``dom_cfg_wr[d]`` when domaincfg or any msiaddrcfg
+  register changes.
+* ``genmsi`` (``esk_genmsi_req_t``) valid/ready from the APLIC, ``genmsi_done[d]`` pulse back.
+
+Notifier to APLIC
+-----------------
+
+``msi_sent {valid, src}``: the message of source src was issued (the commit point below); the
+APLIC clears its pending bit by the pending rules.
+
+Notifier to router, router to external master
+---------------------------------------------
+
+``esk_msg_t {internal, hart, file, id, addr, data, tag}`` valid/ready. ``internal`` messages carry
+hart, file and identity; external ones the MSI address and data. Completion back to the notifier:
+``msg_done[MsiInFlight-1:0]`` mask, as for the set ports.
+
+Hart ports (top level, hart clock)
+----------------------------------
+
+``esk_pkg::csr_req_t`` and ``csr_rsp_t`` with valid/ready both ways, one access outstanding;
+``meip_o``, ``seip_o``, ``geip_o[NumGuests]`` (hgeip bits 1..NumGuests) and ``sgeip_o``
+(``|(hgeip & hgeie)``), each through a two-flop synchronizer in the hart's cluster clock.
+
+Configurations
+==============
+
+=====================  ============================  ========================
+field                  tensor-array                  bring-up
+=====================  ============================  ========================
+harts, clusters        32 in 4 clusters of 8         2 in 1 cluster
+files per hart         M, S, 4 guests                M, S, 1 guest
+identities per file    511 (8 rows)                  63 (1 row)
+wired sources          512                           32
+domains                root M (all harts); S1 harts  root M, S1 (both harts)
+                       0-15; S2 16-23; S3 24-31
+IDC harts              4                             1
+hart XLEN              64                            32
+file-bank banks        8 (256 rows each)             2 (4 rows each)
+write buffer           16                            2
+direct channel         4 credits                     2 credits
+messages in flight     8                             2
+AXI master outstanding 8                             2
+IMSIC M / S base       0x2000_0000 / 0x2400_0000     0x2000_0000 / 0x2400_0000
+hart-index layout      LHXW 3, HHXW 2, HHXS 0        LHXW 1, HHXW 0
+APLIC base             0x0C00_0000, 32 KiB/domain    0x0C00_0000, 32 KiB/domain
+=====================  ============================  ========================
+
+The configuration struct is ``esk_pkg::esk_cfg_t``; the two constants are
+``esk_pkg::EskCfgTensorArray`` and ``esk_pkg::EskCfgBringUp``. ``esk_pkg::cfg_error`` states every
+legality rule and every unit checks it at elaboration.
+
+Address map
+===========
+
+IMSIC aperture
+--------------
+
+One 4 KiB page per interrupt file, laid out as the AIA MSI address formula expects so that the
+block's own APLIC and any external APLIC target the files by hart index. A hart number h is the
+hart index ``{group, hart-within-group}`` with HartIdxBits (LHXW) low bits.
+
+* Machine files: ``ImsicMBase + (group << (GroupShift + 24)) + (hart_in_group << 12)``.
+* Supervisor and guest files: ``ImsicSBase + (group << (GroupShift + 24)) +
+  (hart_in_group << (guest_sel_w + 12)) + (guest << 12)``, guest 0 being the supervisor file and
+  1..NumGuests the guest files; guest_sel_w is the number of bits needed for 0..NumGuests.
+* Within a page, offset 0x000 is seteipnum_le and 0x004 seteipnum_be; all other offsets of a page
+  that maps to a file read zero and ignore writes.
+* Holes answer DECERR: an address inside a region that maps to no file (hart number
+  NumHarts or above, guest index above NumGuests, bits between the fields not zero), and every
+  address outside both regions.
+
+APLIC regions
+-------------
+
+Domain d's registers occupy ``AplicBase + d * 0x8000`` to ``+ 0x7FFF``; the register layout
+within a region is in the register specification. Addresses in no configured domain answer
+DECERR.
+
+File bank and the throughput argument
+=====================================
+
+Every MSI is a read-modify-write of one 64-bit eip row: the RAM macros available for ASAP7 are
+single-port with no write mask, so a row update needs one read cycle and one write cycle of its
+bank. The aperture must accept one write per fabric cycle (at least 95% AW/W utilization over
+10,000 single-beat writes from 8 IDs to random files at tensor-array) while CSR traffic never
+backpressures it.
+
+Banking
+-------
+
+The rows of all files are spread over NumBanks banks (8 at tensor-array) by the row key
+``{hart, file, row}``: bank = key[2:0] XOR key[5:3], address = key >> 3 (``esk_pkg::row_bank`` and
+``row_addr``). The eight rows of one file fall in eight different banks, and so does one row of
+eight neighbouring files. Each bank has an eip RAM and an eie RAM of the same depth (256 x 64 at
+tensor-array), read together, written separately.
+
+Pipeline and bank slots
+-----------------------
+
+Each bank runs a three-stage pipeline: S1 reads the eip and eie rows, S2 receives the data,
+applies forwarding and computes the new row, S3 writes it back and emits the row event. A read
+in cycle t reserves the bank's single port for the write in cycle t + 2, so an update costs two
+slots: one bank sustains one update every two cycles, the eight banks four per cycle against a
+demand of at most two (one ingress write and one direct-channel message). Operations that do not
+write (rescan reads, CSR reads, and sets whose bit is already set, which are known only in S2 and
+still use their reserved slot) take one or two slots likewise.
+
+Forwarding: the only write that a read in S1 can miss is the one in S3 of the cycle after it (an
+older write has reached the RAM; a younger operation has not yet read). S2 compares its row with
+S3's and takes S3's new value on a match, so back-to-back updates of one row in any mix of sets,
+claims, CSR writes and rescan reads are applied exactly once each, in order.
+
+Scheduling rule
+---------------
+
+Each cycle, each bank issues at most one operation into S1, if the slot is not reserved for a
+write, chosen in this order:
+
+1. a rescan read (at most one per claim, eie clear or eip clear; it bounds the next-top latency);
+2. set traffic: the heads of the port-0 and port-1 queues of that bank, alternating round-robin
+   when both wait (neither starves the other);
+3. a CSR row operation, when neither of the above is waiting, or when it has waited 32 cycles
+   (the starvation guard: then it takes the next free slot once).
+
+The ingress decodes each beat into a per-bank queue (BankQueueDepth entries per bank and port),
+so a busy bank stalls the aperture only when its own queue is full.
+
+Worst case and why nothing starves
+----------------------------------
+
+* Random files: each bank sees one eighth of the writes, 25% of its slots; a two-entry queue is
+  rarely full, and the 16-entry write buffer hides the commit latency (about eight cycles), so the
+  aperture accepts a write every cycle. CSR operations use the free slots and never delay a set.
+* All writes to one bank (for example one hart's one row): the bank sustains one update every two
+  cycles, so the aperture runs at 50% for that traffic; that is the stated worst case. CSR
+  operations of that bank then get one slot in 33 by the starvation guard, which is the only case
+  in which CSR traffic takes a slot a set could have used.
+* The direct channel and the aperture alternate per bank, so neither starves; rescan reads are
+  bounded by the claims that cause them.
+
+Top identity
+============
+
+For each file the engine keeps a summary bit per row (the row has a pending-and-enabled identity)
+and the cached top identity: the lowest pending-and-enabled identity, independent of eithreshold.
+The threshold is applied after the cache: ``topei = top`` if ``eithreshold = 0`` or
+``top < eithreshold``, else 0; so a threshold change needs no rescan, only the compare, and takes
+effect within two cycles. The interrupt line of a file is ``eidelivery = 1 and topei != 0``.
+
+On each row event the engine updates the summary bit of that row and the cache:
+
+* the row holds identities below the cached top (or the cache is empty) and is nonempty: the top
+  becomes ``row * 64 + first``;
+* the row is the top's row: the top becomes ``row * 64 + first`` if nonempty, else the engine
+  starts a rescan: it takes the lowest summary row above, reads it through the rescan port and
+  takes its ``first`` (or 0 if no summary bit is set);
+* otherwise the cache is unchanged.
+
+While a rescan runs, ``top_busy`` is high, the file's line is low, and sets of the file update the
+summary and a pending minimum that merges with the rescan result. Events of one file from several
+banks in one cycle are combined by a minimum. No loop searches the RAM: a rescan reads one row,
+chosen by the summary bits.
+
+Hart CSR channel and claims
+===========================
+
+Each hart has one ``esk_cdc_req_rsp`` crossing between its cluster clock and the fabric clock,
+one access outstanding, and a fabric-side engine that decodes the access:
+
+* eidelivery and eithreshold go to the interrupt-register port;
+* eip and eie selects become CSR row operations (XLEN 32: select 0x80 + k covers identities
+  32k..32k+31, half of row k/2; XLEN 64: even k covers row k/2, odd k is illegal);
+* a topei read answers from ``top_id`` in the cycle after the request arrives (waiting while
+  ``top_busy``); a topei write (claim) answers the same way and issues a Clear of that identity's
+  eip bit; ``top_busy`` of the file is raised in the same cycle, so no later access sees the old
+  top;
+* hgeip reads the file lines of the hart's guests; hgeie is a flop in the engine;
+* a select that is reserved or not implemented, an odd eip/eie select at XLEN 64, a VS access
+  with VGEIN 0 or above NumGuests, and a write to hgeip answer with ``error`` and change nothing.
+
+Atomicity of a claim: the claim answers with the top identity and enqueues the Clear of that bit
+in the same cycle; the hart's next access waits for that operation and its rescan. A message that
+sets the same identity is serialized with the Clear in the bank pipeline: if the set is applied
+first it merges with the pending bit and the claim consumes both; if the Clear is applied first
+the set makes the identity pending again. Either way the identity is left pending at most once
+and no update is lost.
+
+Wired inputs and the gating transition
+======================================
+
+* Fabric clock running: each input passes a two-flop ``esk_sync`` in the fabric clock; the
+  gateway rectifies it by the source mode (inverted for Edge0 and Level0, zero while inactive or
+  detached) and detects a rising rectified edge against the previous sample. This path is what the
+  14-cycle budget below uses.
+* Fabric clock gated (deep idle): the always-on slice samples every input through its own
+  two-flop synchronizer at 100 MHz and records, per source, a sticky "event seen" bit (a rising
+  rectified edge relative to the fabric's frozen last sample, or a high rectified level for level
+  modes) and raises activity (QACTIVE and the wake logic) from the OR of these bits in its third
+  cycle. The fabric's sample registers and the source modes are static while the clock is gated,
+  so the always-on slice reads them through ``esk_sync`` without a race.
+* Handover on exit: after the fabric clock restarts, the power controller freezes the always-on
+  recorders; the fabric takes the frozen event bits into the pending state once, loads each edge
+  detector's previous-sample register with the always-on slice's last sample, and only then
+  resumes its own detection. An edge before the freeze is counted by the always-on slice only; an
+  edge after it changes the fabric's sample relative to the loaded value and is counted by the
+  fabric only. No edge is counted twice.
+* Handover on entry: the always-on recorders start from the fabric's frozen samples, so an edge
+  after the fabric's last sample is seen by the always-on slice.
+* Stated limit: while the block enters, stays in or leaves deep idle, an edge-sensitive input must
+  hold each level for at least four always-on periods (40 ns) to be seen; a shorter pulse in that
+  time may be missed. While the fabric clock runs, a level held for two fabric cycles is seen.
+
+APLIC-to-file message path
+==========================
+
+Commit point: the notifier's issue stage re-checks that the source is still eligible (pending,
+enabled, active in the same domain, target not written since it was read, domain IE and DM
+unchanged) and in that cycle hands the message to the router and tells the APLIC to clear the
+pending bit. A change before the issue stage cancels the message (the source is scanned again if
+still eligible); a message issued is delivered to the target it was formed for. Hence:
+
+* a level source that drops after the scan but before the issue stage sends nothing (its pending
+  bit is already cleared by the input); one that drops after the issue sends the one message;
+* re-delegation, a sourcecfg, target or domaincfg write, or a domain disable with a message
+  between scan and issue cancels it; with a message already issued, that message is delivered
+  and no further one is sent;
+* a target whose address falls in the block's aperture but names a file the domain may not reach
+  (a hart outside the domain's hart set, a supervisor or guest file from a machine-level domain, a
+  machine file from a supervisor-level domain, a hole) or an identity 0 or above NumIds, is not
+  sent: the source is held pending and masked from the scan until its sourcecfg or target, or its
+  domain's domaincfg or msiaddrcfg, is written. A bad configuration masks; it never misroutes.
+
+In flight: the notifier keeps at most MsiInFlight issued messages whose destination has not yet
+committed them (the file bank's done, or the AXI master's B); the limit, not the pending bit,
+bounds the traffic. genmsi's busy bit clears when its message and every message of its domain
+issued before it have committed.
+
+Internal messages never leave the block: the router passes them over the direct channel into the
+file bank's port 1, which has its own queues and credits and does not depend on the AXI ports, so
+an APLIC-to-own-IMSIC loop cannot deadlock. External messages go to the AXI master.
+
+Latency budgets
+===============
+
+Cycles are counted at tensor-array with the subsystem idle. F is a fabric cycle, H a hart cycle.
+
+MSI handshake to meip/seip at the hart port (target 6 F + 3 H)
+--------------------------------------------------------------
+
+==========  ===============================================================================
+cycle       what happens
+==========  ===============================================================================
+F0          AW and W handshake of a single-beat write
+F1          ingress decode register: hart, file, identity, bank; set request valid at port 0
+F1          bank scheduler takes it from an empty queue (bypass) and issues the S1 read
+F2          S2: data, forward, set the bit, eie bit of the identity
+F3          S3: write back, row event
+F4          top-identity cache updated
+F5          line register (threshold compare, eidelivery)
+H1-H3       two-flop synchronizer in the hart clock; the port changes within 3 H
+==========  ===============================================================================
+
+Wired edge to IMSIC pending through the direct channel (target 14 F)
+--------------------------------------------------------------------
+
+==========  ===============================================================================
+cycle       what happens
+==========  ===============================================================================
+F1-F2       two-flop synchronizer
+F3          rectified rising edge; pending bit set; eligibility register of the domain
+F4          notifier: per-word OR and per-word lowest set bit, registered
+F5          notifier: round-robin word choice, source number registered
+F6          domain arbitration; target RAM read
+F7          target data; MSI address formed, registered
+F8          address decoded against the aperture, route check, registered
+F9          issue stage: re-check, pending clear, message to the router
+F10         router: direct channel FIFO write (credited)
+F11         bank S1 read (bypass of an empty queue)
+F12         bank S2
+F13         bank S3: eip written (IMSIC pending)
+==========  ===============================================================================
+
+Claim response (target 8 H) and next top identity (target 12 F)
+---------------------------------------------------------------
+
+==========  ===============================================================================
+cycle       what happens
+==========  ===============================================================================
+H0          request at the hart port, captured by the crossing, request toggle flips
+F1-F3       toggle synchronized into the fabric (2 to 3 F)
+F+1         engine: decode, top_id read, response registered, response toggle flips; the
+            Clear of the eip bit enters the CSR queue; top_busy raised
+H+1-H+3     response toggle synchronized into the hart clock; response valid at the port
+==========  ===============================================================================
+
+With 2.0 ns and 2.22 ns periods the response reaches the port 5 to 7 hart cycles after H0.
+After the claim: bank S1 at F+2, S3 and row event at F+4, cache updated at F+5 if the row is
+still nonempty; otherwise a rescan read at F+6, its row event at F+8 and the cache at F+9: within
+12 F.
+
+Deep idle to QACTIVE on a wired edge (target 3 always-on cycles)
+----------------------------------------------------------------
+
+Two-flop always-on synchronizer (A1, A2), then the OR of the event bits into the QACTIVE flop
+(A3).
+
+Interpretations
+===============
+
+The AIA specification leaves these to the implementation, or they are details this project
+decided; each is binding on the RTL, the reference model and the tests.
+
+#. topei is the lowest pending-and-enabled identity that passes eithreshold, regardless of
+   eidelivery; eidelivery gates only the interrupt line. eidelivery implements values 0 and 1;
+   other values read back as the low bit (the APLIC-direct value 0x40000000 is not implemented).
+#. eithreshold holds id_w bits (0..511 at tensor-array, 0..63 at bring-up); higher written bits are
+   dropped.
+#. hgeie is held in the block, in the CSR engine, so that the block can decide on wake-ups while
+   the hart is off; the core forwards hgeie and hgeip accesses through the CSR port. The block
+   drives hgeip as ``geip_o`` and ``sgeip_o = |(hgeip & hgeie)``.
+#. A CSR access that the block does not implement answers with ``error``; the core turns it into
+   the exception the privileged specification names.
+#. A write beat to an IMSIC page applies seteipnum_le when byte strobes 0..3 are all set and
+   seteipnum_be when strobes 4..7 are all set (both when all eight are); other strobe patterns
+   change nothing and answer OKAY. Identity 0 or above NumIds changes nothing and answers OKAY.
+#. Rows of a file are padded to a power of two in the row key; the padding rows are never
+   accessed.
+#. An edge-sensitive input must hold each level four always-on periods while the block moves
+   into, stays in or leaves deep idle (section "Wired inputs and the gating transition").
+#. The APLIC interpretations (delegation changes, source-mode changes, level sources in MSI
+   mode, the msiaddrcfg views of child domains, genmsi) are listed in the register specification.
