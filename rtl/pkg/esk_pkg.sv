@@ -62,6 +62,9 @@ package esk_pkg;
     logic [AxiAddrW-1:0] AplicBase;  // domain d's region at AplicBase + d * AplicDomainSize
   } esk_cfg_t;
 
+  // A build elaborates one shipped configuration; the other constant is then unused.
+  /* verilator lint_off UNUSEDPARAM */
+
   // 32 harts in four clusters of eight; the root machine domain over all harts and three
   // supervisor domains: the management partition (harts 0..15) and two tenant partitions.
   localparam esk_cfg_t EskCfgTensorArray = '{
@@ -118,6 +121,7 @@ package esk_pkg;
       GroupShift: 0,
       AplicBase: 64'h0000_0000_0C00_0000
   };
+  /* verilator lint_on UNUSEDPARAM */
 
   // The configuration functions below each read only the fields they need.
   /* verilator lint_off UNUSEDSIGNAL */

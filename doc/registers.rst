@@ -1,0 +1,521 @@
+================================
+Esker-AIA register specification
+================================
+
+This page specifies every register that software and the bus see: the IMSIC aperture, the hart
+CSR port (the indirect registers behind miselect, siselect and vsiselect, the topei registers,
+hgeip and hgeie) and the APLIC domain registers, with their reset values, WARL rules and the
+answer to every bad access. The programming model is that of "The RISC-V Advanced Interrupt
+Architecture", Version 1.0 (ratified), chapters "Control and Status Registers (CSRs) Added to
+Harts", "Incoming MSI Controller (IMSIC)" and "Advanced Platform-Level Interrupt Controller
+(APLIC)". Bus terms are those of "AMBA AXI and ACE Protocol Specification". The architecture
+specification gives the units, the message path and its commit point.
+
+Where the AIA leaves a choice to the implementation, or where a detail is not certain, the choice
+made here is written in section "Interpretations" at the end. The interpretations are binding on
+the RTL, the reference model and the tests.
+
+Names of configuration fields (``NumHarts``, ``NumGuests``, ``NumIds``, ``NumSources``,
+``NumDomains``, ``DomainHarts``, ``HartIdxBits``, ``GroupBits``, ``GroupShift``, ``ImsicMBase``,
+``ImsicSBase``, ``AplicBase``, ``HartXlen``) are those of ``esk_pkg::esk_cfg_t``; derived values
+(``guest_sel_w``, ``id_w``) are the functions of ``esk_pkg`` with those names.
+
+.. contents::
+   :local:
+
+IMSIC aperture
+==============
+
+Region layout
+-------------
+
+The aperture slave serves two regions, one 4 KiB page per interrupt file, laid out as the AIA's
+MSI address formula expects (section "MSI address" below), so that the block's own APLIC and any
+external APLIC reach the files by hart index. A hart number h is the hart index
+``{group, hart_in_group}``: ``hart_in_group = h[HartIdxBits-1:0]`` and ``group`` the next
+``GroupBits`` bits.
+
+* Machine region, base ``ImsicMBase``: the machine file of hart h is the page at
+  ``ImsicMBase + (group << (GroupShift + 24)) + (hart_in_group << 12)``.
+* Supervisor region, base ``ImsicSBase``: the page at ``ImsicSBase + (group << (GroupShift + 24))
+  + (hart_in_group << (guest_sel_w + 12)) + (k << 12)`` is the supervisor file of hart h for
+  k = 0 and guest file k of hart h for k = 1..NumGuests. ``guest_sel_w`` is the number of bits
+  needed for 0..NumGuests.
+* Region span (``esk_pkg::imsic_region_span``): ``1 << (HartIdxBits + s + 12)`` when
+  ``GroupBits`` is 0, else ``1 << (GroupShift + 24 + GroupBits)``, where s is 0 for the machine
+  region and ``guest_sel_w`` for the supervisor region.
+* Holes: an address inside a region that maps to no file, that is a hart number ``NumHarts`` or
+  above, a page index k above ``NumGuests``, or a non-zero bit between the hart field and the
+  group field; and every address outside both regions.
+
+Shipped configurations, concrete ranges:
+
+==============  =========================  =================================================
+configuration   region                     pages
+==============  =========================  =================================================
+tensor-array    M 0x2000_0000-0x23FF_FFFF  hart h = {g = h[4:3], j = h[2:0]}:
+                                           ``0x2000_0000 + g * 0x0100_0000 + j * 0x1000``;
+                                           hart 0 at 0x2000_0000, hart 7 at 0x2000_7000,
+                                           hart 8 at 0x2100_0000, hart 31 at 0x2300_7000.
+                                           Holes: offsets 0x8000-0xFF_FFFF of each group.
+tensor-array    S 0x2400_0000-0x27FF_FFFF  ``0x2400_0000 + g * 0x0100_0000 + j * 0x8000 +
+                                           k * 0x1000``, k = 0 (S file) .. 4 (guest 4);
+                                           hart 0 S at 0x2400_0000, hart 0 guest 4 at
+                                           0x2400_4000, hart 7 S at 0x2403_8000, hart 31 guest
+                                           4 at 0x2703_C000. Holes: k = 5..7 and offsets
+                                           0x4_0000-0xFF_FFFF of each group.
+bring-up        M 0x2000_0000-0x2000_1FFF  hart 0 at 0x2000_0000, hart 1 at 0x2000_1000.
+bring-up        S 0x2400_0000-0x2400_3FFF  hart 0 S 0x2400_0000, hart 0 guest 1 0x2400_1000,
+                                           hart 1 S 0x2400_2000, hart 1 guest 1 0x2400_3000.
+                                           No hole inside the regions.
+both            anything else              hole (DECERR)
+==============  =========================  =================================================
+
+The root domain's msiaddrcfg values that make the APLIC address the block's own files (section
+"MSI address"): tensor-array mmsiaddrcfg 0x0002_0000, mmsiaddrcfgh 0x0002_3000 (HHXS 0, LHXS 0,
+HHXW 2, LHXW 3), smsiaddrcfg 0x0002_4000, smsiaddrcfgh 0x0030_0000 (LHXS 3); bring-up
+mmsiaddrcfg 0x0002_0000, mmsiaddrcfgh 0x0000_1000 (LHXW 1), smsiaddrcfg 0x0002_4000,
+smsiaddrcfgh 0x0010_0000 (LHXS 1).
+
+Page registers
+--------------
+
+========  ================  ====  =======================================================
+offset    register          rd    write
+========  ================  ====  =======================================================
+0x000     seteipnum_le      0     the 32-bit value is an identity i; 1 <= i <= NumIds sets
+                                  eip bit i of the page's file
+0x004     seteipnum_be      0     the same with the value byte-swapped (big-endian): the
+                                  identity is ``{b4, b5, b6, b7}`` of the beat's bytes 4..7
+other     reserved          0     ignored
+========  ================  ====  =======================================================
+
+Beats and strobes. Each beat is decoded by its own address: the beat's 8-byte-aligned word is at
+offset ``addr[11:3] * 8`` of its page. In the word at offset 0, byte lanes 0..3 are seteipnum_le
+and lanes 4..7 seteipnum_be. A write beat applies seteipnum_le when strobes 0..3 are all set and
+seteipnum_be when strobes 4..7 are all set, both (little-endian first) when all eight are set;
+any other strobe pattern changes nothing and answers OKAY. The strobes are used as given.
+
+Identity range. A value of 0 or above NumIds (the whole 32-bit value is compared) changes nothing
+and answers OKAY.
+
+Reads. Every read beat of a page that maps to a file returns zero with OKAY.
+
+Bursts. INCR bursts are taken beat by beat: beat 0 at the start address, beat n at the start
+address aligned to the beat size plus ``n << AxSIZE``. WRAP and FIXED bursts to a page that maps
+to a file answer SLVERR (B, or every R beat) and change nothing, whatever their length. A hole
+answers DECERR whatever the burst type (B, or every R beat) and changes nothing.
+
+Response ordering. The B response of a write goes out only after every file update of that write
+has committed (the file bank's done; a later CSR read of eip sees the bit). B responses of one
+AXI ID leave in the order of their AW; R data of one ID in the order of their AR. There is no
+order between IDs.
+
+Hart CSR port
+=============
+
+Port encoding
+-------------
+
+One access per hart at a time: ``esk_pkg::csr_req_t`` in, ``esk_pkg::csr_rsp_t`` out.
+
+============  =============================================================================
+field         meaning
+============  =============================================================================
+``op``        Read (csrr: no side effect), Write (csrrw), Set (csrrs with a nonzero operand),
+              Clear (csrrc with a nonzero operand). The new value is ``wdata``,
+              ``old | wdata`` or ``old & ~wdata``, then the register's WARL rules apply.
+``csr``       Ireg (mireg, sireg, vsireg: the register named by ``isel``), Topei (mtopei,
+              stopei, vstopei), Hgeip, Hgeie
+``priv``      M, S or VS: selects the machine file, the supervisor file, or guest file
+              ``vgein`` (Ireg and Topei only). The value 3 answers ``error``.
+``vgein``     hstatus.VGEIN of a VS access; 0 or above NumGuests answers ``error``
+``isel``      the value of miselect, siselect or vsiselect (Ireg only)
+``wdata``     the operand; with HartXlen 32 its upper 32 bits are ignored
+``rdata``     the register's value before the access (for a write too); with HartXlen 32 the
+              upper 32 bits are zero; zero when ``error`` is set
+``error``     the access is illegal or not implemented: nothing changes, the core raises the
+              exception the privileged specification names
+============  =============================================================================
+
+Indirect registers (csr = Ireg)
+-------------------------------
+
+==========  ==============  =====  =============================================================
+isel        register        reset  rules
+==========  ==============  =====  =============================================================
+0x70        eidelivery      0      values 0 and 1; any written value is stored as its bit 0
+0x72        eithreshold     0      ``id_w`` bits (tensor-array 9: 0..511, bring-up 6: 0..63);
+                                   higher written bits are dropped
+0x80+k      eip k, k=0..63  0      pending bits, see below
+0xC0+k      eie k, k=0..63  0      enable bits, see below
+0x71,       reserved        -      ``error``
+0x73-0x7F,
+<0x70,
+>0xFF
+==========  ==============  =====  =============================================================
+
+eip and eie, HartXlen 32: register k holds identities 32k..32k+31 (bit j is identity 32k+j).
+HartXlen 64: even k holds identities 32k..32k+63; an odd k answers ``error``. The bit of identity
+0 and every bit of an identity above NumIds are read-only zero (such a register reads zero and
+ignores writes; it is not an error). A write to eip sets and clears pending bits like any other
+source of pending state; a write to eie changes the enables.
+
+topei (csr = Topei)
+-------------------
+
+topei of a file is its lowest identity i that is pending and enabled, provided that eithreshold is
+0 or ``i < eithreshold``; otherwise 0. eidelivery does not affect topei.
+
+* Read value: ``{5'b0, i[10:0], 5'b0, i[10:0]}``, the identity in bits 26:16 and again, as its
+  priority, in bits 10:0; 0 when there is none.
+* Read (op Read): no side effect.
+* Write, Set or Clear (any write, whatever ``wdata``): a claim. ``rdata`` is the value above and
+  the eip bit of that identity is cleared in the same atomic step; when topei is 0 nothing
+  changes.
+
+hgeip and hgeie
+---------------
+
+``priv`` and ``vgein`` are not used for these two (the core checks the access level).
+
+* hgeip (csr = Hgeip): read only. Bit g (1..NumGuests) is the line of guest file g of the hart;
+  all other bits read zero. Op Write, Set or Clear answers ``error``.
+* hgeie (csr = Hgeie), reset 0: WARL, bits 1..NumGuests are writable, bit 0 and bits above
+  NumGuests are read-only zero.
+
+Interrupt outputs
+-----------------
+
+* The line of an interrupt file is ``eidelivery == 1 && topei != 0``.
+* ``meip[h]`` is the line of hart h's machine file, ``seip[h]`` the line of its supervisor file,
+  ``geip[h][g-1]`` the line of its guest file g (hgeip bit g), and
+  ``sgeip[h] = |(hgeip & hgeie)`` of hart h.
+
+APLIC domain registers
+======================
+
+Regions
+-------
+
+Domain d (0 = root, 1..NumDomains-1 the children) occupies ``AplicBase + d * 0x8000`` to
+``+ 0x7FFF``. Shipped configurations: tensor-array domains 0..3 at 0x0C00_0000, 0x0C00_8000,
+0x0C01_0000, 0x0C01_8000; bring-up domains 0 and 1 at 0x0C00_0000 and 0x0C00_8000. Domain 0 is
+machine level and has every other domain as a child; the children are supervisor level
+(``DomainIsMachine``, ``DomainParent``).
+
+Register map
+------------
+
+Offsets are within one domain region; every register is 32 bits. "Owned" means the source's
+owner domain is this domain (section "Interpretations", item 1). A source number above
+NumSources behaves as a source owned by no domain.
+
+===============  =======================  =========  ==============================================
+offset           register                 reset      summary
+===============  =======================  =========  ==============================================
+0x0000           domaincfg                8000_0000  bits 31:24 read 0x80; IE bit 8; DM bit 2;
+                                                     BE bit 0
+0x0004 + 4(i-1)  sourcecfg[i], i=1..1023  0          D bit 10; D = 1: child index 9:0; D = 0: SM 2:0
+0x1BC0           mmsiaddrcfg              0          root: machine base PPN[31:0]
+0x1BC4           mmsiaddrcfgh             0          root: L 31, HHXS 28:24, LHXS 22:20, HHXW 18:16,
+                                                     LHXW 15:12, PPN[43:32] 11:0
+0x1BC8           smsiaddrcfg              0          root: supervisor base PPN[31:0]
+0x1BCC           smsiaddrcfgh             0          root: LHXS 22:20, PPN[43:32] 11:0
+0x1C00 + 4k      setip[k], k=0..31        0          pending bits of sources 32k..32k+31
+0x1CDC           setipnum                 0          write: set pending of one source
+0x1D00 + 4k      in_clrip[k], k=0..31     -          read: rectified inputs; write: clear pending
+0x1DDC           clripnum                 0          write: clear pending of one source
+0x1E00 + 4k      setie[k], k=0..31        0          enable bits of sources 32k..32k+31
+0x1EDC           setienum                 0          write: enable one source
+0x1F00 + 4k      clrie[k], k=0..31        0          write: clear enables
+0x1FDC           clrienum                 0          write: disable one source
+0x2000           setipnum_le              0          as setipnum
+0x2004           setipnum_be              0          as setipnum, value byte-swapped
+0x3000           genmsi                   0          Hart Index 31:18, Busy 12, EIID 10:0
+0x3004 + 4(i-1)  target[i], i=1..1023     0          MSI: Hart Index 31:18, Guest Index 17:12,
+                                                     EIID 10:0; direct: Hart Index 31:18, IPRIO 7:0
+0x4000 + 32h     IDC of hart index h      0          idelivery, iforce, ithreshold, topi, claimi
+other            reserved                 0          reads zero, writes ignored, OKAY
+===============  =======================  =========  ==============================================
+
+domaincfg
+---------
+
+========  =====  ====  ===================================================================
+bits      name   rw    rule
+========  =====  ====  ===================================================================
+31:24     -      RO    read 0x80
+8         IE     RW    1: the domain's sources may signal (MSIs sent, or IDC lines)
+2         DM     RW    0: direct delivery mode, 1: MSI delivery mode
+0         BE     RO 0  read-only zero in this implementation: the domain's registers are
+                       little-endian (big-endian software uses setipnum_be)
+others    -      RO 0
+========  =====  ====  ===================================================================
+
+A write (taken, all four strobes set) lifts the route-check mask of every source of the domain.
+
+sourcecfg[i]
+------------
+
+* Owned source, or the domain is the root of a source it has not delegated: D = 0, bits 2:0 SM
+  (0 Inactive, 1 Detached, 4 Edge1, 5 Edge0, 6 Level1, 7 Level0), other bits zero.
+* A source this domain has delegated (it is on the delegation chain above the owner): reads D = 1
+  (bit 10) and in bits 9:0 the child index of the child it was delegated to.
+* Any other domain, and i above NumSources: reads zero, writes ignored.
+* Writes: by the rules of section "Interpretations", items 1 to 3. Reserved SM values 2 and 3 are
+  written as 0 (Inactive). A domain with no child has D read-only zero: a write is taken with
+  D = 0 and SM = bits 2:0. A write with D = 1 whose child index names no child is ignored.
+* A taken write lifts the route-check mask of the source.
+
+msiaddrcfg registers
+--------------------
+
+The root holds the four registers (reset zero, unlocked). Fields:
+
+==============  ==========  ======================================================
+register        bits        field
+==============  ==========  ======================================================
+mmsiaddrcfg     31:0        machine base PPN[31:0]
+mmsiaddrcfgh    31          L: lock. Once set, all four registers are read-only until
+                            reset (a write that sets L also stores its other fields)
+mmsiaddrcfgh    28:24       HHXS
+mmsiaddrcfgh    22:20       LHXS (machine)
+mmsiaddrcfgh    18:16       HHXW
+mmsiaddrcfgh    15:12       LHXW
+mmsiaddrcfgh    11:0        machine base PPN[43:32]
+smsiaddrcfg     31:0        supervisor base PPN[31:0]
+smsiaddrcfgh    22:20       LHXS (supervisor)
+smsiaddrcfgh    11:0        supervisor base PPN[43:32]
+==============  ==========  ======================================================
+
+Other bits read zero. In a supervisor-level child domain, mmsiaddrcfg and mmsiaddrcfgh read zero
+and smsiaddrcfg and smsiaddrcfgh read the root's values; all four ignore writes. A taken write to
+one of the root's four registers lifts the route-check mask of every source of every domain.
+
+MSI address
+-----------
+
+The address of an MSI of domain d to hart index h and guest index g is
+``esk_pkg::msi_address(cfg, supervisor, h, g)`` over the root's fields: with
+``hh = h[LHXW-1:0]`` and ``gg = (h >> LHXW)[HHXW-1:0]``, a machine-level domain sends to
+``(mPPN | gg << (HHXS + 12) | hh << mLHXS) << 12`` and a supervisor-level domain to
+``(sPPN | gg << (HHXS + 12) | hh << sLHXS | g) << 12``. HHXS, HHXW and LHXW always come from
+mmsiaddrcfgh. The data of the MSI is the EIID.
+
+setip, setipnum, in_clrip, clripnum
+-----------------------------------
+
+* setip[k] reads the pending bits of sources 32k..32k+31 (bit j is source 32k+j); bit 0 of
+  setip[0] (source 0) and the bit of every source that is not owned, inactive or above
+  NumSources read zero. A write of 1 to bit j requests "set pending" for that source, a 0 does
+  nothing.
+* setipnum, setipnum_le: a write of i requests "set pending" for source i; setipnum_be the same
+  with the value byte-swapped. The whole 32-bit value is compared: 0 and values above NumSources
+  are ignored. They read zero.
+* in_clrip[k] reads the rectified inputs of the domain's owned active sources 32k..32k+31 (others
+  zero); a write of 1 to bit j requests "clear pending". clripnum: a write of i requests "clear
+  pending" for source i; reads zero.
+* Whether a request changes the pending bit depends on the source mode and delivery mode
+  (section "Interpretations", item 5). Requests for a source not owned, inactive or above
+  NumSources are ignored.
+
+setie, setienum, clrie, clrienum
+--------------------------------
+
+* setie[k] reads the enable bits (zero for sources not owned, inactive or above NumSources); a
+  write of 1 to bit j enables that source. clrie[k] reads zero; a write of 1 to bit j disables it.
+* setienum / clrienum: a write of i enables / disables source i (0 and values above NumSources
+  ignored); they read zero.
+* Enables of sources not owned or inactive ignore writes.
+
+genmsi
+------
+
+========  ==========  ====  ================================================================
+bits      field       rw    rule
+========  ==========  ====  ================================================================
+31:18     Hart Index  RW    written with the request
+12        Busy        RO    1 from the write until the MSI has committed
+10:0      EIID        RW    written with the request
+others    -           RO 0
+========  ==========  ====  ================================================================
+
+A write is ignored while Busy is set or when the domain's DM is 0. Otherwise it stores Hart Index
+and EIID, sets Busy and sends one MSI to that hart index with guest index 0, through the domain's
+address formation and the route check. Busy clears when that MSI and every MSI of the domain
+issued before it have committed (architecture specification, section "APLIC-to-file message
+path"). Reads return Hart Index, Busy and EIID.
+
+target[i]
+---------
+
+Stored for owned, active sources only; a source that is not owned, inactive or above NumSources
+reads zero and ignores writes. The fields are stored as written, under the domain's DM at the time
+of the write; a later DM change leaves the stored bits as they are.
+
+==========  ============  ================================================================
+DM          bits          field
+==========  ============  ================================================================
+1 (MSI)     31:18         Hart Index, 14 bits stored
+1 (MSI)     17:12         Guest Index, 6 bits stored in a supervisor-level domain; read-only
+                          zero in a machine-level domain
+1 (MSI)     10:0          EIID, 11 bits stored
+1 (MSI)     11            read-only zero
+0 (direct)  31:18         Hart Index, 14 bits stored
+0 (direct)  7:0           IPRIO, 8 bits; a write of 0 is stored as 1
+0 (direct)  17:8          read-only zero
+==========  ============  ================================================================
+
+A taken write lifts the route-check mask of the source.
+
+Interrupt delivery controllers (IDC)
+------------------------------------
+
+Current state: the IDCs are not built. Until they are, the whole IDC area (0x4000 to 0x7FFF of
+every domain region) reads zero and ignores writes, with OKAY, and a domain in direct mode
+delivers nothing.
+
+Specified for the build: one 32-byte structure per hart index h at ``0x4000 + 32 * h`` for the
+hart indices 0..NumIdcHarts-1 that are in the domain's hart set; the rest of the area reads zero
+and ignores writes.
+
+========  ===========  =====  ==============================================================
+offset    register     reset  rule
+========  ===========  =====  ==============================================================
+0x00      idelivery    0      bit 0: 1 delivers the domain's interrupts to the hart
+0x04      iforce       0      bit 0: 1 forces the interrupt line (a spurious interrupt, topi
+                              0) while idelivery is 1 and IE is 1
+0x08      ithreshold   0      bits 7:0: 0 = no threshold; else only priorities p < ithreshold
+                              are delivered
+0x18      topi         -      read only: bits 25:16 the source number and bits 7:0 the IPRIO
+                              of the highest-priority (lowest IPRIO, then lowest source
+                              number) pending, enabled, active source targeting this hart
+                              that passes ithreshold; 0 if none
+0x1C      claimi       -      reads as topi and claims: clears the pending bit of that source
+                              (edge and detached modes; a level source's pending follows its
+                              input); a read returning 0 clears iforce; writes ignored
+========  ===========  =====  ==============================================================
+
+The hart's machine external interrupt is the line of the root domain's IDC, its supervisor
+external interrupt that of its supervisor-level domain, combined with the IMSIC lines when the
+IDCs are built (integration is specified with the IDC unit).
+
+Bus rules of the APLIC slave
+----------------------------
+
+* 32-bit registers on the 64-bit bus: the beat's 8-byte-aligned word holds the register at the
+  word's address in byte lanes 0..3 and the register 4 bytes above in lanes 4..7.
+* A register is written only when all four of its byte strobes are set; any other pattern leaves
+  it unchanged and answers OKAY.
+* A 64-bit beat covering two registers accesses both, the lower address first (its effects,
+  including MSIs it makes eligible, are complete before the upper register is accessed).
+* A read beat accesses the registers whose byte lanes are active (address and size); the data of
+  inactive lanes is not specified (the reference model returns zero there; the scoreboard
+  compares active lanes only).
+* INCR bursts are taken beat by beat, as in the IMSIC aperture.
+* WRAP and FIXED bursts to a configured domain region answer SLVERR (B, or every R beat) and have
+  no effect.
+* Reserved offsets inside a configured domain region read zero and ignore writes (OKAY).
+* Addresses outside every configured domain region answer DECERR whatever the burst type.
+
+Interpretations
+===============
+
+Decided for this project; binding on the RTL, the reference model and the tests. Items 1 to 13
+were decided with the architecture; items marked "(added)" were added with this register
+specification.
+
+#. Ownership. Every source has exactly one owner domain, the end of its delegation chain; at
+   reset all sources belong to the root, inactive. In any non-owning domain the source's
+   sourcecfg reads zero except in the domains that delegated it on the chain (which read D = 1
+   and the child index); its setip, setie and in_clrip bits read zero and ignore writes, its
+   target reads zero and ignores writes, and its setipnum, clripnum, setienum and clrienum writes
+   are ignored.
+#. Child index. In a domain with children, child index 0..(number of children - 1) names the
+   children in increasing domain index. A write with D = 1 and a child index that names no child
+   is ignored. In a domain with no children D is read-only zero: the write is taken with D = 0
+   and SM = bits 2:0. Reserved SM values 2 and 3 are written as Inactive (0).
+#. Delegation and mode changes. A delegation change (D set or cleared, or a different child)
+   resets the source in its new owner: SM Inactive (or, when the delegating domain takes the
+   source back with D = 0, the SM written), pending 0, enable 0, target 0. An SM change of an
+   owned source clears its pending bit; the source's edge detector restarts from the current
+   input (no edge is seen from the mode change itself); for level modes the pending rules apply
+   from the new mode on.
+#. Rectified input: the synchronized input, inverted for Edge0 and Level0, zero for Inactive and
+   Detached. in_clrip reads return the rectified inputs of the domain's active sources.
+#. Pending rules. Detached: set by setip/setipnum writes; cleared by in_clrip/clripnum writes or
+   by sending (MSI mode) or claiming (direct mode). Edge1/Edge0: set by a rising rectified edge
+   or by setip/setipnum writes; cleared by in_clrip/clripnum writes or by sending or claiming.
+   Level1/Level0 in MSI mode: set when the rectified input rises from 0 to 1; also set by a
+   setip/setipnum write, but only while the rectified input is high; cleared when the rectified
+   input falls to 0, when the MSI is sent, or by an in_clrip/clripnum write. After sending, a
+   still-high level source does not become pending again by itself: software re-pends it with
+   setipnum (the AIA's recommended handling of level-sensitive sources in MSI mode). Level in
+   direct mode: pending equals the rectified input; setip and in_clrip writes are ignored.
+#. Inactive sources: pending and enable read zero and ignore writes; target reads zero and
+   ignores writes.
+#. Target. MSI mode: Guest Index read-only zero in machine-level domains, 6 bits stored in
+   supervisor-level domains; EIID 11 bits stored. Direct mode: IPRIO 8 bits, a write of 0 is
+   stored as 1. The fields are stored as written at the time of the write, under the domain's
+   DM then.
+#. msiaddrcfg: only the root holds the four registers (reset zero, unlocked). When L
+   (mmsiaddrcfgh bit 31) is set, all four are read-only until reset. In supervisor-level child
+   domains, mmsiaddrcfg and mmsiaddrcfgh read zero and smsiaddrcfg and smsiaddrcfgh read the
+   root's values; all four ignore writes.
+#. MSI address: ``esk_pkg::msi_address`` (the AIA formula) with the root's fields; a
+   machine-level domain uses the machine PPN and LHXS, a supervisor-level domain the supervisor
+   PPN and LHXS with the guest index; HHXS, HHXW and LHXW always come from mmsiaddrcfgh.
+#. Route check and masking. An MSI whose address falls in the block's IMSIC aperture is sent
+   only if it names a file the domain may reach: a hart in the domain's hart set
+   (``DomainHarts``), a machine file for a machine-level domain, a supervisor or guest file for a
+   supervisor-level domain, not a hole, and EIID 1..NumIds. Otherwise the source stays pending
+   and is masked from delivery until its sourcecfg or target, or its domain's domaincfg or
+   msiaddrcfg, is written. Addresses outside the aperture go to the AXI MSI master (external),
+   with data = EIID.
+#. Commit point, in-flight rules and genmsi: as the architecture specification's section
+   "APLIC-to-file message path" says. genmsi: writes are ignored while Busy is set or when
+   DM = 0; a write sets Busy and sends one MSI with the written hart index and EIID (guest index
+   0) through the domain's address formation; Busy clears when that MSI and every MSI of the
+   domain issued before it have committed. genmsi reads return hart index, Busy and EIID.
+#. setipnum_be and domaincfg.BE: setipnum_be takes the byte-swapped value (big-endian);
+   domaincfg.BE is read-only zero (the domain's registers are little-endian).
+#. After reset every interrupt file and every target reads zero; eidelivery 0, eithreshold 0,
+   hgeie 0, domaincfg 0x8000_0000.
+#. (added) Burst type and holes. Decoding comes first: a hole of the aperture or an address
+   outside every configured APLIC domain answers DECERR whatever the burst type. SLVERR answers
+   WRAP and FIXED bursts (of any length, a single beat too) and the reserved burst encoding 3 to
+   addresses that map to registers. Each beat of a burst is decoded by its own address and the
+   write response is the most severe over the beats (DECERR over SLVERR over OKAY); beats that
+   map to registers take effect. AXI keeps a burst inside one 4 KiB page, so in practice all
+   beats agree. AxLOCK, AxCACHE, AxPROT and AxQOS are ignored; an exclusive access is handled as
+   a normal one and answers OKAY (exclusive failure), never EXOKAY.
+#. (added) A sourcecfg write that changes neither the delegation nor the SM (the same value
+   again, after the rules of items 2 and 3) changes no state; only the route-check mask of the
+   source is lifted. A write with D = 1 naming the child the source is already delegated to is
+   no delegation change.
+#. (added) A source that becomes Inactive by an SM change has its pending bit, its enable bit and
+   its target cleared (item 6: they read zero; they do not reappear when the source is made
+   active again). Other SM changes keep the enable bit and the target.
+#. (added) A write with D = 1 stores only D and the child index; the delegating domain's
+   sourcecfg then reads ``0x400 | child index``. Bits of sourcecfg other than D, the child index
+   and SM read zero.
+#. (added) Target Hart Index: all 14 bits are stored as written; the register does not restrict
+   it to the domain's harts. The route check rejects a hart outside the domain's hart set.
+#. (added) genmsi and the route check: a genmsi MSI that fails the route check is dropped (it has
+   no pending bit to hold); Busy then clears as for a sent MSI. genmsi does not depend on IE.
+   External MSIs (address outside the aperture) are sent whatever their EIID, with the data
+   equal to the EIID zero-extended to 32 bits. In the untimed reference model Busy reads zero,
+   since every MSI is committed at once; tests write genmsi only after reading Busy = 0.
+#. (added) An internal MSI is applied to the file as a seteipnum_le write of the EIID would be.
+#. (added) In direct mode the pending bit of a level source follows the rectified input at all
+   times, including right after DM is written to 0 or the source's mode is changed. When DM is
+   written to 1 the pending bit keeps its value and the MSI-mode rules apply from then on.
+#. (added) A machine-level child domain (no shipped configuration has one) reads the root's four
+   msiaddrcfg registers with L read as 1 and ignores writes to them.
+#. (added) CSR port. hgeip and hgeie ignore ``priv`` and ``vgein``; the ``priv`` encoding 3
+   answers ``error``. An access that answers ``error`` returns ``rdata`` 0. eidelivery and
+   eithreshold are zero-extended to XLEN. With HartXlen 32, hgeie and hgeip hold guests 1..31
+   at most.
+#. (added) The IDC area reads zero and ignores writes (OKAY) until the IDCs are built; a domain in
+   direct mode keeps its pending state by the rules above and signals nothing.

@@ -1,0 +1,318 @@
+// esk_aia_model: the reference model of the whole block, as the scoreboard sees it.
+//
+// Function: the IMSIC aperture (write and read bursts), the APLIC slave (write and read bursts
+// over the domains of esk_aplic_model), the wired inputs, the hart CSR ports, the interrupt
+// lines of every hart, the list of external MSIs sent, and reset. Each bus method returns the
+// expected AXI response; each CSR access the expected csr_rsp_t. Internal MSIs are applied to the
+// model's interrupt files before the method returns; external MSIs are appended to ext_msis
+// (address, data) for the scoreboard to match against the AXI master.
+// Bus rules: register specification, sections "IMSIC aperture" and "Bus rules of the APLIC
+// slave". A read returns one response and one data word per beat; data of inactive byte lanes
+// is zero here and not specified for the design.
+class esk_aia_model;
+
+  // The configuration is kept whole; this class reads only some of its fields.
+  /* verilator lint_off UNUSEDSIGNAL */
+  esk_pkg::esk_cfg_t          cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  esk_aperture_map            map;
+  esk_aplic_model             aplic;
+  esk_imsic_file_model        files                  [];  // index hart * files_per_hart + file
+  logic                [63:0] hgeie                  [];  // per hart
+  int unsigned                fph;  // files per hart
+  esk_model_msg_t             ext_msis               [$                                        ];
+
+  function new(esk_pkg::esk_cfg_t cfg_in);
+    string err;
+    err = esk_pkg::cfg_error(cfg_in);
+    if (err != "") $fatal(1, "esk_aia_model: illegal configuration: %s", err);
+    cfg   = cfg_in;
+    fph   = esk_pkg::files_per_hart(cfg);
+    map   = new(cfg);
+    aplic = new(cfg, map);
+    files = new[cfg.NumHarts * fph];
+    foreach (files[f]) files[f] = new(cfg.NumIds, cfg.HartXlen);
+    hgeie = new[cfg.NumHarts];
+    reset();
+  endfunction
+
+  function void reset();
+    foreach (files[f]) files[f].reset();
+    foreach (hgeie[h]) hgeie[h] = '0;
+    aplic.reset();
+    ext_msis.delete();
+  endfunction
+
+  function esk_imsic_file_model file_of(int unsigned hart, int unsigned file);
+    return files[hart*fph+file];
+  endfunction
+
+  // The APLIC's messages: internal ones set their file, external ones are recorded.
+  function void drain();
+    esk_model_msg_t msg;
+    while (aplic.outbox.size() != 0) begin
+      msg = aplic.outbox.pop_front();
+      if (msg.internal) file_of(msg.hart, msg.file).set_pending(32'(msg.id));
+      else ext_msis.push_back(msg);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // IMSIC aperture
+  // ---------------------------------------------------------------------------------------------
+  // A write burst: data and strb hold one entry per beat (len + 1). Returns the B response.
+  function logic [1:0] imsic_write(logic [63:0] addr, logic [63:0] data[$], logic [7:0] strb[$],
+                                   logic [1:0] burst, int unsigned len, int unsigned size);
+    logic        [ 1:0] resp;
+    logic        [63:0] a;
+    int unsigned        hart;
+    int unsigned        file;
+    resp = esk_pkg::AxiRespOkay;
+    if (data.size() <= len || strb.size() <= len) begin
+      $fatal(1, "esk_aia_model: imsic_write needs %0d data and strobe beats", len + 1);
+    end
+    for (int unsigned n = 0; n <= len; n++) begin
+      a = beat_addr(addr, burst, len, size, n);
+      if (map.decode(a, hart, file) != ApFile) begin
+        resp = resp_max(resp, esk_pkg::AxiRespDecerr);
+      end else if (burst != esk_pkg::AxiBurstIncr) begin
+        resp = resp_max(resp, esk_pkg::AxiRespSlverr);
+      end else if (a[11:3] == 9'd0) begin
+        if (strb[n][3:0] == 4'hF) file_of(hart, file).set_pending(data[n][31:0]);
+        if (strb[n][7:4] == 4'hF) file_of(hart, file).set_pending(bswap32(data[n][63:32]));
+      end
+    end
+    return resp;
+  endfunction
+
+  // A single-beat 64-bit INCR write.
+  function logic [1:0] imsic_write1(logic [63:0] addr, logic [63:0] data, logic [7:0] strb);
+    logic [63:0] dq[$];
+    logic [ 7:0] sq[$];
+    dq.push_back(data);
+    sq.push_back(strb);
+    return imsic_write(addr, dq, sq, esk_pkg::AxiBurstIncr, 0, 3);
+  endfunction
+
+  // A read burst: one response and one data word per beat.
+  function void imsic_read(logic [63:0] addr, logic [1:0] burst, int unsigned len,
+                           int unsigned size, output logic [1:0] resp[$],
+                           output logic [63:0] data[$]);
+    // A read changes nothing: the decoded hart and file are not needed.
+    /* verilator lint_off UNUSEDSIGNAL */
+    int unsigned hart;
+    int unsigned file;
+    /* verilator lint_on UNUSEDSIGNAL */
+    resp.delete();
+    data.delete();
+    for (int unsigned n = 0; n <= len; n++) begin
+      if (map.decode(beat_addr(addr, burst, len, size, n), hart, file) != ApFile) begin
+        resp.push_back(esk_pkg::AxiRespDecerr);
+      end else if (burst != esk_pkg::AxiBurstIncr) begin
+        resp.push_back(esk_pkg::AxiRespSlverr);
+      end else begin
+        resp.push_back(esk_pkg::AxiRespOkay);
+      end
+      data.push_back('0);
+    end
+  endfunction
+
+  function logic [1:0] imsic_read1(logic [63:0] addr, output logic [63:0] data);
+    logic [ 1:0] rq[$];
+    logic [63:0] dq[$];
+    imsic_read(addr, esk_pkg::AxiBurstIncr, 0, 3, rq, dq);
+    data = dq[0];
+    return rq[0];
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // APLIC slave
+  // ---------------------------------------------------------------------------------------------
+  // Domain of an address; returns 0 when the address is in no configured domain region.
+  function bit aplic_decode(logic [63:0] a, output int unsigned d, output logic [14:0] off);
+    logic [63:0] rel;
+    d   = 0;
+    off = '0;
+    if (a < cfg.AplicBase) return 1'b0;
+    rel = a - cfg.AplicBase;
+    if (rel >= 64'(cfg.NumDomains) * 64'(esk_pkg::AplicDomainSize)) return 1'b0;
+    d   = int'(rel >> 15);
+    off = rel[14:0];
+    return 1'b1;
+  endfunction
+
+  function logic [1:0] aplic_write(logic [63:0] addr, logic [63:0] data[$], logic [7:0] strb[$],
+                                   logic [1:0] burst, int unsigned len, int unsigned size);
+    logic        [ 1:0] resp;
+    int unsigned        d;
+    logic        [14:0] off;
+    resp = esk_pkg::AxiRespOkay;
+    if (data.size() <= len || strb.size() <= len) begin
+      $fatal(1, "esk_aia_model: aplic_write needs %0d data and strobe beats", len + 1);
+    end
+    for (int unsigned n = 0; n <= len; n++) begin
+      if (!aplic_decode(beat_addr(addr, burst, len, size, n), d, off)) begin
+        resp = resp_max(resp, esk_pkg::AxiRespDecerr);
+      end else if (burst != esk_pkg::AxiBurstIncr) begin
+        resp = resp_max(resp, esk_pkg::AxiRespSlverr);
+      end else begin
+        off[2:0] = 3'd0;
+        // The lower register first: its effects are complete before the upper one is written.
+        if (strb[n][3:0] == 4'hF) aplic.reg_write(d, off, data[n][31:0]);
+        drain();
+        if (strb[n][7:4] == 4'hF) aplic.reg_write(d, off | 15'h4, data[n][63:32]);
+        drain();
+      end
+    end
+    return resp;
+  endfunction
+
+  // A single-beat write of one 32-bit register (4-byte aligned address, size 2).
+  function logic [1:0] aplic_write32(logic [63:0] addr, logic [31:0] value);
+    logic [63:0] dq[$];
+    logic [ 7:0] sq[$];
+    dq.push_back(addr[2] ? {value, 32'd0} : {32'd0, value});
+    sq.push_back(addr[2] ? 8'hF0 : 8'h0F);
+    return aplic_write(addr, dq, sq, esk_pkg::AxiBurstIncr, 0, 2);
+  endfunction
+
+  function void aplic_read(logic [63:0] addr, logic [1:0] burst, int unsigned len,
+                           int unsigned size, output logic [1:0] resp[$],
+                           output logic [63:0] data[$]);
+    int unsigned        d;
+    logic        [14:0] off;
+    logic        [63:0] a;
+    logic        [63:0] v;
+    int unsigned        first_lane;
+    int unsigned        last_lane;
+    int unsigned        size_mask;
+    resp.delete();
+    data.delete();
+    for (int unsigned n = 0; n <= len; n++) begin
+      a = beat_addr(addr, burst, len, size, n);
+      v = '0;
+      if (!aplic_decode(a, d, off)) begin
+        resp.push_back(esk_pkg::AxiRespDecerr);
+      end else if (burst != esk_pkg::AxiBurstIncr) begin
+        resp.push_back(esk_pkg::AxiRespSlverr);
+      end else begin
+        // Active byte lanes of the beat: from its address to the end of its size-aligned
+        // container within the 8-byte word.
+        size_mask  = (1 << size) - 1;
+        first_lane = 32'(a[2:0]);
+        last_lane  = (first_lane & ~size_mask) + size_mask;
+        if (last_lane > 7) last_lane = 7;
+        off[2:0] = 3'd0;
+        if (first_lane <= 3) v[31:0] = aplic.reg_read(d, off);
+        if (last_lane >= 4) v[63:32] = aplic.reg_read(d, off | 15'h4);
+        resp.push_back(esk_pkg::AxiRespOkay);
+      end
+      data.push_back(v);
+    end
+  endfunction
+
+  // A single-beat read of one 32-bit register (size 2); returns the register's value.
+  function logic [1:0] aplic_read32(logic [63:0] addr, output logic [31:0] value);
+    logic [ 1:0] rq[$];
+    logic [63:0] dq[$];
+    aplic_read(addr, esk_pkg::AxiBurstIncr, 0, 2, rq, dq);
+    value = addr[2] ? dq[0][63:32] : dq[0][31:0];
+    return rq[0];
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Wired inputs
+  // ---------------------------------------------------------------------------------------------
+  // The input of source src as the gateway sees it after synchronization.
+  function void wire_set(int unsigned src, bit level);
+    aplic.wire_set(src, level);
+    drain();
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Hart CSR port
+  // ---------------------------------------------------------------------------------------------
+  function logic [63:0] hgeip(int unsigned hart);
+    logic [63:0] v;
+    v = '0;
+    for (int unsigned g = 1; g <= cfg.NumGuests && g < cfg.HartXlen; g++) begin
+      v[g] = file_of(hart, esk_pkg::FileS + g).line();
+    end
+    return v;
+  endfunction
+
+  function logic [63:0] hgeie_mask();
+    logic [63:0] m;
+    m = '0;
+    for (int unsigned g = 1; g <= cfg.NumGuests && g < cfg.HartXlen; g++) m[g] = 1'b1;
+    return m;
+  endfunction
+
+  function esk_pkg::csr_rsp_t csr_access(int unsigned hart, esk_pkg::csr_req_t req);
+    esk_pkg::csr_rsp_t        rsp;
+    logic              [63:0] wdata;
+    logic              [63:0] rdata;
+    int unsigned              file;
+    bit                       error;
+    wdata = req.wdata;
+    if (cfg.HartXlen == 32) wdata[63:32] = '0;
+    rdata = '0;
+    error = 1'b0;
+    file  = 0;
+    if (req.csr == esk_pkg::CsrRegIreg || req.csr == esk_pkg::CsrRegTopei) begin
+      case (req.priv)
+        esk_pkg::PrivM: file = esk_pkg::FileM;
+        esk_pkg::PrivS: file = esk_pkg::FileS;
+        esk_pkg::PrivVs: begin
+          if (req.vgein == '0 || 32'(req.vgein) > cfg.NumGuests) error = 1'b1;
+          else file = esk_pkg::FileS + int'(req.vgein);
+        end
+        default:        error = 1'b1;
+      endcase
+      if (!error) begin
+        if (req.csr == esk_pkg::CsrRegIreg) begin
+          error = file_of(hart, file).ireg_access(req.op, req.isel, wdata, rdata);
+        end else begin
+          rdata = file_of(hart, file).topei_access(req.op);
+        end
+      end
+    end else if (req.csr == esk_pkg::CsrRegHgeip) begin
+      if (req.op != esk_pkg::CsrOpRead) error = 1'b1;
+      else rdata = hgeip(hart);
+    end else begin  // hgeie
+      rdata       = hgeie[hart];
+      hgeie[hart] = csr_apply(req.op, hgeie[hart], wdata) & hgeie_mask();
+    end
+    if (error) rdata = '0;
+    if (cfg.HartXlen == 32) rdata[63:32] = '0;
+    rsp.rdata = rdata;
+    rsp.error = error;
+    return rsp;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Interrupt lines of hart h
+  // ---------------------------------------------------------------------------------------------
+  function bit meip(int unsigned hart);
+    return file_of(hart, esk_pkg::FileM).line();
+  endfunction
+
+  function bit seip(int unsigned hart);
+    return file_of(hart, esk_pkg::FileS).line();
+  endfunction
+
+  // geip[g-1] is the line of guest file g (bit g of hgeip).
+  function logic [esk_pkg::MaxGuests-1:0] geip(int unsigned hart);
+    logic [esk_pkg::MaxGuests-1:0] v;
+    v = '0;
+    for (int unsigned g = 1; g <= cfg.NumGuests; g++) begin
+      v[g-1] = file_of(hart, esk_pkg::FileS + g).line();
+    end
+    return v;
+  endfunction
+
+  function bit sgeip(int unsigned hart);
+    return |({geip(hart), 1'b0} & hgeie[hart]);
+  endfunction
+
+endclass

@@ -1,0 +1,488 @@
+// esk_aplic_model: the APLIC domains of the block, in MSI and direct delivery mode.
+//
+// Function: per domain domaincfg (IE, DM) and genmsi; per source its owner domain (the end of
+// its delegation chain), source mode, pending and enable bits, target, route-check mask, the
+// synchronized input and the edge detector's last rectified value; the root's msiaddrcfg
+// registers with their lock and the child domains' views. Register reads and writes take a
+// domain and a 32-bit register offset (the bus rules are in esk_aia_model). Every rule is that of
+// the register specification, section "APLIC domain registers" and "Interpretations".
+// Delivery: deliver() sends every eligible source at once (pending, enabled, active, domain
+// IE = 1 and DM = 1, not masked), clearing its pending bit, after the route check; the messages
+// go to outbox, which the owner of this object drains. A source whose MSI fails the route check
+// stays pending and is masked until a write lifts the mask. Direct mode signals nothing (the IDCs
+// are not built); its pending rules are modelled.
+class esk_aplic_model;
+
+  esk_aperture_map               map;
+  int unsigned                   num_src;
+  int unsigned                   num_dom;
+  int unsigned                   num_ids;
+
+  // Domains, index 0..num_dom-1: the configuration's domain tree, then the registers
+  bit                            dom_machine [];  // DomainIsMachine
+  int unsigned                   dom_parent  [];  // DomainParent (0 for the root)
+  logic                   [31:0] dom_harts   [];  // DomainHarts
+  int unsigned                   num_children[];
+  int unsigned                   children    [];  // child k of domain p at p * num_dom + k
+  bit                            ie          [];
+  bit                            dm          [];
+  logic                   [13:0] genmsi_hart [];
+  logic                   [10:0] genmsi_eiid [];
+
+  // Sources, index 1..num_src (index 0 unused)
+  int unsigned                   owner       [];
+  logic                   [ 2:0] sm          [];
+  bit                            pend        [];
+  bit                            en          [];
+  bit                            masked      [];
+  bit                            wire_in     [];  // the input after synchronization
+  bit                            prev_rect   [];  // edge detector: last rectified value
+  logic                   [31:0] target      [];
+
+  // The root's msiaddrcfg registers
+  esk_pkg::msi_addr_cfg_t        acfg;
+  bit                            locked;
+
+  esk_model_msg_t                outbox      [$                                            ];
+
+  // Only the source, identity and domain-tree fields of the configuration are read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function new(esk_pkg::esk_cfg_t cfg_in, esk_aperture_map map_in);
+    /* verilator lint_on UNUSEDSIGNAL */
+    int unsigned p;
+    map          = map_in;
+    num_src      = cfg_in.NumSources;
+    num_dom      = cfg_in.NumDomains;
+    num_ids      = cfg_in.NumIds;
+    dom_machine  = new[num_dom];
+    dom_parent   = new[num_dom];
+    dom_harts    = new[num_dom];
+    num_children = new[num_dom];
+    children     = new[num_dom * num_dom];
+    ie           = new[num_dom];
+    dm           = new[num_dom];
+    genmsi_hart  = new[num_dom];
+    genmsi_eiid  = new[num_dom];
+    for (int unsigned d = 0; d < num_dom; d++) begin
+      dom_machine[d]  = cfg_in.DomainIsMachine[d];
+      dom_parent[d]   = (d == 0) ? 0 : 32'(cfg_in.DomainParent[d]);
+      dom_harts[d]    = cfg_in.DomainHarts[d];
+      num_children[d] = 0;
+    end
+    foreach (children[k]) children[k] = 0;
+    // Children in increasing domain index.
+    for (int unsigned d = 1; d < num_dom; d++) begin
+      p                                   = dom_parent[d];
+      children[p*num_dom+num_children[p]] = d;
+      num_children[p]++;
+    end
+    owner     = new[num_src + 1];
+    sm        = new[num_src + 1];
+    pend      = new[num_src + 1];
+    en        = new[num_src + 1];
+    masked    = new[num_src + 1];
+    wire_in   = new[num_src + 1];
+    prev_rect = new[num_src + 1];
+    target    = new[num_src + 1];
+    foreach (wire_in[i]) wire_in[i] = 1'b0;
+    reset();
+  endfunction
+
+  // Reset of the block. The inputs are not state of the block and keep their levels.
+  function void reset();
+    for (int unsigned d = 0; d < num_dom; d++) begin
+      ie[d]          = 1'b0;
+      dm[d]          = 1'b0;
+      genmsi_hart[d] = '0;
+      genmsi_eiid[d] = '0;
+    end
+    for (int unsigned i = 0; i <= num_src; i++) begin
+      owner[i]     = 0;
+      sm[i]        = esk_pkg::SmInactive;
+      pend[i]      = 1'b0;
+      en[i]        = 1'b0;
+      masked[i]    = 1'b0;
+      prev_rect[i] = 1'b0;
+      target[i]    = '0;
+    end
+    acfg   = '0;
+    locked = 1'b0;
+    outbox.delete();
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Domain tree and ownership
+  // ---------------------------------------------------------------------------------------------
+  function bit is_machine(int unsigned d);
+    return dom_machine[d];
+  endfunction
+
+  // a is a proper ancestor of o (a delegated the source on o's chain).
+  function bit is_ancestor(int unsigned a, int unsigned o);
+    int unsigned x;
+    x = o;
+    while (x != 0) begin
+      x = dom_parent[x];
+      if (x == a) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // The child of a on the path from a down to o (a a proper ancestor of o).
+  function int unsigned next_on_path(int unsigned a, int unsigned o);
+    int unsigned x;
+    x = o;
+    while (dom_parent[x] != a) x = dom_parent[x];
+    return x;
+  endfunction
+
+  function int unsigned child_index(int unsigned a, int unsigned c);
+    for (int unsigned k = 0; k < num_children[a]; k++) begin
+      if (children[a*num_dom+k] == c) return k;
+    end
+    return 0;
+  endfunction
+
+  function bit valid_src(int unsigned i);
+    return i >= 1 && i <= num_src;
+  endfunction
+
+  // The source number of a setipnum-style write: 0 (no source) when above NumSources.
+  function int unsigned src_num(logic [31:0] w);
+    return (w <= 32'(num_src)) ? int'(w) : 0;
+  endfunction
+
+  // Source i is owned by domain d and active.
+  function bit owned_active(int unsigned d, int unsigned i);
+    if (!valid_src(i)) return 1'b0;
+    return owner[i] == d && sm[i] != esk_pkg::SmInactive;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Rectified inputs and pending rules
+  // ---------------------------------------------------------------------------------------------
+  function bit is_level(logic [2:0] m);
+    return m == esk_pkg::SmLevel1 || m == esk_pkg::SmLevel0;
+  endfunction
+
+  function bit rect(int unsigned i);
+    case (sm[i])
+      esk_pkg::SmEdge1, esk_pkg::SmLevel1: return wire_in[i];
+      esk_pkg::SmEdge0, esk_pkg::SmLevel0: return !wire_in[i];
+      default:                             return 1'b0;
+    endcase
+  endfunction
+
+  // Level sources of direct-mode domains: pending equals the rectified input at all times.
+  function void follow_direct_levels();
+    for (int unsigned i = 1; i <= num_src; i++) begin
+      if (is_level(sm[i]) && !dm[owner[i]]) pend[i] = rect(i);
+    end
+  endfunction
+
+  // A setip/setipnum request of domain d for source i.
+  function void set_req(int unsigned d, int unsigned i);
+    if (!owned_active(d, i)) return;
+    if (is_level(sm[i])) begin
+      if (dm[d] && rect(i)) pend[i] = 1'b1;  // MSI mode: only while the input is high
+    end else begin
+      pend[i] = 1'b1;  // Detached, Edge1, Edge0
+    end
+  endfunction
+
+  // An in_clrip/clripnum request of domain d for source i.
+  function void clr_req(int unsigned d, int unsigned i);
+    if (!owned_active(d, i)) return;
+    if (is_level(sm[i]) && !dm[d]) return;  // direct mode: pending follows the input
+    pend[i] = 1'b0;
+  endfunction
+
+  function void en_req(int unsigned d, int unsigned i, bit value);
+    if (!owned_active(d, i)) return;
+    en[i] = value;
+  endfunction
+
+  // The synchronized input of source i changes to level.
+  function void wire_set(int unsigned i, bit level);
+    bit r;
+    if (!valid_src(i)) return;
+    wire_in[i] = level;
+    r          = rect(i);
+    if (is_level(sm[i])) begin
+      if (!dm[owner[i]]) pend[i] = r;
+      else if (r && !prev_rect[i]) pend[i] = 1'b1;
+      else if (!r) pend[i] = 1'b0;
+    end else if (sm[i] == esk_pkg::SmEdge1 || sm[i] == esk_pkg::SmEdge0) begin
+      if (r && !prev_rect[i]) pend[i] = 1'b1;
+    end
+    prev_rect[i] = r;
+    deliver();
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // sourcecfg
+  // ---------------------------------------------------------------------------------------------
+  // The source moves to a new owner (a delegation change): it is reset there.
+  function void move_source(int unsigned i, int unsigned new_owner, logic [2:0] new_sm);
+    owner[i]     = new_owner;
+    sm[i]        = new_sm;
+    pend[i]      = 1'b0;
+    en[i]        = 1'b0;
+    target[i]    = '0;
+    prev_rect[i] = rect(i);
+  endfunction
+
+  // Bits 31:11 of a sourcecfg write are not stored (register specification).
+  /* verilator lint_off UNUSEDSIGNAL */
+  function void write_sourcecfg(int unsigned d, int unsigned i, logic [31:0] w);
+    /* verilator lint_on UNUSEDSIGNAL */
+    int unsigned       o;
+    int unsigned       c;
+    int unsigned       new_owner;
+    logic        [2:0] new_sm;
+    o = owner[i];
+    if (d != o && !is_ancestor(d, o)) return;  // not on the source's chain
+    if (num_children[d] > 0 && w[10]) begin
+      c = int'(w[9:0]);
+      if (c >= num_children[d]) return;  // names no child
+      masked[i] = 1'b0;
+      new_owner = children[d*num_dom+c];
+      if (d != o && next_on_path(d, o) == new_owner) return;  // already delegated there
+      move_source(i, new_owner, esk_pkg::SmInactive);
+      return;
+    end
+    new_sm = w[2:0];
+    if (new_sm == esk_pkg::SmReserved2 || new_sm == esk_pkg::SmReserved3) begin
+      new_sm = esk_pkg::SmInactive;
+    end
+    masked[i] = 1'b0;
+    if (d != o) begin
+      move_source(i, d, new_sm);  // taken back with D = 0: the SM written
+      return;
+    end
+    if (new_sm == sm[i]) return;
+    sm[i]   = new_sm;
+    pend[i] = 1'b0;
+    if (new_sm == esk_pkg::SmInactive) begin
+      en[i]     = 1'b0;
+      target[i] = '0;
+    end
+    prev_rect[i] = rect(i);  // no edge from the mode change itself
+  endfunction
+
+  function logic [31:0] read_sourcecfg(int unsigned d, int unsigned i);
+    int unsigned o;
+    o = owner[i];
+    if (d == o) return 32'(sm[i]);
+    if (is_ancestor(d, o)) return 32'h400 | 32'(child_index(d, next_on_path(d, o)));
+    return '0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Targets
+  // ---------------------------------------------------------------------------------------------
+  function void write_target(int unsigned d, int unsigned i, logic [31:0] w);
+    if (!owned_active(d, i)) return;
+    if (dm[d]) begin
+      // Hart Index 31:18, Guest Index 17:12 (supervisor level only), EIID 10:0
+      target[i] = w & (is_machine(d) ? 32'hFFFC_07FF : 32'hFFFF_F7FF);
+    end else begin
+      // Hart Index 31:18, IPRIO 7:0 (0 is stored as 1)
+      target[i] = w & 32'hFFFC_00FF;
+      if (w[7:0] == 8'd0) target[i][0] = 1'b1;
+    end
+    masked[i] = 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // MSI formation, route check and delivery
+  // ---------------------------------------------------------------------------------------------
+  // Forms the MSI of domain d to hart index hi, guest g, identity eiid. Returns 0 when it fails
+  // the route check (an aperture address that names a file d may not reach, or a bad identity).
+  function bit form_msi(int unsigned d, logic [13:0] hi, logic [5:0] g, logic [10:0] eiid,
+                        output esk_model_msg_t msg);
+    int unsigned  hart;
+    int unsigned  file;
+    esk_ap_kind_e kind;
+    bit           supervisor;
+    supervisor   = !is_machine(d);
+    msg.addr     = esk_pkg::msi_address(acfg, supervisor, hi, g);
+    msg.data     = 32'(eiid);
+    msg.id       = int'(eiid);
+    kind         = map.decode(msg.addr, hart, file);
+    msg.hart     = hart;
+    msg.file     = file;
+    msg.internal = (kind != ApOutside);
+    if (kind == ApOutside) return 1'b1;
+    if (kind == ApHole) return 1'b0;
+    if (!dom_harts[d][hart]) return 1'b0;
+    if (supervisor == (file == esk_pkg::FileM)) return 1'b0;
+    if (eiid == 11'd0 || 32'(eiid) > num_ids) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function bit eligible(int unsigned i);
+    int unsigned o;
+    o = owner[i];
+    return sm[i] != esk_pkg::SmInactive && pend[i] && en[i] && ie[o] && dm[o] && !masked[i];
+  endfunction
+
+  // Sends every eligible source (the untimed model issues and commits at once).
+  function void deliver();
+    esk_model_msg_t msg;
+    for (int unsigned i = 1; i <= num_src; i++) begin
+      if (eligible(i)) begin
+        if (form_msi(owner[i], target[i][31:18], target[i][17:12], target[i][10:0], msg)) begin
+          pend[i] = 1'b0;
+          outbox.push_back(msg);
+        end else begin
+          masked[i] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  function void unmask_domain(int unsigned d);
+    for (int unsigned i = 1; i <= num_src; i++) begin
+      if (owner[i] == d) masked[i] = 1'b0;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Register access of domain d at offset off (4-byte aligned, below 0x8000)
+  // ---------------------------------------------------------------------------------------------
+  function void write_msiaddrcfg(int unsigned d, logic [14:0] off, logic [31:0] w);
+    if (d != 0 || locked) return;
+    case (off)
+      esk_pkg::AplicMmsiaddrcfg: acfg.m_ppn[31:0] = w;
+      esk_pkg::AplicMmsiaddrcfgh: begin
+        locked            = w[31];
+        acfg.hhxs         = w[28:24];
+        acfg.m_lhxs       = w[22:20];
+        acfg.hhxw         = w[18:16];
+        acfg.lhxw         = w[15:12];
+        acfg.m_ppn[43:32] = w[11:0];
+      end
+      esk_pkg::AplicSmsiaddrcfg: acfg.s_ppn[31:0] = w;
+      default: begin  // smsiaddrcfgh
+        acfg.s_lhxs       = w[22:20];
+        acfg.s_ppn[43:32] = w[11:0];
+      end
+    endcase
+    for (int unsigned i = 1; i <= num_src; i++) masked[i] = 1'b0;
+  endfunction
+
+  function logic [31:0] read_msiaddrcfg(int unsigned d, logic [14:0] off);
+    bit m_view;  // the machine-level registers are visible
+    bit l_bit;
+    m_view = (d == 0) || is_machine(d);
+    l_bit  = (d == 0) ? locked : 1'b1;
+    case (off)
+      esk_pkg::AplicMmsiaddrcfg: return m_view ? acfg.m_ppn[31:0] : '0;
+      esk_pkg::AplicMmsiaddrcfgh: begin
+        if (!m_view) return '0;
+        return {
+          l_bit, 2'b00, acfg.hhxs, 1'b0, acfg.m_lhxs, 1'b0, acfg.hhxw, acfg.lhxw, acfg.m_ppn[43:32]
+        };
+      end
+      esk_pkg::AplicSmsiaddrcfg: return acfg.s_ppn[31:0];
+      default:                   return {9'd0, acfg.s_lhxs, 8'd0, acfg.s_ppn[43:32]};
+    endcase
+  endfunction
+
+  // Bits 17:11 of a genmsi write are not stored (Busy is read only).
+  /* verilator lint_off UNUSEDSIGNAL */
+  function void write_genmsi(int unsigned d, logic [31:0] w);
+    /* verilator lint_on UNUSEDSIGNAL */
+    esk_model_msg_t msg;
+    // Busy is never set here: the untimed model commits the MSI at once.
+    if (!dm[d]) return;
+    genmsi_hart[d] = w[31:18];
+    genmsi_eiid[d] = w[10:0];
+    if (form_msi(d, w[31:18], 6'd0, w[10:0], msg)) outbox.push_back(msg);
+  endfunction
+
+  // Register offset ranges of the arrays (each register 4 bytes).
+  function bit in_range(logic [14:0] off, logic [14:0] first, logic [14:0] last);
+    return off >= first && off <= last;
+  endfunction
+
+  function void reg_write(int unsigned d, logic [14:0] off, logic [31:0] w);
+    int unsigned k;  // word of a setip-style array: off[6:2]
+    int unsigned i;  // source of a sourcecfg or target register: off[11:2]
+    k = 32'(off[6:2]);
+    i = 32'(off[11:2]);
+    if (off == esk_pkg::AplicDomaincfg) begin
+      ie[d] = w[8];
+      dm[d] = w[2];
+      unmask_domain(d);
+    end else if (in_range(off, esk_pkg::AplicSourcecfg, 15'h0FFC)) begin
+      if (valid_src(i)) write_sourcecfg(d, i, w);
+    end else if (in_range(off, esk_pkg::AplicMmsiaddrcfg, esk_pkg::AplicSmsiaddrcfgh)) begin
+      write_msiaddrcfg(d, off, w);
+    end else if (in_range(off, esk_pkg::AplicSetip, 15'h1C7C)) begin
+      for (int unsigned j = 0; j < 32; j++) if (w[j]) set_req(d, 32 * k + j);
+    end else if (off == esk_pkg::AplicSetipnum || off == esk_pkg::AplicSetipnumLe) begin
+      set_req(d, src_num(w));
+    end else if (off == esk_pkg::AplicSetipnumBe) begin
+      set_req(d, src_num(bswap32(w)));
+    end else if (in_range(off, esk_pkg::AplicInClrip, 15'h1D7C)) begin
+      for (int unsigned j = 0; j < 32; j++) if (w[j]) clr_req(d, 32 * k + j);
+    end else if (off == esk_pkg::AplicClripnum) begin
+      clr_req(d, src_num(w));
+    end else if (in_range(off, esk_pkg::AplicSetie, 15'h1E7C)) begin
+      for (int unsigned j = 0; j < 32; j++) if (w[j]) en_req(d, 32 * k + j, 1'b1);
+    end else if (off == esk_pkg::AplicSetienum) begin
+      en_req(d, src_num(w), 1'b1);
+    end else if (in_range(off, esk_pkg::AplicClrie, 15'h1F7C)) begin
+      for (int unsigned j = 0; j < 32; j++) if (w[j]) en_req(d, 32 * k + j, 1'b0);
+    end else if (off == esk_pkg::AplicClrienum) begin
+      en_req(d, src_num(w), 1'b0);
+    end else if (off == esk_pkg::AplicGenmsi) begin
+      write_genmsi(d, w);
+    end else if (in_range(off, esk_pkg::AplicTarget, 15'h3FFC)) begin
+      if (valid_src(i)) write_target(d, i, w);
+    end
+    // Everything else (reserved offsets, the IDC area until the IDCs are built) is ignored.
+    follow_direct_levels();
+    deliver();
+  endfunction
+
+  function logic [31:0] reg_read(int unsigned d, logic [14:0] off);
+    int unsigned        k;
+    int unsigned        i;
+    int unsigned        src;
+    logic        [31:0] v;
+    k = 32'(off[6:2]);
+    i = 32'(off[11:2]);
+    v = '0;
+    if (off == esk_pkg::AplicDomaincfg) begin
+      v = 32'h8000_0000 | {23'd0, ie[d], 5'd0, dm[d], 2'd0};
+    end else if (in_range(off, esk_pkg::AplicSourcecfg, 15'h0FFC)) begin
+      if (valid_src(i)) v = read_sourcecfg(d, i);
+    end else if (in_range(off, esk_pkg::AplicMmsiaddrcfg, esk_pkg::AplicSmsiaddrcfgh)) begin
+      v = read_msiaddrcfg(d, off);
+    end else if (in_range(
+            off, esk_pkg::AplicSetip, 15'h1C7C
+        ) || in_range(
+            off, esk_pkg::AplicInClrip, 15'h1D7C
+        ) || in_range(
+            off, esk_pkg::AplicSetie, 15'h1E7C
+        )) begin
+      for (int unsigned j = 0; j < 32; j++) begin
+        src = 32 * k + j;
+        if (owned_active(d, src)) begin
+          if (off < esk_pkg::AplicInClrip) v[j] = pend[src];
+          else if (off < esk_pkg::AplicSetie) v[j] = rect(src);
+          else v[j] = en[src];
+        end
+      end
+    end else if (off == esk_pkg::AplicGenmsi) begin
+      v = {genmsi_hart[d], 7'd0, genmsi_eiid[d]};
+    end else if (in_range(off, esk_pkg::AplicTarget, 15'h3FFC)) begin
+      if (owned_active(d, i)) v = target[i];
+    end
+    return v;
+  endfunction
+
+endclass

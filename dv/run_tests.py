@@ -1,0 +1,406 @@
+#!/usr/bin/env python3
+"""Test runner of `make test` (Python 3, standard library only).
+
+Test list (dv/tests.list): one test per line, '#' starts a comment,
+
+    <name> <top-module> <configs> <seeds> <filelist.f> [extra Verilator arguments...] [# comment]
+
+  configs  tensor, bringup, tensor,bringup, or - for a test that does not depend on the
+           configuration (it runs once, as configuration "any", whatever CONFIG is).
+  seeds    comma-separated positive integers (Verilator takes seed 0 as "pick one at random").
+  A -Wno-<rule> among the extra arguments needs its reason in a trailing '# ...' comment.
+  An extra argument that starts with '+' and is not +define+ or +incdir+ is a run-time
+  plusarg (for example +TEST=smoke), passed to every run of the test instead of Verilator.
+  Tests with the same top module, file list and Verilator arguments share one build.
+
+Build: once per distinct (top, file list, Verilator arguments) and configuration, in
+build/test/<first test's name>.<config>/, with
+    verilator --binary --timing --assert -Wall -Wno-fatal --x-initial unique --x-assign unique
+              -j <n> --top-module <top> -f <filelist.f> +define+ESK_DEFAULT_CFG=<constant>
+where <constant> is the configuration's esk_pkg constant (none for "any"). Up to four builds
+(nproc/2) run at a time, each with -j nproc/2. Paths are relative to the repository root, where
+every tool runs.
+
+Run: every seed, nproc/2 runs at a time (--jobs), from the repository root, as
+    build/test/<name>.<config>/sim +seed=<n> +verilator+rand+reset+2 +verilator+seed+<n>
+with a time limit (--timeout, default 300 s); the output goes to run.<seed>.log beside it.
+A run passes only if it exits with status 0, prints a line that is exactly PASS, and prints no
+line that starts with FAIL, %Error or %Fatal, also after a time stamp "[<time>] " as Verilator
+prints assertion failures. A time-out is a failure. A build error is one
+failure of that test and configuration, whose seeds then do not run.
+
+Known issues: README.md, section "## Known issues", lines "- test <name>[.<config>]: <reason>"
+(without .<config> the line covers every configuration). A failure of a listed test is
+reported XFAIL and does not make the runner fail; a listed run that passes is reported XPASS
+and counts as passed, and when every run under a line passed the runner says that the line can
+go. Other lines of the section (targets, features) are not read here.
+
+Output, in list order: one line per run, "PASS|FAIL|XFAIL|XPASS <name>.<config>.<seed>", with
+the reason and the log's last lines after a failure; the lines starting with "PERF " that the
+runs printed, also written to build/test/perf.txt; "XFAIL: k" and "XPASS: k"; and last
+"N passed, M failed", where M counts every failure, listed or not, so that none is hidden.
+The exit status is 0 only if no unlisted failure occurred and at least one run executed. A
+setup error (a bad list or known-issue line, an unknown test name, an empty selection, no
+Verilator) is reported and ends with "0 passed, 1 failed".
+"""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import shutil
+import signal
+import subprocess
+import sys
+import threading
+import time
+
+# Configuration name (make CONFIG=...) and the esk_pkg constant it selects.
+# lint/common.sh holds the same table.
+CONFIGS = {"tensor": "esk_pkg::EskCfgTensorArray", "bringup": "esk_pkg::EskCfgBringUp"}
+ANY = "any"  # configuration label of a configuration-independent test
+
+MIN_VERILATOR = (5, 52)
+VERILATOR_FLAGS = ["--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
+                   "--x-initial", "unique", "--x-assign", "unique"]
+NAME_RE = re.compile(r"^[A-Za-z_][A-Za-z0-9_]*$")
+KNOWN_RE = re.compile(r"^- test ([A-Za-z_][A-Za-z0-9_]*)(?:\.([A-Za-z0-9_]+))?: (\S.*)$")
+BAD_LINE_RE = re.compile(r"^(\[[^\]]*\] *)?(FAIL|%Error|%Fatal)")
+LOG_TAIL = 15  # lines of a failing log shown on the console
+
+_active = set()  # process groups still running, killed on interrupt
+_active_lock = threading.Lock()
+
+
+class SetupError(Exception):
+    pass
+
+
+def is_plusarg(arg):
+    return arg.startswith("+") and not arg.startswith(("+define+", "+incdir+"))
+
+
+class Test:
+    def __init__(self, name, top, configs, seeds, filelist, extra, lineno):
+        self.name, self.top, self.configs, self.seeds = name, top, configs, seeds
+        self.filelist, self.lineno = filelist, lineno
+        self.extra = [a for a in extra if not is_plusarg(a)]
+        self.plusargs = [a for a in extra if is_plusarg(a)]
+
+    def build_key(self, cfg):
+        return (self.top, self.filelist, tuple(self.extra), cfg)
+
+
+def parse_tests(path):
+    """Read the test list; raise SetupError on any line it cannot read."""
+    if not os.path.isfile(path):
+        raise SetupError(f"test list {path} not found")
+    tests, names = [], set()
+    with open(path, encoding="utf-8") as f:
+        for lineno, raw in enumerate(f, 1):
+            where = f"{path}:{lineno}"
+            if not raw.strip() or raw.lstrip().startswith("#"):
+                continue
+            parts = re.split(r"\s#", raw.rstrip("\n"), maxsplit=1)
+            code, comment = parts[0], (parts[1] if len(parts) > 1 else "")
+            try:
+                fields = shlex.split(code)
+            except ValueError as e:
+                raise SetupError(f"{where}: {e}")
+            if len(fields) < 5:
+                raise SetupError(f"{where}: expected <name> <top> <configs> <seeds> <filelist.f>")
+            name, top, cfgs, seeds, filelist, extra = *fields[:5], fields[5:]
+            if not NAME_RE.match(name) or not NAME_RE.match(top):
+                raise SetupError(f"{where}: test and top-module names must be identifiers")
+            if name in names:
+                raise SetupError(f"{where}: test {name} is listed twice")
+            names.add(name)
+            if cfgs == "-":
+                configs = [ANY]
+            else:
+                configs = cfgs.split(",")
+                if any(c not in CONFIGS for c in configs) or len(set(configs)) != len(configs):
+                    raise SetupError(f"{where}: configs must be tensor, bringup, "
+                                     "tensor,bringup or -")
+            try:
+                seed_list = [int(s) for s in seeds.split(",")]
+            except ValueError:
+                raise SetupError(f"{where}: seeds must be a comma list of integers")
+            if any(s <= 0 for s in seed_list) or len(set(seed_list)) != len(seed_list):
+                raise SetupError(f"{where}: seeds must be distinct positive integers")
+            for arg in extra:
+                if arg.startswith("-Wno-") and not comment.strip():
+                    raise SetupError(f"{where}: {arg} needs its reason in a trailing '# ' comment")
+                if "march=native" in arg:
+                    raise SetupError(f"{where}: -march=native is not allowed")
+            tests.append(Test(name, top, configs, seed_list, filelist, extra, lineno))
+    return tests
+
+
+def parse_known_issues(path):
+    """Return {(name, config or None): reason} from the README's Known issues section."""
+    if not os.path.isfile(path):
+        raise SetupError(f"{path} not found (its '## Known issues' section lists failing tests)")
+    known, in_section, found = {}, False, False
+    with open(path, encoding="utf-8") as f:
+        for lineno, raw in enumerate(f, 1):
+            line = raw.rstrip()
+            if re.match(r"^#{1,2} ", line):
+                in_section = line == "## Known issues"
+                found = found or in_section
+                continue
+            if not in_section or not line.startswith("- test"):
+                continue
+            m = KNOWN_RE.match(line)
+            if not m or (m.group(2) is not None and m.group(2) not in list(CONFIGS) + [ANY]):
+                raise SetupError(f"{path}:{lineno}: cannot read known issue '{line}' "
+                                 "(form: '- test <name>[.<config>]: <reason>')")
+            known[(m.group(1), m.group(2))] = m.group(3)
+    if not found:
+        raise SetupError(f"{path} has no '## Known issues' section")
+    return known
+
+
+def run_logged(cmd, cwd, log_path, timeout):
+    """Run cmd with its output in log_path; return (exit status or None on time-out, seconds)."""
+    start = time.monotonic()
+    with open(log_path, "wb") as log:
+        proc = subprocess.Popen(cmd, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+                                stdin=subprocess.DEVNULL, start_new_session=True)
+        with _active_lock:
+            _active.add(proc.pid)
+        try:
+            status = proc.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            status = None
+        finally:
+            with _active_lock:
+                _active.discard(proc.pid)
+    return status, time.monotonic() - start
+
+
+def log_tail(path, n=LOG_TAIL):
+    try:
+        with open(path, encoding="utf-8", errors="replace") as f:
+            lines = f.read().splitlines()
+    except OSError:
+        return []
+    return ["    | " + line[:200] for line in lines[-n:]]
+
+
+class Runner:
+    def __init__(self, args, root):
+        self.args, self.root = args, root
+        self.build_dir = os.path.abspath(args.build_dir)
+        nproc = len(os.sched_getaffinity(0)) if hasattr(os, "sched_getaffinity") \
+            else (os.cpu_count() or 1)
+        self.run_jobs = args.jobs or max(1, nproc // 2)
+        # Small test benches build mostly serially, a top-level build compiles many files in
+        # parallel: a few builds at once, each with -j nproc/2, keep the cores busy both ways.
+        self.build_workers = min(4, max(1, nproc // 2))
+        self.build_jobs = max(1, nproc // 2)
+        self.build_pool = concurrent.futures.ThreadPoolExecutor(self.build_workers)
+        self.run_pool = concurrent.futures.ThreadPoolExecutor(self.run_jobs)
+        self.shared = {}  # build key: future of the one build of that key
+        self.shared_lock = threading.Lock()
+
+    def build(self, test, cfg):
+        """Build one test for one configuration (or reuse the build of an earlier test with the
+        same key), then queue its seeds. Returns (error or None, seconds, log path,
+        [(seed, future)])."""
+        with self.shared_lock:
+            first = self.shared.get(test.build_key(cfg))
+            if first is None:
+                first = self.shared[test.build_key(cfg)] = concurrent.futures.Future()
+                owner = True
+            else:
+                owner = False
+        if not owner:
+            error, secs, log, work = first.result()
+        else:
+            try:
+                error, secs, log, work = self.compile(test, cfg)
+            except Exception as e:  # an unexpected failure must not hang the tests sharing it
+                error, secs, log, work = f"build crashed: {e}", 0.0, None, None
+            first.set_result((error, secs, log, work))
+        if error:
+            return error, secs, log, []
+        runs = [(seed, self.run_pool.submit(self.run, work, seed, test))
+                for seed in test.seeds]
+        return None, secs, log, runs
+
+    def compile(self, test, cfg):
+        """Verilate and compile; return (error or None, seconds, log path, build folder)."""
+        work = os.path.join(self.build_dir, f"{test.name}.{cfg}")
+        os.makedirs(work, exist_ok=True)
+        for old in os.listdir(work):
+            if old == "sim" or (old.startswith("run.") and old.endswith(".log")):
+                os.remove(os.path.join(work, old))
+        log = os.path.join(work, "build.log")
+        if not os.path.isfile(os.path.join(self.root, test.filelist)):
+            with open(log, "w") as f:
+                f.write(f"file list {test.filelist} not found\n")
+            return f"file list {test.filelist} not found", 0.0, log, work
+        cmd = ["verilator"] + VERILATOR_FLAGS + [
+            "-j", str(self.build_jobs), "--top-module", test.top,
+            "--Mdir", work, "-o", "sim", "-f", test.filelist]
+        if cfg != ANY:
+            cmd.append(f"+define+ESK_DEFAULT_CFG={CONFIGS[cfg]}")
+        cmd += test.extra
+        status, secs = run_logged(cmd, self.root, log, self.args.build_timeout)
+        if status is None:
+            return f"build timed out after {self.args.build_timeout} s", secs, log, work
+        if status != 0 or not os.path.isfile(os.path.join(work, "sim")):
+            return f"build error (exit status {status})", secs, log, work
+        return None, secs, log, work
+
+    def run(self, work, seed, test):
+        """Run one seed; return (reason of failure or None, seconds, log path, PERF lines)."""
+        log = os.path.join(work, f"run.{test.name}.{seed}.log")
+        cmd = [os.path.join(work, "sim"), f"+seed={seed}", "+verilator+rand+reset+2",
+               f"+verilator+seed+{seed}"] + test.plusargs
+        status, secs = run_logged(cmd, self.root, log, self.args.timeout)
+        with open(log, encoding="utf-8", errors="replace") as f:
+            lines = f.read().splitlines()
+        perf = [line for line in lines if line.startswith("PERF ")]
+        bad = next((line for line in lines if BAD_LINE_RE.match(line)), None)
+        if status is None:
+            reason = f"timed out after {self.args.timeout} s"
+        elif status < 0:
+            reason = f"killed by signal {-status}"
+        elif status != 0:
+            reason = f"exit status {status}" + (f": {bad[:160]}" if bad else "")
+        elif bad:
+            reason = bad[:160]
+        elif not any(line.rstrip() == "PASS" for line in lines):
+            reason = "no PASS line"
+        else:
+            reason = None
+        return reason, secs, log, perf
+
+
+def main():
+    root = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
+    ap = argparse.ArgumentParser(description=__doc__.split("\n")[0])
+    ap.add_argument("--config", default="all", help="tensor, bringup or all (default)")
+    ap.add_argument("--tests", default="", help="comma list of test names (default: all)")
+    ap.add_argument("--list", default=os.path.join(root, "dv", "tests.list"))
+    ap.add_argument("--readme", default=os.path.join(root, "README.md"))
+    ap.add_argument("--build-dir", default=os.path.join(root, "build", "test"))
+    ap.add_argument("--timeout", type=int, default=300, help="seconds per run (default 300)")
+    ap.add_argument("--build-timeout", type=int, default=1800, help="seconds per build")
+    ap.add_argument("--jobs", type=int, default=0, help="parallel runs (default nproc/2)")
+    args = ap.parse_args()
+
+    try:
+        if args.config not in ("all", *CONFIGS):
+            raise SetupError(f"unknown CONFIG '{args.config}' (use tensor, bringup or all)")
+        verilator = shutil.which("verilator")
+        if verilator is None:
+            raise SetupError("verilator is not on PATH")
+        version = subprocess.run(["verilator", "--version"], capture_output=True, text=True,
+                                 stdin=subprocess.DEVNULL).stdout.strip()
+        m = re.match(r"Verilator (\d+)\.(\d+)", version)
+        if not m or (int(m.group(1)), int(m.group(2))) < MIN_VERILATOR:
+            raise SetupError(f"{verilator} is '{version}'; Verilator 5.052 or later is needed")
+        tests = parse_tests(args.list)
+        known = parse_known_issues(args.readme)
+        names = {t.name for t in tests}
+        for (name, _cfg) in known:
+            if name not in names:
+                print(f"WARNING: known issue names test {name}, which is not in {args.list}")
+        wanted = [n for n in args.tests.split(",") if n]
+        unknown = [n for n in wanted if n not in names]
+        if unknown:
+            raise SetupError(f"unknown test(s): {', '.join(unknown)}")
+        selected = [(t, c) for t in tests if not wanted or t.name in wanted
+                    for c in t.configs if c == ANY or args.config in ("all", c)]
+        if not selected:
+            raise SetupError("no test selected")
+    except SetupError as e:
+        print(f"ERROR: {e}")
+        print("0 passed, 1 failed")
+        return 1
+
+    runner = Runner(args, root)
+    print(version, flush=True)
+    print(f"test: {len(selected)} builds, {sum(len(t.seeds) for t, _ in selected)} runs; "
+          f"builds {runner.build_workers} at a time with -j {runner.build_jobs}, "
+          f"{runner.run_jobs} runs at a time; CONFIG={args.config}", flush=True)
+    builds = [(t, c, runner.build_pool.submit(runner.build, t, c)) for t, c in selected]
+
+    counts = {"PASS": 0, "FAIL": 0, "XFAIL": 0, "XPASS": 0}
+    executed, perf_lines = 0, []
+    by_issue = {}  # known-issue key: [runs passed, runs or builds failed]
+
+    def report(status, ident, detail, log, key=None):
+        counts[status] += 1
+        if key is not None:
+            by_issue.setdefault(key, [0, 0])[0 if status == "XPASS" else 1] += 1
+        line = f"{status} {ident}" + (f": {detail}" if detail else "")
+        if status == "XPASS":
+            line = f"*** {line} (listed in Known issues) ***"
+        print(line, flush=True)
+        if status in ("FAIL", "XFAIL") and log:
+            print("\n".join(log_tail(log) + [f"    log: {os.path.relpath(log, root)}"]),
+                  flush=True)
+
+    for test, cfg, fut in builds:
+        ident = f"{test.name}.{cfg}"
+        key = next((k for k in ((test.name, cfg), (test.name, None)) if k in known), None)
+        listed = known.get(key)
+        error, secs, blog, runs = fut.result()
+        if error:
+            detail = error + (f" (known issue: {listed})" if listed else "")
+            report("XFAIL" if listed else "FAIL", ident, detail, blog, key)
+            continue
+        print(f"BUILD {ident} ({secs:.0f} s)", flush=True)
+        for seed, rfut in runs:
+            reason, secs, rlog, perf = rfut.result()
+            executed += 1
+            perf_lines += [f"{ident}.{seed}: {p}" for p in perf]
+            if reason is None:
+                report("XPASS" if listed else "PASS", f"{ident}.{seed}", f"{secs:.0f} s", None,
+                       key)
+            else:
+                detail = reason + (f" (known issue: {listed})" if listed else "")
+                report("XFAIL" if listed else "FAIL", f"{ident}.{seed}", detail, rlog, key)
+
+    runner.build_pool.shutdown()
+    runner.run_pool.shutdown()
+    os.makedirs(runner.build_dir, exist_ok=True)
+    perf_path = os.path.join(runner.build_dir, "perf.txt")
+    with open(perf_path, "w", encoding="utf-8") as f:
+        f.write("".join(p + "\n" for p in perf_lines))
+    if perf_lines:
+        print(f"Performance (also in {os.path.relpath(perf_path, root)}):")
+        print("\n".join("  " + p for p in perf_lines))
+    if executed == 0:
+        print("ERROR: no simulation ran")
+    for (name, cfg), (npass, nfail) in by_issue.items():
+        if nfail == 0:
+            line = f"- test {name}" + (f".{cfg}" if cfg else "")
+            print(f"*** XPASS: every selected run under the known issue '{line}' passed: "
+                  "the line can go once every configuration and seed passes ***")
+    print(f"XFAIL: {counts['XFAIL']}")
+    print(f"XPASS: {counts['XPASS']}")
+    print(f"{counts['PASS'] + counts['XPASS']} passed, {counts['FAIL'] + counts['XFAIL']} failed")
+    return 0 if counts["FAIL"] == 0 and executed > 0 else 1
+
+
+if __name__ == "__main__":
+    try:
+        sys.exit(main())
+    except KeyboardInterrupt:
+        with _active_lock:
+            for pgid in list(_active):
+                try:
+                    os.killpg(pgid, signal.SIGKILL)
+                except OSError:
+                    pass
+        print("interrupted")
+        print("0 passed, 1 failed")
+        sys.exit(130)
