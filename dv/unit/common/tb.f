@@ -1,0 +1,5 @@
+// Common-cell testbenches: the shared package, and the common cells found by module name in
+// rtl/common/ (one module per file, named after it). Each test in dv/tests.list adds its own
+// testbench file. Paths are relative to the repository root.
+-f rtl/pkg/pkg.f
+-y rtl/common

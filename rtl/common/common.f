@@ -1,0 +1,11 @@
+rtl/common/esk_first_set.sv
+rtl/common/esk_sync.sv
+rtl/common/esk_rst_sync.sv
+rtl/common/esk_clk_gate.sv
+rtl/common/esk_ram_sp.sv
+rtl/common/esk_fifo.sv
+rtl/common/esk_rr_arb.sv
+rtl/common/esk_credit_cnt.sv
+rtl/common/esk_cdc_req_rsp_src.sv
+rtl/common/esk_cdc_req_rsp_dst.sv
+rtl/common/esk_cdc_req_rsp.sv

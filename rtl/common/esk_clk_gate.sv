@@ -1,0 +1,44 @@
+`default_nettype none
+// esk_clk_gate: clock gate technology wrapper (integrated clock gate behaviour).
+//
+// Function: clk_o follows clk_i while the enable (en_i | test_en_i) is high and stays low while
+// it is low. The enable is captured by a latch that is transparent while clk_i is low and holds
+// while clk_i is high, so a change of en_i during the high phase cannot cut or stretch a pulse:
+// clk_o = clk_i & enable latched at the last rising edge of clk_i.
+// This latch is the only intended latch in the design: a latch found anywhere else is a defect.
+// Latency: en_i set up before a rising edge of clk_i gates that edge (the same setup rule as a
+// flop's D input); clk_o has no clock cycle of delay.
+// test_en_i: forces the clock on in scan test; tie to zero outside test.
+// Constraints: en_i and test_en_i are timed like flop inputs: setup to the rising edge of clk_i,
+// where the latch closes, and hold after it (the clock-gating check of an ICG cell).
+// Handshakes: none.
+module esk_clk_gate (
+    // Free-running clock
+    input  logic clk_i,
+    // Functional enable, from the clk_i domain
+    input  logic en_i,
+    // Scan test enable, forces the clock on
+    input  logic test_en_i,
+    // Gated clock
+    output logic clk_o
+);
+
+  logic en_latched;
+
+  // Transparent while clk_i is low: the enable is stable during the whole high phase.
+  always_latch begin : p_en_latch
+    if (!clk_i) begin
+      en_latched = en_i | test_en_i;
+    end
+  end
+
+  assign clk_o = clk_i & en_latched;
+
+`ifndef SYNTHESIS
+  // The enable is known at every rising edge: an unknown enable would give an unknown clock.
+  a_enable_known :
+  assert property (@(posedge clk_i) !$isunknown(en_i | test_en_i));
+`endif
+
+endmodule
+`default_nettype wire

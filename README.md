@@ -81,7 +81,6 @@ One line each for a failing test, a missed target and a feature not yet built. A
 is written `- test <name>[.<config>]: <reason>`; `make test` reports it as XFAIL and does not
 fail on it.
 
-- test tb_esk_sync: seeds 2 and 3 fail (Width 4, Stages 3: output 4'ha, expected 4'hb); cause not found yet
 
 ## Repository layout
 
