@@ -377,19 +377,23 @@ Wired inputs and the gating transition
   detached) and detects a rising rectified edge against the previous sample. This path is what the
   14-cycle budget below uses.
 * Fabric clock gated (deep idle): the always-on slice samples every input through its own
-  two-flop synchronizer at 100 MHz and records, per source, a sticky "event seen" bit (a rising
-  rectified edge relative to the fabric's frozen last sample, or a high rectified level for level
-  modes) and raises activity (QACTIVE and the wake logic) from the OR of these bits in its third
-  cycle. The fabric's sample registers and the source modes are static while the clock is gated,
-  so the always-on slice reads them through ``esk_sync`` without a race.
+  two-flop synchronizer at 100 MHz and counts, per source, the transitions it sees (0, 1, or 2
+  and more, saturating), starting from the fabric's frozen last sample. It raises activity
+  (QACTIVE and the wake logic) from the OR over active sources of "a transition seen" in its
+  third cycle. The fabric's sample registers and the per-source active flags are static while
+  the fabric clock is stopped, so the always-on slice reads them through ``esk_sync`` without a
+  race.
 * Handover on exit: after the fabric clock restarts, the power controller freezes the always-on
-  recorders; the fabric takes the frozen event bits into the pending state once, loads each edge
-  detector's previous-sample register with the always-on slice's last sample, and only then
-  resumes its own detection. An edge before the freeze is counted by the always-on slice only; an
-  edge after it changes the fabric's sample relative to the loaded value and is counted by the
-  fabric only. No edge is counted twice.
-* Handover on entry: the always-on recorders start from the fabric's frozen samples, so an edge
-  after the fabric's last sample is seen by the always-on slice.
+  counters; the fabric reads the frozen counts and last samples (static, through ``esk_sync``)
+  and, in one cycle, turns them into rises: for an edge mode a rising rectified edge happened if
+  two or more transitions were seen, or one transition ending at a rectified 1; for a level mode
+  if the final rectified value is 1 and either the frozen one was 0 or two or more transitions
+  were seen. In the same cycle each edge detector's reference is loaded with the always-on
+  slice's last sample, and the fabric's own detection resumes from it. A transition before the
+  freeze is counted by the always-on slice only; one after it changes the fabric's sample
+  relative to the loaded reference and is counted by the fabric only. No edge is counted twice.
+* Handover on entry: the counters start from the fabric's frozen samples, so a transition after
+  the fabric's last sample is counted by the always-on slice.
 * Stated limit: while the block enters, stays in or leaves deep idle, an edge-sensitive input must
   hold each level for at least four always-on periods (40 ns) to be seen; a shorter pulse in that
   time may be missed. While the fabric clock runs, a level held for two fabric cycles is seen.
