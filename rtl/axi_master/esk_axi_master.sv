@@ -1,0 +1,414 @@
+`default_nettype none
+// esk_axi_master: AXI4 64-bit manager that sends external MSIs, one single-beat write each.
+//
+// Function: each message takes the lowest free of Cfg.AxiMstOutstanding AXI IDs (ID i is slot
+// i, which records the message tag) and pushes one AW entry and one W entry into two registered
+// two-entry FIFOs, which drive AW and W independently. AW: the MSI address, AWLEN 0, AWSIZE 4
+// bytes, INCR. W: the 32-bit MSI data in both halves of the 64-bit lane, WSTRB 0x0F or 0xF0 by
+// address bit 2, WLAST 1. BREADY is always high; a B frees its ID and raises the done bit of the
+// slot's tag. An SLVERR or DECERR response completes the message the same way and raises
+// error_o with the done bit: the message is dropped, never retried. EXOKAY counts as OKAY. A B
+// whose ID is not outstanding is ignored. AR and R are never used (ar_valid low, r_ready high).
+// Latency: message accepted in t: aw_valid and w_valid in t + 1. B handshake in t: done_o and
+// error_o in t + 1 for one cycle; the ID is free for a message in t + 1.
+// Handshakes: msg valid/ready, msg_ready_o from registers only (a free ID, room in both FIFOs),
+// one message per cycle. AXI4 rules of "AMBA AXI and ACE Protocol Specification": AW and W
+// valid and payload come from registers and hold until ready; W beats in AW order; IDs distinct
+// among outstanding writes. done_o and error_o are valid-only.
+module esk_axi_master #(
+    parameter esk_pkg::esk_cfg_t Cfg = esk_pkg::EskCfgTensorArray,
+    parameter type axi_req_t = esk_pkg::axi_req_t,
+    parameter type axi_rsp_t = esk_pkg::axi_rsp_t,
+    parameter type msg_t = logic,  // esk_msg_t of `ESK_TYPEDEF_ALL(Cfg)
+    // Derived, do not override: the notifier's tag space.
+    localparam int unsigned MsiInFlight = Cfg.MsiInFlight
+) (
+    input  logic                       clk_i,
+    // Also read by the assertions' disable iff, which Verilator counts as a synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                       rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // External messages from the router and their completion
+    input  msg_t                       msg_i,
+    input  logic                       msg_valid_i,
+    output logic                       msg_ready_o,  // from registers
+    output logic     [MsiInFlight-1:0] done_o,       // bit t: message tagged t completed
+    // AXI4 manager, 64-bit
+    output axi_req_t                   axi_req_o,
+    input  axi_rsp_t                   axi_rsp_i,
+    // Status
+    output logic                       error_o,      // one cycle: the completed message was dropped
+    output logic                       idle_o        // no message accepted and not yet completed
+);
+
+  localparam int unsigned NumIds = Cfg.AxiMstOutstanding;
+  localparam int unsigned IdxW = esk_pkg::bits_for(NumIds);
+  localparam int unsigned TagW = esk_pkg::msi_tag_w(Cfg);
+  localparam int unsigned AxiIdW = esk_pkg::AxiIdW;
+  localparam int unsigned AxiDataW = esk_pkg::AxiDataW;
+  localparam int unsigned AxiStrbW = esk_pkg::AxiStrbW;
+  localparam int unsigned MsiDataW = 32;
+  // AW and W FIFOs: two entries keep one message per cycle with registered readies.
+  localparam int unsigned QueueDepth = 2;
+  localparam int unsigned QueueCntW = $clog2(QueueDepth + 1);
+  // Fixed AW attributes: one beat of 4 bytes, INCR; device non-bufferable (AWCACHE 0000, so the
+  // B response comes from the endpoint that takes the MSI); unprivileged, secure, data access
+  // (AWPROT 000); normal access (AWLOCK 0); no QoS.
+  localparam logic [7:0] AwLen = 8'd0;
+  localparam logic [2:0] AwSize = 3'd2;
+  localparam logic [3:0] AwCache = 4'b0000;
+  localparam logic [2:0] AwProt = 3'b000;
+  localparam logic [3:0] AwQos = 4'd0;
+  // Write strobes of the low and the high 32-bit half of the 64-bit lane.
+  localparam logic [AxiStrbW-1:0] StrbLow = 8'h0F;
+  localparam logic [AxiStrbW-1:0] StrbHigh = 8'hF0;
+  // Address bit that selects the half: the beat is 8 bytes wide.
+  localparam int unsigned HalfBit = 2;
+
+  // One AW entry and one W entry per message.
+  typedef struct packed {
+    logic [IdxW-1:0]    id;
+    esk_pkg::axi_addr_t addr;
+  } aw_entry_t;
+  typedef struct packed {
+    logic [MsiDataW-1:0] data;
+    logic                high;  // address bit 2: the high half of the lane
+  } w_entry_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // ID slots and acceptance
+  // ---------------------------------------------------------------------------------------------
+  logic [NumIds-1:0]           busy_d;
+  logic [NumIds-1:0]           busy_q;
+  logic [NumIds-1:0][TagW-1:0] tag_q;
+  logic                        free_valid;
+  logic [  IdxW-1:0]           free_idx;
+  logic [NumIds-1:0]           free_onehot;
+  logic                        aw_push_ready;
+  logic                        w_push_ready;
+  logic                        accept;
+
+  // Lowest free ID: a first-set tree over the idle slots (registers).
+  esk_first_set #(
+      .Width(NumIds)
+  ) i_free_id (
+      .in_i    (~busy_q),
+      .valid_o (free_valid),
+      .idx_o   (free_idx),
+      .onehot_o(free_onehot)
+  );
+
+  assign msg_ready_o = free_valid & aw_push_ready & w_push_ready;
+  assign accept      = msg_valid_i & msg_ready_o;
+
+  // ---------------------------------------------------------------------------------------------
+  // AW and W FIFOs
+  // ---------------------------------------------------------------------------------------------
+  aw_entry_t                 aw_push;
+  aw_entry_t                 aw_head;
+  logic                      aw_head_valid;
+  logic                      aw_pop;
+  logic      [QueueCntW-1:0] aw_count;
+  w_entry_t                  w_push;
+  w_entry_t                  w_head;
+  logic                      w_head_valid;
+  logic                      w_pop;
+  logic      [QueueCntW-1:0] w_count;
+
+  always_comb begin : p_push_entries
+    aw_push      = '0;
+    aw_push.id   = free_idx;
+    aw_push.addr = msg_i.addr;
+    w_push       = '0;
+    w_push.data  = msg_i.data;
+    w_push.high  = msg_i.addr[HalfBit];
+  end
+
+  esk_fifo #(
+      .Depth      (QueueDepth),
+      .data_t     (aw_entry_t),
+      .FallThrough(1'b0)
+  ) i_aw_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(accept),
+      .push_ready_o(aw_push_ready),
+      .push_data_i (aw_push),
+      .pop_valid_o (aw_head_valid),
+      .pop_ready_i (aw_pop),
+      .pop_data_o  (aw_head),
+      .count_o     (aw_count)
+  );
+
+  esk_fifo #(
+      .Depth      (QueueDepth),
+      .data_t     (w_entry_t),
+      .FallThrough(1'b0)
+  ) i_w_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(accept),
+      .push_ready_o(w_push_ready),
+      .push_data_i (w_push),
+      .pop_valid_o (w_head_valid),
+      .pop_ready_i (w_pop),
+      .pop_data_o  (w_head),
+      .count_o     (w_count)
+  );
+
+  assign aw_pop = axi_rsp_i.aw_ready;
+  assign w_pop  = axi_rsp_i.w_ready;
+
+  // ---------------------------------------------------------------------------------------------
+  // AXI request: AW and W from the FIFO heads, B always taken, AR and R unused
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : p_axi_req
+    axi_req_o          = '0;
+    axi_req_o.aw.id    = AxiIdW'(aw_head.id);
+    axi_req_o.aw.addr  = aw_head.addr;
+    axi_req_o.aw.len   = AwLen;
+    axi_req_o.aw.size  = AwSize;
+    axi_req_o.aw.burst = esk_pkg::AxiBurstIncr;
+    axi_req_o.aw.lock  = 1'b0;
+    axi_req_o.aw.cache = AwCache;
+    axi_req_o.aw.prot  = AwProt;
+    axi_req_o.aw.qos   = AwQos;
+    axi_req_o.aw_valid = aw_head_valid;
+    axi_req_o.w.data   = {(AxiDataW / MsiDataW) {w_head.data}};
+    axi_req_o.w.strb   = w_head.high ? StrbHigh : StrbLow;
+    axi_req_o.w.last   = 1'b1;
+    axi_req_o.w_valid  = w_head_valid;
+    axi_req_o.b_ready  = 1'b1;
+    axi_req_o.ar_valid = 1'b0;
+    axi_req_o.r_ready  = 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // B: free the ID, complete the message, flag an error response
+  // ---------------------------------------------------------------------------------------------
+  logic [       IdxW-1:0] b_idx;
+  logic                   b_id_in_range;
+  logic                   b_match;
+  logic [     NumIds-1:0] b_onehot;
+  logic [       TagW-1:0] b_tag;
+  logic [MsiInFlight-1:0] done_d;
+  logic [MsiInFlight-1:0] done_q;
+  logic                   error_d;
+  logic                   error_q;
+
+  assign b_idx         = IdxW'(axi_rsp_i.b.id);
+  // The ID names a slot: no bit above the slot index, and below NumIds.
+  assign b_id_in_range = (32'(axi_rsp_i.b.id) < NumIds);
+
+  always_comb begin : p_b_decode
+    b_onehot = '0;
+    b_match  = 1'b0;
+    b_tag    = '0;
+    if (axi_rsp_i.b_valid && b_id_in_range) begin
+      b_onehot[b_idx] = 1'b1;
+      b_match         = busy_q[b_idx];
+      b_tag           = tag_q[b_idx];
+    end
+  end
+
+  always_comb begin : p_done_next
+    done_d  = '0;
+    error_d = 1'b0;
+    if (b_match) begin
+      done_d[b_tag] = 1'b1;
+      // SLVERR (10) or DECERR (11): completed, dropped, reported.
+      error_d       = axi_rsp_i.b.resp[1];
+    end
+  end
+
+  // A slot is taken by an accepted message and freed by its B; the free ID is chosen from
+  // busy_q, so a slot freed in this cycle is not reused before the next.
+  always_comb begin : p_busy_next
+    busy_d = busy_q;
+    if (b_match) begin
+      busy_d = busy_d & ~b_onehot;
+    end
+    if (accept) begin
+      busy_d = busy_d | free_onehot;
+    end
+  end
+
+  // The read channels are never used.
+  logic unused_read;
+  assign unused_read = ^{axi_rsp_i.ar_ready, axi_rsp_i.r, axi_rsp_i.r_valid};
+
+  assign done_o      = done_q;
+  assign error_o     = error_q;
+  // Registers only. A message in a FIFO holds its slot, so busy_q covers the FIFOs.
+  assign idle_o      = ~|busy_q & ~|done_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_ctrl_regs
+    if (!rst_ni) begin
+      busy_q  <= '0;
+      done_q  <= '0;
+      error_q <= 1'b0;
+    end else begin
+      busy_q  <= busy_d;
+      done_q  <= done_d;
+      error_q <= error_d;
+    end
+  end
+
+  // Datapath: a slot's tag is written when the slot is taken.
+  always_ff @(posedge clk_i) begin : p_tag_regs
+    for (int unsigned i = 0; i < NumIds; i++) begin
+      if (accept && free_onehot[i]) begin
+        tag_q[i] <= msg_i.tag;
+      end
+    end
+  end
+
+  initial begin : p_param_check
+    if (esk_pkg::cfg_error(Cfg) != "") begin
+      $fatal(1, "esk_axi_master %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    end
+    if (NumIds > (1 << AxiIdW)) begin
+      $fatal(1, "esk_axi_master %m: AxiMstOutstanding exceeds the AXI ID space");
+    end
+    if ($bits(
+            msg_i.tag
+        ) != TagW || $bits(
+            msg_i.addr
+        ) != esk_pkg::AxiAddrW || $bits(
+            msg_i.data
+        ) != MsiDataW) begin
+      $fatal(1, "esk_axi_master %m: msg_t does not match the configuration");
+    end
+    if ($bits(axi_req_o.w.data) != AxiDataW || $bits(axi_req_o.aw.id) != AxiIdW) begin
+      $fatal(1, "esk_axi_master %m: axi_req_t must be the 64-bit AXI4 request");
+    end
+  end
+
+  // verilog_format: off
+`ifndef SYNTHESIS
+  // Checker state per slot: its AW and its W have been sent. W carries no ID; the W beats leave
+  // in acceptance order, so a queue of slot numbers in acceptance order names each W beat.
+  logic [NumIds-1:0] aw_sent_q;
+  logic [NumIds-1:0] w_sent_q;
+  logic [IdxW-1:0]   w_slot;
+  logic              w_slot_valid;
+  logic              w_order_ready;
+  logic [QueueCntW:0] w_order_count;
+  logic              aw_fire;
+  logic              w_fire;
+
+  assign aw_fire = axi_req_o.aw_valid && axi_rsp_i.aw_ready;
+  assign w_fire  = axi_req_o.w_valid && axi_rsp_i.w_ready;
+
+  esk_fifo #(
+      .Depth      (2 * QueueDepth),
+      .data_t     (logic [IdxW-1:0]),
+      .FallThrough(1'b0)
+  ) i_w_order (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(accept),
+      .push_ready_o(w_order_ready),
+      .push_data_i (free_idx),
+      .pop_valid_o (w_slot_valid),
+      .pop_ready_i (w_fire),
+      .pop_data_o  (w_slot),
+      .count_o     (w_order_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_sent_check
+    if (!rst_ni) begin
+      aw_sent_q <= '0;
+      w_sent_q  <= '0;
+    end else begin
+      if (b_match) begin
+        aw_sent_q[b_idx] <= 1'b0;
+        w_sent_q[b_idx]  <= 1'b0;
+      end
+      if (aw_fire) begin
+        aw_sent_q[aw_head.id] <= 1'b1;
+      end
+      if (w_fire) begin
+        w_sent_q[w_slot] <= 1'b1;
+      end
+    end
+  end
+
+  default clocking cb_assert @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // Router handshake: valid held and payload stable until ready; external messages only, with
+  // a 4-byte-aligned address (an MSI address is page aligned).
+  a_msg_stable :
+  assert property (msg_valid_i && !msg_ready_o |=> msg_valid_i && $stable(msg_i));
+  a_msg_external :
+  assert property (msg_valid_i |-> !msg_i.internal);
+  a_msg_aligned :
+  assert property (msg_valid_i |-> msg_i.addr[1:0] == 2'b00);
+  // A tag is not reused before its done.
+  for (genvar i = 0; i < NumIds; i++) begin : gen_slot_check
+    a_tag_not_in_flight :
+    assert property (accept && busy_q[i] |-> tag_q[i] != msg_i.tag);
+  end
+  // AXI handshakes: valid and payload hold until ready.
+  a_aw_stable :
+  assert property (axi_req_o.aw_valid && !axi_rsp_i.aw_ready |=>
+                   axi_req_o.aw_valid && $stable(axi_req_o.aw));
+  a_w_stable :
+  assert property (axi_req_o.w_valid && !axi_rsp_i.w_ready |=>
+                   axi_req_o.w_valid && $stable(axi_req_o.w));
+  // One single-beat 4-byte INCR write per message, strobes inside the addressed half.
+  a_aw_single_beat :
+  assert property (axi_req_o.aw_valid |-> axi_req_o.aw.len == AwLen && axi_req_o.aw.size == AwSize
+                   && axi_req_o.aw.burst == esk_pkg::AxiBurstIncr);
+  a_w_last :
+  assert property (axi_req_o.w_valid |-> axi_req_o.w.last);
+  a_w_strb_half :
+  assert property (axi_req_o.w_valid |->
+                   axi_req_o.w.strb == StrbLow || axi_req_o.w.strb == StrbHigh);
+  // IDs: an AW names a slot in use whose AW has not been sent; the W of a slot follows its
+  // acceptance order; IDs of outstanding writes are distinct by construction of the slots.
+  a_aw_slot_busy :
+  assert property (axi_req_o.aw_valid |-> busy_q[aw_head.id] && !aw_sent_q[aw_head.id]);
+  a_w_slot_busy :
+  assert property (axi_req_o.w_valid |-> w_slot_valid && busy_q[w_slot] && !w_sent_q[w_slot]);
+  a_w_order_room :
+  assert property (accept |-> w_order_ready);
+  a_w_order_count :
+  assert property (32'(w_order_count) == 32'(w_count));
+  a_accept_free :
+  assert property (accept |-> !busy_q[free_idx]);
+  // Subordinate rules: a B only for an outstanding ID whose AW and W were both sent.
+  a_b_expected :
+  assert property (axi_rsp_i.b_valid |-> b_id_in_range && busy_q[b_idx] && aw_sent_q[b_idx]
+                   && w_sent_q[b_idx]);
+  // Read channels unused.
+  a_no_read :
+  assert property (!axi_req_o.ar_valid && axi_req_o.r_ready);
+  // Completion: at most one done bit per cycle, an error only with a done bit.
+  a_done_onehot0 :
+  assert property ($onehot0(done_o));
+  a_error_with_done :
+  assert property (error_o |-> done_o != '0);
+  a_queue_counts :
+  assert property (32'(aw_count) <= QueueDepth && 32'(w_count) <= QueueDepth);
+  a_known_after_reset :
+  assert property (!$isunknown({msg_ready_o, done_o, error_o, idle_o, axi_req_o.aw_valid,
+                                axi_req_o.w_valid, axi_req_o.b_ready, axi_req_o.ar_valid,
+                                axi_req_o.r_ready}));
+  a_known_aw :
+  assert property (axi_req_o.aw_valid |-> !$isunknown(axi_req_o.aw));
+  a_known_w :
+  assert property (axi_req_o.w_valid |-> !$isunknown(axi_req_o.w));
+`endif
+  // verilog_format: on
+
+endmodule
+`default_nettype wire

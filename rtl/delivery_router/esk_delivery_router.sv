@@ -1,0 +1,326 @@
+`default_nettype none
+// esk_delivery_router: delivery router between the MSI notifier, the file bank's direct channel
+// and the AXI MSI master.
+//
+// Function: an internal message (msg_i.internal) becomes a set request {hart, file, id, tag} on
+// file-bank port 1, the message tag zero-extended to a set tag; it is accepted only while the
+// router holds a direct-channel credit (esk_credit_cnt, Cfg.DirectDepth credits, one spent per
+// accepted message, one returned per set_credit_i pulse). An external message goes into a
+// two-entry FIFO towards the AXI master. The two paths share no queue, credit or register, so a
+// message of one path never waits on the other. Completion: the done mask of port 1 (its low
+// MsiInFlight bits) and the AXI master's done mask are ORed and registered into msg_done_o.
+// Latency: a message accepted in cycle t has set_valid_o high in t + 1 (set register), or
+// ext_valid_o high in t + 1 (registered FIFO). A done bit at set_done_i or ext_done_i in cycle t
+// is on msg_done_o in t + 1.
+// Handshakes: msg valid/ready; msg_ready_o depends only on msg_i.internal and registers (credit
+// count, FIFO fill), never on msg_valid_i or on an output of the file bank or the AXI master in
+// the same cycle. Port 1 is credited (no ready). ext valid/ready with ext_valid_o and ext_msg_o
+// from registers, held until ext_ready_i. All done masks are valid-only and always taken.
+module esk_delivery_router #(
+    parameter esk_pkg::esk_cfg_t Cfg = esk_pkg::EskCfgTensorArray,
+    parameter type msg_t = logic,  // esk_msg_t of `ESK_TYPEDEF_ALL(Cfg)
+    parameter type set_req_t = logic,  // esk_set_req_t of `ESK_TYPEDEF_ALL(Cfg)
+    // Derived, do not override: tag spaces of the notifier and of a set port.
+    localparam int unsigned MsiInFlight = Cfg.MsiInFlight,
+    localparam int unsigned SetTags = esk_pkg::set_tags(Cfg)
+) (
+    input  logic                       clk_i,
+    // Also read by the assertions' disable iff, which Verilator counts as a synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                       rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // Messages from the notifier and their completion
+    input  msg_t                       msg_i,
+    input  logic                       msg_valid_i,
+    output logic                       msg_ready_o,   // depends on msg_i.internal and registers
+    output logic     [MsiInFlight-1:0] msg_done_o,    // bit t: message tagged t committed
+    // Direct channel: file-bank set port 1, credited
+    output set_req_t                   set_req_o,
+    output logic                       set_valid_o,
+    input  logic                       set_credit_i,  // one pulse per credit returned
+    input  logic     [    SetTags-1:0] set_done_i,    // bit t: set request tagged t committed
+    // External messages to the AXI master
+    output msg_t                       ext_msg_o,
+    output logic                       ext_valid_o,
+    input  logic                       ext_ready_i,
+    input  logic     [MsiInFlight-1:0] ext_done_i,    // bit t: external message tagged t done
+    // Status
+    output logic                       idle_o         // no message accepted and not yet done
+);
+
+  localparam int unsigned DirectDepth = Cfg.DirectDepth;
+  localparam int unsigned CreditW = $clog2(DirectDepth + 1);
+  localparam int unsigned SetTagW = esk_pkg::set_tag_w(Cfg);
+  localparam int unsigned MsgTagW = esk_pkg::msi_tag_w(Cfg);
+  // External FIFO: two entries keep one message per cycle with a registered ready.
+  localparam int unsigned ExtDepth = 2;
+  localparam int unsigned ExtCntW = $clog2(ExtDepth + 1);
+
+  // ---------------------------------------------------------------------------------------------
+  // Path choice: the presented message's own path decides msg_ready_o
+  // ---------------------------------------------------------------------------------------------
+  logic               credit_avail;
+  logic               credit_full;
+  logic [CreditW-1:0] credit_count;
+  logic               ext_push_ready;
+  logic               accept_int;
+  logic               accept_ext;
+
+  // msg_i comes from the notifier's issue register, so this is one 2:1 multiplexer of
+  // registered values; an external message never sees the credit count, an internal one never
+  // sees the external FIFO.
+  assign msg_ready_o = msg_i.internal ? credit_avail : ext_push_ready;
+  assign accept_int  = msg_valid_i & msg_i.internal & credit_avail;
+  assign accept_ext  = msg_valid_i & ~msg_i.internal & ext_push_ready;
+
+  // ---------------------------------------------------------------------------------------------
+  // Direct channel: credit counter and the set register
+  // ---------------------------------------------------------------------------------------------
+  // A credit is spent when the message is accepted, one cycle before the request reaches the
+  // file bank, so the count is the file bank's view of the sender's credits minus the request in
+  // the set register. Credits and direct-FIFO entries together never exceed DirectDepth, so the
+  // file bank's FIFO cannot overflow.
+  esk_credit_cnt #(
+      .MaxCredits (DirectDepth),
+      .InitCredits(DirectDepth)
+  ) i_credits (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .take_i (accept_int),
+      .give_i (set_credit_i),
+      .avail_o(credit_avail),
+      .full_o (credit_full),
+      .count_o(credit_count)
+  );
+
+  logic     set_valid_d;
+  logic     set_valid_q;
+  set_req_t set_req_d;
+  set_req_t set_req_q;
+
+  always_comb begin : p_set_valid_next
+    set_valid_d = accept_int;
+  end
+
+  // Datapath: loaded only on an accepted internal message.
+  always_comb begin : p_set_req_next
+    set_req_d = set_req_q;
+    if (accept_int) begin
+      set_req_d      = '0;
+      set_req_d.hart = msg_i.hart;
+      set_req_d.file = msg_i.file;
+      set_req_d.id   = msg_i.id;
+      set_req_d.tag  = SetTagW'(msg_i.tag);
+    end
+  end
+
+  assign set_valid_o = set_valid_q;
+  assign set_req_o   = set_req_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // External path: registered FIFO towards the AXI master
+  // ---------------------------------------------------------------------------------------------
+  logic [ExtCntW-1:0] ext_count;
+
+  esk_fifo #(
+      .Depth      (ExtDepth),
+      .data_t     (msg_t),
+      .FallThrough(1'b0)
+  ) i_ext_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(msg_valid_i & ~msg_i.internal),
+      .push_ready_o(ext_push_ready),
+      .push_data_i (msg_i),
+      .pop_valid_o (ext_valid_o),
+      .pop_ready_i (ext_ready_i),
+      .pop_data_o  (ext_msg_o),
+      .count_o     (ext_count)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Completion and in-flight tracking
+  // ---------------------------------------------------------------------------------------------
+  // Only tags below MsiInFlight are ever sent on port 1; the upper done bits stay zero.
+  logic [MsiInFlight-1:0] set_done_low;
+  logic [MsiInFlight-1:0] msg_done_d;
+  logic [MsiInFlight-1:0] msg_done_q;
+  // Per tag: accepted on the internal or external path and its done not yet seen.
+  logic [MsiInFlight-1:0] int_busy_d;
+  logic [MsiInFlight-1:0] int_busy_q;
+  logic [MsiInFlight-1:0] ext_busy_d;
+  logic [MsiInFlight-1:0] ext_busy_q;
+  logic [MsiInFlight-1:0] accept_tag;
+
+  assign set_done_low = set_done_i[MsiInFlight-1:0];
+
+  if (SetTags > MsiInFlight) begin : gen_unused_done
+    logic unused_set_done;
+    assign unused_set_done = ^set_done_i[SetTags-1:MsiInFlight];
+  end
+
+  always_comb begin : p_accept_tag
+    accept_tag            = '0;
+    accept_tag[msg_i.tag] = 1'b1;
+  end
+
+  // A tag is on one path at a time, so the two masks never have a bit in common.
+  always_comb begin : p_done_next
+    msg_done_d = set_done_low | ext_done_i;
+  end
+
+  always_comb begin : p_busy_next
+    int_busy_d = int_busy_q & ~set_done_low;
+    ext_busy_d = ext_busy_q & ~ext_done_i;
+    if (accept_int) begin
+      int_busy_d = int_busy_d | accept_tag;
+    end
+    if (accept_ext) begin
+      ext_busy_d = ext_busy_d | accept_tag;
+    end
+  end
+
+  assign msg_done_o = msg_done_q;
+  // Registers only. A message in the set register or the external FIFO has its busy bit set.
+  assign idle_o     = ~|int_busy_q & ~|ext_busy_q & ~|msg_done_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_ctrl_regs
+    if (!rst_ni) begin
+      set_valid_q <= 1'b0;
+      msg_done_q  <= '0;
+      int_busy_q  <= '0;
+      ext_busy_q  <= '0;
+    end else begin
+      set_valid_q <= set_valid_d;
+      msg_done_q  <= msg_done_d;
+      int_busy_q  <= int_busy_d;
+      ext_busy_q  <= ext_busy_d;
+    end
+  end
+
+  // Datapath register: holds unless an internal message is accepted (see p_set_req_next).
+  always_ff @(posedge clk_i) begin : p_data_regs
+    set_req_q <= set_req_d;
+  end
+
+  initial begin : p_param_check
+    if (esk_pkg::cfg_error(Cfg) != "") begin
+      $fatal(1, "esk_delivery_router %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    end
+    if (SetTags < MsiInFlight) begin
+      $fatal(1, "esk_delivery_router %m: the set tag space must cover the message tags");
+    end
+    if ($bits(msg_i.tag) != MsgTagW || $bits(set_req_o.tag) != SetTagW) begin
+      $fatal(1, "esk_delivery_router %m: msg_t or set_req_t tag does not match the configuration");
+    end
+    if ($bits(
+            msg_i.hart
+        ) != $bits(
+            set_req_o.hart
+        ) || $bits(
+            msg_i.file
+        ) != $bits(
+            set_req_o.file
+        ) || $bits(
+            msg_i.id
+        ) != $bits(
+            set_req_o.id
+        )) begin
+      $fatal(1, "esk_delivery_router %m: msg_t and set_req_t hart, file or id widths differ");
+    end
+  end
+
+  // verilog_format: off
+`ifndef SYNTHESIS
+  // Checker state: requests written to the file bank's direct FIFO and not yet credited back,
+  // that is the sender's spent credits as the file bank counts them.
+  logic [CreditW-1:0] credits_out_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_credits_out
+    if (!rst_ni) begin
+      credits_out_q <= '0;
+    end else begin
+      credits_out_q <= credits_out_q + CreditW'(set_valid_o) - CreditW'(set_credit_i);
+    end
+  end
+
+  default clocking cb_assert @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // Notifier handshake: valid held and payload stable until ready; tags in range and not reused
+  // before their done.
+  a_msg_stable :
+  assert property (msg_valid_i && !msg_ready_o |=> msg_valid_i && $stable(msg_i));
+  if (MsiInFlight < (1 << MsgTagW)) begin : gen_tag_range
+    a_msg_tag_range :
+    assert property (msg_valid_i |-> 32'(msg_i.tag) < MsiInFlight);
+  end
+  a_msg_tag_free :
+  assert property (msg_valid_i |-> !int_busy_q[msg_i.tag] && !ext_busy_q[msg_i.tag]);
+  // An internal message carries an identity 1..NumIds (the notifier's route check).
+  a_internal_id_nonzero :
+  assert property (msg_valid_i && msg_i.internal |-> msg_i.id != '0);
+  if (Cfg.NumIds + 1 < (1 << $bits(msg_i.id))) begin : gen_id_range
+    a_internal_id_range :
+    assert property (msg_valid_i && msg_i.internal |-> 32'(msg_i.id) <= Cfg.NumIds);
+  end
+  // Path selection: ready follows the presented message's own path only.
+  a_ready_internal :
+  assert property (msg_i.internal |-> msg_ready_o == credit_avail);
+  a_ready_external :
+  assert property (!msg_i.internal |-> msg_ready_o == ext_push_ready);
+  a_accept_onehot0 :
+  assert property (!(accept_int && accept_ext));
+  // Credits: a send only with a credit, spent credits plus held credits are DirectDepth, and a
+  // credit returns only for a request sent.
+  a_send_needs_credit :
+  assert property (accept_int |-> credit_avail);
+  a_credit_return_room :
+  assert property (set_credit_i |-> !credit_full && credits_out_q != '0);
+  a_credits_conserved :
+  assert property (32'(credit_count) + 32'(set_valid_q) + 32'(credits_out_q) == DirectDepth);
+  // The set request is the accepted message, one cycle later.
+  a_set_follows_accept :
+  assert property (accept_int |=> set_valid_o && set_req_o.hart == $past(msg_i.hart)
+                   && set_req_o.file == $past(msg_i.file) && set_req_o.id == $past(msg_i.id)
+                   && 32'(set_req_o.tag) == 32'($past(msg_i.tag)));
+  a_set_in_flight :
+  assert property (set_valid_o |-> int_busy_q[MsgTagW'(set_req_o.tag)]);
+  // External path: only external messages, held until taken (the FIFO checks its pointers).
+  a_ext_external :
+  assert property (ext_valid_o |-> !ext_msg_o.internal);
+  a_ext_stable :
+  assert property (ext_valid_o && !ext_ready_i |=> ext_valid_o && $stable(ext_msg_o));
+  a_ext_in_flight :
+  assert property (ext_valid_o |-> ext_busy_q[ext_msg_o.tag]);
+  a_ext_count :
+  assert property (32'(ext_count) <= ExtDepth);
+  // Completion: done only for a tag in flight on that path, never from both paths.
+  a_set_done_in_flight :
+  assert property ((set_done_low & ~int_busy_q) == '0);
+  a_ext_done_in_flight :
+  assert property ((ext_done_i & ~ext_busy_q) == '0);
+  a_paths_disjoint :
+  assert property ((int_busy_q & ext_busy_q) == '0);
+  if (SetTags > MsiInFlight) begin : gen_upper_done
+    a_set_done_upper_zero :
+    assert property (set_done_i[SetTags-1:MsiInFlight] == '0);
+  end
+  a_known_after_reset :
+  assert property (!$isunknown({set_valid_o, ext_valid_o, msg_done_o, idle_o, credit_avail,
+                                ext_push_ready}));
+  a_known_ready :
+  assert property (msg_valid_i |-> !$isunknown(msg_ready_o));
+  a_known_set :
+  assert property (set_valid_o |-> !$isunknown(set_req_o));
+  a_known_ext :
+  assert property (ext_valid_o |-> !$isunknown(ext_msg_o));
+`endif
+  // verilog_format: on
+
+endmodule
+`default_nettype wire
