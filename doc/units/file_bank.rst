@@ -1,0 +1,343 @@
+===================
+Interrupt file bank
+===================
+
+The interrupt file bank holds the eip and eie arrays of every interrupt file in the block:
+machine, supervisor and guest files of every hart. It applies the four kinds of operation the
+rest of the block sends it, each as a read-modify-write of one 64-bit SRAM row:
+
+* set requests from two ports: port 0 from the MSI ingress (aperture writes), port 1 from the
+  delivery router (the direct channel);
+* CSR row operations from the hart CSR channel;
+* rescan reads from the top-identity engine.
+
+For each operation it reports the row's pending-and-enabled state to the top-identity engine.
+The interfaces are specified in the architecture specification, section "Interfaces" (set
+ports, CSR row port, row events, rescan port). The banking and the throughput argument are in
+its section "File bank and the throughput argument". This page describes what the RTL in
+``rtl/file_bank/`` does.
+
+.. contents::
+   :local:
+
+Overview
+========
+
+==========================  ======================================================================
+module                      function
+==========================  ======================================================================
+``esk_file_bank``           top: post-reset clear sweep, request routing to banks, the direct
+                            FIFO, the banks, the per-port done masks, the CSR response arbiter,
+                            idle
+``esk_file_bank_direct``    direct-channel FIFO (DirectDepth entries) in front of the banks'
+                            port-1 queues; one credit pulse per entry leaving it
+``esk_file_bank_bank``      one bank: port-0 and port-1 set queues, the CSR and rescan holding
+                            registers, the CSR response buffer, the scheduler and the pipeline
+``esk_file_bank_sched``     issue choice of one bank: starvation guard, rescan, set round-robin,
+                            CSR
+``esk_file_bank_rmw``       S1 read, S2 forward and modify, S3 write back; the bank's eip and
+                            eie RAMs
+==========================  ======================================================================
+
+File list: ``rtl/file_bank/file_bank.f``. It needs ``rtl/pkg`` and the common cells
+``esk_fifo``, ``esk_rr_arb``, ``esk_first_set`` and ``esk_ram_sp``.
+
+Parameters
+==========
+
+==================  ======================  ====================================================
+parameter           default                 meaning
+==================  ======================  ====================================================
+``Cfg``             ``EskCfgTensorArray``   configuration; checked with ``esk_pkg::cfg_error``
+``set_req_t``       ``logic``               ``esk_set_req_t`` of ``ESK_TYPEDEF_ALL(Cfg)``
+``bank_csr_req_t``  ``logic``               ``esk_bank_csr_req_t``
+``bank_csr_rsp_t``  ``logic``               ``esk_bank_csr_rsp_t``
+``row_evt_t``       ``logic``               ``esk_row_evt_t``
+``rescan_req_t``    ``logic``               ``esk_rescan_req_t``
+==================  ======================  ====================================================
+
+Elaboration checks: the configuration is legal; the identity and tag widths of ``set_req_t``
+and the row widths of ``bank_csr_req_t`` and ``rescan_req_t`` match the configuration;
+``bank_csr_req_t`` data and mask are 64 bits; ``row_evt_t.first`` is 6 bits.
+
+Configuration fields used: ``NumBanks``, ``BankQueueDepth``, ``DirectDepth``, ``NumHarts``,
+``NumGuests``, ``NumIds``, and through ``set_tags`` ``WriteBufDepth`` and ``MsiInFlight``. The
+CSR starvation limit (32 cycles) is a constant of ``esk_file_bank_bank``.
+
+=====================================  ==============  ==============
+value                                  tensor-array    bring-up
+=====================================  ==============  ==============
+banks                                  8               2
+rows per bank (``bank_depth``)         256             4
+row key bits ``{hart, file, row}``     5 + 3 + 3       1 + 2 + 0
+set queue entries per bank and port    2               2
+direct FIFO entries (credits)          4               2
+set tags per port (``set_tags``)       16              2
+RAMs                                   16 x 256 x 64   4 x 4 x 64
+=====================================  ==============  ==============
+
+Ports
+=====
+
+======================  =====  ==============================================================
+port                    dir    meaning
+======================  =====  ==============================================================
+``clk_i``, ``rst_ni``   in     fabric clock; fabric reset, active low, asynchronous assertion
+``set0_req_i``          in     port 0 set request ``{hart, file, id, tag}``, identity 1..NumIds
+``set0_valid_i``        in     port 0 valid; held with a stable payload until ready
+``set0_ready_o``        out    port 0 ready: the target bank's port-0 queue is not full, and
+                               the sweep is over; depends on ``set0_req_i`` (its bank)
+``set0_done_o``         out    ``[set_tags-1:0]``: bit t high for one cycle in the S3 cycle of
+                               the port-0 request tagged t
+``set1_req_i``          in     port 1 set request, same format
+``set1_valid_i``        in     port 1 push; credited, no ready
+``set1_credit_o``       out    one pulse per entry leaving the direct FIFO
+``set1_done_o``         out    ``[set_tags-1:0]``: as ``set0_done_o`` for port 1
+``csr_req_i``           in     CSR row operation ``{hart, file, row, eie, func, data, mask}``
+``csr_valid_i``         in     CSR valid; held with a stable payload until ready
+``csr_ready_o``         out    the target bank's CSR holding register is free (and the sweep is
+                               over)
+``csr_rsp_o``           out    ``{hart, rdata}``: the addressed array's row before the operation
+``csr_rsp_valid_o``     out    response valid, one per CSR operation; no backpressure
+``rescan_req_i``        in     rescan read ``{hart, file, row}``
+``rescan_valid_i``      in     rescan valid; held with a stable payload until ready
+``rescan_ready_o``      out    the target bank's rescan holding register is free
+``row_evt_o[b]``        out    row event of bank b ``{hart, file, row, rescan, csr, nonempty,
+                               first}``
+``row_evt_valid_o[b]``  out    row event valid, one per operation in S3; no backpressure
+``init_done_o``         out    the post-reset sweep is over; stays high until reset
+``idle_o``              out    sweep over, direct FIFO empty, every bank idle (registers only)
+======================  =====  ==============================================================
+
+Every ready comes from registers through the bank multiplexer: the request's bank is computed
+from the request's own fields (an XOR of key bits, no adder), and it selects that bank's queue
+or holding-register state. No ready depends on a valid.
+
+Banking
+=======
+
+The row key of identity i of file f of hart h is ``{h, f, i >> 6}``. The file field is
+``file_w`` bits (M is file 0, S is file 1, guest g is file 1 + g). The row field is padded to a
+power of two. A file of one row, as in bring-up, has no row field. The bank is the XOR of the
+key's lowest ``log2(NumBanks)`` bits with the next ``log2(NumBanks)`` bits
+(``esk_pkg::row_bank``). The address within the bank is the key without its lowest
+``log2(NumBanks)`` bits (``esk_pkg::row_addr``). For a fixed address the low key bits take every
+value once, so the mapping is a bijection. The eight rows of one file fall in eight banks at
+tensor-array, and so does the same row of eight consecutive file keys.
+
+Each bank has one eip RAM and one eie RAM (``esk_ram_sp``, single port, no write mask) of
+``bank_depth`` 64-bit rows. Both are read together for every operation. Only the addressed
+array is written back, except in the sweep, which writes both.
+
+Reset sweep
+===========
+
+After reset ``init_active`` is set and a shared address counter runs from 0 to
+``bank_depth - 1``. In each of those cycles every bank writes zero to that row of both of its
+RAMs. ``init_done_o`` rises when the last row is written, so the sweep takes ``bank_depth``
+cycles (256 at tensor-array, 4 at bring-up). During the sweep ``set0_ready_o``, ``csr_ready_o``
+and ``rescan_ready_o`` are low. The direct FIFO still takes port-1 pushes, because the sender
+holds its credits from reset. Its head is not moved into a bank before ``init_done_o``, so no
+credit returns during the sweep (``a_closed_in_sweep``).
+
+Pipeline
+========
+
+::
+
+   port 0 ---------------------------------------> per-bank port-0 queue (2, fall-through) --+
+   port 1 --> direct FIFO (DirectDepth, registered) --> per-bank port-1 queue (2, fall-thr.) -+
+                  |  credit pulse per entry leaving                                          |
+   CSR    ---------------------------------------> per-bank CSR holding register ------------+
+   rescan ---------------------------------------> per-bank rescan holding register ---------+
+                                                                                             |
+                                                     scheduler (slot free? priority, RR) <---+
+                                                                   |
+   ---------- S1 (cycle t) ----------------------------------------v-----------------------
+    grant -> operation's {hart, file, row} -> bank address -> eip and eie RAM read
+    forward flag: S1 address == address of the operation now in S2 (registered into S2)
+   ---------- S2 (t + 1) ------------------------------------------------------------------
+    old rows = forward flag ? S3's new rows : RAM data
+    operand: set one bit | CSR Write, Set, Clear under mask | Read or rescan: no change
+    new rows = (old & ~clear) | set, for the addressed array; bit 0 of row 0 kept clear
+    pending-and-enabled = eip_new & eie_new -> esk_first_set (64) -> nonempty, first
+   ---------- S3 (t + 2) ------------------------------------------------------------------
+    RAM write of the addressed array (if the operation writes); the port is reserved
+    row event {hart, file, row, rescan, csr, nonempty, first}
+    set: done bit of (port, tag); CSR: response {hart, row before} (or into the buffer)
+
+Stage by stage:
+
+* Input (before S1). A port-0 request is pushed into its bank's port-0 queue. The queue is
+  fall-through, so a request reaching an empty queue is its head in the same cycle and can
+  issue then. A port-1 request goes into the direct FIFO. The FIFO has registered outputs, so
+  its head appears one cycle later and moves into its bank's port-1 queue (also fall-through)
+  when that queue has room. One credit pulse goes out in that cycle. A CSR or rescan request is
+  captured in its bank's holding register and can issue from the next cycle.
+* S1 (``esk_file_bank_sched``, ``esk_file_bank_rmw``). When the bank's port is free, the
+  scheduler grants at most one operation (see "Scheduling"). Its hart, file and row give the
+  bank address, which drives both RAMs as a read. A granted set is popped from its queue in the
+  same cycle. A granted rescan frees its holding register. A granted CSR operation stays in its
+  holding register until S2, where its function, data and mask are read. S1 also compares its
+  address with the address of the operation now in S2 and registers the result as S2's
+  forwarding flag.
+* S2. The stage takes the RAM data, or S3's rows when the forwarding flag is set. It turns the
+  operation into a clear mask and a set mask (a set: one bit; CSR Write: clear the mask, set the
+  data under the mask; CSR Set; CSR Clear; Read and rescan: none) and applies them to the
+  addressed array. Bit 0 of row 0 is never set, since identity 0 does not exist. The stage then
+  finds the lowest set bit of ``eip & eie`` with a 64-bit ``esk_first_set``. This is the
+  critical path of the bank: RAM output, forwarding multiplexer, AND-OR, a six-level first-set
+  tree, register.
+* S3. An operation that writes (every set, every CSR function but Read) writes the new row of
+  its addressed array back. The row event leaves in this cycle with the state after the
+  operation. A set raises its done bit. A CSR operation offers its response to the top's
+  arbiter. If another bank's response is taken instead, the response waits in the bank's
+  one-entry buffer.
+
+Latency, idle bank:
+
+================================================  =========================================
+event                                             cycle
+================================================  =========================================
+port-0 set valid in t (empty queue)               S1 in t, row event and done in t + 2
+port-1 set valid in t (empty FIFO and queue)      S1 in t + 1, row event and done in t + 3,
+                                                  credit pulse in t + 1
+CSR or rescan request accepted in t               S1 in t + 1, row event in t + 3
+CSR response                                      t + 3, later only while other banks'
+                                                  responses are taken first
+================================================  =========================================
+
+Bank slots
+==========
+
+A bank has one RAM port per array. The two arrays share one address and are accessed together.
+An operation that writes owns the port in its S3 cycle: ``slot_free`` is low while the
+operation in S3 writes, and low during the sweep. A read issued in cycle t thus reserves cycle
+t + 2. A stream of updates to one bank runs read, read, write, write, so the bank sustains one
+update every two cycles. Operations that do not write (rescan reads and CSR Reads) leave their
+S3 cycle free. A set whose bit is already set still writes the unchanged row, in the slot it
+reserved.
+
+Scheduling
+==========
+
+In each cycle with a free slot, ``esk_file_bank_sched`` grants one operation, in this order:
+
+1. a CSR operation that has waited ``CsrWaitLimit`` (32) cycles, the starvation guard. Its wait
+   counter counts every cycle the operation is pending without a grant and saturates at the
+   limit. The guard acts only while the bank's response buffer is empty;
+2. a rescan read;
+3. set traffic: the port-0 and port-1 queue heads, alternated by a two-requester ``esk_rr_arb``
+   when both wait. The pointer moves only when a set issues;
+4. a CSR operation, when nothing above waits, and only while the response buffer is empty.
+
+The scheduler is work-conserving: a free slot with anything eligible always issues
+(``a_work_conserving``). Set traffic therefore never waits for a CSR operation younger than the
+limit, and a CSR operation takes a slot from set traffic only through the guard. At most one CSR
+operation per bank is in the pipeline at a time, because the holding register is freed only when
+its operation leaves S2. Since a CSR operation issues only with the response buffer empty, a
+response never finds the buffer full, and one bank's responses leave in order.
+
+Fairness of the two set ports: the round-robin arbiter grants a waiting head before one
+acknowledge to the other port has passed (``a_no_starvation`` of ``esk_rr_arb``). So neither the
+aperture nor the direct channel can starve the other in a bank, and CSR traffic cannot stall
+port 0 beyond one slot in 33.
+
+Hazards and forwarding
+======================
+
+* Read after write in one bank: the only write that a read in S1 can miss is the S3 write of
+  the operation issued in the previous cycle. That operation is in S3 while the reading one is
+  in S2, so S2 takes S3's new rows instead of the RAM data. The compare is made in S1 and
+  registered. An operation issued two cycles earlier would write in this operation's S1 cycle,
+  which the slot reservation excludes (``a_no_read_of_row_in_write``, ``a_no_read_and_write``).
+  Older writes are already in the RAM. Forwarding also applies when S3 does not write, since
+  S3's rows are then the RAM's rows. Back-to-back operations on one row, in any mix of sets, CSR
+  operations and rescan reads, are therefore each applied once, in issue order.
+* Order: the requests of one port to one bank are applied in arrival order, through one FIFO
+  queue. The direct FIFO is also in order. There is no order between the two ports, or between
+  banks.
+* Claim against set: a claim is a CSR Clear of one eip bit. It and a set of the same identity
+  are serialized in the bank pipeline, each on the other's result through forwarding or the
+  RAM, so the identity is left pending at most once and no update is lost.
+* Completion: a set's done bit rises in its S3 cycle, the cycle its row is written. The masks
+  ``set0_done_o`` and ``set1_done_o`` are the OR over the banks of each S3 stage's port and tag
+  decode. They are combinational from the S3 registers. Tags are unique per port among
+  requests in flight, so each bit has at most one source (``a_done_one_source``).
+* Direct-channel overflow: the FIFO has DirectDepth entries and the sender holds DirectDepth
+  credits, so a push always finds room (``a_no_overflow``, ``a_credits_conserved``).
+
+CSR responses
+=============
+
+The response of a CSR operation is ``{hart, rdata}``, where ``rdata`` is the addressed array's
+row before the operation. The banks' responses meet in an ``esk_rr_arb`` over NumBanks, which
+takes one per cycle. A bank offers the buffered response first, else its S3 response. Responses
+of one bank leave in request order. Responses of different banks may leave in any order. The
+CSR engine has at most one operation outstanding per hart and routes each response by its
+``hart`` field.
+
+Assertions
+==========
+
+* ``esk_file_bank``: valid-held rules of ports 0, CSR and rescan; identities 1..NumIds and tags
+  in range on both set ports; CSR and rescan rows in range; ports closed during the sweep,
+  ``init_done_o`` stays; one-hot bank routing of every port; one-hot response grant; per port and
+  tag: no reuse before done, done only in flight, done within 256 cycles after the sweep, one
+  source per done bit; known outputs.
+* ``esk_file_bank_direct``: send only with a credit, no overflow, credits within DirectDepth,
+  credits plus entries equal DirectDepth, a credit pulse only with a pop, head stable, known
+  outputs.
+* ``esk_file_bank_bank``: holding-register protocol (capture only when free, pending implies
+  busy, release after issue, grant only while pending, held stable), CSR wait bounded by
+  ``CsrWaitLimit + NumBanks + 2`` cycles, queue counts, response buffer never overwritten and
+  stable while waiting, known outputs.
+* ``esk_file_bank_sched``: one-hot grants, issue is their OR, grants only with a slot and a
+  request, work conservation, rescan before set, set before a young CSR operation, an urgent CSR
+  operation first, wait counter in range.
+* ``esk_file_bank_rmw``: one RAM access per cycle, no read of the row being written, the
+  reservation kept, the forwarding flag equals "S3 holds the S2 address", a read frees its S3
+  slot, identity 0 never set, known RAM control and payloads.
+
+Places where the RTL and the architecture specification differ
+===============================================================
+
+The RTL was read against the architecture specification, sections "Interfaces", "File bank and
+the throughput argument" and "Latency budgets". These are the places where they differ, or
+where the text is ambiguous:
+
+* Per-bank queues. The specification says that the ingress decodes each beat into a per-bank
+  queue. In the RTL the per-bank, per-port queues are in the file bank (``esk_file_bank_bank``).
+  The ingress presents one request at a time on port 0, and a request whose bank queue is full
+  holds the port, so the requests behind it wait even if their banks have room. The
+  specification's statement that a busy bank stalls the aperture only when its own queue is
+  full holds in that sense.
+* Direct channel. The direct FIFO is one FIFO in front of all banks. Its head waits for room in
+  its own bank's port-1 queue, and a full port-1 queue in one bank holds the direct messages to
+  every other bank behind it. The specification speaks of the direct channel's own queues and
+  credits and does not state this head-of-line effect.
+* Guard priority. The specification's numbered scheduling order puts a rescan read first and the
+  starvation guard in point 3 ("then it takes the next free slot once"). The RTL gives a CSR
+  operation that has waited the limit priority over rescan reads as well. The guard also needs
+  the bank's response buffer to be empty, and the 32 cycles count every cycle the operation
+  waits, including cycles in which the buffer makes it ineligible.
+* Row events. The specification says that every read-modify-write and every rescan read "of an
+  eip row" produces an event, and lists the event fields without ``csr``. The RTL produces an
+  event for every operation, including CSR operations on eie rows and CSR Reads. The event
+  carries the ``csr`` field, which the specification's next sentence does describe. An event
+  always reports ``eip & eie`` of the row after the operation.
+* Forwarding compare. The specification has S2 compare its row with S3's. The RTL makes the
+  same compare one stage earlier (S1's address against S2's) and registers it. The result is
+  the same; only the timing differs.
+
+No difference was found in the slot reservation, the set round-robin, the latency figures
+(port-0 set S1 in the cycle it arrives, port-1 set S1 one cycle after the push, CSR and rescan
+S1 one cycle after capture), the banking functions, the sweep or the completion rule.
+
+Verification status
+===================
+
+``dv/unit/file_bank/tb_esk_file_bank.sv`` is a unit testbench written from the specification. It
+is not listed in ``dv/tests.list`` at present, and its results are not reported on this page.
+This page was written from the RTL and the architecture specification. The timing statements
+come from the logic's structure. The unit has not been synthesized or timed yet.
