@@ -1,0 +1,312 @@
+MSI notifier
+============
+
+The MSI notifier turns the APLIC's eligible sources into messages for the delivery router. Per
+domain it scans the sources that are pending, enabled, active in the domain and whose domain is
+enabled in MSI delivery mode; it reads each chosen source's target register, forms the MSI
+address from the root's msiaddrcfg fields, applies the route check, and issues the message at the
+commit point, where it tells the APLIC to clear the pending bit. It also sends the genmsi
+messages. The architecture specification, sections "Interfaces" ("APLIC to notifier", "Notifier
+to APLIC", "Notifier to router, router to external master"), "APLIC-to-file message path" and
+"Latency budgets", defines the boundary, and the register specification, sections "MSI address",
+"genmsi" and "Interpretations" (items 9 to 11 and 19), the address and route rules. This page
+describes what the RTL does.
+
+Files (``rtl/msi_notifier/msi_notifier.f``, paths from the repository root; the list needs the
+shared package ``rtl/pkg/pkg.f`` and the common cells ``esk_fifo``, ``esk_first_set`` and
+``esk_rr_arb``):
+
+==================================  ===========================================================
+file                                contents
+==================================  ===========================================================
+``esk_msi_notifier.sv``             top: scan masks and held sources, one scan per domain,
+                                    genmsi holding register, launch arbiter and target read,
+                                    launch and response queues, issue stage, idle
+``esk_msi_notifier_scan.sv``        one domain's round-robin scan: summary stage and choice stage
+``esk_msi_notifier_tags.sv``        message tags: allocation, staleness flags, release, the
+                                    sources holding a tag, genmsi completion
+``esk_msi_notifier_form.sv``        address stage (MSI address formula) and check stage (aperture
+                                    decode, route check, message, registered eligibility)
+``esk_msi_notifier_addr_dec.sv``    combinational decode of an address against the aperture
+==================================  ===========================================================
+
+.. contents::
+   :local:
+   :depth: 1
+
+
+Overview
+--------
+
+::
+
+    msi_pend_i[d] ─┐   (registered by the APLIC)
+                   v
+   ┌─────────────────────────────────────┐  per domain d (esk_msi_notifier_scan)
+   │ A  summary: eligible & ~mask,       │  mask = sources holding a tag | candidates | held
+   │    per 64-bit word OR, lowest bit,  │
+   │    lowest bit above the pointer     │
+   ├─────────────────────────────────────┤
+   │ B  round-robin choice after the     │
+   │    pointer; candidate register      │
+   └─────────────────────────────────────┘
+                   │ cand_valid, cand_src, cand_ok          genmsi holding register
+                   v                                                 │
+   ┌──────────────────────────────────────────────────────────────────┴──┐
+   │ L  launch: round robin over the domains' candidates and genmsi;     │──> tgt_rd_req_o
+   │    needs a free tag and room in the launch queue; tag taken         │<── tgt_rd_ready_i
+   └─────────────────────────────────────────────────────────────────────┘
+                   │ launch queue (2, registered)      response queue (2, fall-through)
+                   v                                   <── tgt_rd_rsp_i
+   ┌─────────────────────────────────────────────────────────────────────┐
+   │ F  address: esk_pkg::msi_address from the target's hart and guest   │
+   │    index (genmsi: its hart index, guest 0), registered              │
+   ├─────────────────────────────────────────────────────────────────────┤
+   │ C  check: aperture decode, route check, message, source eligibility │
+   │    registered; this register is the issue stage                     │
+   ├─────────────────────────────────────────────────────────────────────┤
+   │ I  issue: re-check, commit (send, hold or drop)                     │──> msg_o, msg_valid_o
+   └─────────────────────────────────────────────────────────────────────┘──> msi_sent_*
+                   ^                                                   <── msg_ready_i
+                   │ tags: in use, issued, ok; genmsi completion       <── msg_done_i
+                   └───────────────────────────────────────────────────────> genmsi_done_o
+
+
+Parameters
+----------
+
+==================  ==========================  ==============================================
+parameter           default                     meaning
+==================  ==========================  ==============================================
+``Cfg``             ``EskCfgTensorArray``       configuration; checked with
+                                                ``esk_pkg::cfg_error``
+``tgt_rd_req_t``    ``logic``                   ``esk_tgt_rd_req_t`` of ``ESK_TYPEDEF_ALL``
+``tgt_rd_rsp_t``    ``logic``                   ``esk_tgt_rd_rsp_t``
+``genmsi_req_t``    ``logic``                   ``esk_genmsi_req_t``
+``msg_t``           ``logic``                   ``esk_msg_t``
+==================  ==========================  ==============================================
+
+The widths of the four structs are checked at elaboration. Configuration fields used:
+``NumSources``, ``NumDomains``, ``MsiInFlight``, ``NumHarts``, ``NumGuests``, ``NumIds``,
+``DomainIsMachine``, ``DomainHarts``, ``ImsicMBase``, ``ImsicSBase``, ``HartIdxBits``,
+``GroupBits``, ``GroupShift``.
+
+================================  ==============  ==============
+value                             tensor-array    bring-up
+================================  ==============  ==============
+64-bit summary words per domain   9 (0..512)      1 (0..32)
+tags (MsiInFlight)                8               2
+launch queue, response queue      2, 2            2, 2
+launch requesters                 5 (4 + genmsi)  3 (2 + genmsi)
+================================  ==============  ==============
+
+
+Ports
+-----
+
+==========================  ====  ============================================================
+port                        dir   meaning
+==========================  ====  ============================================================
+``clk_i``, ``rst_ni``       in    fabric clock and reset
+``msi_pend_i``              in    unpacked ``[NumDomains]`` of ``[NumSources:0]``, registered
+                                  by the APLIC: eligible sources per domain
+``tgt_rd_req_o``,           out   target read ``{src}``, valid/ready; valid and payload held
+``tgt_rd_valid_o``                until ready
+``tgt_rd_ready_i``          in
+``tgt_rd_rsp_i``,           in    ``{src, target}``, valid only, in request order; always taken
+``tgt_rd_rsp_valid_i``
+``msi_addr_cfg_i``          in    the root's msiaddrcfg fields
+``dom_ie_i``, ``dom_dm_i``  in    domaincfg.IE and DM per domain
+``src_cfg_wr_valid_i``,     in    a sourcecfg or target of the source changed (one-cycle pulse)
+``src_cfg_wr_src_i``
+``dom_cfg_wr_i``            in    per domain: domaincfg or msiaddrcfg changed (pulse)
+``genmsi_req_i``,           in    genmsi ``{dom, hart_index, eiid}``, valid/ready
+``genmsi_valid_i``
+``genmsi_ready_o``          out
+``genmsi_done_o``           out   per domain: the genmsi message and every earlier issued
+                                  message of the domain have committed (pulse)
+``msi_sent_valid_o``,       out   the message of the source was issued (the commit point); the
+``msi_sent_src_o``                APLIC clears its pending bit
+``msg_o``, ``msg_valid_o``  out   message to the router, valid/ready; valid and payload held
+``msg_ready_i``             in    until ready
+``msg_done_i``              in    ``[MsiInFlight-1:0]``: bit t, the message tagged t committed
+``idle_o``                  out   no candidate, no tag in use, no genmsi waiting or completing,
+                                  no eligible source in the last summaries
+==========================  ====  ============================================================
+
+
+Pipeline, stage by stage
+------------------------
+
+Cycles as in the architecture's "Wired edge to IMSIC pending" budget: the APLIC registers
+``msi_pend`` at the end of F3.
+
+=====  =====================================================================================
+cycle  stage and what it does
+=====  =====================================================================================
+F4     A (scan, per domain): eligible = ``msi_pend_i[d] & ~mask``, cut into 64-bit words;
+       per word its OR and its lowest set bit, and in the pointer's word the lowest set bit
+       above the pointer; all registered. Reads registers only.
+F5     B (scan): the first eligible source after the pointer in cyclic order (the pointer's
+       word above the pointer, else the lowest word above the pointer's word, else the
+       lowest word); registered as the domain's candidate, the pointer moves to it.
+F6     L (launch): ``esk_rr_arb`` over the candidates that are not stale and the held
+       genmsi; with a free tag and room in the launch queue the winner presents its target
+       read (``tgt_rd_valid_o``) and, when accepted, takes the lowest free tag and enters the
+       launch queue. A genmsi needs no target read.
+F7     target response (the APLIC answers in the cycle after the read), joined with the
+       launch-queue head; F (address): hart index, guest index and EIID from the target
+       (genmsi: its hart index, guest 0, its EIID), ``esk_pkg::msi_address`` with the
+       machine fields for a machine-level domain and the supervisor fields and guest index
+       for a supervisor-level one, registered.
+F8     C (check): aperture decode and route check, the message (internal: hart, file,
+       identity; external: address, data = EIID), and the source's bit of ``msi_pend_i`` of
+       its domain in this cycle, registered. The C register is the issue stage.
+F9     I (issue): re-check and commit; ``msg_valid_o`` and ``msi_sent_valid_o`` rise together.
+=====  =====================================================================================
+
+Each stage is valid/ready: stage F holds while stage C is full and not leaving; stage C leaves
+when the message is handed to the router or dropped. The launch queue is registered (two
+entries, so one launch per cycle when the target reads answer in the next cycle); the response
+queue falls through, and a read is launched only with room in the launch queue, so responses
+never overflow their queue.
+
+
+Scan
+----
+
+The mask of stage A is the OR of three sets, all registers or functions of registers: the
+sources that hold a tag (``esk_msi_notifier_tags``), the candidates of all domains, and the held
+sources (route-check failures, below). A source is therefore in the pipeline or in flight at most
+once.
+
+Stage B never chooses in the cycle after a choice: the summary used then was built before the
+previous choice entered the mask. Every summary it uses matches its pointer and its mask, so the
+scan is an exact round robin over the sources of the domain: a source that stays eligible is
+chosen before any other source of the domain is chosen twice. A domain produces at most one
+candidate every two cycles; the launch arbiter takes at most one message per cycle over all
+domains.
+
+Staleness of a candidate: ``cand_ok`` is cleared by a ``src_cfg_wr`` of the candidate's source or
+a ``dom_cfg_wr`` of its domain seen from the cycle of its summary on (the previous cycle's pulses
+count, since that cycle's ``msi_pend_i`` predates them). A stale candidate that is not presented
+to the target read port is dropped and its source is scanned again. A candidate presented and not
+yet accepted is locked: the launch arbiter sees only that requester, so the read's valid and
+payload hold until ready, as the handshake rule requires; if it turns stale meanwhile it is
+launched with its tag's ok flag clear and dropped at the issue stage.
+
+
+Tags
+----
+
+``MsiInFlight`` tags; a tag is taken at launch (lowest free tag) and carries the domain, the
+source (none for genmsi) and an ok flag. The ok flag starts as the candidate's ``cand_ok`` less a
+configuration pulse of the launch cycle, and is cleared by every later ``src_cfg_wr`` of the source
+or ``dom_cfg_wr`` of the domain until the message is issued. A tag is released when the issue
+stage drops its message, or, once issued, when ``msg_done_i`` names it. A released tag can be
+taken in the next cycle. So the tags bound the messages launched or issued and not yet committed
+to ``MsiInFlight``, and a launch waits for a free tag.
+
+
+Commit point and cancel rules
+-----------------------------
+
+In the first cycle a message is in the issue stage it is:
+
+* **sent** if it is routable and either a genmsi, or fresh: its tag's ok flag is set, no
+  ``src_cfg_wr`` of its source and no ``dom_cfg_wr`` of its domain arrives in this cycle, the
+  source's registered eligibility bit (``msi_pend_i`` of its domain in the cycle before this one,
+  when the message moved from the address stage into the issue register) is set, and the domain's IE
+  and DM are 1 in this cycle. ``msg_valid_o`` and ``msi_sent_valid_o`` (source messages only) rise
+  in this cycle: this is the commit point. If the router is not ready, ``msg_valid_o`` and the
+  message hold until ready (the commit already happened; ``msi_sent`` is not repeated);
+* **held** if it is fresh but fails the route check: it is dropped, its tag released, and its
+  source enters the held set;
+* **dropped** otherwise (stale, or a genmsi that fails the route check): its tag is released; a
+  stale source that is still eligible is scanned again.
+
+Route check (register specification, section "Interpretations", item 10): an address outside both
+regions of the aperture is an external message and passes whatever its EIID; an aperture address
+passes only if it maps to a file (no hole), the hart is in the domain's hart set, the file's level
+matches the domain (machine file for a machine-level domain, supervisor or guest file otherwise) and
+the EIID is 1..NumIds.
+
+Held sources stay out of the scan until a ``src_cfg_wr`` of the source, a ``dom_cfg_wr`` of a
+domain in which it is eligible, or until it is eligible in no domain (then nothing could be sent
+for it anyway; when it becomes eligible again it is checked again, and a route that no write
+changed fails again).
+
+genmsi: one request is held at a time (``genmsi_ready_o`` low while it waits for its launch); it
+is never cancelled by configuration pulses and does not depend on IE. When its message is issued
+or dropped, the tags of its domain issued before it are recorded together with its own tag (if
+issued); ``genmsi_done_o[d]`` pulses in the cycle after the last of them has committed.
+
+
+Latency and throughput
+----------------------
+
+From ``msi_pend_i`` rising in F4 to ``msg_valid_o`` and ``msi_sent_valid_o`` in F9 with the
+notifier idle and the target read answered in the next cycle: six cycles, the architecture's F4 to
+F9. Per domain one candidate every two cycles; over all domains one launch per cycle while tags
+and queue room last. The in-flight limit counts every message from its launch to its commit.
+
+
+Differences from the architecture specification
+-----------------------------------------------
+
+These points of the RTL as it stands differ from the architecture specification's section
+"APLIC-to-file message path"; they are open until the specification or the RTL is changed.
+
+* Eligibility re-check one cycle early. The issue stage uses the source's eligibility as
+  registered when the message moved into the issue register, that is ``msi_pend`` of the cycle
+  before the issue. A change that the APLIC applies at the end of that cycle (a level source's input
+  falling, an in_clrip or clripnum write, an enable cleared) is not seen, and the message is sent
+  although the source is no longer pending in the issue cycle. The specification says a change
+  before the issue stage cancels the message (for a level source: "one that drops after the scan
+  but before the issue stage sends nothing"). Configuration pulses (sourcecfg, target,
+  domaincfg, msiaddrcfg) and IE and DM are checked up to and including the issue cycle.
+* In-flight count. The specification bounds the issued messages not yet committed by
+  MsiInFlight; the RTL takes a tag at launch, so messages in the target read, address and check
+  stages count as well, and fewer than MsiInFlight issued messages may be outstanding while the
+  pipeline is full.
+* Release of held sources. Besides the writes the specification names, a held source is also
+  released when it stops being eligible in every domain (for example when software disables it);
+  it is then checked again when it is eligible again.
+* genmsi and configuration writes. The specification does not say whether a domaincfg or
+  msiaddrcfg write cancels a genmsi message between its launch and its issue; the RTL never
+  cancels it (the address is formed from the msiaddrcfg fields in the address stage).
+
+
+Assertions
+----------
+
+``esk_msi_notifier``: message tags below MsiInFlight and in use; a launch only with a free tag;
+``msg_done_i`` only for tags in use; valid held and payload stable until ready on the message,
+target read and genmsi handshakes; one-hot launch grants and candidate takes; a locked read keeps
+its room; target read sources legal; responses never beyond the launch queue and in launch order;
+``msi_sent`` only with the first cycle of a source message, with a legal source, never for a held
+source; held sources never in the pipeline; known outputs after reset and known payloads while
+valid.
+
+``esk_msi_notifier_scan``: the choice is a source of the summary and in range, not masked, never
+in two consecutive cycles; a candidate stays, with its source, until taken or dropped, and a
+locked one is not dropped; pointer in range; known outputs.
+
+``esk_msi_notifier_tags``: allocation only with a free tag; issue and drop only for tags in use
+and not issued, never both in one cycle; done only for issued tags; one tag per source; one
+genmsi per domain until its done; known outputs.
+
+``esk_msi_notifier_form``: launched domain in range; output held and stable until ready; a
+routable internal message names an existing hart and file and a nonzero identity; known outputs.
+
+``esk_msi_notifier_addr_dec`` (deferred immediate assertions): the regions are disjoint; an
+external address maps to no file; hart and file in range when the address maps to a file.
+
+
+Timing
+------
+
+No synthesis or timing report of this unit is part of the project's results yet. The deepest
+stages by inspection: stage A (the mask, which includes the per-tag source comparators, then a
+64-bit lowest-set-bit tree, and for the pointer's word a word multiplexer before the tree) and
+stage F (the address formula's variable shifts).
