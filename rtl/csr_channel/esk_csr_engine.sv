@@ -1,0 +1,572 @@
+`default_nettype none
+// esk_csr_engine: fabric-side CSR engine of one hart.
+//
+// Function: takes one access from the fabric half of the hart's crossing into a request register
+// (cycle A), decodes it (esk_csr_decode) into the decode register (A + 1) and performs it from
+// there: errors, registers without identities, hgeip, hgeie (a flop here) and topei answer in the
+// execute cycle A + 2; eip/eie become one CSR row operation on the bank port, offered from A + 2;
+// eidelivery/eithreshold one access (Read, Write) or a read then a write (Set, Clear) on the
+// interrupt-register port, offered from A + 2. A claim (topei write with top_id != 0) answers in
+// the execute cycle and offers the Clear of the identity's eip bit, marked as a claim, from the
+// next cycle; the channel gives the claim notice when the bank port takes that Clear. The next
+// access is accepted only after the row operation has answered and, after a claim or a row
+// write, top_busy of the file is low.
+// Latency: topei, hgeip, hgeie and errors answer in A + 2 (topei waits while top_busy); a row
+// operation in the cycle its (registered) bank response arrives, an interrupt-register access in
+// the cycle its (registered) response arrives.
+// Handshakes: req valid/ready; rsp_valid_o only while rsp_ready_i is high (the crossing's
+// responder side is ready from the request handshake to the response). rsp_ready_i low while an
+// access is in progress means the crossing was reset: the answer is dropped (an access not yet
+// executed is abandoned without effect). bank/ireg valid and payload held until taken.
+module esk_csr_engine #(
+    parameter  esk_pkg::esk_cfg_t Cfg            = esk_pkg::EskCfgTensorArray,
+    parameter  type               csr_req_t      = esk_pkg::csr_req_t,
+    parameter  type               csr_rsp_t      = esk_pkg::csr_rsp_t,
+    parameter  type               bank_csr_req_t = logic,
+    parameter  type               ireg_req_t     = logic,
+    // Index of the hart this engine serves
+    parameter  int unsigned       HartIdx        = 0,
+    // Derived, do not override.
+    localparam int unsigned       FilesPerHart   = esk_pkg::files_per_hart(Cfg),
+    localparam int unsigned       IdW            = esk_pkg::id_w(Cfg),
+    localparam int unsigned       NumGuests      = Cfg.NumGuests
+) (
+    input  logic                                      clk_i,
+    // Also read by the assertions' disable iff, which Verilator counts as a synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                      rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // Access from the fabric half of the crossing
+    input  csr_req_t                                  req_i,
+    input  logic                                      req_valid_i,
+    output logic                                      req_ready_o,
+    output csr_rsp_t                                  rsp_o,
+    output logic                                      rsp_valid_o,
+    input  logic                                      rsp_ready_i,
+    // CSR row operation, to the bank port arbiter; bank_claim_o marks a claim's Clear
+    output bank_csr_req_t                             bank_req_o,
+    output logic                                      bank_claim_o,
+    output logic                                      bank_valid_o,
+    input  logic                                      bank_taken_i,
+    // Bank response routed to this hart (registered)
+    input  logic                                      bank_rsp_valid_i,
+    input  logic          [            63:0]          bank_rsp_rdata_i,
+    // Interrupt-register access, to the ireg port arbiter
+    output ireg_req_t                                 ireg_req_o,
+    output logic                                      ireg_valid_o,
+    input  logic                                      ireg_taken_i,
+    // Interrupt-register response routed to this hart (registered)
+    input  logic                                      ireg_rsp_valid_i,
+    input  logic          [            31:0]          ireg_rsp_rdata_i,
+    // Top identities and guest lines of this hart (registered in the top-identity engine)
+    input  logic          [FilesPerHart-1:0][IdW-1:0] top_id_i,
+    input  logic          [FilesPerHart-1:0]          top_busy_i,
+    input  logic          [   NumGuests-1:0]          geip_i,
+    // |(hgeip & hgeie), registered
+    output logic                                      sgeip_o,
+    // No access in progress
+    output logic                                      idle_o
+);
+
+  localparam int unsigned HartW = esk_pkg::hart_w(Cfg);
+  localparam int unsigned RowW = esk_pkg::row_w(Cfg);
+  localparam int unsigned FileW = esk_pkg::file_w(Cfg);
+  localparam bit Xlen64 = Cfg.HartXlen == 64;
+  // Guests visible in hgeip and hgeie: bits 1..HgeW of an XLEN-bit register.
+  localparam int unsigned HgeW = (NumGuests < Cfg.HartXlen) ? NumGuests : Cfg.HartXlen - 1;
+  localparam int unsigned RowIdW = 6;  // identity bits within a row
+  localparam int unsigned TopeiIdW = 11;  // identity field of a topei value (bits 26:16, 10:0)
+
+  typedef enum logic [2:0] {
+    StIdle,      // waiting for an access
+    StDecode,    // access in the request register: decode into the decode register
+    StExec,      // answer from the decode register (errors, flops, topei, claim)
+    StBankReq,   // row operation (or a claim's Clear) waiting for the bank port
+    StBankRsp,   // row operation issued, waiting for its response
+    StBankDone,  // after a claim or a row write: waiting for top_busy of the file to drop
+    StIregReq,   // interrupt-register access waiting for the ireg port
+    StIregRsp    // interrupt-register access issued, waiting for its response
+  } state_e;
+
+  state_e                              state_d;
+  state_e                              state_q;
+  // Access being performed (datapath, loaded on the request handshake).
+  csr_req_t                            req_q;
+
+  // Combinational decode of req_q (valid in StDecode)
+  logic                                dec_error;
+  logic                                dec_ireg;
+  logic                                dec_row;
+  logic                                dec_row_zero;
+  logic                                dec_topei;
+  logic                                dec_hgeip;
+  logic                                dec_hgeie;
+  logic                                dec_write;
+  logic                    [FileW-1:0] dec_file;
+  esk_pkg::esk_ireg_e                  dec_ireg_sel;
+  logic                    [ RowW-1:0] dec_row_idx;
+  logic                                dec_row_eie;
+  logic                                dec_row_upper;
+  logic                                dec_row_first;
+  esk_pkg::esk_bank_func_e             dec_bank_func;
+  logic                    [     63:0] dec_bank_data;
+  logic                    [     63:0] dec_bank_mask;
+
+  // Decode register, loaded in StDecode. The class bits steer the state machine and are reset;
+  // the operands are datapath, read only in the states after StDecode. A register without
+  // identities needs no class bit: it is the execute-cycle answer of zero without error.
+  logic                                cls_error_q;
+  logic                                cls_topei_q;
+  logic                                cls_hgeip_q;
+  logic                                cls_hgeie_q;
+  logic                                cls_write_q;
+  logic                    [FileW-1:0] file_q;
+  esk_pkg::esk_ireg_e                  ireg_sel_q;
+  logic                    [ RowW-1:0] row_idx_q;
+  logic                                row_eie_q;
+  logic                                row_upper_q;
+  logic                                row_first_q;
+  esk_pkg::esk_bank_func_e             bank_func_q;
+  logic                    [     63:0] bank_mask_q;
+
+  // The current row operation is a claim's Clear (its answer was already given).
+  logic                                claim_d;
+  logic                                claim_q;
+  // Identity claimed (datapath, loaded with the claim).
+  logic                    [  IdW-1:0] claim_id_q;
+  logic                    [ RowW-1:0] claim_row;
+  logic                    [     63:0] claim_bit;
+  // Set/Clear of eidelivery/eithreshold: 0 while reading the old value, 1 while writing.
+  logic                                ireg_wr_d;
+  logic                                ireg_wr_q;
+  // Old value read by the first access of a Set/Clear (datapath).
+  logic                    [     31:0] ireg_old_q;
+  // hgeie bits 1..HgeW (architectural state, kept across resets of the crossing)
+  logic                    [ HgeW-1:0] hgeie_d;
+  logic                    [ HgeW-1:0] hgeie_q;
+  logic                                sgeip_d;
+  logic                                sgeip_q;
+
+  // Conditions
+  logic                                req_accept;
+  logic                                in_decode;
+  logic                                in_exec;
+  logic                                top_busy;
+  logic                    [  IdW-1:0] top_id;
+  logic                                claim_win;  // a claim answers now
+  logic                                exec_fire;  // the access answers in the execute cycle
+  logic                                ireg_rmw;  // Set or Clear: read first, then write
+  logic                                ireg_old_load;
+  logic                                bank_rsp_fire;
+  logic                                ireg_rsp_fire;
+  logic                    [     63:0] rsp_rdata;
+  logic                    [     63:0] row_rdata;
+  logic                    [     31:0] ireg_new;
+  logic                    [ HgeW-1:0] hgeie_wdata;
+
+  esk_csr_decode #(
+      .Cfg      (Cfg),
+      .csr_req_t(csr_req_t)
+  ) i_decode (
+      .req_i      (req_q),
+      .error_o    (dec_error),
+      .ireg_o     (dec_ireg),
+      .row_o      (dec_row),
+      .row_zero_o (dec_row_zero),
+      .topei_o    (dec_topei),
+      .hgeip_o    (dec_hgeip),
+      .hgeie_o    (dec_hgeie),
+      .write_o    (dec_write),
+      .file_o     (dec_file),
+      .ireg_sel_o (dec_ireg_sel),
+      .row_idx_o  (dec_row_idx),
+      .row_eie_o  (dec_row_eie),
+      .row_upper_o(dec_row_upper),
+      .row_first_o(dec_row_first),
+      .bank_func_o(dec_bank_func),
+      .bank_data_o(dec_bank_data),
+      .bank_mask_o(dec_bank_mask)
+  );
+
+  assign req_ready_o   = state_q == StIdle;
+  assign req_accept    = req_valid_i && req_ready_o;
+  assign in_decode     = state_q == StDecode;
+  assign in_exec       = state_q == StExec;
+  assign idle_o        = state_q == StIdle;
+
+  // top_id_i and top_busy_i are registered at their source and file_q is a register: one
+  // 1-of-FilesPerHart multiplexer level here.
+  assign top_busy      = top_busy_i[file_q];
+  assign top_id        = top_id_i[file_q];
+  assign ireg_rmw      = (req_q.op == esk_pkg::CsrOpSet) || (req_q.op == esk_pkg::CsrOpClear);
+
+  // Execute cycle. A topei access waits while the file's top is being recomputed. Without
+  // rsp_ready_i the crossing was reset since the handshake: nothing is done.
+  assign exec_fire     = in_exec && rsp_ready_i && !(cls_topei_q && top_busy);
+  assign claim_win     = exec_fire && cls_topei_q && cls_write_q && (top_id != '0);
+
+  assign bank_rsp_fire = (state_q == StBankRsp) && bank_rsp_valid_i && !claim_q;
+  assign ireg_rsp_fire = (state_q == StIregRsp) && ireg_rsp_valid_i && !(ireg_rmw && !ireg_wr_q);
+  assign ireg_old_load = (state_q == StIregRsp) && ireg_rsp_valid_i && ireg_rmw && !ireg_wr_q;
+  assign rsp_valid_o   = (exec_fire || bank_rsp_fire || ireg_rsp_fire) && rsp_ready_i;
+
+  // ---------------------------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : p_state_next
+    state_d = state_q;
+    unique case (state_q)
+      StIdle: begin
+        if (req_valid_i) begin
+          state_d = StDecode;
+        end
+      end
+      StDecode: begin
+        // Row and interrupt-register accesses start from the decode register without waiting
+        // for the execute cycle; everything else answers there.
+        if (!rsp_ready_i) begin
+          state_d = StIdle;
+        end else if (dec_row) begin
+          state_d = StBankReq;
+        end else if (dec_ireg) begin
+          state_d = StIregReq;
+        end else begin
+          state_d = StExec;
+        end
+      end
+      StExec: begin
+        if (!rsp_ready_i) begin
+          state_d = StIdle;
+        end else if (claim_win) begin
+          state_d = StBankReq;
+        end else if (exec_fire) begin
+          state_d = StIdle;
+        end
+      end
+      StBankReq: begin
+        if (bank_taken_i) begin
+          state_d = StBankRsp;
+        end
+      end
+      StBankRsp: begin
+        if (bank_rsp_valid_i) begin
+          state_d = (claim_q || cls_write_q) ? StBankDone : StIdle;
+        end
+      end
+      StBankDone: begin
+        if (!top_busy) begin
+          state_d = StIdle;
+        end
+      end
+      StIregReq: begin
+        if (ireg_taken_i) begin
+          state_d = StIregRsp;
+        end
+      end
+      StIregRsp: begin
+        if (ireg_rsp_valid_i) begin
+          state_d = (ireg_rmw && !ireg_wr_q) ? StIregReq : StIdle;
+        end
+      end
+      default: begin
+        state_d = StIdle;
+      end
+    endcase
+  end
+
+  always_comb begin : p_claim_next
+    claim_d = claim_q;
+    if (in_decode) begin
+      claim_d = 1'b0;
+    end else if (claim_win) begin
+      claim_d = 1'b1;
+    end
+  end
+
+  always_comb begin : p_ireg_wr_next
+    ireg_wr_d = ireg_wr_q;
+    if (in_decode) begin
+      ireg_wr_d = 1'b0;
+    end else if (ireg_old_load) begin
+      ireg_wr_d = 1'b1;
+    end
+  end
+
+  // hgeie: WARL, bits 1..HgeW writable; Read leaves it.
+  assign hgeie_wdata = req_q.wdata[HgeW:1];
+
+  always_comb begin : p_hgeie_next
+    hgeie_d = hgeie_q;
+    if (exec_fire && cls_hgeie_q) begin
+      unique case (req_q.op)
+        esk_pkg::CsrOpWrite: hgeie_d = hgeie_wdata;
+        esk_pkg::CsrOpSet:   hgeie_d = hgeie_q | hgeie_wdata;
+        esk_pkg::CsrOpClear: hgeie_d = hgeie_q & ~hgeie_wdata;
+        default:             hgeie_d = hgeie_q;
+      endcase
+    end
+  end
+
+  assign sgeip_d = |(geip_i[HgeW-1:0] & hgeie_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_ctrl_regs
+    if (!rst_ni) begin
+      state_q   <= StIdle;
+      claim_q   <= 1'b0;
+      ireg_wr_q <= 1'b0;
+      hgeie_q   <= '0;
+      sgeip_q   <= 1'b0;
+    end else begin
+      state_q   <= state_d;
+      claim_q   <= claim_d;
+      ireg_wr_q <= ireg_wr_d;
+      hgeie_q   <= hgeie_d;
+      sgeip_q   <= sgeip_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_class_regs
+    if (!rst_ni) begin
+      cls_error_q <= 1'b0;
+      cls_topei_q <= 1'b0;
+      cls_hgeip_q <= 1'b0;
+      cls_hgeie_q <= 1'b0;
+      cls_write_q <= 1'b0;
+    end else if (in_decode) begin
+      cls_error_q <= dec_error;
+      cls_topei_q <= dec_topei;
+      cls_hgeip_q <= dec_hgeip;
+      cls_hgeie_q <= dec_hgeie;
+      cls_write_q <= dec_write;
+    end
+  end
+
+  // Datapath registers, loaded by their enables only. req_q is loaded only on the request
+  // handshake: it is the only flop that reads the crossing's held payload.
+  always_ff @(posedge clk_i) begin : p_req_reg
+    if (req_accept) begin
+      req_q <= req_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : p_dec_reg
+    if (in_decode) begin
+      file_q      <= dec_file;
+      ireg_sel_q  <= dec_ireg_sel;
+      row_idx_q   <= dec_row_idx;
+      row_eie_q   <= dec_row_eie;
+      row_upper_q <= dec_row_upper;
+      row_first_q <= dec_row_first;
+      bank_func_q <= dec_bank_func;
+      bank_mask_q <= dec_bank_mask;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : p_claim_id_reg
+    if (claim_win) begin
+      claim_id_q <= top_id;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : p_ireg_old_reg
+    if (ireg_old_load) begin
+      ireg_old_q <= ireg_rsp_rdata_i;
+    end
+  end
+
+  assign sgeip_o      = sgeip_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Bank row operation: the decoded eip/eie operation, or the Clear of the claimed identity
+  // ---------------------------------------------------------------------------------------------
+  assign bank_valid_o = state_q == StBankReq;
+  assign bank_claim_o = claim_q;
+
+  // Row of the claimed identity: its bits above the 6 bits within a row (none with one row).
+  if (IdW > RowIdW) begin : gen_claim_row
+    assign claim_row = RowW'(claim_id_q[IdW-1:RowIdW]);
+  end else begin : gen_claim_row_zero
+    assign claim_row = '0;
+  end
+  assign claim_bit = 64'd1 << claim_id_q[RowIdW-1:0];
+
+  // The row operand is the decode's data (wiring from req_q.wdata) under the registered mask.
+  always_comb begin : p_bank_req
+    bank_req_o      = '0;
+    bank_req_o.hart = HartW'(HartIdx);
+    bank_req_o.file = file_q;
+    if (claim_q) begin
+      bank_req_o.row  = claim_row;
+      bank_req_o.eie  = 1'b0;
+      bank_req_o.func = esk_pkg::BankFuncClear;
+      bank_req_o.data = claim_bit;
+      bank_req_o.mask = claim_bit;
+    end else begin
+      bank_req_o.row  = row_idx_q;
+      bank_req_o.eie  = row_eie_q;
+      bank_req_o.func = bank_func_q;
+      bank_req_o.data = dec_bank_data;
+      bank_req_o.mask = bank_mask_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Interrupt-register access: Read and Write in one access (the response is the old value), Set
+  // and Clear as a read, then a write of the new value (only this engine writes these registers).
+  // ---------------------------------------------------------------------------------------------
+  assign ireg_valid_o = state_q == StIregReq;
+  assign ireg_new = (req_q.op == esk_pkg::CsrOpSet) ? (ireg_old_q | req_q.wdata[31:0])
+                                                    : (ireg_old_q & ~req_q.wdata[31:0]);
+
+  always_comb begin : p_ireg_req
+    ireg_req_o       = '0;
+    ireg_req_o.hart  = HartW'(HartIdx);
+    ireg_req_o.file  = file_q;
+    ireg_req_o.sel   = ireg_sel_q;
+    ireg_req_o.we    = ireg_wr_q || (req_q.op == esk_pkg::CsrOpWrite);
+    ireg_req_o.wdata = ireg_wr_q ? ireg_new : req_q.wdata[31:0];
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Response data
+  // ---------------------------------------------------------------------------------------------
+  // Row answer: the row (HartXlen 64) or the addressed half (HartXlen 32) of the old row, with the
+  // bit of identity 0 read as zero.
+  always_comb begin : p_row_rdata
+    if (Xlen64) begin
+      row_rdata = bank_rsp_rdata_i;
+    end else begin
+      row_rdata = {32'h0, row_upper_q ? bank_rsp_rdata_i[63:32] : bank_rsp_rdata_i[31:0]};
+    end
+    row_rdata[0] = row_rdata[0] && !row_first_q;
+  end
+
+  always_comb begin : p_rsp_rdata
+    rsp_rdata = '0;
+    unique case (state_q)
+      StBankRsp: begin
+        rsp_rdata = row_rdata;
+      end
+      StIregRsp: begin
+        rsp_rdata = {32'h0, ireg_wr_q ? ireg_old_q : ireg_rsp_rdata_i};
+      end
+      default: begin
+        // Execute cycle. Errors and registers without identities read zero.
+        if (cls_topei_q) begin
+          // {identity, 5'b0, identity}: the identity in bits 26:16, its priority in bits 10:0.
+          rsp_rdata = {37'h0, TopeiIdW'(top_id), 5'h0, TopeiIdW'(top_id)};
+        end else if (cls_hgeip_q) begin
+          rsp_rdata = 64'({geip_i[HgeW-1:0], 1'b0});
+        end else if (cls_hgeie_q) begin
+          rsp_rdata = 64'({hgeie_q, 1'b0});
+        end
+      end
+    endcase
+  end
+
+  always_comb begin : p_rsp
+    rsp_o       = '0;
+    rsp_o.error = in_exec && cls_error_q;
+    rsp_o.rdata = rsp_rdata;
+  end
+
+  initial begin : p_param_check
+    if (esk_pkg::cfg_error(Cfg) != "") begin
+      $fatal(1, "esk_csr_engine %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    end
+    if (HartIdx >= Cfg.NumHarts) begin
+      $fatal(1, "esk_csr_engine %m: HartIdx must be below NumHarts");
+    end
+    if (IdW > TopeiIdW) begin
+      $fatal(1, "esk_csr_engine %m: topei holds an identity of at most 11 bits");
+    end
+    if (IdW != esk_pkg::row_pad_w(Cfg) + RowIdW) begin
+      $fatal(1, "esk_csr_engine %m: an identity must be {row, bit within the row}");
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Checker state: a bank or ireg operation taken and not yet answered; previous payloads for
+  // the hold checks (explicit registers, so no $stable is needed).
+  logic                             bank_owed_q;
+  logic                             ireg_owed_q;
+  logic [$bits(bank_csr_req_t)-1:0] bank_req_prev_q;
+  logic [    $bits(ireg_req_t)-1:0] ireg_req_prev_q;
+  logic [$bits(bank_csr_req_t)-1:0] bank_req_bits;
+  logic [    $bits(ireg_req_t)-1:0] ireg_req_bits;
+
+  assign bank_req_bits = bank_req_o;
+  assign ireg_req_bits = ireg_req_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_owed_regs
+    if (!rst_ni) begin
+      bank_owed_q <= 1'b0;
+      ireg_owed_q <= 1'b0;
+    end else begin
+      bank_owed_q <= (bank_owed_q && !bank_rsp_valid_i) || (bank_valid_o && bank_taken_i);
+      ireg_owed_q <= (ireg_owed_q && !ireg_rsp_valid_i) || (ireg_valid_o && ireg_taken_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : p_prev_regs
+    bank_req_prev_q <= bank_req_bits;
+    ireg_req_prev_q <= ireg_req_bits;
+  end
+
+  default clocking cb_assert @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // Requests held until taken, valid and payload.
+  a_bank_valid_held :
+  assert property (bank_valid_o && !bank_taken_i |=> bank_valid_o
+                   && bank_req_bits == bank_req_prev_q);
+  a_ireg_valid_held :
+  assert property (ireg_valid_o && !ireg_taken_i |=> ireg_valid_o
+                   && ireg_req_bits == ireg_req_prev_q);
+  // One operation outstanding: no new operation while one is owed, no response without one.
+  a_one_bank_op :
+  assert property (bank_valid_o |-> !bank_owed_q);
+  a_one_ireg_op :
+  assert property (ireg_valid_o |-> !ireg_owed_q);
+  a_bank_rsp_owed :
+  assert property (bank_rsp_valid_i |-> bank_owed_q);
+  a_ireg_rsp_owed :
+  assert property (ireg_rsp_valid_i |-> ireg_owed_q);
+  a_no_access_while_busy :
+  assert property (req_accept |-> !bank_owed_q && !ireg_owed_q);
+  // The decode names exactly one class and an existing file.
+  a_decode_one_class :
+  assert property (in_decode |-> $onehot(
+      {dec_error, dec_ireg, dec_row, dec_row_zero, dec_topei, dec_hgeip, dec_hgeie}
+  ) && 32'(dec_file) < FilesPerHart);
+  a_bank_taken_needs_valid :
+  assert property (bank_taken_i |-> bank_valid_o);
+  a_ireg_taken_needs_valid :
+  assert property (ireg_taken_i |-> ireg_valid_o);
+  // A claim reads a settled top identity, claims a real one and clears exactly its bit.
+  a_claim_not_busy :
+  assert property (claim_win |-> !top_busy && top_id != '0);
+  a_claim_clear_onehot :
+  assert property (bank_valid_o && bank_claim_o |-> bank_req_o.func == esk_pkg::BankFuncClear
+                   && !bank_req_o.eie && $onehot(
+      bank_req_o.mask
+  ) && bank_req_o.data == bank_req_o.mask);
+  a_claim_clears_answer :
+  assert property (claim_win |=> claim_id_q == $past(top_id));
+  a_no_identity_zero :
+  assert property (bank_valid_o && bank_req_o.row == '0 |-> !bank_req_o.mask[0]);
+  a_rsp_needs_ready :
+  assert property (rsp_valid_o |-> rsp_ready_i);
+  a_error_no_data :
+  assert property (rsp_valid_o && rsp_o.error |-> rsp_o.rdata == '0);
+  a_xlen32_upper_zero :
+  assert property (rsp_valid_o && !Xlen64 |-> rsp_o.rdata[63:32] == '0);
+  a_known_after_reset :
+  assert property (!$isunknown(
+      {req_ready_o, rsp_valid_o, bank_valid_o, ireg_valid_o, sgeip_o, idle_o, state_q}
+  ));
+`endif
+
+endmodule
+`default_nettype wire
