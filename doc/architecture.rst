@@ -91,7 +91,7 @@ MSI notifier        ``msi_notifier``    per-domain scan over pending-and-enabled
                                         address formation, route check; up to MsiInFlight messages
 delivery router     ``delivery_router`` internal messages to the file bank over the credited direct
                                         channel; external messages to the AXI master
-AXI master          ``axi_master``      (not yet built) MSI writes to targets outside the block
+AXI master          ``axi_master``      MSI writes to targets outside the block, up to 8 outstanding
 IDC                 ``idc``             (not yet built) direct-mode delivery for harts 0..3
 power controller    ``power``           (not yet built) clock gating, Q-channel, wake
 ==================  ==================  ===========================================================
@@ -138,10 +138,12 @@ operation outstanding per hart, so the ``hart`` field routes the response.
 Row events (file bank to top-identity engine)
 ---------------------------------------------
 
-``esk_row_evt_t {hart, file, row, rescan, nonempty, first}``, one per bank per cycle, valid only.
-Every read-modify-write and every rescan read of an eip row produces one event in its last stage,
-carrying the row's pending-and-enabled state afterwards: ``nonempty = |(eip & eie)`` and
-``first`` = the lowest set bit of ``eip & eie``. ``rescan`` marks the answer to a rescan read, ``csr`` an operation of the CSR row port.
+``esk_row_evt_t {hart, file, row, rescan, csr, nonempty, first}``, one per bank per cycle, valid
+only. Every operation of the bank pipeline (a set, any operation of the CSR row port on an eip or
+eie row, including a Read, and a rescan read) produces one event in its last stage, carrying
+the row's pending-and-enabled state afterwards: ``nonempty = |(eip & eie)`` and ``first`` = the
+lowest set bit of ``eip & eie``. ``rescan`` marks the answer to a rescan read, ``csr`` an
+operation of the CSR row port.
 Events of one row are produced in the order its operations were applied.
 
 Rescan port (top-identity engine to file bank)
@@ -154,8 +156,9 @@ clear or eip clear).
 Claim notice (CSR engine to top-identity engine)
 -----------------------------------------------
 
-``claim_valid, claim_hart, claim_file``: a claim of file f of hart h was answered this cycle.
-The engine raises ``top_busy[h][f]`` from the next cycle until the claim's Clear has produced
+``claim_valid, claim_hart, claim_file``: the Clear of a claim of file f of hart h is on the CSR
+row port this cycle, for the first cycle (the claim was answered two cycles earlier); the notice
+comes at least three cycles before that Clear's row event. The engine raises ``top_busy[h][f]`` from the next cycle until the claim's Clear has produced
 its row event (``csr`` set) and any rescan it starts has finished.
 
 Interrupt-register port (CSR engine to top-identity engine)
@@ -354,20 +357,25 @@ one access outstanding, and a fabric-side engine that decodes the access:
 * eidelivery and eithreshold go to the interrupt-register port;
 * eip and eie selects become CSR row operations (XLEN 32: select 0x80 + k covers identities
   32k..32k+31, half of row k/2; XLEN 64: even k covers row k/2, odd k is illegal);
-* a topei read answers from ``top_id`` in the cycle after the request arrives (waiting while
-  ``top_busy``); a topei write (claim) answers the same way and issues a Clear of that identity's
-  eip bit; ``top_busy`` of the file is raised in the same cycle, so no later access sees the old
-  top;
+* the engine registers the request, then its decode, and executes in the third fabric cycle;
+  a topei read answers from ``top_id`` there (waiting while ``top_busy``); a topei write (claim)
+  answers the same way and then offers the Clear of that identity's eip bit to the CSR row port,
+  where the claim notice is raised; the hart's next access is accepted only after the Clear and
+  any rescan are done, so no later access sees the old top;
 * hgeip reads the file lines of the hart's guests; hgeie is a flop in the engine;
 * a select that is reserved or not implemented, an odd eip/eie select at XLEN 64, a VS access
   with VGEIN 0 or above NumGuests, and a write to hgeip answer with ``error`` and change nothing.
 
-Atomicity of a claim: the claim answers with the top identity and enqueues the Clear of that bit
-in the same cycle; the hart's next access waits for that operation and its rescan. A message that
+Atomicity of a claim: the claim answers with the top identity and then issues the Clear of that
+bit; the hart's next access waits for that operation and its rescan. A message that
 sets the same identity is serialized with the Clear in the bank pipeline: if the set is applied
 first it merges with the pending bit and the claim consumes both; if the Clear is applied first
 the set makes the identity pending again. Either way the identity is left pending at most once
-and no update is lost.
+and no update is lost. The claim is linearized at its Clear in the bank, which the answer
+precedes by three fabric cycles at an idle bank (longer while the bank's CSR slot is busy,
+bounded by the starvation guard): a set of the claimed identity applied in that window is
+consumed by the claim. The hart cannot observe this through its CSR port; the hart CSR channel's
+unit page states the limit.
 
 Wired inputs and the gating transition
 ======================================
@@ -475,16 +483,17 @@ Claim response (target 8 H) and next top identity (target 12 F)
 cycle       what happens
 ==========  ===============================================================================
 H0          request at the hart port, captured by the crossing, request toggle flips
-F1-F3       toggle synchronized into the fabric (2 to 3 F)
-F+1         engine: decode, top_id read, response registered, response toggle flips; the
-            Clear of the eip bit enters the CSR queue; top_busy raised
-H+1-H+3     response toggle synchronized into the hart clock; response valid at the port
+2 to 3 F    toggle synchronized into the fabric; the engine accepts the request (A)
+A+1         engine: registered decode
+A+2         engine: execute, top_id read, response registered, response toggle flips
+A+4         the Clear of the eip bit on the CSR row port; claim notice; top_busy from A+5
+2 to 3 H    response toggle synchronized into the hart clock; response valid at the port
 ==========  ===============================================================================
 
-With 2.0 ns and 2.22 ns periods the response reaches the port 5 to 7 hart cycles after H0.
-After the claim: bank S1 at F+2, S3 and row event at F+4, cache updated at F+5 if the row is
-still nonempty; otherwise a rescan read at F+6, its row event at F+8 and the cache at F+9: within
-12 F.
+With 2.0 ns and 2.22 ns periods the response reaches the port 6 to 8 hart cycles after H0.
+After the answer in X = A+2: the Clear at bank S1 in X+3, its row event in X+5, and the next top
+with ``top_busy`` low in X+7 when the row is still nonempty or nothing is left; when the engine
+must read one row through the rescan port the next top is there in X+12, at the target of 12 F.
 
 Deep idle to QACTIVE on a wired edge (target 3 always-on cycles)
 ----------------------------------------------------------------
