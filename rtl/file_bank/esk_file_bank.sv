@@ -1,0 +1,418 @@
+`default_nettype none
+// esk_file_bank: the interrupt file bank: eip and eie of every interrupt file in NumBanks
+// single-port SRAM banks, each with its own read-modify-write pipeline (esk_file_bank_bank).
+//
+// Function: after reset a sweep writes zero to every row of both arrays of all banks in
+// parallel (bank_depth cycles); then init_done_o rises and the ports become ready. Each request
+// goes to the bank of its row (esk_pkg::row_bank of esk_pkg::row_key). Port 0 pushes into the
+// bank's port-0 queue; port 1 is credited and goes through the direct FIFO
+// (esk_file_bank_direct) into the bank's port-1 queue. CSR and rescan requests are captured in
+// the bank's holding register. CSR responses of several banks are arbitrated round-robin.
+// Latency (idle bank): set at port 0 in cycle t: S1 read in t, row event and done in t + 2.
+// Set at port 1 in t: S1 in t + 1, event and done in t + 3, credit in t + 1. CSR or rescan
+// request accepted in t: S1 in t + 1, event in t + 3, CSR response in t + 3 (later only while
+// other banks' responses go first).
+// Handshakes: set0, csr and rescan are valid/ready; their ready depends on the request's bank
+// (its queue or holding register has room), is low until init_done_o, and comes from registers
+// through the bank multiplexer. Port 1 has no ready: one credit pulse per entry leaving the
+// direct FIFO. set*_done_o, row events and CSR responses are valid-only (no backpressure).
+module esk_file_bank #(
+    parameter  esk_pkg::esk_cfg_t Cfg            = esk_pkg::EskCfgTensorArray,
+    parameter  type               set_req_t      = logic,
+    parameter  type               bank_csr_req_t = logic,
+    parameter  type               bank_csr_rsp_t = logic,
+    parameter  type               row_evt_t      = logic,
+    parameter  type               rescan_req_t   = logic,
+    // Derived, do not override.
+    localparam int unsigned       NumTags        = esk_pkg::set_tags(Cfg)
+) (
+    input  logic                        clk_i,
+    // Also read by the assertions' disable iff, which Verilator counts as a synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                        rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // Set port 0 (aperture ingress): valid/ready, ready depends on the request's bank
+    input  set_req_t                    set0_req_i,
+    input  logic                        set0_valid_i,
+    output logic                        set0_ready_o,
+    output logic          [NumTags-1:0] set0_done_o,
+    // Set port 1 (direct channel): credited, no ready
+    input  set_req_t                    set1_req_i,
+    input  logic                        set1_valid_i,
+    output logic                        set1_credit_o,
+    output logic          [NumTags-1:0] set1_done_o,
+    // CSR row port
+    input  bank_csr_req_t               csr_req_i,
+    input  logic                        csr_valid_i,
+    output logic                        csr_ready_o,
+    output bank_csr_rsp_t               csr_rsp_o,
+    output logic                        csr_rsp_valid_o,
+    // Rescan port
+    input  rescan_req_t                 rescan_req_i,
+    input  logic                        rescan_valid_i,
+    output logic                        rescan_ready_o,
+    // Row events, one per bank
+    output row_evt_t                    row_evt_o      [Cfg.NumBanks],
+    output logic                        row_evt_valid_o[Cfg.NumBanks],
+    // Status
+    output logic                        init_done_o,
+    output logic                        idle_o
+);
+
+  localparam int unsigned NumBanks = Cfg.NumBanks;
+  localparam int unsigned BankW = $clog2(NumBanks);
+  localparam int unsigned Depth = esk_pkg::bank_depth(Cfg);
+  localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1;
+  localparam int unsigned HartW = esk_pkg::hart_w(Cfg);
+  localparam int unsigned FileW = esk_pkg::file_w(Cfg);
+  localparam int unsigned RowW = esk_pkg::row_w(Cfg);
+  localparam int unsigned IdW = esk_pkg::id_w(Cfg);
+  localparam int unsigned TagW = esk_pkg::set_tag_w(Cfg);
+  localparam int unsigned KeyW = esk_pkg::row_key_w(Cfg);
+  localparam int unsigned RowPadW = esk_pkg::row_pad_w(Cfg);
+  localparam int unsigned BitW = $clog2(esk_pkg::RowBits);
+
+  // Bank of a row: the XOR of the row key's lowest BankW bits with the next BankW bits.
+  function automatic logic [BankW-1:0] bank_of(logic [HartW-1:0] hart, logic [FileW-1:0] file,
+                                               logic [RowW-1:0] row);
+    int unsigned key;
+    // A file of one row has no row field in the key (its row is always 0).
+    key = esk_pkg::row_key(Cfg, 32'(hart), 32'(file), (RowPadW == 0) ? 32'd0 : 32'(row));
+    return BankW'(esk_pkg::row_bank(Cfg, key & ((32'd1 << KeyW) - 32'd1)));
+  endfunction
+
+  // Row of a set request: its identity without the bit field.
+  function automatic logic [RowW-1:0] set_row(logic [IdW-1:0] id);
+    return RowW'(32'(id) >> BitW);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Post-reset clear sweep
+  // ---------------------------------------------------------------------------------------------
+  logic             init_active_d;
+  logic             init_active_q;
+  logic [AddrW-1:0] init_addr_d;
+  logic [AddrW-1:0] init_addr_q;
+
+  always_comb begin : p_init_next
+    init_active_d = init_active_q;
+    init_addr_d   = init_addr_q;
+    if (init_active_q) begin
+      if (init_addr_q == AddrW'(Depth - 1)) begin
+        init_active_d = 1'b0;
+      end else begin
+        init_addr_d = init_addr_q + AddrW'(1);
+      end
+    end
+  end
+
+  assign init_done_o = ~init_active_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Request routing
+  // ---------------------------------------------------------------------------------------------
+  logic     [   BankW-1:0] set0_bank;
+  logic     [   BankW-1:0] head_bank;
+  logic     [   BankW-1:0] csr_bank;
+  logic     [   BankW-1:0] rescan_bank;
+  logic                    head_valid;
+  logic                    head_ready;
+  set_req_t                head_req;
+  logic                    direct_empty;
+
+  logic     [NumBanks-1:0] bank_set0_ready;
+  logic     [NumBanks-1:0] bank_set1_ready;
+  logic     [NumBanks-1:0] bank_csr_ready;
+  logic     [NumBanks-1:0] bank_rescan_ready;
+  logic     [NumBanks-1:0] bank_set0_valid;
+  logic     [NumBanks-1:0] bank_set1_valid;
+  logic     [NumBanks-1:0] bank_csr_valid;
+  logic     [NumBanks-1:0] bank_rescan_valid;
+
+  assign set0_bank   = bank_of(set0_req_i.hart, set0_req_i.file, set_row(set0_req_i.id));
+  assign head_bank   = bank_of(head_req.hart, head_req.file, set_row(head_req.id));
+  assign csr_bank    = bank_of(csr_req_i.hart, csr_req_i.file, csr_req_i.row);
+  assign rescan_bank = bank_of(rescan_req_i.hart, rescan_req_i.file, rescan_req_i.row);
+
+  esk_file_bank_direct #(
+      .Cfg      (Cfg),
+      .set_req_t(set_req_t)
+  ) i_direct (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .set1_valid_i(set1_valid_i),
+      .set1_req_i  (set1_req_i),
+      .credit_o    (set1_credit_o),
+      .head_valid_o(head_valid),
+      .head_req_o  (head_req),
+      .head_ready_i(head_ready),
+      .empty_o     (direct_empty)
+  );
+
+  // Ready is the target bank's queue or holding register state: a multiplexer of registers.
+  assign set0_ready_o   = init_done_o & bank_set0_ready[set0_bank];
+  assign head_ready     = init_done_o & bank_set1_ready[head_bank];
+  assign csr_ready_o    = init_done_o & bank_csr_ready[csr_bank];
+  assign rescan_ready_o = init_done_o & bank_rescan_ready[rescan_bank];
+
+  // A push is offered to the target bank only; the bank's ready completes the handshake.
+  always_comb begin : p_bank_valid
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      bank_set0_valid[b]   = init_done_o & set0_valid_i & (set0_bank == BankW'(b));
+      bank_set1_valid[b]   = init_done_o & head_valid & (head_bank == BankW'(b));
+      bank_csr_valid[b]    = init_done_o & csr_valid_i & (csr_bank == BankW'(b));
+      bank_rescan_valid[b] = init_done_o & rescan_valid_i & (rescan_bank == BankW'(b));
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Banks
+  // ---------------------------------------------------------------------------------------------
+  logic          [NumBanks-1:0]           bank_rsp_valid;
+  logic          [NumBanks-1:0]           bank_rsp_gnt;
+  bank_csr_rsp_t                          bank_rsp        [NumBanks];
+  logic          [NumBanks-1:0]           bank_done_valid;
+  logic          [NumBanks-1:0]           bank_done_port;
+  logic          [NumBanks-1:0][TagW-1:0] bank_done_tag;
+  logic          [NumBanks-1:0]           bank_idle;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : gen_bank
+    esk_file_bank_bank #(
+        .Cfg           (Cfg),
+        .set_req_t     (set_req_t),
+        .bank_csr_req_t(bank_csr_req_t),
+        .bank_csr_rsp_t(bank_csr_rsp_t),
+        .row_evt_t     (row_evt_t),
+        .rescan_req_t  (rescan_req_t)
+    ) i_bank (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .init_i         (init_active_q),
+        .init_addr_i    (init_addr_q),
+        .set0_valid_i   (bank_set0_valid[b]),
+        .set0_ready_o   (bank_set0_ready[b]),
+        .set0_req_i     (set0_req_i),
+        .set1_valid_i   (bank_set1_valid[b]),
+        .set1_ready_o   (bank_set1_ready[b]),
+        .set1_req_i     (head_req),
+        .csr_valid_i    (bank_csr_valid[b]),
+        .csr_ready_o    (bank_csr_ready[b]),
+        .csr_req_i      (csr_req_i),
+        .csr_rsp_valid_o(bank_rsp_valid[b]),
+        .csr_rsp_o      (bank_rsp[b]),
+        .csr_rsp_gnt_i  (bank_rsp_gnt[b]),
+        .rescan_valid_i (bank_rescan_valid[b]),
+        .rescan_ready_o (bank_rescan_ready[b]),
+        .rescan_req_i   (rescan_req_i),
+        .row_evt_o      (row_evt_o[b]),
+        .row_evt_valid_o(row_evt_valid_o[b]),
+        .done_valid_o   (bank_done_valid[b]),
+        .done_port_o    (bank_done_port[b]),
+        .done_tag_o     (bank_done_tag[b]),
+        .idle_o         (bank_idle[b])
+    );
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Completion masks, CSR responses, status
+  // ---------------------------------------------------------------------------------------------
+  // Tags are unique per port among requests in flight, so each bit has at most one source.
+  always_comb begin : p_done_masks
+    set0_done_o = '0;
+    set1_done_o = '0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      for (int unsigned t = 0; t < NumTags; t++) begin
+        if (bank_done_valid[b] && (bank_done_tag[b] == TagW'(t))) begin
+          set0_done_o[t] = set0_done_o[t] | ~bank_done_port[b];
+          set1_done_o[t] = set1_done_o[t] | bank_done_port[b];
+        end
+      end
+    end
+  end
+
+  logic [BankW-1:0] rsp_idx;
+  logic             rsp_any;
+
+  // At most one response per cycle; a bank that loses keeps its response in its buffer.
+  esk_rr_arb #(
+      .N(NumBanks)
+  ) i_rsp_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (bank_rsp_valid),
+      .ack_i      (rsp_any),
+      .gnt_o      (bank_rsp_gnt),
+      .gnt_idx_o  (rsp_idx),
+      .gnt_valid_o(rsp_any)
+  );
+
+  assign csr_rsp_valid_o = rsp_any;
+  assign csr_rsp_o       = bank_rsp[rsp_idx];
+
+  // Registers only: a request accepted in this cycle shows in idle_o from the next cycle.
+  assign idle_o          = init_done_o & direct_empty & (&bank_idle);
+
+  // ---------------------------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_ctrl_regs
+    if (!rst_ni) begin
+      init_active_q <= 1'b1;
+      init_addr_q   <= '0;
+    end else begin
+      init_active_q <= init_active_d;
+      init_addr_q   <= init_addr_d;
+    end
+  end
+
+  initial begin : p_param_check
+    if (esk_pkg::cfg_error(Cfg) != "") begin
+      $fatal(1, "esk_file_bank %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    end
+    if ($bits(set0_req_i.id) != IdW || $bits(set0_req_i.tag) != TagW) begin
+      $fatal(1, "esk_file_bank %m: set_req_t does not match the configuration");
+    end
+    if ($bits(csr_req_i.row) != RowW || $bits(rescan_req_i.row) != RowW) begin
+      $fatal(1, "esk_file_bank %m: bank_csr_req_t or rescan_req_t does not match the config");
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Checker state per port and tag: the request is in flight, and for how many cycles after
+  // the sweep (direct-channel requests sent during the sweep wait for it).
+  localparam int unsigned AgeW = 10;
+  // A set completes within this many cycles while rescan reads leave its bank free slots.
+  localparam int unsigned SetDoneBound = 256;
+  logic [1:0][NumTags-1:0]           tag_busy_q;
+  logic [1:0][NumTags-1:0][AgeW-1:0] tag_age_q;
+  logic [1:0][NumTags-1:0]           tag_accept;
+  logic [1:0][NumTags-1:0]           tag_done;
+
+  always_comb begin : p_tag_events
+    tag_accept = '0;
+    tag_done   = {set1_done_o, set0_done_o};
+    if (set0_valid_i && set0_ready_o) begin
+      tag_accept[0][set0_req_i.tag] = 1'b1;
+    end
+    if (set1_valid_i) begin
+      tag_accept[1][set1_req_i.tag] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_tag_check
+    if (!rst_ni) begin
+      tag_busy_q <= '0;
+      tag_age_q  <= '0;
+    end else begin
+      for (int unsigned p = 0; p < 2; p++) begin
+        for (int unsigned t = 0; t < NumTags; t++) begin
+          if (tag_accept[p][t]) begin
+            tag_busy_q[p][t] <= 1'b1;
+            tag_age_q[p][t]  <= '0;
+          end else if (tag_done[p][t]) begin
+            tag_busy_q[p][t] <= 1'b0;
+          end else if (tag_busy_q[p][t] && init_done_o && tag_age_q[p][t] != '1) begin
+            tag_age_q[p][t] <= tag_age_q[p][t] + AgeW'(1);
+          end
+        end
+      end
+    end
+  end
+
+  // Checker state: how many banks finish a set of each port in this cycle.
+  logic [1:0][NumTags-1:0][BankW:0] done_sources;
+  always_comb begin : p_done_sources
+    done_sources = '0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      if (bank_done_valid[b]) begin
+        done_sources[bank_done_port[b]][bank_done_tag[b]] =
+            done_sources[bank_done_port[b]][bank_done_tag[b]] + (BankW + 1)'(1);
+      end
+    end
+  end
+
+  default clocking cb_assert @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // Handshakes: valid waits for ready with a stable payload (the senders' rule).
+  a_set0_stable :
+  assert property (set0_valid_i && !set0_ready_o |=> set0_valid_i && $stable(set0_req_i));
+  a_csr_stable :
+  assert property (csr_valid_i && !csr_ready_o |=> csr_valid_i && $stable(csr_req_i));
+  a_rescan_stable :
+  assert property (rescan_valid_i && !rescan_ready_o |=> rescan_valid_i && $stable(rescan_req_i));
+  // Requests in range: identities 1..NumIds, rows of a file, tags of the tag space.
+  a_set0_id_nonzero :
+  assert property (set0_valid_i |-> set0_req_i.id != '0);
+  a_set1_id_nonzero :
+  assert property (set1_valid_i |-> set1_req_i.id != '0);
+  if (Cfg.NumIds + 1 < (1 << IdW)) begin : gen_id_range
+    a_set0_id_range :
+    assert property (set0_valid_i |-> 32'(set0_req_i.id) <= Cfg.NumIds);
+    a_set1_id_range :
+    assert property (set1_valid_i |-> 32'(set1_req_i.id) <= Cfg.NumIds);
+  end
+  if (NumTags < (1 << TagW)) begin : gen_tag_range
+    a_set0_tag_range :
+    assert property (set0_valid_i |-> 32'(set0_req_i.tag) < NumTags);
+    a_set1_tag_range :
+    assert property (set1_valid_i |-> 32'(set1_req_i.tag) < NumTags);
+  end
+  a_csr_row_range :
+  assert property (csr_valid_i |-> 32'(csr_req_i.row) < esk_pkg::rows_per_file(Cfg));
+  a_rescan_row_range :
+  assert property (rescan_valid_i |-> 32'(rescan_req_i.row) < esk_pkg::rows_per_file(Cfg));
+  // Ports closed during the sweep.
+  a_closed_in_sweep :
+  assert property (!init_done_o |-> !set0_ready_o && !csr_ready_o && !rescan_ready_o
+                   && !head_ready && !set1_credit_o);
+  a_init_done_stays :
+  assert property (init_done_o |=> init_done_o);
+  // One-hot routing.
+  a_route_onehot :
+  assert property ($onehot0(
+      bank_set0_valid
+  ) && $onehot0(
+      bank_set1_valid
+  ) && $onehot0(
+      bank_csr_valid
+  ) && $onehot0(
+      bank_rescan_valid
+  ));
+  a_rsp_gnt_onehot :
+  assert property ($onehot0(bank_rsp_gnt) && ((bank_rsp_gnt & ~bank_rsp_valid) == '0));
+  // Tags: not reused before done (the senders' rule), done only for a tag in flight, within
+  // the bound, and from one bank at a time.
+  for (genvar p = 0; p < 2; p++) begin : gen_tag_check
+    for (genvar t = 0; t < NumTags; t++) begin : gen_tag
+      a_tag_not_reused :
+      assert property (tag_accept[p][t] |-> !tag_busy_q[p][t] || tag_done[p][t]);
+      a_done_in_flight :
+      assert property (tag_done[p][t] |-> tag_busy_q[p][t]);
+      a_done_bounded :
+      assert property (32'(tag_age_q[p][t]) < SetDoneBound);
+      a_done_one_source :
+      assert property (32'(done_sources[p][t]) <= 1);
+    end
+  end
+  a_known_after_reset :
+  assert property (!$isunknown(
+      {
+        set0_ready_o,
+        set0_done_o,
+        set1_credit_o,
+        set1_done_o,
+        csr_ready_o,
+        csr_rsp_valid_o,
+        rescan_ready_o,
+        init_done_o,
+        idle_o
+      }
+  ));
+  a_known_rsp :
+  assert property (csr_rsp_valid_o |-> !$isunknown(csr_rsp_o));
+`endif
+
+endmodule
+`default_nettype wire

@@ -1,0 +1,137 @@
+`default_nettype none
+// esk_file_bank_sched: issue choice of one interrupt-file bank.
+//
+// Function: grants at most one operation per cycle into S1 (the read of the eip and eie rows)
+// while the bank's port is free (slot_free_i: no init sweep and no S3 write in this cycle).
+// Order: a CSR operation that has waited CsrWaitLimit cycles (starvation guard, it takes the
+// next free slot once); a rescan read; set traffic, the heads of the port-0 and port-1 queues,
+// round-robin when both wait; a CSR operation when nothing above waits.
+// A CSR operation is eligible only while csr_allowed_i is high (the bank's response buffer is
+// free); its wait counter runs while it is pending, eligible or not.
+// Latency: grants are combinational from the requests and two registers (the round-robin pointer
+// and the wait counter), so the S1 path from a request to the RAM address is a few gate levels.
+// Handshakes: a grant pops the granted source in the same cycle; gnt_*_o are one-hot0 and
+// issue_o is their OR.
+module esk_file_bank_sched #(
+    parameter int unsigned CsrWaitLimit = 32
+) (
+    input  logic clk_i,
+    // Also read by the assertions' disable iff, which Verilator counts as a synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // Bank port state
+    input  logic slot_free_i,
+    // Pending operations
+    input  logic rescan_valid_i,
+    input  logic set0_valid_i,
+    input  logic set1_valid_i,
+    input  logic csr_valid_i,
+    input  logic csr_allowed_i,
+    // Grants
+    output logic gnt_rescan_o,
+    output logic gnt_set0_o,
+    output logic gnt_set1_o,
+    output logic gnt_csr_o,
+    output logic issue_o
+);
+
+  localparam int unsigned WaitW = $clog2(CsrWaitLimit + 1);
+
+  logic [WaitW-1:0] csr_wait_d;
+  logic [WaitW-1:0] csr_wait_q;
+  logic             csr_ready;
+  logic             csr_urgent;
+  logic             set_any;
+  logic             set_take;
+  logic [      1:0] set_req;
+  logic [      1:0] set_gnt;
+
+  assign csr_ready  = csr_valid_i & csr_allowed_i;
+  // The counter saturates at the limit, so this is a compare against a constant.
+  assign csr_urgent = csr_ready & (csr_wait_q == WaitW'(CsrWaitLimit));
+  assign set_any    = set0_valid_i | set1_valid_i;
+
+  always_comb begin : p_grant
+    gnt_csr_o    = slot_free_i & csr_ready & (csr_urgent | ~(rescan_valid_i | set_any));
+    gnt_rescan_o = slot_free_i & rescan_valid_i & ~csr_urgent;
+    set_take     = slot_free_i & set_any & ~rescan_valid_i & ~csr_urgent;
+    gnt_set0_o   = set_take & set_gnt[0];
+    gnt_set1_o   = set_take & set_gnt[1];
+    issue_o      = gnt_csr_o | gnt_rescan_o | set_take;
+  end
+
+  assign set_req = {set1_valid_i, set0_valid_i};
+
+  // Port 0 and port 1 alternate when both wait; the pointer moves only when a set issues. The
+  // index and valid outputs are not needed; the house style leaves unused outputs open.
+  /* verilator lint_off PINCONNECTEMPTY */
+  esk_rr_arb #(
+      .N(2)
+  ) i_set_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (set_req),
+      .ack_i      (set_take),
+      .gnt_o      (set_gnt),
+      .gnt_idx_o  (),
+      .gnt_valid_o()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Cycles the pending CSR operation has waited without a grant, saturating at the limit.
+  always_comb begin : p_csr_wait_next
+    csr_wait_d = csr_wait_q;
+    if (!csr_valid_i || gnt_csr_o) begin
+      csr_wait_d = '0;
+    end else if (csr_wait_q != WaitW'(CsrWaitLimit)) begin
+      csr_wait_d = csr_wait_q + WaitW'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_regs
+    if (!rst_ni) begin
+      csr_wait_q <= '0;
+    end else begin
+      csr_wait_q <= csr_wait_d;
+    end
+  end
+
+  initial begin : p_param_check
+    if (CsrWaitLimit < 1) begin
+      $fatal(1, "esk_file_bank_sched %m: CsrWaitLimit must be at least 1");
+    end
+  end
+
+`ifndef SYNTHESIS
+  default clocking cb_assert @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni); a_grant_onehot0 :
+  assert property ($onehot0({gnt_rescan_o, gnt_set0_o, gnt_set1_o, gnt_csr_o}));
+  a_issue_is_or :
+  assert property (issue_o == (gnt_rescan_o | gnt_set0_o | gnt_set1_o | gnt_csr_o));
+  a_grant_needs_slot :
+  assert property (issue_o |-> slot_free_i);
+  a_grant_needs_request :
+  assert property ((gnt_rescan_o |-> rescan_valid_i) and (gnt_set0_o |-> set0_valid_i)
+                   and (gnt_set1_o |-> set1_valid_i)
+                   and (gnt_csr_o |-> csr_valid_i && csr_allowed_i));
+  // A free slot is never left unused while something eligible waits.
+  a_work_conserving :
+  assert property (slot_free_i && (rescan_valid_i || set_any || csr_ready) |-> issue_o);
+  // Priority: a rescan read goes before set traffic, which goes before a CSR operation that
+  // has not yet waited the limit.
+  a_rescan_before_set :
+  assert property (rescan_valid_i && !csr_urgent |-> !gnt_set0_o && !gnt_set1_o);
+  a_set_before_young_csr :
+  assert property (set_any && !csr_urgent |-> !gnt_csr_o);
+  a_urgent_csr_first :
+  assert property (slot_free_i && csr_urgent |-> gnt_csr_o);
+  a_wait_in_range :
+  assert property (32'(csr_wait_q) <= CsrWaitLimit);
+  a_known_after_reset :
+  assert property (!$isunknown({gnt_rescan_o, gnt_set0_o, gnt_set1_o, gnt_csr_o, issue_o}));
+`endif
+
+endmodule
+`default_nettype wire
