@@ -1,0 +1,446 @@
+`default_nettype none
+// esk_aplic: the APLIC domain block: the root machine domain and its child domains.
+//
+// Function: AXI4 slave of the domain regions (esk_aplic_axi) feeding a register access pipeline
+// (esk_aplic_regs); per-source owner, SM, pending and enable in flops with the pending rules
+// (esk_aplic_src); domaincfg, the root's msiaddrcfg and genmsi (esk_aplic_dom); the target array
+// in a single-port RAM shared with the notifier (esk_aplic_target), cleared by a sweep after
+// reset.
+// Latency: a rect_rise_i pulse in cycle t sets pending and msi_pend_o at the end of t (both
+// registered, msi_pend_o from the next state); msi_sent in cycle t clears them at the end of t.
+// A notifier target read accepted in t answers in t + 1. Register reads take 5 cycles in the
+// pipeline (target reads 7 and more), plus the front end's decode and R cycles.
+// Handshakes: AXI4 on the slave; tgt_rd valid/ready with in-order responses that the notifier
+// always accepts (the notifier has priority at the RAM; a register access that has waited 8
+// cycles takes the next one); genmsi valid/ready with one genmsi_done_i pulse per message.
+// After src_cfg_wr_valid_o or dom_cfg_wr_o in cycle t, every msi_pend_o value and target read
+// response from t + 1 on reflects the new configuration. src_mode_chg_o marks the first cycle
+// of a new SM or owner; rect_level_i/rect_rise_i of that source are ignored in that cycle.
+module esk_aplic #(
+    parameter  esk_pkg::esk_cfg_t Cfg          = esk_pkg::EskCfgTensorArray,
+    parameter  type               axi_req_t    = esk_pkg::axi_req_t,
+    parameter  type               axi_rsp_t    = esk_pkg::axi_rsp_t,
+    parameter  type               tgt_rd_req_t = logic,
+    parameter  type               tgt_rd_rsp_t = logic,
+    parameter  type               genmsi_req_t = logic,
+    // Derived, do not override.
+    localparam int unsigned       NumSources   = Cfg.NumSources,
+    localparam int unsigned       NumDomains   = Cfg.NumDomains,
+    localparam int unsigned       SrcW         = esk_pkg::src_w(Cfg),
+    localparam int unsigned       DomW         = esk_pkg::dom_w(Cfg)
+) (
+    input  logic                                    clk_i,
+    // Also read by the assertions' disable iff, which Verilator counts as a synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                    rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // AXI4 slave of the domain regions
+    input  axi_req_t                                axi_req_i,
+    output axi_rsp_t                                axi_rsp_o,
+    // Gateway: rectified inputs (registered there), the owner's SM and its change pulse
+    input  logic                   [  NumSources:0] rect_level_i,
+    input  logic                   [  NumSources:0] rect_rise_i,
+    output esk_pkg::esk_sm_e                        src_mode_o        [NumSources:0],
+    output logic                   [  NumSources:0] src_mode_chg_o,
+    // Notifier: eligibility per domain, registered
+    output logic                   [  NumSources:0] msi_pend_o        [  NumDomains],
+    // Notifier: target reads
+    input  tgt_rd_req_t                             tgt_rd_req_i,
+    input  logic                                    tgt_rd_valid_i,
+    output logic                                    tgt_rd_ready_o,
+    output tgt_rd_rsp_t                             tgt_rd_rsp_o,
+    output logic                                    tgt_rd_rsp_valid_o,
+    // Notifier: address configuration, domain IE and DM, configuration-change pulses
+    output esk_pkg::msi_addr_cfg_t                  msi_addr_cfg_o,
+    output logic                   [NumDomains-1:0] dom_ie_o,
+    output logic                   [NumDomains-1:0] dom_dm_o,
+    output logic                                    src_cfg_wr_valid_o,
+    output logic                   [      SrcW-1:0] src_cfg_wr_src_o,
+    output logic                   [NumDomains-1:0] dom_cfg_wr_o,
+    // Notifier: genmsi
+    output genmsi_req_t                             genmsi_req_o,
+    output logic                                    genmsi_valid_o,
+    input  logic                                    genmsi_ready_i,
+    input  logic                   [NumDomains-1:0] genmsi_done_i,
+    // Notifier: message of a source issued (commit point); clears its pending bit
+    input  logic                                    msi_sent_valid_i,
+    input  logic                   [      SrcW-1:0] msi_sent_src_i,
+    // Per-source state for the direct-mode delivery controllers
+    output logic                   [  NumSources:0] pending_o,
+    output logic                   [  NumSources:0] enable_o,
+    output logic                   [      DomW-1:0] owner_o           [NumSources:0],
+    // Status: the target RAM sweep has finished; no register access is in progress
+    output logic                                    init_done_o,
+    output logic                                    idle_o
+);
+
+  localparam int unsigned NumWords = (NumSources + 32) / 32;
+  localparam int unsigned WordW = esk_pkg::bits_for(NumWords);
+  localparam int unsigned HartIdxW = esk_pkg::HartIndexW;
+  localparam int unsigned EiidW = esk_pkg::EiidW;
+
+  // ---------------------------------------------------------------------------------------------
+  // AXI front end
+  // ---------------------------------------------------------------------------------------------
+  logic            acc_valid;
+  logic            acc_ready;
+  logic [DomW-1:0] acc_dom;
+  logic            acc_we;
+  logic [    12:0] acc_off;
+  logic [    31:0] acc_wdata;
+  logic            acc_rsp_valid;
+  logic [    31:0] acc_rsp_rdata;
+  logic            axi_idle;
+  logic            regs_idle;
+
+  esk_aplic_axi #(
+      .Cfg      (Cfg),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) i_axi (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .axi_req_i      (axi_req_i),
+      .axi_rsp_o      (axi_rsp_o),
+      .acc_valid_o    (acc_valid),
+      .acc_ready_i    (acc_ready),
+      .acc_dom_o      (acc_dom),
+      .acc_we_o       (acc_we),
+      .acc_off_o      (acc_off),
+      .acc_wdata_o    (acc_wdata),
+      .acc_rsp_valid_i(acc_rsp_valid),
+      .acc_rsp_rdata_i(acc_rsp_rdata),
+      .idle_o         (axi_idle)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Register access pipeline
+  // ---------------------------------------------------------------------------------------------
+  logic                                                  src_rd_en;
+  logic                   [     WordW-1:0]               src_rd_word;
+  logic                   [          31:0][    DomW-1:0] src_rd_owner;
+  esk_pkg::esk_sm_e       [          31:0]               src_rd_sm;
+  logic                   [          31:0]               src_rd_pending;
+  logic                   [          31:0]               src_rd_enable;
+  logic                   [          31:0]               src_rd_rect;
+  logic                                                  op_set_ip;
+  logic                                                  op_clr_ip;
+  logic                                                  op_set_ie;
+  logic                                                  op_clr_ie;
+  logic                                                  op_cfg;
+  logic                   [      DomW-1:0]               op_dom;
+  logic                   [  NumWords-1:0]               op_word_sel;
+  logic                   [          31:0]               op_mask;
+  logic                   [      DomW-1:0]               op_owner;
+  esk_pkg::esk_sm_e                                      op_sm;
+  logic                                                  op_clr_pending;
+  logic                                                  op_clr_enable;
+  logic                                                  op_chg;
+  logic                                                  dom_wr_domaincfg;
+  logic                                                  dom_wr_mmsiaddrcfg;
+  logic                                                  dom_wr_mmsiaddrcfgh;
+  logic                                                  dom_wr_smsiaddrcfg;
+  logic                                                  dom_wr_smsiaddrcfgh;
+  logic                                                  dom_wr_genmsi;
+  logic                   [      DomW-1:0]               dom_wr_dom;
+  logic                   [          31:0]               dom_wr_data;
+  logic                   [NumDomains-1:0]               dom_ie;
+  logic                   [NumDomains-1:0]               dom_dm;
+  logic                   [NumDomains-1:0]               dom_ie_nxt;
+  logic                   [NumDomains-1:0]               dom_dm_nxt;
+  esk_pkg::msi_addr_cfg_t                                msi_addr_cfg;
+  logic                                                  msi_lock;
+  logic                   [NumDomains-1:0]               genmsi_busy;
+  logic                   [NumDomains-1:0][HartIdxW-1:0] genmsi_hart;
+  logic                   [NumDomains-1:0][   EiidW-1:0] genmsi_eiid;
+  logic                                                  ram_req;
+  logic                                                  ram_we;
+  logic                   [      SrcW-1:0]               ram_src;
+  logic                   [          31:0]               ram_wdata;
+  logic                                                  ram_gnt;
+  logic                   [          31:0]               ram_rdata;
+
+  esk_aplic_regs #(
+      .Cfg(Cfg)
+  ) i_regs (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .acc_valid_i          (acc_valid),
+      .acc_ready_o          (acc_ready),
+      .acc_dom_i            (acc_dom),
+      .acc_we_i             (acc_we),
+      .acc_off_i            (acc_off),
+      .acc_wdata_i          (acc_wdata),
+      .acc_rsp_valid_o      (acc_rsp_valid),
+      .acc_rsp_rdata_o      (acc_rsp_rdata),
+      .src_rd_en_o          (src_rd_en),
+      .src_rd_word_o        (src_rd_word),
+      .src_rd_owner_i       (src_rd_owner),
+      .src_rd_sm_i          (src_rd_sm),
+      .src_rd_pending_i     (src_rd_pending),
+      .src_rd_enable_i      (src_rd_enable),
+      .src_rd_rect_i        (src_rd_rect),
+      .op_set_ip_o          (op_set_ip),
+      .op_clr_ip_o          (op_clr_ip),
+      .op_set_ie_o          (op_set_ie),
+      .op_clr_ie_o          (op_clr_ie),
+      .op_cfg_o             (op_cfg),
+      .op_dom_o             (op_dom),
+      .op_word_sel_o        (op_word_sel),
+      .op_mask_o            (op_mask),
+      .op_owner_o           (op_owner),
+      .op_sm_o              (op_sm),
+      .op_clr_pending_o     (op_clr_pending),
+      .op_clr_enable_o      (op_clr_enable),
+      .op_chg_o             (op_chg),
+      .dom_wr_domaincfg_o   (dom_wr_domaincfg),
+      .dom_wr_mmsiaddrcfg_o (dom_wr_mmsiaddrcfg),
+      .dom_wr_mmsiaddrcfgh_o(dom_wr_mmsiaddrcfgh),
+      .dom_wr_smsiaddrcfg_o (dom_wr_smsiaddrcfg),
+      .dom_wr_smsiaddrcfgh_o(dom_wr_smsiaddrcfgh),
+      .dom_wr_genmsi_o      (dom_wr_genmsi),
+      .dom_wr_dom_o         (dom_wr_dom),
+      .dom_wr_data_o        (dom_wr_data),
+      .dom_ie_i             (dom_ie),
+      .dom_dm_i             (dom_dm),
+      .msi_addr_cfg_i       (msi_addr_cfg),
+      .msi_lock_i           (msi_lock),
+      .genmsi_busy_i        (genmsi_busy),
+      .genmsi_hart_i        (genmsi_hart),
+      .genmsi_eiid_i        (genmsi_eiid),
+      .ram_req_o            (ram_req),
+      .ram_we_o             (ram_we),
+      .ram_src_o            (ram_src),
+      .ram_wdata_o          (ram_wdata),
+      .ram_gnt_i            (ram_gnt),
+      .ram_rdata_i          (ram_rdata),
+      .src_cfg_wr_valid_o   (src_cfg_wr_valid_o),
+      .src_cfg_wr_src_o     (src_cfg_wr_src_o),
+      .idle_o               (regs_idle)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Per-domain registers
+  // ---------------------------------------------------------------------------------------------
+  esk_aplic_dom #(
+      .Cfg         (Cfg),
+      .genmsi_req_t(genmsi_req_t)
+  ) i_dom (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .wr_domaincfg_i   (dom_wr_domaincfg),
+      .wr_mmsiaddrcfg_i (dom_wr_mmsiaddrcfg),
+      .wr_mmsiaddrcfgh_i(dom_wr_mmsiaddrcfgh),
+      .wr_smsiaddrcfg_i (dom_wr_smsiaddrcfg),
+      .wr_smsiaddrcfgh_i(dom_wr_smsiaddrcfgh),
+      .wr_genmsi_i      (dom_wr_genmsi),
+      .wr_dom_i         (dom_wr_dom),
+      .wr_data_i        (dom_wr_data),
+      .dom_ie_o         (dom_ie),
+      .dom_dm_o         (dom_dm),
+      .dom_ie_nxt_o     (dom_ie_nxt),
+      .dom_dm_nxt_o     (dom_dm_nxt),
+      .msi_addr_cfg_o   (msi_addr_cfg),
+      .msi_lock_o       (msi_lock),
+      .genmsi_busy_o    (genmsi_busy),
+      .genmsi_hart_o    (genmsi_hart),
+      .genmsi_eiid_o    (genmsi_eiid),
+      .dom_cfg_wr_o     (dom_cfg_wr_o),
+      .genmsi_req_o     (genmsi_req_o),
+      .genmsi_valid_o   (genmsi_valid_o),
+      .genmsi_ready_i   (genmsi_ready_i),
+      .genmsi_done_i    (genmsi_done_i)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Per-source state
+  // ---------------------------------------------------------------------------------------------
+  esk_pkg::esk_sm_e [  NumSources:0]               src_mode;
+  logic             [NumDomains-1:0][NumSources:0] msi_pend;
+  logic             [  NumSources:0][    DomW-1:0] owner;
+
+  esk_aplic_src #(
+      .Cfg(Cfg)
+  ) i_src (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .rect_level_i    (rect_level_i),
+      .rect_rise_i     (rect_rise_i),
+      .src_mode_o      (src_mode),
+      .src_mode_chg_o  (src_mode_chg_o),
+      .msi_pend_o      (msi_pend),
+      .msi_sent_valid_i(msi_sent_valid_i),
+      .msi_sent_src_i  (msi_sent_src_i),
+      .dom_dm_i        (dom_dm),
+      .dom_ie_nxt_i    (dom_ie_nxt),
+      .dom_dm_nxt_i    (dom_dm_nxt),
+      .op_set_ip_i     (op_set_ip),
+      .op_clr_ip_i     (op_clr_ip),
+      .op_set_ie_i     (op_set_ie),
+      .op_clr_ie_i     (op_clr_ie),
+      .op_cfg_i        (op_cfg),
+      .op_dom_i        (op_dom),
+      .op_word_sel_i   (op_word_sel),
+      .op_mask_i       (op_mask),
+      .op_owner_i      (op_owner),
+      .op_sm_i         (op_sm),
+      .op_clr_pending_i(op_clr_pending),
+      .op_clr_enable_i (op_clr_enable),
+      .op_chg_i        (op_chg),
+      .rd_en_i         (src_rd_en),
+      .rd_word_i       (src_rd_word),
+      .rd_owner_o      (src_rd_owner),
+      .rd_sm_o         (src_rd_sm),
+      .rd_pending_o    (src_rd_pending),
+      .rd_enable_o     (src_rd_enable),
+      .rd_rect_o       (src_rd_rect),
+      .pending_o       (pending_o),
+      .enable_o        (enable_o),
+      .owner_o         (owner)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Target array
+  // ---------------------------------------------------------------------------------------------
+  esk_aplic_target #(
+      .Cfg         (Cfg),
+      .tgt_rd_req_t(tgt_rd_req_t),
+      .tgt_rd_rsp_t(tgt_rd_rsp_t)
+  ) i_target (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .init_done_o       (init_done_o),
+      .tgt_rd_req_i      (tgt_rd_req_i),
+      .tgt_rd_valid_i    (tgt_rd_valid_i),
+      .tgt_rd_ready_o    (tgt_rd_ready_o),
+      .tgt_rd_rsp_o      (tgt_rd_rsp_o),
+      .tgt_rd_rsp_valid_o(tgt_rd_rsp_valid_o),
+      .reg_req_i         (ram_req),
+      .reg_we_i          (ram_we),
+      .reg_src_i         (ram_src),
+      .reg_wdata_i       (ram_wdata),
+      .reg_gnt_o         (ram_gnt),
+      .reg_rdata_o       (ram_rdata)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------------------------
+  for (genvar i = 0; i <= NumSources; i++) begin : gen_src_out
+    assign src_mode_o[i] = src_mode[i];
+    assign owner_o[i]    = owner[i];
+  end
+
+  for (genvar d = 0; d < NumDomains; d++) begin : gen_dom_out
+    assign msi_pend_o[d] = msi_pend[d];
+  end
+
+  assign msi_addr_cfg_o = msi_addr_cfg;
+  assign dom_ie_o       = dom_ie;
+  assign dom_dm_o       = dom_dm;
+  assign idle_o         = axi_idle & regs_idle;
+
+  initial begin : p_param_check
+    if (esk_pkg::cfg_error(Cfg) != "") begin
+      $fatal(1, "esk_aplic %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Checker view: sources whose SM rectifies the input (edge and level modes).
+  logic [NumSources:0] chk_rectifying;
+
+  always_comb begin : p_chk
+    for (int unsigned i = 0; i <= NumSources; i++) begin
+      chk_rectifying[i] = src_mode[i][2];
+    end
+  end
+
+  default clocking cb_assert @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // AXI handshakes: valid held and payload stable until ready, on every channel. AW, W and AR
+  // check the manager; B and R check this slave.
+  a_axi_aw_stable :
+  assert property (axi_req_i.aw_valid && !axi_rsp_o.aw_ready |=> axi_req_i.aw_valid && $stable(
+      axi_req_i.aw
+  ));
+  a_axi_w_stable :
+  assert property (axi_req_i.w_valid && !axi_rsp_o.w_ready |=> axi_req_i.w_valid && $stable(
+      axi_req_i.w
+  ));
+  a_axi_ar_stable :
+  assert property (axi_req_i.ar_valid && !axi_rsp_o.ar_ready |=> axi_req_i.ar_valid && $stable(
+      axi_req_i.ar
+  ));
+  a_axi_b_stable :
+  assert property (axi_rsp_o.b_valid && !axi_req_i.b_ready |=> axi_rsp_o.b_valid && $stable(
+      axi_rsp_o.b
+  ));
+  a_axi_r_stable :
+  assert property (axi_rsp_o.r_valid && !axi_req_i.r_ready |=> axi_rsp_o.r_valid && $stable(
+      axi_rsp_o.r
+  ));
+  // Notifier and genmsi handshakes.
+  a_tgt_rd_stable :
+  assert property (tgt_rd_valid_i && !tgt_rd_ready_o |=> tgt_rd_valid_i && $stable(tgt_rd_req_i));
+  a_genmsi_stable :
+  assert property (genmsi_valid_o && !genmsi_ready_i |=> genmsi_valid_o && $stable(genmsi_req_o));
+  // Gateway contract: no rectified value for a source that does not rectify (Inactive,
+  // Detached), outside the first cycle of a new mode; a rising edge comes with a high level.
+  a_gateway_rect_mode :
+  assert property (((rect_level_i | rect_rise_i) & ~src_mode_chg_o & ~chk_rectifying) == '0);
+  a_gateway_rise_level :
+  assert property ((rect_rise_i & ~src_mode_chg_o & ~rect_level_i) == '0);
+  // Ownership consistency: a source is eligible in one domain at most (also checked per source
+  // in esk_aplic_src).
+  for (genvar d = 0; d < NumDomains; d++) begin : gen_chk_dom
+    for (genvar e = d + 1; e < NumDomains; e++) begin : gen_chk_pair
+      a_pend_exclusive :
+      assert property ((msi_pend[d] & msi_pend[e]) == '0);
+    end
+    a_pend_owner :
+    assert property ((msi_pend[d] & ~enable_o) == '0);
+  end
+  // Known outputs after reset.
+  a_known :
+  assert property (!$isunknown(
+      {
+        axi_rsp_o.aw_ready,
+        axi_rsp_o.w_ready,
+        axi_rsp_o.b_valid,
+        axi_rsp_o.ar_ready,
+        axi_rsp_o.r_valid,
+        src_mode,
+        src_mode_chg_o,
+        msi_pend,
+        tgt_rd_ready_o,
+        tgt_rd_rsp_valid_o,
+        msi_addr_cfg_o,
+        dom_ie_o,
+        dom_dm_o,
+        src_cfg_wr_valid_o,
+        dom_cfg_wr_o,
+        genmsi_valid_o,
+        pending_o,
+        enable_o,
+        owner,
+        init_done_o,
+        idle_o
+      }
+  ));
+  a_cfg_wr_src_known :
+  assert property (src_cfg_wr_valid_o |-> !$isunknown(src_cfg_wr_src_o));
+  a_tgt_rsp_known :
+  assert property (tgt_rd_rsp_valid_o |-> !$isunknown(tgt_rd_rsp_o));
+  a_genmsi_known :
+  assert property (genmsi_valid_o |-> !$isunknown(genmsi_req_o));
+  a_b_known :
+  assert property (axi_rsp_o.b_valid |-> !$isunknown(axi_rsp_o.b));
+  a_r_known :
+  assert property (axi_rsp_o.r_valid |-> !$isunknown(axi_rsp_o.r));
+`endif
+
+endmodule
+`default_nettype wire
