@@ -1,0 +1,631 @@
+`default_nettype none
+// esk_msi_notifier: MSI notifier, from the APLIC's eligible sources to messages for the router.
+// Function: per-domain exact round-robin scans over the 64-bit words of msi_pend_i[d] less the
+// sources in flight or held (esk_msi_notifier_scan); a round-robin launch over the candidates
+// and genmsi to the target read port, with a tag (esk_msi_notifier_tags); address formation
+// and route check (esk_msi_notifier_form); the issue stage. Commit point: a message is issued in
+// its first issue-stage cycle if its source is still eligible in its domain, the domain's IE and
+// DM are set and no src_cfg_wr of the source or dom_cfg_wr of the domain was seen from its scan
+// on; msg_valid_o and msi_sent_valid_o then rise together. A stale message is dropped (its
+// source is scanned again); a route-check failure drops it and holds the source until
+// src_cfg_wr of the source, dom_cfg_wr of its domain, or it stops being eligible. genmsi (one
+// at a time, guest 0) is never cancelled; a route-check failure drops it; genmsi_done_o[d]
+// pulses when it and the earlier issued messages of d have committed.
+// Latency: msi_pend_i rising in F4: summary F4, candidate F5, target read F6, address F7, check
+// F8, msg_valid_o and msi_sent_valid_o in F9, when idle and target reads answer next cycle.
+// Handshakes: tgt_rd, msg and genmsi valid/ready (valid held with a stable payload until
+// ready); target responses and msg_done_i valid only, always taken. At most MsiInFlight
+// messages hold a tag (launched or issued and not yet done); a launch waits for a free tag.
+module esk_msi_notifier #(
+    parameter  esk_pkg::esk_cfg_t Cfg          = esk_pkg::EskCfgTensorArray,
+    parameter  type               tgt_rd_req_t = logic,
+    parameter  type               tgt_rd_rsp_t = logic,
+    parameter  type               genmsi_req_t = logic,
+    parameter  type               msg_t        = logic,
+    // Derived, do not override.
+    localparam int unsigned       NumSources   = Cfg.NumSources,
+    localparam int unsigned       NumDomains   = Cfg.NumDomains,
+    localparam int unsigned       MsiInFlight  = Cfg.MsiInFlight,
+    localparam int unsigned       SrcW         = esk_pkg::src_w(Cfg)
+) (
+    input logic clk_i,
+    // Also read by the assertions' disable iff, which Verilator counts as a synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // APLIC: eligible sources per domain, registered
+    input logic [NumSources:0] msi_pend_i[NumDomains],
+    // APLIC: target reads
+    output tgt_rd_req_t tgt_rd_req_o,
+    output logic tgt_rd_valid_o,
+    input logic tgt_rd_ready_i,
+    input tgt_rd_rsp_t tgt_rd_rsp_i,
+    input logic tgt_rd_rsp_valid_i,
+    // APLIC: address configuration, domain IE and DM, configuration-change pulses
+    input esk_pkg::msi_addr_cfg_t msi_addr_cfg_i,
+    input logic [NumDomains-1:0] dom_ie_i,
+    input logic [NumDomains-1:0] dom_dm_i,
+    input logic src_cfg_wr_valid_i,
+    input logic [SrcW-1:0] src_cfg_wr_src_i,
+    input logic [NumDomains-1:0] dom_cfg_wr_i,
+    // APLIC: genmsi
+    input genmsi_req_t genmsi_req_i,
+    input logic genmsi_valid_i,
+    output logic genmsi_ready_o,
+    output logic [NumDomains-1:0] genmsi_done_o,
+    // APLIC: message of a source issued (the commit point); clears its pending bit
+    output logic msi_sent_valid_o,
+    output logic [SrcW-1:0] msi_sent_src_o,
+    // Router: messages and their completion
+    output msg_t msg_o,
+    output logic msg_valid_o,
+    input logic msg_ready_i,
+    input logic [MsiInFlight-1:0] msg_done_i,  // bit t: message tagged t committed
+    // Status
+    output logic idle_o  // nothing in the pipeline or in flight
+);
+
+  localparam int unsigned DomW = esk_pkg::dom_w(Cfg);
+  localparam int unsigned TagW = esk_pkg::msi_tag_w(Cfg);
+  localparam int unsigned HartIndexW = esk_pkg::HartIndexW;
+  localparam int unsigned GuestIndexW = esk_pkg::GuestIndexW;
+  localparam int unsigned EiidW = esk_pkg::EiidW;
+  // Launch requesters: the domains' candidates, then genmsi.
+  localparam int unsigned NumReq = NumDomains + 1;
+  localparam int unsigned ReqW = esk_pkg::bits_for(NumReq);
+  localparam int unsigned GmReq = NumDomains;
+  // Launched messages awaiting their target (launch to address stage). Two entries keep one
+  // launch per cycle when the APLIC answers in the next cycle.
+  localparam int unsigned CtxDepth = 2;
+  localparam int unsigned CtxCntW = $clog2(CtxDepth + 1);
+  // Target register fields (register specification, section "target[i]").
+  localparam int unsigned TgtHartLsb = 18;
+  localparam int unsigned TgtGuestLsb = 12;
+
+  // A launched message.
+  typedef struct packed {
+    logic                  gm;
+    logic [DomW-1:0]       dom;
+    logic [SrcW-1:0]       src;
+    logic [TagW-1:0]       tag;
+    logic [HartIndexW-1:0] gm_hart_index;
+    logic [EiidW-1:0]      gm_eiid;
+  } ctx_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Configuration-change pulses of the previous cycle (a summary used in this cycle was built
+  // from last cycle's eligibility)
+  // ---------------------------------------------------------------------------------------------
+  logic                  prev_src_valid_q;
+  logic [      SrcW-1:0] prev_src_q;
+  logic [NumDomains-1:0] prev_dom_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_prev_ctrl_reg
+    if (!rst_ni) begin
+      prev_src_valid_q <= 1'b0;
+      prev_dom_q       <= '0;
+    end else begin
+      prev_src_valid_q <= src_cfg_wr_valid_i;
+      prev_dom_q       <= dom_cfg_wr_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : p_prev_src_reg
+    if (src_cfg_wr_valid_i) begin
+      prev_src_q <= src_cfg_wr_src_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Masks: sources in the pipeline or in flight, held sources
+  // ---------------------------------------------------------------------------------------------
+  logic [  NumSources:0]           tag_busy;
+  logic [  NumSources:0]           cand_busy;
+  logic [  NumSources:0]           held_d;
+  logic [  NumSources:0]           held_q;
+  logic [  NumSources:0]           scan_mask;
+  logic [  NumSources:0]           any_pend;
+  logic [  NumSources:0]           held_release;
+  logic [  NumSources:0]           held_set;
+  logic [NumDomains-1:0]           cand_valid;
+  logic [NumDomains-1:0][SrcW-1:0] cand_src;
+  logic [NumDomains-1:0]           cand_ok;
+  logic                            hold_event;
+  logic [      SrcW-1:0]           iss_src;
+
+  always_comb begin : p_cand_busy
+    cand_busy = '0;
+    for (int unsigned i = 1; i <= NumSources; i++) begin
+      for (int unsigned d = 0; d < NumDomains; d++) begin
+        cand_busy[i] = cand_busy[i] | (cand_valid[d] & (cand_src[d] == SrcW'(i)));
+      end
+    end
+  end
+
+  assign scan_mask = tag_busy | cand_busy | held_q;
+
+  // A held source is released by a write to its sourcecfg or target, by a write to its domain's
+  // domaincfg or to msiaddrcfg, or when it is no longer eligible in any domain (nothing can then
+  // be sent for it; once eligible again it is checked again, and a route that no write changed
+  // fails again).
+  always_comb begin : p_held_next
+    any_pend     = '0;
+    held_release = '0;
+    held_set     = '0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      any_pend     = any_pend | msi_pend_i[d];
+      held_release = held_release | (dom_cfg_wr_i[d] ? msi_pend_i[d] : '0);
+    end
+    for (int unsigned i = 1; i <= NumSources; i++) begin
+      held_release[i] = held_release[i] | ~any_pend[i] |
+          (src_cfg_wr_valid_i & (src_cfg_wr_src_i == SrcW'(i)));
+      held_set[i] = hold_event & (iss_src == SrcW'(i));
+    end
+    held_d    = (held_q & ~held_release) | held_set;
+    held_d[0] = 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_held_reg
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      held_q <= held_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Per-domain scans
+  // ---------------------------------------------------------------------------------------------
+  logic [NumDomains-1:0] cand_take;
+  logic [NumDomains-1:0] cand_lock;
+  logic [NumDomains-1:0] scan_any;
+
+  for (genvar d = 0; d < NumDomains; d++) begin : gen_scan
+    esk_msi_notifier_scan #(
+        .Cfg(Cfg)
+    ) i_scan (
+        .clk_i               (clk_i),
+        .rst_ni              (rst_ni),
+        .pend_i              (msi_pend_i[d]),
+        .mask_i              (scan_mask),
+        .hit_src_valid_i     (src_cfg_wr_valid_i),
+        .hit_src_i           (src_cfg_wr_src_i),
+        .hit_dom_i           (dom_cfg_wr_i[d]),
+        .hit_prev_src_valid_i(prev_src_valid_q),
+        .hit_prev_src_i      (prev_src_q),
+        .hit_prev_dom_i      (prev_dom_q[d]),
+        .cand_valid_o        (cand_valid[d]),
+        .cand_src_o          (cand_src[d]),
+        .cand_ok_o           (cand_ok[d]),
+        .take_i              (cand_take[d]),
+        .lock_i              (cand_lock[d]),
+        .any_o               (scan_any[d])
+    );
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // genmsi holding register
+  // ---------------------------------------------------------------------------------------------
+  logic        gm_hold_valid_d;
+  logic        gm_hold_valid_q;
+  genmsi_req_t gm_hold_q;
+  logic        gm_accept;
+  logic        gm_launch;
+
+  assign genmsi_ready_o = ~gm_hold_valid_q;
+  assign gm_accept      = genmsi_valid_i & genmsi_ready_o;
+
+  always_comb begin : p_gm_hold_next
+    gm_hold_valid_d = (gm_hold_valid_q & ~gm_launch) | gm_accept;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_gm_hold_ctrl_reg
+    if (!rst_ni) begin
+      gm_hold_valid_q <= 1'b0;
+    end else begin
+      gm_hold_valid_q <= gm_hold_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : p_gm_hold_data_reg
+    if (gm_accept) begin
+      gm_hold_q <= genmsi_req_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Launch: round robin over the domains' candidates and genmsi, one per cycle, with a free tag
+  // and room in the launch queue. A target read presented and not accepted is locked: the
+  // arbiter then sees only that requester, so valid and payload hold until ready.
+  // ---------------------------------------------------------------------------------------------
+  logic               tag_free_valid;
+  logic [   TagW-1:0] tag_free;
+  logic               ctx_push_ready;
+  logic [CtxCntW-1:0] ctx_count;
+  logic               launch_room;
+  logic [ NumReq-1:0] launch_req;
+  logic [ NumReq-1:0] arb_req;
+  logic [ NumReq-1:0] arb_gnt;
+  logic [   ReqW-1:0] arb_gnt_idx;
+  logic               arb_gnt_valid;
+  logic               launch;
+  logic               gnt_gm;
+  logic               lock_d;
+  logic               lock_q;
+  logic [   ReqW-1:0] lock_idx_d;
+  logic [   ReqW-1:0] lock_idx_q;
+  logic [   DomW-1:0] gnt_dom;
+  ctx_t               ctx_push;
+
+  assign launch_room = tag_free_valid & ctx_push_ready;
+
+  always_comb begin : p_launch_req
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      launch_req[d] = cand_valid[d] & cand_ok[d];
+    end
+    launch_req[GmReq] = gm_hold_valid_q;
+    arb_req           = launch_room ? launch_req : '0;
+    if (lock_q) begin
+      arb_req             = '0;
+      arb_req[lock_idx_q] = 1'b1;
+    end
+  end
+
+  esk_rr_arb #(
+      .N(NumReq)
+  ) i_launch_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (arb_req),
+      .ack_i      (launch),
+      .gnt_o      (arb_gnt),
+      .gnt_idx_o  (arb_gnt_idx),
+      .gnt_valid_o(arb_gnt_valid)
+  );
+
+  assign gnt_gm         = arb_gnt[GmReq];
+  assign gnt_dom        = DomW'(arb_gnt_idx);
+  assign tgt_rd_valid_o = arb_gnt_valid & ~gnt_gm;
+  assign launch         = arb_gnt_valid & (gnt_gm | tgt_rd_ready_i);
+  assign gm_launch      = launch & gnt_gm;
+  assign cand_take      = launch ? arb_gnt[NumDomains-1:0] : '0;
+  assign cand_lock      = lock_q ? arb_gnt[NumDomains-1:0] : '0;
+
+  always_comb begin : p_lock_next
+    lock_d     = tgt_rd_valid_o & ~tgt_rd_ready_i;
+    lock_idx_d = arb_gnt_idx;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_lock_reg
+    if (!rst_ni) begin
+      lock_q     <= 1'b0;
+      lock_idx_q <= '0;
+    end else begin
+      lock_q     <= lock_d;
+      lock_idx_q <= lock_idx_d;
+    end
+  end
+
+  always_comb begin : p_tgt_rd_req
+    tgt_rd_req_o     = '0;
+    tgt_rd_req_o.src = '0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      if (arb_gnt[d]) begin
+        tgt_rd_req_o.src = cand_src[d];
+      end
+    end
+  end
+
+  always_comb begin : p_ctx_push
+    ctx_push               = '0;
+    ctx_push.gm            = gnt_gm;
+    ctx_push.dom           = gnt_gm ? gm_hold_q.dom : gnt_dom;
+    ctx_push.src           = gnt_gm ? '0 : tgt_rd_req_o.src;
+    ctx_push.tag           = tag_free;
+    ctx_push.gm_hart_index = gm_hold_q.hart_index;
+    ctx_push.gm_eiid       = gm_hold_q.eiid;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Launch queue and target responses. Responses come back in launch order and are always
+  // taken: a read is launched only with room in the launch queue, and the response queue has as
+  // many entries, so it never overflows.
+  // ---------------------------------------------------------------------------------------------
+  ctx_t                      ctx_head;
+  logic                      ctx_head_valid;
+  logic                      ctx_pop;
+  logic                      rsp_push_ready;
+  logic                      rsp_head_valid;
+  logic                      rsp_pop;
+  tgt_rd_rsp_t               rsp_head;
+  logic        [CtxCntW-1:0] rsp_count;
+
+  esk_fifo #(
+      .Depth      (CtxDepth),
+      .data_t     (ctx_t),
+      .FallThrough(1'b0)
+  ) i_ctx_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(launch),
+      .push_ready_o(ctx_push_ready),
+      .push_data_i (ctx_push),
+      .pop_valid_o (ctx_head_valid),
+      .pop_ready_i (ctx_pop),
+      .pop_data_o  (ctx_head),
+      .count_o     (ctx_count)
+  );
+
+  esk_fifo #(
+      .Depth      (CtxDepth),
+      .data_t     (tgt_rd_rsp_t),
+      .FallThrough(1'b1)
+  ) i_rsp_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(tgt_rd_rsp_valid_i),
+      .push_ready_o(rsp_push_ready),
+      .push_data_i (tgt_rd_rsp_i),
+      .pop_valid_o (rsp_head_valid),
+      .pop_ready_i (rsp_pop),
+      .pop_data_o  (rsp_head),
+      .count_o     (rsp_count)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Address formation and route check
+  // ---------------------------------------------------------------------------------------------
+  logic                   form_in_valid;
+  logic                   form_in_ready;
+  logic [ HartIndexW-1:0] form_hart_index;
+  logic [GuestIndexW-1:0] form_guest;
+  logic [      EiidW-1:0] form_eiid;
+  logic                   iss_valid;
+  logic                   iss_ready;
+  msg_t                   iss_msg;
+  logic                   iss_route_ok;
+  logic                   iss_gm;
+  logic [       DomW-1:0] iss_dom;
+  logic [   NumSources:0] iss_src_onehot;
+  logic [ NumDomains-1:0] iss_dom_onehot;
+  logic [ NumDomains-1:0] iss_dom_eligible;
+
+  assign form_in_valid = ctx_head_valid & (ctx_head.gm | rsp_head_valid);
+  assign ctx_pop       = form_in_valid & form_in_ready;
+  assign rsp_pop       = ctx_pop & ~ctx_head.gm;
+
+  always_comb begin : p_form_in
+    form_hart_index = rsp_head.target[TgtHartLsb+:HartIndexW];
+    form_guest      = rsp_head.target[TgtGuestLsb+:GuestIndexW];
+    form_eiid       = rsp_head.target[EiidW-1:0];
+    if (ctx_head.gm) begin
+      form_hart_index = ctx_head.gm_hart_index;
+      form_guest      = '0;
+      form_eiid       = ctx_head.gm_eiid;
+    end
+  end
+
+  esk_msi_notifier_form #(
+      .Cfg  (Cfg),
+      .msg_t(msg_t)
+  ) i_form (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .msi_addr_cfg_i  (msi_addr_cfg_i),
+      .in_valid_i      (form_in_valid),
+      .in_ready_o      (form_in_ready),
+      .in_gm_i         (ctx_head.gm),
+      .in_dom_i        (ctx_head.dom),
+      .in_src_i        (ctx_head.src),
+      .in_tag_i        (ctx_head.tag),
+      .in_hart_index_i (form_hart_index),
+      .in_guest_i      (form_guest),
+      .in_eiid_i       (form_eiid),
+      .out_valid_o     (iss_valid),
+      .out_ready_i     (iss_ready),
+      .out_msg_o       (iss_msg),
+      .out_route_ok_o  (iss_route_ok),
+      .out_gm_o        (iss_gm),
+      .out_dom_o       (iss_dom),
+      .out_src_o       (iss_src),
+      .out_src_onehot_o(iss_src_onehot),
+      .out_dom_onehot_o(iss_dom_onehot)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Issue stage: re-check, commit, hand-over
+  // ---------------------------------------------------------------------------------------------
+  logic [MsiInFlight-1:0] tag_ok;
+  logic [MsiInFlight-1:0] tag_in_use;
+  logic                   committed_d;
+  logic                   committed_q;  // msg_valid_o is high and waits for ready
+  logic                   iss_hit;
+  logic                   iss_eligible;
+  logic                   iss_fresh;
+  logic                   iss_send;
+  logic                   iss_first;
+  logic                   iss_drop;
+  logic [       TagW-1:0] iss_tag;
+
+  assign iss_tag = iss_msg.tag;
+
+  // The re-check reads this cycle's eligibility. The source and domain selects are registered
+  // one-hot vectors, so the NumSources-wide select is one AND level and an OR tree per domain,
+  // in parallel, then a NumDomains-wide AND-OR with IE and DM.
+  always_comb begin : p_recheck
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      iss_dom_eligible[d] = |(msi_pend_i[d] & iss_src_onehot);
+    end
+    iss_hit      = (src_cfg_wr_valid_i & (src_cfg_wr_src_i == iss_src)) | dom_cfg_wr_i[iss_dom];
+    iss_eligible = |(iss_dom_onehot & iss_dom_eligible & dom_ie_i & dom_dm_i);
+    iss_fresh    = tag_ok[iss_tag] & ~iss_hit & iss_eligible;
+  end
+
+  // A source message is sent when fresh and routable, held when fresh but not routable, dropped
+  // otherwise; a genmsi is sent when routable and dropped otherwise.
+  always_comb begin : p_issue
+    iss_send   = iss_valid & (committed_q | (iss_route_ok & (iss_gm | iss_fresh)));
+    iss_first  = iss_send & ~committed_q;
+    iss_drop   = iss_valid & ~committed_q & ~iss_send;
+    hold_event = iss_drop & ~iss_gm & iss_fresh;
+    iss_ready  = (iss_send & msg_ready_i) | iss_drop;
+  end
+
+  assign committed_d = iss_send & ~msg_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_issue_reg
+    if (!rst_ni) begin
+      committed_q <= 1'b0;
+    end else begin
+      committed_q <= committed_d;
+    end
+  end
+
+  assign msg_o            = iss_msg;
+  assign msg_valid_o      = iss_send;
+  assign msi_sent_valid_o = iss_first & ~iss_gm;
+  assign msi_sent_src_o   = iss_src;
+
+  // ---------------------------------------------------------------------------------------------
+  // Tags and genmsi completion
+  // ---------------------------------------------------------------------------------------------
+  logic [NumDomains-1:0] gm_armed;
+
+  esk_msi_notifier_tags #(
+      .Cfg(Cfg)
+  ) i_tags (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .free_valid_o      (tag_free_valid),
+      .free_tag_o        (tag_free),
+      .alloc_i           (launch),
+      .alloc_gm_i        (ctx_push.gm),
+      .alloc_dom_i       (ctx_push.dom),
+      .alloc_src_i       (ctx_push.src),
+      .alloc_ok_i        (gnt_gm | cand_ok[gnt_dom]),
+      .src_cfg_wr_valid_i(src_cfg_wr_valid_i),
+      .src_cfg_wr_src_i  (src_cfg_wr_src_i),
+      .dom_cfg_wr_i      (dom_cfg_wr_i),
+      .issue_i           (iss_first),
+      .issue_tag_i       (iss_tag),
+      .drop_i            (iss_drop),
+      .drop_tag_i        (iss_tag),
+      .gm_end_i          ((iss_first | iss_drop) & iss_gm),
+      .gm_end_issued_i   (iss_first),
+      .gm_end_dom_i      (iss_dom),
+      .gm_end_tag_i      (iss_tag),
+      .msg_done_i        (msg_done_i),
+      .ok_o              (tag_ok),
+      .in_use_o          (tag_in_use),
+      .busy_o            (tag_busy),
+      .gm_armed_o        (gm_armed),
+      .genmsi_done_o     (genmsi_done_o)
+  );
+
+  // Idle: no candidate, no tag in use, no genmsi waiting or completing, and no eligible source in
+  // the last summary.
+  assign idle_o = ~|cand_valid & ~|tag_in_use & ~gm_hold_valid_q & ~|gm_armed & ~|scan_any;
+
+  initial begin : p_param_check
+    if (esk_pkg::cfg_error(Cfg) != "") begin
+      $fatal(1, "esk_msi_notifier %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    end
+    if ($bits(
+            tgt_rd_req_o.src
+        ) != SrcW || $bits(
+            tgt_rd_rsp_i.src
+        ) != SrcW || $bits(
+            tgt_rd_rsp_i.target
+        ) != 32) begin
+      $fatal(1, "esk_msi_notifier %m: tgt_rd_req_t/tgt_rd_rsp_t do not match the configuration");
+    end
+    if ($bits(
+            genmsi_req_i.dom
+        ) != DomW || $bits(
+            genmsi_req_i.hart_index
+        ) != HartIndexW || $bits(
+            genmsi_req_i.eiid
+        ) != EiidW) begin
+      $fatal(1, "esk_msi_notifier %m: genmsi_req_t does not match the configuration");
+    end
+    if ($bits(
+            msg_o.tag
+        ) != TagW || $bits(
+            msg_o.addr
+        ) != esk_pkg::AxiAddrW || $bits(
+            msg_o.data
+        ) != 32) begin
+      $fatal(1, "esk_msi_notifier %m: msg_t does not match the configuration");
+    end
+  end
+
+`ifndef SYNTHESIS
+  default clocking cb_assert @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // Tag bounds; no launch without a free tag; a message carries a tag in use.
+  a_msg_tag_range :
+  assert property (msg_valid_o |-> 32'(msg_o.tag) < MsiInFlight);
+  a_launch_needs_tag :
+  assert property (launch |-> tag_free_valid && !tag_in_use[tag_free]);
+  a_msg_tag_in_use :
+  assert property (msg_valid_o |-> tag_in_use[msg_o.tag]);
+  a_done_in_use :
+  assert property ((msg_done_i & ~tag_in_use) == '0);
+  // Handshakes: valid held and payload stable until ready (msg and tgt_rd check this unit,
+  // genmsi checks the APLIC).
+  a_msg_stable :
+  assert property (msg_valid_o && !msg_ready_i |=> msg_valid_o && $stable(msg_o));
+  a_tgt_rd_stable :
+  assert property (tgt_rd_valid_o && !tgt_rd_ready_i |=> tgt_rd_valid_o && $stable(tgt_rd_req_o));
+  a_genmsi_stable :
+  assert property (genmsi_valid_i && !genmsi_ready_o |=> genmsi_valid_i && $stable(genmsi_req_i));
+  // One-hot grants and takes; a locked read keeps its room.
+  a_gnt_onehot0 :
+  assert property ($onehot0(arb_gnt));
+  a_take_onehot0 :
+  assert property ($onehot0(cand_take));
+  a_lock_room :
+  assert property (lock_q |-> launch_room && arb_gnt_valid && !gnt_gm);
+  a_tgt_rd_src_legal :
+  assert property (tgt_rd_valid_o |-> (tgt_rd_req_o.src != '0) &&
+                   (32'(tgt_rd_req_o.src) <= NumSources));
+  // Target responses: never more than the launch queue holds, in launch order.
+  a_rsp_room :
+  assert property (tgt_rd_rsp_valid_i |-> rsp_push_ready);
+  a_rsp_order :
+  assert property (rsp_pop |-> rsp_head.src == ctx_head.src);
+  a_rsp_count :
+  assert property (rsp_count <= ctx_count);
+  // The commit point: msi_sent only with the first cycle of a source message.
+  a_sent_with_msg :
+  assert property (msi_sent_valid_o |-> msg_valid_o && !committed_q && !iss_gm);
+  a_sent_src_legal :
+  assert property (msi_sent_valid_o |-> (msi_sent_src_o != '0) &&
+                   (32'(msi_sent_src_o) <= NumSources));
+  // A held source is never sent, and a source is never held and in the pipeline at once.
+  a_held_not_sent :
+  assert property (msi_sent_valid_o |-> !held_q[msi_sent_src_o]);
+  a_held_not_busy :
+  assert property ((held_q & (tag_busy | cand_busy)) == '0);
+  a_held_src0 :
+  assert property (!held_q[0]);
+  // Known outputs after reset; payloads known while valid.
+  a_known :
+  assert property (!$isunknown(
+      {tgt_rd_valid_o, genmsi_ready_o, genmsi_done_o, msi_sent_valid_o, msg_valid_o, idle_o}
+  ));
+  a_tgt_rd_known :
+  assert property (tgt_rd_valid_o |-> !$isunknown(tgt_rd_req_o));
+  a_msg_known :
+  assert property (msg_valid_o |-> !$isunknown(msg_o));
+  a_sent_known :
+  assert property (msi_sent_valid_o |-> !$isunknown(msi_sent_src_o));
+`endif
+
+endmodule
+`default_nettype wire
+

@@ -1,0 +1,277 @@
+`default_nettype none
+// esk_msi_notifier_form: MSI address formation and route check of the MSI notifier.
+//
+// Function: stage F (address) forms the MSI address of a launched message with
+// esk_pkg::msi_address from the root's msiaddrcfg fields: machine PPN and LHXS for a
+// machine-level domain, supervisor PPN and LHXS with the guest index for a supervisor-level
+// domain (Cfg.DomainIsMachine), and registers it. Stage C (check) decodes the address against
+// the block's aperture (esk_msi_notifier_addr_dec) and applies the route check of the register
+// specification: an address outside the aperture is an external message (sent whatever its
+// EIID); an aperture address passes only if it maps to a file, the hart is in the domain's hart
+// set, the file level matches the domain's level (machine file for a machine-level domain,
+// supervisor or guest file otherwise) and the EIID is 1..NumIds. Stage C registers the finished
+// message (msg_t: internal with hart, file, identity; external with address and data = EIID)
+// and route_ok; its register is the notifier's issue stage. Stage C also registers the source
+// and the domain one-hot, so that the issue stage's re-check of the source's eligibility is an
+// AND-OR over registered selects, not a NumSources-wide multiplexer with a decoded select.
+// Timing: stage F is the formula's masks and variable shifts (about ten 2:1 multiplexer levels
+// and one OR level); stage C is constant-mask compares, one table lookup and one AND level.
+// Latency: a message accepted in cycle t is at out_* in t + 2.
+// Handshakes: in valid/ready and out valid/ready; each stage holds while the next is full and
+// not taking; in_ready_o = stage F empty or moving.
+module esk_msi_notifier_form #(
+    parameter  esk_pkg::esk_cfg_t Cfg        = esk_pkg::EskCfgTensorArray,
+    parameter  type               msg_t      = logic,
+    // Derived, do not override.
+    localparam int unsigned       SrcW       = esk_pkg::src_w(Cfg),
+    localparam int unsigned       DomW       = esk_pkg::dom_w(Cfg),
+    localparam int unsigned       TagW       = esk_pkg::msi_tag_w(Cfg),
+    localparam int unsigned       NumSources = Cfg.NumSources,
+    localparam int unsigned       NumDomains = Cfg.NumDomains
+) (
+    input  logic                                              clk_i,
+    // Also read by the assertions' disable iff, which Verilator counts as a synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                              rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // Address configuration (the root's msiaddrcfg fields)
+    input  esk_pkg::msi_addr_cfg_t                            msi_addr_cfg_i,
+    // Launched message: target fields and context
+    input  logic                                              in_valid_i,
+    output logic                                              in_ready_o,
+    input  logic                                              in_gm_i,
+    input  logic                   [                DomW-1:0] in_dom_i,
+    input  logic                   [                SrcW-1:0] in_src_i,
+    input  logic                   [                TagW-1:0] in_tag_i,
+    input  logic                   [ esk_pkg::HartIndexW-1:0] in_hart_index_i,
+    input  logic                   [esk_pkg::GuestIndexW-1:0] in_guest_i,
+    input  logic                   [      esk_pkg::EiidW-1:0] in_eiid_i,
+    // Checked message (the issue stage)
+    output logic                                              out_valid_o,
+    input  logic                                              out_ready_i,
+    output msg_t                                              out_msg_o,
+    output logic                                              out_route_ok_o,
+    output logic                                              out_gm_o,
+    output logic                   [                DomW-1:0] out_dom_o,
+    output logic                   [                SrcW-1:0] out_src_o,
+    output logic                   [            NumSources:0] out_src_onehot_o,
+    output logic                   [          NumDomains-1:0] out_dom_onehot_o
+);
+
+  localparam int unsigned HartW = esk_pkg::hart_w(Cfg);
+  localparam int unsigned FileW = esk_pkg::file_w(Cfg);
+  localparam int unsigned IdW = esk_pkg::id_w(Cfg);
+  localparam int unsigned EiidW = esk_pkg::EiidW;
+  // Domain tables, padded to the index widths (entries past NumDomains or NumHarts are zero).
+  localparam int unsigned DomPad = 1 << DomW;
+  localparam int unsigned HartPad = 1 << HartW;
+
+  function automatic logic [DomPad-1:0] machine_table();
+    logic [DomPad-1:0] t;
+    t = '0;
+    for (int unsigned d = 0; d < Cfg.NumDomains; d++) begin
+      t[d] = Cfg.DomainIsMachine[d];
+    end
+    return t;
+  endfunction
+
+  function automatic logic [DomPad-1:0][HartPad-1:0] hart_table();
+    logic [DomPad-1:0][HartPad-1:0] t;
+    t = '0;
+    for (int unsigned d = 0; d < Cfg.NumDomains; d++) begin
+      for (int unsigned h = 0; h < Cfg.NumHarts; h++) begin
+        t[d][h] = Cfg.DomainHarts[d][h];
+      end
+    end
+    return t;
+  endfunction
+
+  localparam logic [DomPad-1:0] DomainIsMachine = machine_table();
+  localparam logic [DomPad-1:0][HartPad-1:0] DomainHarts = hart_table();
+
+  // ---------------------------------------------------------------------------------------------
+  // Stage F: address formation
+  // ---------------------------------------------------------------------------------------------
+  logic                           f_valid_d;
+  logic                           f_valid_q;
+  logic                           f_load;
+  logic                           f_move;
+  logic                           supervisor;
+  esk_pkg::axi_addr_t             f_addr_d;
+  esk_pkg::axi_addr_t             f_addr_q;
+  logic                           f_gm_q;
+  logic               [ DomW-1:0] f_dom_q;
+  logic               [ SrcW-1:0] f_src_q;
+  logic               [ TagW-1:0] f_tag_q;
+  logic               [EiidW-1:0] f_eiid_q;
+  logic                           c_valid_d;
+  logic                           c_valid_q;
+  logic                           c_load;
+
+  assign supervisor = ~DomainIsMachine[in_dom_i];
+  assign f_addr_d = esk_pkg::msi_address(
+      msi_addr_cfg_i, supervisor, in_hart_index_i, supervisor ? in_guest_i : '0
+  );
+
+  assign f_move = f_valid_q & (~c_valid_q | out_ready_i);
+  assign in_ready_o = ~f_valid_q | f_move;
+  assign f_load = in_valid_i & in_ready_o;
+  assign c_load = f_move;
+
+  always_comb begin : p_valid_next
+    f_valid_d = (f_valid_q & ~f_move) | f_load;
+    c_valid_d = (c_valid_q & ~out_ready_i) | c_load;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_ctrl_reg
+    if (!rst_ni) begin
+      f_valid_q <= 1'b0;
+      c_valid_q <= 1'b0;
+    end else begin
+      f_valid_q <= f_valid_d;
+      c_valid_q <= c_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : p_f_data_reg
+    if (f_load) begin
+      f_addr_q <= f_addr_d;
+      f_gm_q   <= in_gm_i;
+      f_dom_q  <= in_dom_i;
+      f_src_q  <= in_src_i;
+      f_tag_q  <= in_tag_i;
+      f_eiid_q <= in_eiid_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Stage C: aperture decode and route check
+  // ---------------------------------------------------------------------------------------------
+  logic                  dec_outside;
+  logic                  dec_m_region;
+  logic                  dec_file_ok;
+  logic [     HartW-1:0] dec_hart;
+  logic [     FileW-1:0] dec_file;
+  logic                  hart_in_dom;
+  logic                  level_ok;
+  logic                  eiid_ok;
+  logic                  route_ok;
+  msg_t                  msg_d;
+  msg_t                  c_msg_q;
+  logic                  c_route_ok_q;
+  logic                  c_gm_q;
+  logic [      DomW-1:0] c_dom_q;
+  logic [      SrcW-1:0] c_src_q;
+  logic [  NumSources:0] c_src_onehot_d;
+  logic [  NumSources:0] c_src_onehot_q;
+  logic [NumDomains-1:0] c_dom_onehot_d;
+  logic [NumDomains-1:0] c_dom_onehot_q;
+
+  esk_msi_notifier_addr_dec #(
+      .Cfg(Cfg)
+  ) i_addr_dec (
+      .addr_i    (f_addr_q),
+      .outside_o (dec_outside),
+      .m_region_o(dec_m_region),
+      .file_ok_o (dec_file_ok),
+      .hart_o    (dec_hart),
+      .file_o    (dec_file)
+  );
+
+  assign hart_in_dom = DomainHarts[f_dom_q][dec_hart];
+  assign level_ok    = DomainIsMachine[f_dom_q] == dec_m_region;
+  assign eiid_ok     = (f_eiid_q != '0) && (32'(f_eiid_q) <= Cfg.NumIds);
+  assign route_ok    = dec_outside | (dec_file_ok & hart_in_dom & level_ok & eiid_ok);
+
+  always_comb begin : p_msg
+    msg_d          = '0;
+    msg_d.internal = ~dec_outside;
+    msg_d.hart     = dec_hart;
+    msg_d.file     = dec_file;
+    msg_d.id       = IdW'(f_eiid_q);
+    msg_d.addr     = f_addr_q;
+    msg_d.data     = 32'(f_eiid_q);
+    msg_d.tag      = f_tag_q;
+  end
+
+  // One-hot source and domain of the message (a genmsi has source 0, which is never eligible).
+  always_comb begin : p_onehot
+    for (int unsigned i = 0; i <= NumSources; i++) begin
+      c_src_onehot_d[i] = f_src_q == SrcW'(i);
+    end
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      c_dom_onehot_d[d] = f_dom_q == DomW'(d);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : p_c_data_reg
+    if (c_load) begin
+      c_src_onehot_q <= c_src_onehot_d;
+      c_dom_onehot_q <= c_dom_onehot_d;
+      c_msg_q        <= msg_d;
+      c_route_ok_q   <= route_ok;
+      c_gm_q         <= f_gm_q;
+      c_dom_q        <= f_dom_q;
+      c_src_q        <= f_src_q;
+    end
+  end
+
+  assign out_valid_o      = c_valid_q;
+  assign out_msg_o        = c_msg_q;
+  assign out_route_ok_o   = c_route_ok_q;
+  assign out_gm_o         = c_gm_q;
+  assign out_dom_o        = c_dom_q;
+  assign out_src_o        = c_src_q;
+  assign out_src_onehot_o = c_src_onehot_q;
+  assign out_dom_onehot_o = c_dom_onehot_q;
+
+  initial begin : p_param_check
+    if (esk_pkg::cfg_error(Cfg) != "") begin
+      $fatal(1, "esk_msi_notifier_form %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    end
+    if ($bits(
+            out_msg_o.tag
+        ) != TagW || $bits(
+            out_msg_o.id
+        ) != IdW || $bits(
+            out_msg_o.hart
+        ) != HartW || $bits(
+            out_msg_o.file
+        ) != FileW) begin
+      $fatal(1, "esk_msi_notifier_form %m: msg_t does not match the configuration");
+    end
+  end
+
+`ifndef SYNTHESIS
+  default clocking cb_assert @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni); a_in_dom_range :
+  assert property (in_valid_i |-> 32'(in_dom_i) < Cfg.NumDomains);
+  // Output handshake: valid held and payload stable until ready.
+  a_out_stable :
+  assert property (out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      {out_msg_o, out_route_ok_o, out_gm_o, out_dom_o, out_src_o}
+  ));
+  // A message that passes the route check names a reachable file and a legal identity.
+  a_internal_ok :
+  assert property (out_valid_o && out_route_ok_o && out_msg_o.internal |->
+                   out_msg_o.id != '0 && 32'(out_msg_o.hart) < Cfg.NumHarts &&
+                   32'(out_msg_o.file) < esk_pkg::files_per_hart(
+      Cfg
+  ));
+  a_onehot :
+  assert property (out_valid_o |-> $onehot(
+      out_src_onehot_o
+  ) && $onehot(
+      out_dom_onehot_o
+  ) && out_src_onehot_o[out_src_o] && out_dom_onehot_o[out_dom_o]);
+  a_known :
+  assert property (!$isunknown({in_ready_o, out_valid_o}));
+  a_out_known :
+  assert property (out_valid_o |-> !$isunknown(
+      {out_msg_o, out_route_ok_o, out_gm_o, out_dom_o, out_src_o}
+  ));
+`endif
+
+endmodule
+`default_nettype wire

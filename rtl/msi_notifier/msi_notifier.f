@@ -1,0 +1,7 @@
+// MSI notifier. Paths are relative to the repository root.
+// Needs rtl/pkg/pkg.f and the common cells esk_fifo, esk_first_set and esk_rr_arb.
+rtl/msi_notifier/esk_msi_notifier_addr_dec.sv
+rtl/msi_notifier/esk_msi_notifier_scan.sv
+rtl/msi_notifier/esk_msi_notifier_tags.sv
+rtl/msi_notifier/esk_msi_notifier_form.sv
+rtl/msi_notifier/esk_msi_notifier.sv
