@@ -1,0 +1,545 @@
+// esk_aia_top: the Esker-AIA interrupt subsystem.
+//
+// Function: a four-domain APLIC for the wired sources, per-hart IMSIC interrupt files held in
+//   the block (machine, supervisor and guest files), an AXI4 MSI aperture, an AXI4 MSI master
+//   for targets outside the block, and a direct internal channel from the APLIC to the block's
+//   own files. See the architecture specification for every unit and interface.
+// Clocks: clk_fabric_i (all units), clk_hart_i[c] (cluster c's CSR crossings and line
+//   synchronizers), clk_aon_i (always-on slice: input activity, Q-channel, wake). All three are
+//   asynchronous; each reset is asserted asynchronously and released in its own domain.
+// Latency (tensor-array, idle): MSI handshake to meip/seip within 6 fabric + 3 hart cycles;
+//   wired edge to IMSIC pending within 14 fabric cycles; claim response within 8 hart cycles.
+// Handshakes: AXI4 on the three AXI ports; valid/ready both ways on each hart's CSR port with
+//   one access outstanding; AMBA Low Power Interface Q-channel; a four-phase wake request /
+//   acknowledge pair per cluster.
+`default_nettype none
+
+`include "esk_cfg_default.svh"
+`include "esk_typedef.svh"
+
+module esk_aia_top #(
+    parameter esk_pkg::esk_cfg_t Cfg       = `ESK_DEFAULT_CFG,
+    parameter type               axi_req_t = esk_pkg::axi_req_t,
+    parameter type               axi_rsp_t = esk_pkg::axi_rsp_t,
+    parameter type               csr_req_t = esk_pkg::csr_req_t,
+    parameter type               csr_rsp_t = esk_pkg::csr_rsp_t
+) (
+    // Clocks and resets
+    input logic                       clk_fabric_i,   // fabric clock
+    input logic                       rst_fabric_ni,  // fabric reset, asynchronous
+    input logic [Cfg.NumClusters-1:0] clk_hart_i,     // each cluster's hart clock
+    input logic [Cfg.NumClusters-1:0] rst_hart_ni,    // each cluster's reset, asynchronous
+    input logic                       clk_aon_i,      // always-on clock
+    input logic                       rst_aon_ni,     // always-on reset, asynchronous
+    input logic                       test_en_i,      // scan test: clock gates open
+
+    // IMSIC aperture: AXI4 subordinate, 64-bit, 8-bit IDs
+    input  axi_req_t imsic_axi_req_i,
+    output axi_rsp_t imsic_axi_rsp_o,
+
+    // APLIC domain regions: AXI4 subordinate, 64-bit
+    input  axi_req_t aplic_axi_req_i,
+    output axi_rsp_t aplic_axi_rsp_o,
+
+    // MSIs to targets outside the block: AXI4 manager, 64-bit
+    output axi_req_t msi_axi_req_o,
+    input  axi_rsp_t msi_axi_rsp_i,
+
+    // Wired interrupt sources: irq_i[k] is source k + 1, asynchronous
+    input logic [Cfg.NumSources-1:0] irq_i,
+
+    // Hart ports, each in its cluster's hart clock
+    input csr_req_t hart_csr_req_i[Cfg.NumHarts],
+    input logic [Cfg.NumHarts-1:0] hart_csr_req_valid_i,
+    output logic [Cfg.NumHarts-1:0] hart_csr_req_ready_o,
+    output csr_rsp_t hart_csr_rsp_o[Cfg.NumHarts],
+    output logic [Cfg.NumHarts-1:0] hart_csr_rsp_valid_o,
+    input logic [Cfg.NumHarts-1:0] hart_csr_rsp_ready_i,
+    output logic [Cfg.NumHarts-1:0] hart_meip_o,  // machine external interrupt
+    output logic [Cfg.NumHarts-1:0] hart_seip_o,  // supervisor external interrupt
+    output logic [Cfg.NumGuests-1:0] hart_geip_o[Cfg.NumHarts],  // hgeip[NumGuests:1]
+    output logic [Cfg.NumHarts-1:0] hart_sgeip_o,  // |(hgeip & hgeie)
+
+    // Q-channel of the block, asynchronous (AMBA Low Power Interface)
+    input  logic qreqn_i,
+    output logic qacceptn_o,
+    output logic qdeny_o,
+    output logic qactive_o,
+
+    // Wake request / acknowledge per cluster, always-on domain
+    output logic [Cfg.NumClusters-1:0] wake_req_o,
+    input  logic [Cfg.NumClusters-1:0] wake_ack_i
+);
+
+  `ESK_TYPEDEF_ALL(Cfg)
+
+  localparam int unsigned NumHarts = Cfg.NumHarts;
+  localparam int unsigned NumBanks = Cfg.NumBanks;
+  localparam int unsigned FilesPerHart = esk_pkg::files_per_hart(Cfg);
+  localparam int unsigned IdW = esk_pkg::id_w(Cfg);
+  localparam int unsigned SrcW = esk_pkg::src_w(Cfg);
+  localparam int unsigned SetTags = esk_pkg::set_tags(Cfg);
+
+  // ---------------------------------------------------------------------------------------------
+  // Resets: asynchronous assertion, release synchronized in each domain
+  // ---------------------------------------------------------------------------------------------
+  logic rst_fabric_n;
+  logic rst_aon_n;
+
+  esk_rst_sync i_rst_sync_fabric (
+      .clk_i (clk_fabric_i),
+      .rst_ni(rst_fabric_ni),
+      .rst_no(rst_fabric_n)
+  );
+
+  esk_rst_sync i_rst_sync_aon (
+      .clk_i (clk_aon_i),
+      .rst_ni(rst_aon_ni),
+      .rst_no(rst_aon_n)
+  );
+
+  // The hart-domain resets are synchronized inside the CSR channel, per cluster.
+
+  // ---------------------------------------------------------------------------------------------
+  // Inter-unit signals
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned NumSources = Cfg.NumSources;
+  localparam int unsigned NumDomains = Cfg.NumDomains;
+  localparam int unsigned NumGuests = Cfg.NumGuests;
+  localparam int unsigned MsiInFlight = Cfg.MsiInFlight;
+
+  // MSI ingress to file bank port 0
+  esk_set_req_t ingress_set_req;
+  logic ingress_set_valid;
+  logic ingress_set_ready;
+  logic [SetTags-1:0] ingress_set_done;
+  logic ingress_idle;
+
+  // Delivery router to file bank port 1 (direct channel)
+  esk_set_req_t direct_set_req;
+  logic direct_set_valid;
+  logic direct_set_credit;
+  logic [SetTags-1:0] direct_set_done;
+
+  // CSR channel to file bank and top-identity engine
+  esk_bank_csr_req_t bank_csr_req;
+  logic bank_csr_valid;
+  logic bank_csr_ready;
+  esk_bank_csr_rsp_t bank_csr_rsp;
+  logic bank_csr_rsp_valid;
+  esk_ireg_req_t ireg_req;
+  logic ireg_valid;
+  esk_ireg_rsp_t ireg_rsp;
+  logic ireg_rsp_valid;
+  logic claim_valid;
+  logic [esk_pkg::hart_w(Cfg)-1:0] claim_hart;
+  logic [esk_pkg::file_w(Cfg)-1:0] claim_file;
+  logic [Cfg.NumClusters-1:0] cluster_idle;
+
+  // File bank and top-identity engine
+  esk_row_evt_t row_evt[NumBanks];
+  logic row_evt_valid[NumBanks];
+  esk_row_evt_t [NumBanks-1:0] row_evt_packed;
+  logic [NumBanks-1:0] row_evt_valid_packed;
+  esk_rescan_req_t rescan_req;
+  logic rescan_valid;
+  logic rescan_ready;
+  logic bank_init_done;
+  logic bank_idle;
+  logic [NumHarts-1:0][FilesPerHart-1:0][IdW-1:0] top_id;
+  logic [NumHarts-1:0][FilesPerHart-1:0] top_busy;
+  logic [NumHarts-1:0] fab_meip;
+  logic [NumHarts-1:0] fab_seip;
+  logic [NumHarts-1:0][NumGuests-1:0] fab_geip;
+  logic [FilesPerHart-1:0][IdW-1:0] top_id_per_hart[NumHarts];
+  logic [FilesPerHart-1:0] top_busy_per_hart[NumHarts];
+  logic [NumGuests-1:0] fab_geip_per_hart[NumHarts];
+  logic top_idle;
+
+  // Gateway and APLIC
+  esk_pkg::esk_sm_e src_mode[NumSources:0];
+  logic [NumSources:0] src_mode_chg;
+  logic [NumSources:0] rect_level;
+  logic [NumSources:0] rect_rise;
+  logic aon_activity;
+
+  // APLIC and MSI notifier
+  logic [NumSources:0] msi_pend[NumDomains];
+  esk_tgt_rd_req_t tgt_rd_req;
+  logic tgt_rd_valid;
+  logic tgt_rd_ready;
+  esk_tgt_rd_rsp_t tgt_rd_rsp;
+  logic tgt_rd_rsp_valid;
+  esk_pkg::msi_addr_cfg_t msi_addr_cfg;
+  logic [NumDomains-1:0] dom_ie;
+  logic [NumDomains-1:0] dom_dm;
+  logic src_cfg_wr_valid;
+  logic [SrcW-1:0] src_cfg_wr_src;
+  logic [NumDomains-1:0] dom_cfg_wr;
+  esk_genmsi_req_t genmsi_req;
+  logic genmsi_valid;
+  logic genmsi_ready;
+  logic [NumDomains-1:0] genmsi_done;
+  logic msi_sent_valid;
+  logic [SrcW-1:0] msi_sent_src;
+  logic aplic_init_done;
+  logic aplic_idle;
+  // Per-source state for the direct-mode delivery controllers, which are not built yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumSources:0] aplic_pending;
+  logic [NumSources:0] aplic_enable;
+  logic [esk_pkg::dom_w(Cfg)-1:0] aplic_owner[NumSources:0];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // MSI notifier and delivery router
+  esk_msg_t msg;
+  logic msg_valid;
+  logic msg_ready;
+  logic [MsiInFlight-1:0] msg_done;
+  logic notifier_idle;
+  esk_msg_t ext_msg;
+  logic ext_valid;
+  logic ext_ready;
+  logic [MsiInFlight-1:0] ext_done;
+  logic router_idle;
+  logic msi_master_error;
+  logic msi_master_idle;
+  logic gateway_resume_done;
+
+  // ---------------------------------------------------------------------------------------------
+  // MSI ingress
+  // ---------------------------------------------------------------------------------------------
+  esk_msi_ingress #(
+      .Cfg      (Cfg),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t),
+      .set_req_t(esk_set_req_t)
+  ) i_msi_ingress (
+      .clk_i      (clk_fabric_i),
+      .rst_ni     (rst_fabric_n),
+      .axi_req_i  (imsic_axi_req_i),
+      .axi_rsp_o  (imsic_axi_rsp_o),
+      .set_req_o  (ingress_set_req),
+      .set_valid_o(ingress_set_valid),
+      .set_ready_i(ingress_set_ready),
+      .set_done_i (ingress_set_done),
+      .idle_o     (ingress_idle)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Interrupt file bank
+  // ---------------------------------------------------------------------------------------------
+  esk_file_bank #(
+      .Cfg           (Cfg),
+      .set_req_t     (esk_set_req_t),
+      .bank_csr_req_t(esk_bank_csr_req_t),
+      .bank_csr_rsp_t(esk_bank_csr_rsp_t),
+      .row_evt_t     (esk_row_evt_t),
+      .rescan_req_t  (esk_rescan_req_t)
+  ) i_file_bank (
+      .clk_i          (clk_fabric_i),
+      .rst_ni         (rst_fabric_n),
+      .set0_req_i     (ingress_set_req),
+      .set0_valid_i   (ingress_set_valid),
+      .set0_ready_o   (ingress_set_ready),
+      .set0_done_o    (ingress_set_done),
+      .set1_req_i     (direct_set_req),
+      .set1_valid_i   (direct_set_valid),
+      .set1_credit_o  (direct_set_credit),
+      .set1_done_o    (direct_set_done),
+      .csr_req_i      (bank_csr_req),
+      .csr_valid_i    (bank_csr_valid),
+      .csr_ready_o    (bank_csr_ready),
+      .csr_rsp_o      (bank_csr_rsp),
+      .csr_rsp_valid_o(bank_csr_rsp_valid),
+      .rescan_req_i   (rescan_req),
+      .rescan_valid_i (rescan_valid),
+      .rescan_ready_o (rescan_ready),
+      .row_evt_o      (row_evt),
+      .row_evt_valid_o(row_evt_valid),
+      .init_done_o    (bank_init_done),
+      .idle_o         (bank_idle)
+  );
+
+  for (genvar b = 0; b < NumBanks; b++) begin : gen_row_evt
+    assign row_evt_packed[b]       = row_evt[b];
+    assign row_evt_valid_packed[b] = row_evt_valid[b];
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Top-identity engine
+  // ---------------------------------------------------------------------------------------------
+  esk_top_identity #(
+      .Cfg         (Cfg),
+      .row_evt_t   (esk_row_evt_t),
+      .rescan_req_t(esk_rescan_req_t),
+      .ireg_req_t  (esk_ireg_req_t),
+      .ireg_rsp_t  (esk_ireg_rsp_t)
+  ) i_top_identity (
+      .clk_i           (clk_fabric_i),
+      .rst_ni          (rst_fabric_n),
+      .row_evt_i       (row_evt_packed),
+      .row_evt_valid_i (row_evt_valid_packed),
+      .rescan_req_o    (rescan_req),
+      .rescan_valid_o  (rescan_valid),
+      .rescan_ready_i  (rescan_ready),
+      .claim_valid_i   (claim_valid),
+      .claim_hart_i    (claim_hart),
+      .claim_file_i    (claim_file),
+      .ireg_req_i      (ireg_req),
+      .ireg_valid_i    (ireg_valid),
+      .ireg_rsp_o      (ireg_rsp),
+      .ireg_rsp_valid_o(ireg_rsp_valid),
+      .top_id_o        (top_id),
+      .top_busy_o      (top_busy),
+      .meip_o          (fab_meip),
+      .seip_o          (fab_seip),
+      .geip_o          (fab_geip),
+      .idle_o          (top_idle)
+  );
+
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_per_hart
+    assign top_id_per_hart[h]   = top_id[h];
+    assign top_busy_per_hart[h] = top_busy[h];
+    assign fab_geip_per_hart[h] = fab_geip[h];
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Hart CSR channel
+  // ---------------------------------------------------------------------------------------------
+  esk_csr_channel #(
+      .Cfg           (Cfg),
+      .csr_req_t     (csr_req_t),
+      .csr_rsp_t     (csr_rsp_t),
+      .bank_csr_req_t(esk_bank_csr_req_t),
+      .bank_csr_rsp_t(esk_bank_csr_rsp_t),
+      .ireg_req_t    (esk_ireg_req_t),
+      .ireg_rsp_t    (esk_ireg_rsp_t)
+  ) i_csr_channel (
+      .clk_i           (clk_fabric_i),
+      .rst_ni          (rst_fabric_n),
+      .clk_hart_i      (clk_hart_i),
+      .rst_hart_ni     (rst_hart_ni),
+      .hart_req_i      (hart_csr_req_i),
+      .hart_req_valid_i(hart_csr_req_valid_i),
+      .hart_req_ready_o(hart_csr_req_ready_o),
+      .hart_rsp_o      (hart_csr_rsp_o),
+      .hart_rsp_valid_o(hart_csr_rsp_valid_o),
+      .hart_rsp_ready_i(hart_csr_rsp_ready_i),
+      .hart_meip_o     (hart_meip_o),
+      .hart_seip_o     (hart_seip_o),
+      .hart_geip_o     (hart_geip_o),
+      .hart_sgeip_o    (hart_sgeip_o),
+      .bank_req_o      (bank_csr_req),
+      .bank_valid_o    (bank_csr_valid),
+      .bank_ready_i    (bank_csr_ready),
+      .bank_rsp_i      (bank_csr_rsp),
+      .bank_rsp_valid_i(bank_csr_rsp_valid),
+      .ireg_req_o      (ireg_req),
+      .ireg_valid_o    (ireg_valid),
+      .ireg_rsp_i      (ireg_rsp),
+      .ireg_rsp_valid_i(ireg_rsp_valid),
+      .claim_valid_o   (claim_valid),
+      .claim_hart_o    (claim_hart),
+      .claim_file_o    (claim_file),
+      .top_id_i        (top_id_per_hart),
+      .top_busy_i      (top_busy_per_hart),
+      .meip_i          (fab_meip),
+      .seip_i          (fab_seip),
+      .geip_i          (fab_geip_per_hart),
+      .cluster_idle_o  (cluster_idle)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Wired-source gateway
+  // ---------------------------------------------------------------------------------------------
+  esk_gateway #(
+      .Cfg(Cfg)
+  ) i_gateway (
+      .clk_i            (clk_fabric_i),
+      .rst_ni           (rst_fabric_n),
+      .clk_aon_i        (clk_aon_i),
+      .rst_aon_ni       (rst_aon_n),
+      .irq_i            (irq_i),
+      .src_mode_i       (src_mode),
+      .src_mode_chg_i   (src_mode_chg),
+      .rect_level_o     (rect_level),
+      .rect_rise_o      (rect_rise),
+      .aon_arm_i        (1'b0),
+      .aon_freeze_i     (1'b0),
+      .aon_activity_o   (aon_activity),
+      .fab_resume_i     (1'b0),
+      .fab_resume_done_o(gateway_resume_done)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // APLIC domain block
+  // ---------------------------------------------------------------------------------------------
+  esk_aplic #(
+      .Cfg         (Cfg),
+      .axi_req_t   (axi_req_t),
+      .axi_rsp_t   (axi_rsp_t),
+      .tgt_rd_req_t(esk_tgt_rd_req_t),
+      .tgt_rd_rsp_t(esk_tgt_rd_rsp_t),
+      .genmsi_req_t(esk_genmsi_req_t)
+  ) i_aplic (
+      .clk_i             (clk_fabric_i),
+      .rst_ni            (rst_fabric_n),
+      .axi_req_i         (aplic_axi_req_i),
+      .axi_rsp_o         (aplic_axi_rsp_o),
+      .rect_level_i      (rect_level),
+      .rect_rise_i       (rect_rise),
+      .src_mode_o        (src_mode),
+      .src_mode_chg_o    (src_mode_chg),
+      .msi_pend_o        (msi_pend),
+      .tgt_rd_req_i      (tgt_rd_req),
+      .tgt_rd_valid_i    (tgt_rd_valid),
+      .tgt_rd_ready_o    (tgt_rd_ready),
+      .tgt_rd_rsp_o      (tgt_rd_rsp),
+      .tgt_rd_rsp_valid_o(tgt_rd_rsp_valid),
+      .msi_addr_cfg_o    (msi_addr_cfg),
+      .dom_ie_o          (dom_ie),
+      .dom_dm_o          (dom_dm),
+      .src_cfg_wr_valid_o(src_cfg_wr_valid),
+      .src_cfg_wr_src_o  (src_cfg_wr_src),
+      .dom_cfg_wr_o      (dom_cfg_wr),
+      .genmsi_req_o      (genmsi_req),
+      .genmsi_valid_o    (genmsi_valid),
+      .genmsi_ready_i    (genmsi_ready),
+      .genmsi_done_i     (genmsi_done),
+      .msi_sent_valid_i  (msi_sent_valid),
+      .msi_sent_src_i    (msi_sent_src),
+      .pending_o         (aplic_pending),
+      .enable_o          (aplic_enable),
+      .owner_o           (aplic_owner),
+      .init_done_o       (aplic_init_done),
+      .idle_o            (aplic_idle)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // MSI notifier
+  // ---------------------------------------------------------------------------------------------
+  esk_msi_notifier #(
+      .Cfg         (Cfg),
+      .tgt_rd_req_t(esk_tgt_rd_req_t),
+      .tgt_rd_rsp_t(esk_tgt_rd_rsp_t),
+      .genmsi_req_t(esk_genmsi_req_t),
+      .msg_t       (esk_msg_t)
+  ) i_msi_notifier (
+      .clk_i             (clk_fabric_i),
+      .rst_ni            (rst_fabric_n),
+      .msi_pend_i        (msi_pend),
+      .tgt_rd_req_o      (tgt_rd_req),
+      .tgt_rd_valid_o    (tgt_rd_valid),
+      .tgt_rd_ready_i    (tgt_rd_ready),
+      .tgt_rd_rsp_i      (tgt_rd_rsp),
+      .tgt_rd_rsp_valid_i(tgt_rd_rsp_valid),
+      .msi_addr_cfg_i    (msi_addr_cfg),
+      .dom_ie_i          (dom_ie),
+      .dom_dm_i          (dom_dm),
+      .src_cfg_wr_valid_i(src_cfg_wr_valid),
+      .src_cfg_wr_src_i  (src_cfg_wr_src),
+      .dom_cfg_wr_i      (dom_cfg_wr),
+      .genmsi_req_i      (genmsi_req),
+      .genmsi_valid_i    (genmsi_valid),
+      .genmsi_ready_o    (genmsi_ready),
+      .genmsi_done_o     (genmsi_done),
+      .msi_sent_valid_o  (msi_sent_valid),
+      .msi_sent_src_o    (msi_sent_src),
+      .msg_o             (msg),
+      .msg_valid_o       (msg_valid),
+      .msg_ready_i       (msg_ready),
+      .msg_done_i        (msg_done),
+      .idle_o            (notifier_idle)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Delivery router
+  // ---------------------------------------------------------------------------------------------
+  esk_delivery_router #(
+      .Cfg      (Cfg),
+      .msg_t    (esk_msg_t),
+      .set_req_t(esk_set_req_t)
+  ) i_delivery_router (
+      .clk_i       (clk_fabric_i),
+      .rst_ni      (rst_fabric_n),
+      .msg_i       (msg),
+      .msg_valid_i (msg_valid),
+      .msg_ready_o (msg_ready),
+      .msg_done_o  (msg_done),
+      .set_req_o   (direct_set_req),
+      .set_valid_o (direct_set_valid),
+      .set_credit_i(direct_set_credit),
+      .set_done_i  (direct_set_done),
+      .ext_msg_o   (ext_msg),
+      .ext_valid_o (ext_valid),
+      .ext_ready_i (ext_ready),
+      .ext_done_i  (ext_done),
+      .idle_o      (router_idle)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // AXI MSI master
+  // ---------------------------------------------------------------------------------------------
+  esk_axi_master #(
+      .Cfg      (Cfg),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t),
+      .msg_t    (esk_msg_t)
+  ) i_axi_master (
+      .clk_i      (clk_fabric_i),
+      .rst_ni     (rst_fabric_n),
+      .msg_i      (ext_msg),
+      .msg_valid_i(ext_valid),
+      .msg_ready_o(ext_ready),
+      .done_o     (ext_done),
+      .axi_req_o  (msi_axi_req_o),
+      .axi_rsp_i  (msi_axi_rsp_i),
+      .error_o    (msi_master_error),
+      .idle_o     (msi_master_idle)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Power and quiesce controller: not built yet. The Q-channel denies every quiesce request, the
+  // block stays active, and no wake request is raised. Each tie-off is a known issue.
+  // ---------------------------------------------------------------------------------------------
+  logic qreqn_aon;
+
+  esk_sync #(
+      .Width     (1),
+      .Stages    (2),
+      .ResetValue(1'b1)
+  ) i_sync_qreqn (
+      .clk_i (clk_aon_i),
+      .rst_ni(rst_aon_n),
+      .d_i   (qreqn_i),
+      .q_o   (qreqn_aon)
+  );
+
+  assign qacceptn_o = 1'b1;
+  assign qdeny_o    = ~qreqn_aon;
+  assign qactive_o  = 1'b1;
+  assign wake_req_o = '0;
+
+  // Status signals for the power controller, unused until it exists.
+  logic unused_status;
+  assign unused_status = ^{ingress_idle, bank_init_done, bank_idle, top_idle, cluster_idle,
+                           aon_activity, aplic_init_done, aplic_idle, notifier_idle,
+                           router_idle, msi_master_idle, gateway_resume_done,
+                           wake_ack_i, test_en_i};
+
+  // A write error on the MSI manager port drops that message (AXI MSI master unit page); no
+  // status register records it yet.
+  logic unused_msi_master_error;
+  assign unused_msi_master_error = msi_master_error;
+
+  // ---------------------------------------------------------------------------------------------
+  // Parameter checks
+  // ---------------------------------------------------------------------------------------------
+  initial begin : p_check_cfg
+    if (esk_pkg::cfg_error(Cfg) != "") $fatal(1, "%m: %s", esk_pkg::cfg_error(Cfg));
+  end
+
+endmodule
+
+`default_nettype wire

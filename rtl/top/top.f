@@ -1,0 +1,1 @@
+rtl/top/esk_aia_top.sv
