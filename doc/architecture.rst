@@ -426,9 +426,12 @@ still eligible); a message issued is delivered to the target it was formed for. 
   sent: the source is held pending and masked from the scan until its sourcecfg or target, or its
   domain's domaincfg or msiaddrcfg, is written. A bad configuration masks; it never misroutes.
 
-In flight: the notifier keeps at most MsiInFlight issued messages whose destination has not yet
-committed them (the file bank's done, or the AXI master's B); the limit, not the pending bit,
-bounds the traffic. genmsi's busy bit clears when its message and every message of its domain
+In flight: the notifier keeps at most MsiInFlight messages, counted from their target read (a
+tag is taken at launch) until their destination has committed them (the file bank's done, or the
+AXI master's B); the limit, not the pending bit, bounds the traffic. A held (masked) source is
+also released when it stops being eligible in every domain, and is checked again when it is
+eligible again. A genmsi message is never cancelled by a configuration write; its address is
+formed from the msiaddrcfg fields when it passes the address stage. genmsi's busy bit clears when its message and every message of its domain
 issued before it have committed.
 
 Internal messages never leave the block: the router passes them over the direct channel into the

@@ -97,7 +97,7 @@ port                    dir     meaning
                                 synchronously by the top level)
 ``axi_req_i``           in      AXI4 slave of the domain regions, 64-bit
 ``axi_rsp_o``           out
-``rect_level_i``        in      per source: the gateway's rectified input (registered there)
+``rect_level_i``        in      per source: the gateway's rectified input (from its flops)
 ``rect_rise_i``         in      per source: one-cycle pulse per rising rectified edge caused
                                 by the input
 ``src_mode_o``          out     per source (unpacked ``[NumSources:0]`` of
@@ -145,8 +145,10 @@ Timing contract with the gateway: ``rect_level_i`` and ``rect_rise_i`` in cycle 
 rectified with ``src_mode_o`` of cycle t - 1 or later. In a cycle in which ``src_mode_chg_o`` of a
 source is high, the block ignores both inputs of that source (they were rectified with the old
 mode) and the gateway restarts its edge detector from the current input, so the mode change
-itself is never seen as an edge. A rising edge pulse comes with ``rect_level_i`` high, and
-sources in Inactive or Detached mode carry neither (both checked by assertions).
+itself is never seen as an edge. Sources in Inactive or Detached mode carry neither (checked by
+an assertion). A rising edge pulse may come with ``rect_level_i`` low: an edge recorded by the
+gateway's always-on slice while the fabric clock was stopped is handed over even when the input
+has fallen since; Edge modes set pending on the pulse alone.
 
 Per-source state and where it lives
 ===================================

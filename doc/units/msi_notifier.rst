@@ -215,9 +215,9 @@ In the first cycle a message is in the issue stage it is:
 
 * **sent** if it is routable and either a genmsi, or fresh: its tag's ok flag is set, no
   ``src_cfg_wr`` of its source and no ``dom_cfg_wr`` of its domain arrives in this cycle, the
-  source's registered eligibility bit (``msi_pend_i`` of its domain in the cycle before this one,
-  when the message moved from the address stage into the issue register) is set, and the domain's IE
-  and DM are 1 in this cycle. ``msg_valid_o`` and ``msi_sent_valid_o`` (source messages only) rise
+  source is eligible in this cycle (``msi_pend_i`` of its domain, selected by the one-hot source
+  and domain registers that the route-check stage loads, so the re-check is one AND level and an
+  OR tree), and the domain's IE and DM are 1 in this cycle. ``msg_valid_o`` and ``msi_sent_valid_o`` (source messages only) rise
   in this cycle: this is the commit point. If the router is not ready, ``msg_valid_o`` and the
   message hold until ready (the commit already happened; ``msi_sent`` is not repeated);
 * **held** if it is fresh but fails the route check: it is dropped, its tag released, and its
@@ -251,30 +251,12 @@ F9. Per domain one candidate every two cycles; over all domains one launch per c
 and queue room last. The in-flight limit counts every message from its launch to its commit.
 
 
-Differences from the architecture specification
------------------------------------------------
+Agreement with the architecture specification
+---------------------------------------------
 
-These points of the RTL as it stands differ from the architecture specification's section
-"APLIC-to-file message path"; they are open until the specification or the RTL is changed.
-
-* Eligibility re-check one cycle early. The issue stage uses the source's eligibility as
-  registered when the message moved into the issue register, that is ``msi_pend`` of the cycle
-  before the issue. A change that the APLIC applies at the end of that cycle (a level source's input
-  falling, an in_clrip or clripnum write, an enable cleared) is not seen, and the message is sent
-  although the source is no longer pending in the issue cycle. The specification says a change
-  before the issue stage cancels the message (for a level source: "one that drops after the scan
-  but before the issue stage sends nothing"). Configuration pulses (sourcecfg, target,
-  domaincfg, msiaddrcfg) and IE and DM are checked up to and including the issue cycle.
-* In-flight count. The specification bounds the issued messages not yet committed by
-  MsiInFlight; the RTL takes a tag at launch, so messages in the target read, address and check
-  stages count as well, and fewer than MsiInFlight issued messages may be outstanding while the
-  pipeline is full.
-* Release of held sources. Besides the writes the specification names, a held source is also
-  released when it stops being eligible in every domain (for example when software disables it);
-  it is then checked again when it is eligible again.
-* genmsi and configuration writes. The specification does not say whether a domaincfg or
-  msiaddrcfg write cancels a genmsi message between its launch and its issue; the RTL never
-  cancels it (the address is formed from the msiaddrcfg fields in the address stage).
+The architecture specification's section "APLIC-to-file message path" states the in-flight
+count from launch, the release of held sources when they stop being eligible in every domain, and
+that a genmsi message is never cancelled by a configuration write, as the RTL does.
 
 
 Assertions

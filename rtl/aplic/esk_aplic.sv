@@ -388,11 +388,11 @@ module esk_aplic #(
   a_genmsi_stable :
   assert property (genmsi_valid_o && !genmsi_ready_i |=> genmsi_valid_o && $stable(genmsi_req_o));
   // Gateway contract: no rectified value for a source that does not rectify (Inactive,
-  // Detached), outside the first cycle of a new mode; a rising edge comes with a high level.
+  // Detached), outside the first cycle of a new mode. A rising edge may come with a low level:
+  // an edge the always-on slice recorded while the fabric clock was stopped is handed over even
+  // when the input has fallen again since.
   a_gateway_rect_mode :
   assert property (((rect_level_i | rect_rise_i) & ~src_mode_chg_o & ~chk_rectifying) == '0);
-  a_gateway_rise_level :
-  assert property ((rect_rise_i & ~src_mode_chg_o & ~rect_level_i) == '0);
   // Ownership consistency: a source is eligible in one domain at most (also checked per source
   // in esk_aplic_src).
   for (genvar d = 0; d < NumDomains; d++) begin : gen_chk_dom

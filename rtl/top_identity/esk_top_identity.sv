@@ -42,7 +42,7 @@ module esk_top_identity #(
     output rescan_req_t                                           rescan_req_o,
     output logic                                                  rescan_valid_o,
     input  logic                                                  rescan_ready_i,
-    // Claim notice from the CSR engine: a claim of this file was answered this cycle
+    // Claim notice from the CSR engine: the claim's Clear is on the CSR row port this cycle
     input  logic                                                  claim_valid_i,
     input  logic        [   HartW-1:0]                            claim_hart_i,
     input  logic        [   FileW-1:0]                            claim_file_i,
