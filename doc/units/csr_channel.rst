@@ -85,6 +85,8 @@ port                        dir   type                                  meaning
 =========================== ===== ===================================== ===========================
 ``clk_i``, ``rst_ni``       in    ``logic``                             fabric clock, fabric reset
                                                                         (released in clk_i)
+``rst_fabric_ni``           in    ``logic``                             fabric reset input before
+                                                                        its synchronizer
 ``clk_hart_i``              in    ``logic [NumClusters-1:0]``           hart clock per cluster
 ``rst_hart_ni``             in    ``logic [NumClusters-1:0]``           cluster reset,
                                                                         asynchronous
@@ -128,7 +130,8 @@ Hart h belongs to cluster ``h / HartsPerCluster``; the RTL builds hart h as
 Clocks, resets and the power-down rule
 --------------------------------------
 
-Per cluster c the asynchronous request ``rst_ni && rst_hart_ni[c]`` goes to two ``esk_rst_sync``:
+Per cluster c the asynchronous request ``rst_fabric_ni && rst_hart_ni[c]`` (the two reset inputs
+before synchronization) goes to two ``esk_rst_sync``:
 one in ``clk_hart_i[c]`` resets the hart halves of the cluster's crossings, the line
 synchronizers and the hart-port enable; one in ``clk_i`` resets the fabric halves and the
 synchronizers of the hart-idle levels. Both halves of a crossing are therefore asserted from one

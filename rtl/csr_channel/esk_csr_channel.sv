@@ -7,8 +7,9 @@
 // port and the interrupt-register port (round-robin, esk_csr_arb_port). The claim notice is given
 // in the first cycle a claim's Clear is on bank_req_o: at most one per cycle, always before the
 // Clear's row event. meip, seip, the guest lines and sgeip pass esk_sync in the cluster clock.
-// rst_ni and rst_hart_ni[c] together reset both halves of cluster c's crossings (released by
-// esk_rst_sync in each clock); engines and hgeie are reset by rst_ni only.
+// rst_fabric_ni and rst_hart_ni[c], both before synchronization, together reset both halves of
+// cluster c's crossings (released by esk_rst_sync in each clock); engines and hgeie are reset by
+// rst_ni only.
 // Latency: claim response, idle: request toggle 2 to 3 fabric cycles, engine 3 (accept, decode,
 // execute), response toggle 2 to 3 hart cycles: 6 to 7 hart cycles from request valid to response
 // valid at 2.0 ns / 2.22 ns. Claim notice 2 cycles after the answer (idle port). Lines: 2 to 3
@@ -38,6 +39,8 @@ module esk_csr_channel #(
     // Fabric clock and reset (reset released in the fabric clock)
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
+    // The fabric reset input before its synchronizer, asynchronous: asserts the crossings' reset
+    input  logic                                      rst_fabric_ni,
     // Hart clock and asynchronous reset of each cluster
     input  logic          [ NumClusters-1:0]          clk_hart_i,
     input  logic          [ NumClusters-1:0]          rst_hart_ni,
@@ -92,7 +95,8 @@ module esk_csr_channel #(
   // ---------------------------------------------------------------------------------------------
   // Per cluster: resets of the crossings, hart-port enable
   // ---------------------------------------------------------------------------------------------
-  // Asserted by rst_ni or the cluster's reset; released in the hart clock (hart halves, line
+  // Asserted by the fabric or the cluster's reset input, both asynchronous and unsynchronized (an
+  // AND of two reset inputs, so it falls whenever either does); released in the hart clock (hart halves, line
   // synchronizers) and in the fabric clock (fabric halves): both halves are reset together, as
   // the crossing's reset rule requires.
   logic [NumClusters-1:0] rst_cluster_n;
@@ -148,7 +152,7 @@ module esk_csr_channel #(
   logic [NumClusters-1:0] cluster_idle_q;
 
   for (genvar c = 0; c < NumClusters; c++) begin : gen_cluster
-    assign rst_cluster_n[c] = rst_ni && rst_hart_ni[c];
+    assign rst_cluster_n[c] = rst_fabric_ni && rst_hart_ni[c];
 
     esk_rst_sync #(
         .Stages(SyncStages)

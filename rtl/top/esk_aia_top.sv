@@ -318,6 +318,7 @@ module esk_aia_top #(
   ) i_csr_channel (
       .clk_i           (clk_fabric_i),
       .rst_ni          (rst_fabric_n),
+      .rst_fabric_ni   (rst_fabric_ni),
       .clk_hart_i      (clk_hart_i),
       .rst_hart_ni     (rst_hart_ni),
       .hart_req_i      (hart_csr_req_i),
