@@ -1,0 +1,122 @@
+// esk_axi_sub_driver: AXI4 subordinate responder for the block's MSI manager port.
+//
+// Function: accepts AW and W with random ready, pairs each write's last W beat with its AW (in
+// order, W may come first), and returns an OKAY B for it after a random delay, in completion
+// order. Reads are not expected on this port: each AR is answered with one DECERR beat per
+// beat of the burst (the monitor's subscribers see the AR and report it). It records every
+// completed write (AW and its beats) in writes for tests that look at the raw traffic; the
+// scoreboard takes the writes from the monitor.
+// Knobs: awready_pct and wready_pct (chance per cycle that AW and W ready are high), b_max_delay
+// (cycles from the write's completion to B valid, uniform in 0..b_max_delay).
+// Timing: drives on the rising clock edge with nonblocking assignments.
+class esk_axi_sub_driver;
+
+  virtual esk_axi_if vif;
+  int unsigned awready_pct;
+  int unsigned wready_pct;
+  int unsigned b_max_delay;
+  esk_pkg::axi_ax_chan_t aw_q[$];  // AW handshaken, W not complete
+  int unsigned w_orphans;  // W bursts completed before their AW
+  esk_pkg::axi_id_t b_q[$];  // writes complete, B not yet sent
+  esk_pkg::axi_ax_chan_t writes[$];  // every completed write, for tests
+  esk_pkg::axi_ax_chan_t ar_q[$];
+
+  function new(virtual esk_axi_if vif_in);
+    vif         = vif_in;
+    awready_pct = 70;
+    wready_pct  = 70;
+    b_max_delay = 6;
+    w_orphans   = 0;
+  endfunction
+
+  function bit idle();
+    return aw_q.size() == 0 && b_q.size() == 0 && w_orphans == 0 && ar_q.size() == 0;
+  endfunction
+
+  task start();
+    vif.rsp <= '0;
+    fork
+      aw_w_loop();
+      b_loop();
+      r_loop();
+    join_none
+  endtask
+
+  // Pairs a W burst completed before its AW with the next AW.
+  function void complete_writes();
+    while (w_orphans != 0 && aw_q.size() != 0) begin
+      w_orphans--;
+      writes.push_back(aw_q[0]);
+      b_q.push_back(aw_q[0].id);
+      void'(aw_q.pop_front());
+    end
+  endfunction
+
+  task aw_w_loop();
+    forever begin
+      vif.rsp.aw_ready <= ($urandom_range(99) < awready_pct);
+      vif.rsp.w_ready  <= ($urandom_range(99) < wready_pct);
+      vif.rsp.ar_ready <= 1'b1;
+      @(posedge vif.clk_i);
+      if (vif.rst_ni !== 1'b1) begin
+        aw_q.delete();
+        b_q.delete();
+        ar_q.delete();
+        w_orphans = 0;
+      end else begin
+        if (vif.req.aw_valid === 1'b1 && vif.rsp.aw_ready === 1'b1) aw_q.push_back(vif.req.aw);
+        complete_writes();
+        if (vif.req.w_valid === 1'b1 && vif.rsp.w_ready === 1'b1 && vif.req.w.last === 1'b1) begin
+          if (aw_q.size() > w_orphans) begin
+            writes.push_back(aw_q[w_orphans]);
+            b_q.push_back(aw_q[w_orphans].id);
+            aw_q.delete(w_orphans);
+          end else begin
+            w_orphans++;
+          end
+        end
+        if (vif.req.ar_valid === 1'b1 && vif.rsp.ar_ready === 1'b1) ar_q.push_back(vif.req.ar);
+      end
+    end
+  endtask
+
+  task b_loop();
+    esk_pkg::axi_id_t id;
+    forever begin
+      vif.rsp.b_valid <= 1'b0;
+      @(posedge vif.clk_i);
+      if (b_q.size() != 0 && vif.rst_ni === 1'b1) begin
+        id = b_q.pop_front();
+        repeat ($urandom_range(b_max_delay)) @(posedge vif.clk_i);
+        vif.rsp.b.id    <= id;
+        vif.rsp.b.resp  <= esk_pkg::AxiRespOkay;
+        vif.rsp.b_valid <= 1'b1;
+        do @(posedge vif.clk_i); while (vif.req.b_ready !== 1'b1 && vif.rst_ni === 1'b1);
+      end
+    end
+  endtask
+
+  // Only the ID and length of a read are needed to answer it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  task r_loop();
+    esk_pkg::axi_ax_chan_t ar;
+    /* verilator lint_on UNUSEDSIGNAL */
+    forever begin
+      vif.rsp.r_valid <= 1'b0;
+      @(posedge vif.clk_i);
+      if (ar_q.size() != 0) begin
+        ar = ar_q.pop_front();
+        for (int unsigned n = 0; n <= 32'(ar.len); n++) begin
+          vif.rsp.r.id    <= ar.id;
+          vif.rsp.r.data  <= '0;
+          vif.rsp.r.resp  <= esk_pkg::AxiRespDecerr;
+          vif.rsp.r.last  <= (n == 32'(ar.len));
+          vif.rsp.r_valid <= 1'b1;
+          do @(posedge vif.clk_i); while (vif.req.r_ready !== 1'b1 && vif.rst_ni === 1'b1);
+          if (vif.rst_ni !== 1'b1) break;
+        end
+      end
+    end
+  endtask
+
+endclass

@@ -1,0 +1,95 @@
+// esk_csr_monitor: monitor and protocol checker of one hart's CSR port.
+//
+// Function: at every rising edge of the hart's cluster clock out of reset it reports each
+// request handshake and each response handshake to the subscribers, and checks the port's
+// rules: request and response valid stay high with a stable payload until ready; valid and
+// ready are never unknown; a response comes only for an outstanding request (one at a time)
+// and in a later cycle than its request; the response payload is known.
+// Timing: the values sampled at an edge are those of the cycle that ends there.
+class esk_csr_monitor;
+
+  virtual esk_csr_if vif;
+  int unsigned       hart;
+  string             name;
+  esk_dv_subscriber  subs                                                        [$];
+  bit                outstanding;
+  esk_pkg::csr_req_t req_q;
+  esk_pkg::csr_rsp_t rsp_q;
+  bit                req_wait_q;  // request valid and not ready at the last edge
+  bit                rsp_wait_q;
+
+  function new(virtual esk_csr_if vif_in, int unsigned hart_in);
+    vif         = vif_in;
+    hart        = hart_in;
+    name        = $sformatf("csr%0d", hart_in);
+    outstanding = 1'b0;
+    req_wait_q  = 1'b0;
+    rsp_wait_q  = 1'b0;
+  endfunction
+
+  function void add_subscriber(esk_dv_subscriber s);
+    subs.push_back(s);
+  endfunction
+
+  function void error(string what);
+    foreach (subs[k]) subs[k].protocol_error(name, what);
+  endfunction
+
+  task start();
+    fork
+      run();
+    join_none
+  endtask
+
+  task run();
+    esk_pkg::csr_req_t req;
+    esk_pkg::csr_rsp_t rsp;
+    bit                req_valid;
+    bit                req_ready;
+    bit                rsp_valid;
+    bit                rsp_ready;
+    forever begin
+      @(posedge vif.clk_i);
+      if (vif.rst_ni !== 1'b1) begin
+        outstanding = 1'b0;
+        req_wait_q  = 1'b0;
+        rsp_wait_q  = 1'b0;
+        continue;
+      end
+      if ($isunknown({vif.req_valid, vif.req_ready, vif.rsp_valid, vif.rsp_ready})) begin
+        error($sformatf(
+              "unknown valid or ready %b",
+              {
+                vif.req_valid, vif.req_ready, vif.rsp_valid, vif.rsp_ready
+              }
+              ));
+        continue;
+      end
+      req       = vif.req;
+      rsp       = vif.rsp;
+      req_valid = vif.req_valid;
+      req_ready = vif.req_ready;
+      rsp_valid = vif.rsp_valid;
+      rsp_ready = vif.rsp_ready;
+      if (req_wait_q && (!req_valid || req != req_q)) error("request changed before ready");
+      if (rsp_wait_q && !rsp_valid) error("response valid fell before ready");
+      if (rsp_wait_q && rsp_valid && rsp != rsp_q) error("response changed before ready");
+      if (rsp_valid && !outstanding) error("response valid without an outstanding request");
+      if (rsp_valid && rsp_ready && outstanding) begin
+        if ($isunknown(rsp)) error($sformatf("unknown response payload %h", rsp));
+        outstanding = 1'b0;
+        foreach (subs[k]) subs[k].csr_rsp(hart, rsp);
+      end
+      if (req_valid && req_ready) begin
+        if (outstanding) error("a second request accepted while one is outstanding");
+        outstanding = 1'b1;
+        foreach (subs[k]) subs[k].csr_req(hart, req);
+      end
+      req_wait_q = req_valid && !req_ready;
+      rsp_wait_q = rsp_valid && !rsp_ready;
+      req_q      = req;
+      rsp_q      = rsp;
+    end
+  endtask
+
+endclass

@@ -1,0 +1,82 @@
+`default_nettype none
+// esk_dv_pkg: the class-based verification environment of esk_aia_top.
+//
+// Function: the agents (dv/agents: AXI manager and subordinate, wires, CSR, lines), the
+// coverage collector (dv/coverage), the scoreboard (dv/scoreboard) and the environment
+// (dv/env), one class per included file, in dependency order. The tests are in esk_dv_test_pkg.
+// Expected values come only from the reference model, esk_model_pkg.
+// Timing: the classes drive and sample the interfaces of dv/agents at their clocks' rising
+// edges; times are in picoseconds (the testbench builds with a 1 ps time unit).
+package esk_dv_pkg;
+
+  // The three AXI ports of the block.
+  typedef enum int unsigned {
+    PortImsic = 0,  // IMSIC aperture, subordinate
+    PortAplic = 1,  // APLIC domain regions, subordinate
+    PortMsi   = 2   // external MSIs, manager
+  } esk_axi_port_e;
+
+  // Kinds of scoreboard checks; a test claims the kinds it must make at least once.
+  typedef enum int unsigned {
+    ChkAxiB   = 0,  // a B response of a subordinate port
+    ChkAxiR   = 1,  // an R beat of a subordinate port
+    ChkCsr    = 2,  // a CSR response
+    ChkMsiOut = 3,  // a write of the MSI manager port matched to a model MSI
+    ChkLine   = 4,  // an interrupt line reached the model's level
+    NumChk    = 5
+  } esk_chk_e;
+
+  // APLIC register offsets of esk_pkg as 32-bit values, for offset arithmetic in the tests.
+  localparam int unsigned OffDomaincfg = 32'(esk_pkg::AplicDomaincfg);
+  localparam int unsigned OffSourcecfg = 32'(esk_pkg::AplicSourcecfg);
+  localparam int unsigned OffMmsiaddrcfg = 32'(esk_pkg::AplicMmsiaddrcfg);
+  localparam int unsigned OffMmsiaddrcfgh = 32'(esk_pkg::AplicMmsiaddrcfgh);
+  localparam int unsigned OffSmsiaddrcfg = 32'(esk_pkg::AplicSmsiaddrcfg);
+  localparam int unsigned OffSmsiaddrcfgh = 32'(esk_pkg::AplicSmsiaddrcfgh);
+  localparam int unsigned OffSetip = 32'(esk_pkg::AplicSetip);
+  localparam int unsigned OffSetipnum = 32'(esk_pkg::AplicSetipnum);
+  localparam int unsigned OffInClrip = 32'(esk_pkg::AplicInClrip);
+  localparam int unsigned OffClripnum = 32'(esk_pkg::AplicClripnum);
+  localparam int unsigned OffSetie = 32'(esk_pkg::AplicSetie);
+  localparam int unsigned OffSetienum = 32'(esk_pkg::AplicSetienum);
+  localparam int unsigned OffClrie = 32'(esk_pkg::AplicClrie);
+  localparam int unsigned OffClrienum = 32'(esk_pkg::AplicClrienum);
+  localparam int unsigned OffSetipnumLe = 32'(esk_pkg::AplicSetipnumLe);
+  localparam int unsigned OffSetipnumBe = 32'(esk_pkg::AplicSetipnumBe);
+  localparam int unsigned OffGenmsi = 32'(esk_pkg::AplicGenmsi);
+  localparam int unsigned OffTarget = 32'(esk_pkg::AplicTarget);
+
+  function automatic string chk_name(esk_chk_e k);
+    case (k)
+      ChkAxiB:   return "B";
+      ChkAxiR:   return "R";
+      ChkCsr:    return "CSR";
+      ChkMsiOut: return "external-MSI";
+      ChkLine:   return "line";
+      default:   return "?";
+    endcase
+  endfunction
+
+  `include "esk_dv_subscriber.svh"
+  `include "esk_axi_item.svh"
+  `include "esk_axi_mgr_driver.svh"
+  `include "esk_axi_monitor.svh"
+  `include "esk_axi_mgr_agent.svh"
+  `include "esk_axi_sub_driver.svh"
+  `include "esk_axi_sub_agent.svh"
+  `include "esk_wires_driver.svh"
+  `include "esk_wires_monitor.svh"
+  `include "esk_csr_item.svh"
+  `include "esk_csr_driver.svh"
+  `include "esk_csr_monitor.svh"
+  `include "esk_csr_agent.svh"
+  `include "esk_lines_monitor.svh"
+  `include "esk_coverage.svh"
+  `include "esk_race_monitor.svh"
+  `include "esk_rst_driver.svh"
+  `include "esk_scoreboard.svh"
+  `include "esk_env.svh"
+
+endpackage
+
+`default_nettype wire

@@ -1,0 +1,741 @@
+// esk_scoreboard: compares the block with the reference model (esk_model_pkg::esk_aia_model).
+//
+// Function: owns the model, applies every observed stimulus to it at a defined point and checks
+// every response and output of the block against it:
+//   * aperture and APLIC write beats are applied at the edge where the beat and its AW have both
+//     been handshaken (each beat on its own, decoded by its own address); the B response is the
+//     most severe over the beats and is compared when it arrives (per ID, in AW order);
+//   * reads are applied at the AR handshake; each R beat's response is compared, and for OKAY
+//     beats the data of the beat's active byte lanes (inactive lanes are not specified). genmsi
+//     Busy (bit 12) is not compared: the untimed model commits each MSI at once, so its Busy is
+//     always 0 (register specification, "Interpretations", genmsi and the route check);
+//   * a CSR access is applied at its request handshake and its rdata and error are compared at
+//     the response handshake;
+//   * a wired input change is applied at the fabric edge where the first synchronizer flop
+//     samples it (esk_wires_monitor);
+//   * every write of the MSI manager port must match an external MSI the model sent (address,
+//     and the 32-bit data in the byte lanes of that address with exactly those four strobes), in
+//     any order (the order of MSIs is the design's); every model MSI must be matched by then
+//     end (check_final);
+//   * interrupt lines: after each stimulus the model's meip, seip, geip and sgeip of the harts it
+//     may affect are recomputed; a line whose expected level changes (or whose file a CSR write,
+//     set, clear or claim touched: a claim or clear may start a rescan, during which the line is
+//     low) must reach that level within the latency bound and then stay there until the model
+//     predicts a change. After a CSR write of a hart, its lines are free to move (a rescan holds
+//     them low) until 16 F + 4 H after the access's response; from then on they must be at the
+//     model's level and stay there. It is not checked at an exact cycle.
+// Latency bounds (F = fabric period, H = hart period; generous against the specification's
+// budgets, which count an idle subsystem at tensor-array):
+//   aperture path (MSI handshake to the line, target 6 F + 3 H): 10 F + 4 H, plus 2 F for each
+//     aperture write outstanding at the beat (a busy bank takes one update every two cycles);
+//   APLIC path (wired edge, register write or genmsi to the line, target 14 F + 6 F + 3 H):
+//     40 F + 6 H, plus 4 F for each source that could be sent at that moment (active, enabled,
+//     domain IE and DM set), since the notifier sends one message at a time;
+//   CSR path (request handshake to the line, claim 8 H and next top identity 12 F): 50 F + 8 H,
+//     which holds the CSR row port's 32-cycle starvation guard under set traffic.
+// Windows where the block may legitimately differ, which tests avoid or make unchecked:
+//   * a CSR access to a file racing an MSI to that file (the model takes the CSR access at its
+//     request handshake, the block when its engine runs it); random tests keep CSR traffic and
+//     MSIs on disjoint files, or quiesce first;
+//   * an APLIC read of pending state (setip, in_clrip) or of a target while MSIs or wire changes
+//     are in flight: the model sends at once, the block after the notifier's latency;
+//     aplic_rdata_check = 0 makes such reads unchecked in data (responses still checked);
+//   * a level source that drops within the commit latency of its rise: the block may send
+//     nothing, the model has sent (the corner case of a level source dropping before commit);
+//     random tests hold levels for longer than the APLIC bound;
+//   * a wire change within a few fabric cycles of a sourcecfg or domaincfg write of its source.
+// Held stimulus: hold_imsic, hold_aplic, hold_wires and hold_csr[h] take a port's (or hart's)
+// events out of the scoreboard, hold_lines[h] stops checking a hart's lines, for the corner-case
+// tests that apply those events to the model in the order of the block's commit point and compare
+// the responses themselves; release_lines reopens every line window of a hart.
+// Counts: checks[] per kind (ChkAxiB, ChkAxiR, ChkCsr, ChkMsiOut, ChkLine); mismatches.
+class esk_scoreboard extends esk_dv_subscriber;
+
+  typedef struct packed {
+    esk_pkg::axi_id_t id;
+    logic [1:0]       resp;
+  } exp_b_t;
+  typedef struct packed {
+    esk_pkg::axi_id_t id;
+    logic [1:0]       resp;
+    logic [63:0]      data;
+    logic [63:0]      mask;  // bits compared when resp is OKAY
+  } exp_r_t;
+
+  localparam int unsigned MaxLines = esk_pkg::MaxGuests + 3;
+
+  // The configuration is kept whole; only some of its fields are read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  esk_pkg::esk_cfg_t cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  esk_model_pkg::esk_aia_model model;
+  int unsigned num_harts;
+  int unsigned num_guests;
+  int unsigned num_lines;  // meip, seip, NumGuests geip, sgeip
+  longint unsigned fabric_ps;
+  longint unsigned hart_ps;
+
+  int unsigned checks[NumChk];
+  int unsigned mismatches;
+  int unsigned max_print;
+
+  // Knobs
+  bit aplic_rdata_check;
+  bit lines_armed;
+  // Held stimulus: while a hold knob is set, the events of that port (or hart) are neither
+  // applied to the model nor checked here; the corner-case tests apply them to the model
+  // themselves, in the order the block's commit point decides, and compare the responses.
+  bit hold_imsic;
+  bit hold_aplic;
+  bit hold_wires;
+  bit hold_csr[];
+  bit hold_lines[];  // the hart's lines are not checked
+  esk_pkg::axi_id_t held_b[2][$];  // IDs of held writes whose B is not compared here
+  bit held_csr_out[];
+  bit trace;  // +sb_trace: print every stimulus applied to the model and every line change
+  logic [MaxLines-1:0] line_last[];  // the last sampled lines of each hart (trace only)
+
+  // Expected responses of the two subordinate ports (index PortImsic, PortAplic)
+  exp_b_t exp_b[2][$];
+  exp_r_t exp_r[2][$];
+  // CSR: the expected response of the outstanding access of each hart
+  esk_pkg::csr_rsp_t csr_exp[];
+  esk_pkg::csr_req_t csr_req_q[];
+  bit csr_out[];
+  // Lines, per hart: expected level, reached, failed (reported, waiting for a new prediction);
+  // per hart and line: the time by which the expected level must be reached
+  logic [MaxLines-1:0] line_exp[];
+  logic [MaxLines-1:0] line_reached[];
+  logic [MaxLines-1:0] line_failed[];
+  longint unsigned line_deadline[];
+  // Per hart: a CSR write is outstanding (its rescan may take the lines low at any time until
+  // its response), and the time until which the lines may still move after that response
+  bit line_touch_open[];
+  longint unsigned line_settle[];
+
+  function new(esk_pkg::esk_cfg_t cfg_in, longint unsigned fabric_ps_in,
+               longint unsigned hart_ps_in);
+    cfg               = cfg_in;
+    model             = new(cfg_in);
+    num_harts         = cfg_in.NumHarts;
+    num_guests        = cfg_in.NumGuests;
+    num_lines         = cfg_in.NumGuests + 3;
+    fabric_ps         = fabric_ps_in;
+    hart_ps           = hart_ps_in;
+    mismatches        = 0;
+    max_print         = 40;
+    aplic_rdata_check = 1'b1;
+    lines_armed       = 1'b0;
+    hold_imsic        = 1'b0;
+    trace             = $test$plusargs("sb_trace");
+    line_last         = new[cfg_in.NumHarts];
+    foreach (line_last[h]) line_last[h] = '0;
+    hold_aplic   = 1'b0;
+    hold_wires   = 1'b0;
+    hold_csr     = new[cfg_in.NumHarts];
+    hold_lines   = new[cfg_in.NumHarts];
+    held_csr_out = new[cfg_in.NumHarts];
+    foreach (hold_csr[h]) begin
+      hold_csr[h]     = 1'b0;
+      hold_lines[h]   = 1'b0;
+      held_csr_out[h] = 1'b0;
+    end
+    foreach (checks[k]) checks[k] = 0;
+    csr_exp         = new[num_harts];
+    csr_req_q       = new[num_harts];
+    csr_out         = new[num_harts];
+    line_exp        = new[num_harts];
+    line_reached    = new[num_harts];
+    line_failed     = new[num_harts];
+    line_deadline   = new[num_harts * MaxLines];
+    line_touch_open = new[num_harts];
+    line_settle     = new[num_harts];
+    foreach (line_settle[h]) begin
+      line_touch_open[h] = 1'b0;
+      line_settle[h]     = 0;
+    end
+    for (int unsigned h = 0; h < num_harts; h++) begin
+      csr_out[h]      = 1'b0;
+      line_exp[h]     = '0;
+      line_reached[h] = '0;
+      line_failed[h]  = '0;
+    end
+    foreach (line_deadline[k]) line_deadline[k] = 0;
+  endfunction
+
+  function void mismatch(string what);
+    mismatches++;
+    if (mismatches <= max_print) $display("MISMATCH [%0t ps] %s", $time, what);
+    else if (mismatches == max_print + 1) $display("MISMATCH: further mismatches not printed");
+  endfunction
+
+  static function string port_name(esk_axi_port_e port);
+    case (port)
+      PortImsic: return "IMSIC aperture";
+      PortAplic: return "APLIC";
+      default:   return "MSI manager";
+    endcase
+  endfunction
+
+  static function string line_name(int unsigned k, int unsigned guests);
+    if (k == 0) return "meip";
+    if (k == 1) return "seip";
+    if (k == guests + 2) return "sgeip";
+    return $sformatf("geip[%0d]", k - 2);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Latency bounds
+  // ---------------------------------------------------------------------------------------------
+  function longint unsigned aperture_bound();
+    return (10 + 2 * longint'(exp_b[PortImsic].size())) * fabric_ps + 4 * hart_ps;
+  endfunction
+
+  // Sources the notifier could send now, in the model's state.
+  function int unsigned sendable_sources();
+    int unsigned n;
+    int unsigned o;
+    n = 1;  // a genmsi
+    for (int unsigned i = 1; i <= cfg.NumSources; i++) begin
+      o = model.aplic.owner[i];
+      if (model.aplic.sm[i] != esk_pkg::SmInactive && model.aplic.en[i] && model.aplic.ie[o] &&
+          model.aplic.dm[o]) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  function longint unsigned aplic_bound();
+    return (40 + 4 * longint'(sendable_sources())) * fabric_ps + 6 * hart_ps;
+  endfunction
+
+  function longint unsigned csr_bound();
+    return 50 * fabric_ps + 8 * hart_ps;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Lines
+  // ---------------------------------------------------------------------------------------------
+  function logic [MaxLines-1:0] model_lines(int unsigned h);
+    logic [          MaxLines-1:0] v;
+    logic [esk_pkg::MaxGuests-1:0] g;
+    v    = '0;
+    v[0] = model.meip(h);
+    v[1] = model.seip(h);
+    g    = model.geip(h);
+    for (int unsigned k = 1; k <= num_guests; k++) v[k+1] = g[k-1];
+    v[num_guests+2] = model.sgeip(h);
+    return v;
+  endfunction
+
+  // Recomputes hart h's expected lines after a stimulus; touched reopens every line's window.
+  function void update_hart(int unsigned h, longint unsigned bound, bit touched);
+    logic            [MaxLines-1:0] v;
+    longint unsigned                deadline;
+    int unsigned                    idx;
+    v        = model_lines(h);
+    deadline = longint'($time) + bound;
+    if (touched) line_touch_open[h] = 1'b1;
+    for (int unsigned k = 0; k < num_lines; k++) begin
+      if (touched || v[k] != line_exp[h][k]) begin
+        idx = h * MaxLines + k;
+        if (line_reached[h][k] || deadline > line_deadline[idx]) line_deadline[idx] = deadline;
+        line_exp[h][k]     = v[k];
+        line_reached[h][k] = 1'b0;
+        line_failed[h][k]  = 1'b0;
+      end
+    end
+  endfunction
+
+  function void update_all(longint unsigned bound);
+    for (int unsigned h = 0; h < num_harts; h++) update_hart(h, bound, 1'b0);
+  endfunction
+
+  virtual function void line_sample(int unsigned hart, bit meip, bit seip,
+                                    logic [esk_pkg::MaxGuests-1:0] geip, bit sgeip);
+    logic            [MaxLines-1:0] dut;
+    longint unsigned                now;
+    int unsigned                    idx;
+    if (!lines_armed || hold_lines[hart]) return;
+    now    = longint'($time);
+    dut    = '0;
+    dut[0] = meip;
+    dut[1] = seip;
+    for (int unsigned k = 1; k <= num_guests; k++) dut[k+1] = geip[k-1];
+    dut[num_guests+2] = sgeip;
+    if (trace && dut != line_last[hart]) begin
+      $display("TRACE [%0t ps] hart %0d lines 0x%0h (expected 0x%0h)", $time, hart, dut,
+               line_exp[hart]);
+    end
+    line_last[hart] = dut;
+    for (int unsigned k = 0; k < num_lines; k++) begin
+      idx = hart * MaxLines + k;
+      if (line_touch_open[hart] || now < line_settle[hart]) begin
+        // A rescan of a CSR write may still hold the line low: only the deadline applies, and
+        // only once the access has answered (the shared CSR row port makes the answer wait
+        // behind the other harts' accesses, for which no bound is specified).
+        if (!line_touch_open[hart] && !line_reached[hart][k] && !line_failed[hart][k] &&
+            now > line_deadline[idx] &&
+            dut[k] != line_exp[hart][k]) begin
+          mismatch($sformatf(
+                   "hart %0d %s is %0d: expected %0d by %0d ps",
+                   hart,
+                   line_name(
+                       k, num_guests
+                   ),
+                   dut[k],
+                   line_exp[hart][k],
+                   line_deadline[idx]
+                   ));
+          line_failed[hart][k] = 1'b1;
+        end
+      end else if (dut[k] == line_exp[hart][k]) begin
+        if (!line_reached[hart][k]) begin
+          line_reached[hart][k] = 1'b1;
+          line_failed[hart][k]  = 1'b0;
+          checks[ChkLine]++;
+        end
+      end else if (line_reached[hart][k]) begin
+        mismatch($sformatf(
+                 "hart %0d %s is %0d: it left the expected level %0d without a change",
+                 hart,
+                 line_name(
+                     k, num_guests
+                 ),
+                 dut[k],
+                 line_exp[hart][k]
+                 ));
+        line_reached[hart][k] = 1'b0;
+        line_failed[hart][k]  = 1'b1;
+      end else if (!line_failed[hart][k] && now > line_deadline[idx]) begin
+        mismatch($sformatf(
+                 "hart %0d %s is %0d: expected %0d by %0d ps",
+                 hart,
+                 line_name(
+                     k, num_guests
+                 ),
+                 dut[k],
+                 line_exp[hart][k],
+                 line_deadline[idx]
+                 ));
+        line_failed[hart][k] = 1'b1;
+      end
+    end
+  endfunction
+
+  // Every line has reached its expected level (no window is open).
+  function bit lines_settled();
+    for (int unsigned h = 0; h < num_harts; h++) begin
+      for (int unsigned k = 0; k < num_lines; k++) begin
+        if (!line_reached[h][k]) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // The latest deadline of a line that has not reached its level yet (0 when none).
+  function longint unsigned lines_deadline();
+    longint unsigned d;
+    d = 0;
+    for (int unsigned h = 0; h < num_harts; h++) begin
+      for (int unsigned k = 0; k < num_lines; k++) begin
+        if (!line_reached[h][k] && line_deadline[h*MaxLines+k] > d) begin
+          d = line_deadline[h*MaxLines+k];
+        end
+      end
+    end
+    return d;
+  endfunction
+
+  // Reports every line that has not reached its expected level.
+  function void report_unsettled_lines();
+    for (int unsigned h = 0; h < num_harts; h++) begin
+      for (int unsigned k = 0; k < num_lines; k++) begin
+        if (!line_reached[h][k] && !line_failed[h][k]) begin
+          mismatch($sformatf(
+                   "hart %0d %s never reached the expected level %0d",
+                   h,
+                   line_name(
+                       k, num_guests
+                   ),
+                   line_exp[h][k]
+                   ));
+          line_failed[h][k] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // AXI
+  // ---------------------------------------------------------------------------------------------
+  static function logic [63:0] lane_bits(logic [7:0] lanes);
+    logic [63:0] m;
+    for (int unsigned l = 0; l < 8; l++) m[8*l+:8] = {8{lanes[l]}};
+    return m;
+  endfunction
+
+  function void add_beat_resp(int unsigned p, esk_pkg::axi_id_t id, int unsigned n,
+                              logic [1:0] resp);
+    exp_b_t e;
+    if (n == 0) begin
+      e.id   = id;
+      e.resp = resp;
+      exp_b[p].push_back(e);
+    end else if (exp_b[p].size() != 0) begin
+      exp_b[p][$].resp = esk_model_pkg::resp_max(exp_b[p][$].resp, resp);
+    end
+  endfunction
+
+  virtual function void axi_write_beat(esk_axi_port_e port, esk_pkg::axi_ax_chan_t aw,
+                                       int unsigned n, esk_pkg::axi_w_chan_t w);
+    logic        [63:0] a;
+    logic        [63:0] dq   [$];
+    logic        [ 7:0] sq   [$];
+    logic        [ 1:0] resp;
+    int unsigned        hart;
+    int unsigned        file;
+    if ((port == PortImsic && hold_imsic) || (port == PortAplic && hold_aplic)) begin
+      if (n == 0) held_b[port].push_back(aw.id);
+      return;
+    end
+    a = esk_model_pkg::beat_addr(aw.addr, aw.burst, 32'(aw.len), 32'(aw.size), n);
+    dq.push_back(w.data);
+    sq.push_back(w.strb);
+    if (trace) begin
+      $display("TRACE [%0t ps] %s write beat %0d addr 0x%0h data 0x%016h strb 0x%02h burst %0d",
+               $time, port_name(port), n, a, w.data, w.strb, aw.burst);
+    end
+    case (port)
+      PortImsic: begin
+        resp = model.imsic_write(a, dq, sq, aw.burst, 0, 32'(aw.size));
+        add_beat_resp(PortImsic, aw.id, n, resp);
+        if (model.map.decode(a, hart, file) == esk_model_pkg::ApFile) begin
+          update_hart(hart, aperture_bound(), 1'b0);
+        end
+      end
+      PortAplic: begin
+        resp = model.aplic_write(a, dq, sq, aw.burst, 0, 32'(aw.size));
+        add_beat_resp(PortAplic, aw.id, n, resp);
+        update_all(aplic_bound());
+      end
+      default: begin
+        if (n == 0) match_external_msi(aw, w);
+      end
+    endcase
+  endfunction
+
+  function void match_external_msi(esk_pkg::axi_ax_chan_t aw, esk_pkg::axi_w_chan_t w);
+    int unsigned        lane;
+    logic        [31:0] data;
+    logic        [ 3:0] strb;
+    logic        [ 3:0] other;
+    int                 idx;
+    lane  = 32'(aw.addr[2]);
+    data  = w.data[32*lane+:32];
+    strb  = w.strb[4*lane+:4];
+    other = w.strb[4*(1-lane)+:4];
+    if (aw.len != 0 || aw.burst != esk_pkg::AxiBurstIncr || strb != 4'hF || other != 4'h0) begin
+      mismatch($sformatf(
+               {
+                 "external MSI write to 0x%0h: len %0d burst %0d strobes 0x%02h, ",
+                 "expected one INCR beat with the 4 strobes of its 32-bit word"
+               },
+               aw.addr,
+               aw.len,
+               aw.burst,
+               w.strb
+               ));
+    end
+    idx = -1;
+    foreach (model.ext_msis[k]) begin
+      if (model.ext_msis[k].addr == aw.addr && model.ext_msis[k].data == data) begin
+        idx = k;
+        break;
+      end
+    end
+    if (idx < 0) begin
+      mismatch($sformatf(
+               "external MSI to 0x%0h data 0x%0h: the model sent no such MSI (%0d %s)",
+               aw.addr,
+               data,
+               model.ext_msis.size(),
+               "unmatched model MSIs"
+               ));
+      foreach (model.ext_msis[k]) begin
+        if (k < 8) begin
+          $display("  model MSI %0d: addr 0x%0h data 0x%0h", k, model.ext_msis[k].addr,
+                   model.ext_msis[k].data);
+        end
+      end
+    end else begin
+      model.ext_msis.delete(idx);
+      checks[ChkMsiOut]++;
+    end
+  endfunction
+
+  virtual function void axi_write_resp(esk_axi_port_e port, esk_pkg::axi_ax_chan_t aw,
+                                       esk_pkg::axi_b_chan_t b);
+    int    idx;
+    string what;
+    if (port == PortMsi) return;
+    foreach (held_b[port][k]) begin
+      if (held_b[port][k] == b.id) begin
+        held_b[port].delete(k);
+        return;
+      end
+    end
+    idx = -1;
+    foreach (exp_b[port][k]) begin
+      if (exp_b[port][k].id == b.id) begin
+        idx = k;
+        break;
+      end
+    end
+    if (idx < 0) begin
+      mismatch($sformatf(
+               "%s B id 0x%02h: no write of that ID awaits a response", port_name(port), b.id));
+      return;
+    end
+    what = $sformatf("%s B id 0x%02h of the write to 0x%0h", port_name(port), b.id, aw.addr);
+    if (b.resp != exp_b[port][idx].resp) begin
+      mismatch($sformatf(
+               "%s (len %0d burst %0d): resp %0d, expected %0d",
+               what,
+               aw.len,
+               aw.burst,
+               b.resp,
+               exp_b[port][idx].resp
+               ));
+    end
+    checks[ChkAxiB]++;
+    exp_b[port].delete(idx);
+  endfunction
+
+  virtual function void axi_read_addr(esk_axi_port_e port, esk_pkg::axi_ax_chan_t ar);
+    logic        [ 1:0] rq  [$];
+    logic        [63:0] dq  [$];
+    logic        [63:0] a;
+    int unsigned        d;
+    logic        [14:0] off;
+    exp_r_t             e;
+    case (port)
+      PortImsic: model.imsic_read(ar.addr, ar.burst, 32'(ar.len), 32'(ar.size), rq, dq);
+      PortAplic: model.aplic_read(ar.addr, ar.burst, 32'(ar.len), 32'(ar.size), rq, dq);
+      default: begin
+        mismatch($sformatf("read of 0x%0h on the MSI manager port", ar.addr));
+        return;
+      end
+    endcase
+    for (int unsigned n = 0; n <= 32'(ar.len); n++) begin
+      a      = esk_model_pkg::beat_addr(ar.addr, ar.burst, 32'(ar.len), 32'(ar.size), n);
+      e.id   = ar.id;
+      e.resp = rq[n];
+      e.data = dq[n];
+      e.mask = lane_bits(esk_axi_item::active_lanes(a, ar.size));
+      if (port == PortAplic) begin
+        if (!aplic_rdata_check) e.mask = '0;
+        if (model.aplic_decode(a, d, off) && {off[14:3], 3'b000} == esk_pkg::AplicGenmsi) begin
+          e.mask[12] = 1'b0;  // genmsi Busy
+        end
+      end
+      exp_r[port].push_back(e);
+    end
+  endfunction
+
+  virtual function void axi_read_beat(esk_axi_port_e port, esk_pkg::axi_ax_chan_t ar,
+                                      int unsigned n, esk_pkg::axi_r_chan_t r);
+    int     idx;
+    exp_r_t e;
+    string  what;
+    if (port == PortMsi) return;
+    idx = -1;
+    foreach (exp_r[port][k]) begin
+      if (exp_r[port][k].id == r.id) begin
+        idx = k;
+        break;
+      end
+    end
+    if (idx < 0) begin
+      mismatch($sformatf("%s R id 0x%02h: no read of that ID awaits data", port_name(port), r.id));
+      return;
+    end
+    e = exp_r[port][idx];
+    what = $sformatf("%s R id 0x%02h beat %0d of the read of 0x%0h", port_name(port), r.id, n,
+                     ar.addr);
+    what = $sformatf("%s (len %0d size %0d burst %0d)", what, ar.len, ar.size, ar.burst);
+    if (r.resp != e.resp) begin
+      mismatch($sformatf("%s: resp %0d, expected %0d", what, r.resp, e.resp));
+    end else if (r.resp == esk_pkg::AxiRespOkay && ((r.data ^ e.data) & e.mask) != '0) begin
+      mismatch(
+          $sformatf(
+          "%s: data 0x%016h, expected 0x%016h in the lanes 0x%016h", what, r.data, e.data, e.mask));
+    end
+    checks[ChkAxiR]++;
+    exp_r[port].delete(idx);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // CSR ports
+  // ---------------------------------------------------------------------------------------------
+  virtual function void csr_req(int unsigned hart, esk_pkg::csr_req_t req);
+    if (hold_csr[hart]) begin
+      held_csr_out[hart] = 1'b1;
+      return;
+    end
+    if (trace) begin
+      $display(
+          "TRACE [%0t ps] hart %0d CSR op %0d csr %0d priv %0d vgein %0d isel 0x%03h wdata 0x%0h",
+          $time, hart, 32'(req.op), 32'(req.csr), 32'(req.priv), 32'(req.vgein), 32'(req.isel),
+          req.wdata);
+    end
+    csr_exp[hart]   = model.csr_access(hart, req);
+    csr_req_q[hart] = req;
+    csr_out[hart]   = 1'b1;
+    update_hart(hart, csr_bound(), req.op != esk_pkg::CsrOpRead);
+  endfunction
+
+  virtual function void csr_rsp(int unsigned hart, esk_pkg::csr_rsp_t rsp);
+    esk_pkg::csr_req_t q;
+    if (held_csr_out[hart]) begin
+      held_csr_out[hart] = 1'b0;
+      return;
+    end
+    if (!csr_out[hart]) begin
+      mismatch($sformatf("hart %0d CSR response without a request", hart));
+      return;
+    end
+    q = csr_req_q[hart];
+    if (rsp != csr_exp[hart]) begin
+      mismatch($sformatf(
+               {
+                 "hart %0d CSR op %0d csr %0d priv %0d vgein %0d isel 0x%03h wdata ",
+                 "0x%0h: rdata 0x%0h error %0d, expected rdata 0x%0h error %0d"
+               },
+               hart,
+               32'(q.op),
+               32'(q.csr),
+               32'(q.priv),
+               32'(q.vgein),
+               32'(q.isel),
+               q.wdata,
+               rsp.rdata,
+               32'(rsp.error),
+               csr_exp[hart].rdata,
+               32'(csr_exp[hart].error)
+               ));
+    end
+    checks[ChkCsr]++;
+    csr_out[hart] = 1'b0;
+    // After the response the next top identity is valid within 12 fabric cycles (claim
+    // response and next top identity budgets), then the lines' synchronizers.
+    if (line_touch_open[hart]) begin
+      line_touch_open[hart] = 1'b0;
+      line_settle[hart]     = longint'($time) + 16 * fabric_ps + 4 * hart_ps;
+      for (int unsigned k = 0; k < num_lines; k++) begin
+        if (!line_reached[hart][k] && line_deadline[hart*MaxLines+k] < line_settle[hart] + 8 *
+            fabric_ps) begin
+          line_deadline[hart*MaxLines+k] = line_settle[hart] + 8 * fabric_ps;
+        end
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Wired inputs and protocol errors
+  // ---------------------------------------------------------------------------------------------
+  virtual function void wire_change(int unsigned src, bit level);
+    if (hold_wires) return;
+    if (trace) $display("TRACE [%0t ps] wire %0d = %0d", $time, src, level);
+    model.wire_set(src, level);
+    update_all(aplic_bound());
+  endfunction
+
+  virtual function void protocol_error(string where, string what);
+    mismatch($sformatf("protocol %s: %s", where, what));
+  endfunction
+
+  // Reset of the block: the model back to its reset state, every expectation dropped, every
+  // line expected low (after reset every file reads zero) from the next arming of the lines.
+  function void reset();
+    model.reset();
+    for (int unsigned p = 0; p < 2; p++) begin
+      exp_b[p].delete();
+      exp_r[p].delete();
+      held_b[p].delete();
+    end
+    hold_imsic = 1'b0;
+    hold_aplic = 1'b0;
+    hold_wires = 1'b0;
+    for (int unsigned h = 0; h < num_harts; h++) begin
+      csr_out[h]         = 1'b0;
+      held_csr_out[h]    = 1'b0;
+      hold_csr[h]        = 1'b0;
+      hold_lines[h]      = 1'b0;
+      line_exp[h]        = '0;
+      line_reached[h]    = '0;
+      line_failed[h]     = '0;
+      line_touch_open[h] = 1'b0;
+      line_settle[h]     = 0;
+    end
+    // The deadlines count from the end of the reset (wait_reset_done arms the lines).
+    foreach (line_deadline[k]) line_deadline[k] = longint'($time) + 400000 + csr_bound();
+  endfunction
+
+  // Ends a hold of hart h's lines: every line's window reopens from the model's state now.
+  function void release_lines(int unsigned h, longint unsigned bound);
+    hold_lines[h] = 1'b0;
+    update_hart(h, bound, 1'b1);
+    line_touch_open[h] = 1'b0;
+    line_settle[h]     = longint'($time);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // End of test
+  // ---------------------------------------------------------------------------------------------
+  function int unsigned ext_msis_pending();
+    return model.ext_msis.size();
+  endfunction
+
+  // Every expected response has arrived and every model MSI has been matched.
+  function void check_final();
+    for (int unsigned p = 0; p < 2; p++) begin
+      if (exp_b[p].size() != 0) begin
+        mismatch(
+            $sformatf(
+            "%0d %s write responses never arrived", exp_b[p].size(), port_name(esk_axi_port_e'(p))
+            ));
+      end
+      if (exp_r[p].size() != 0) begin
+        mismatch($sformatf(
+                 "%0d %s read beats never arrived", exp_r[p].size(), port_name(esk_axi_port_e'(p))
+                 ));
+      end
+    end
+    for (int unsigned h = 0; h < num_harts; h++) begin
+      if (csr_out[h]) mismatch($sformatf("hart %0d CSR response never arrived", h));
+    end
+    foreach (model.ext_msis[k]) begin
+      mismatch($sformatf(
+               "external MSI to 0x%0h data 0x%0h was never sent",
+               model.ext_msis[k].addr,
+               model.ext_msis[k].data
+               ));
+    end
+    report_unsettled_lines();
+  endfunction
+
+  function string summary();
+    return $sformatf(
+        "checks: B %0d, R %0d, CSR %0d, external MSI %0d, line %0d; mismatches %0d",
+        checks[ChkAxiB],
+        checks[ChkAxiR],
+        checks[ChkCsr],
+        checks[ChkMsiOut],
+        checks[ChkLine],
+        mismatches
+    );
+  endfunction
+
+endclass

@@ -1,0 +1,83 @@
+`default_nettype none
+// esk_dv_test_pkg: the top-level tests of esk_aia_top, one class per included file, and the
+// choice of a test by name (the testbench's +TEST=<name>).
+//
+// Tests: smoke, aplic_regs, errors, src_modes, delegation, random, and the corner cases
+// claim_race, level_drop and cfg_race, and reset_traffic (see each file's header).
+// Timing: each test runs in the testbench's main process until its verdict.
+package esk_dv_test_pkg;
+
+  import esk_dv_pkg::*;
+
+  `include "esk_test_base.svh"
+  `include "esk_test_smoke.svh"
+  `include "esk_test_aplic_regs.svh"
+  `include "esk_test_errors.svh"
+  `include "esk_test_src_modes.svh"
+  `include "esk_test_delegation.svh"
+  `include "esk_test_random.svh"
+  `include "esk_test_claim_race.svh"
+  `include "esk_test_level_drop.svh"
+  `include "esk_test_cfg_race.svh"
+  `include "esk_test_reset_traffic.svh"
+
+  // The test named name, or null when there is none.
+  function automatic esk_test_base make_test(string name, esk_env env);
+    esk_test_smoke         t_smoke;
+    esk_test_aplic_regs    t_aplic_regs;
+    esk_test_errors        t_errors;
+    esk_test_src_modes     t_src_modes;
+    esk_test_delegation    t_delegation;
+    esk_test_random        t_random;
+    esk_test_claim_race    t_claim_race;
+    esk_test_level_drop    t_level_drop;
+    esk_test_cfg_race      t_cfg_race;
+    esk_test_reset_traffic t_reset_traffic;
+    case (name)
+      "smoke": begin
+        t_smoke = new(env);
+        return t_smoke;
+      end
+      "aplic_regs": begin
+        t_aplic_regs = new(env);
+        return t_aplic_regs;
+      end
+      "errors": begin
+        t_errors = new(env);
+        return t_errors;
+      end
+      "src_modes": begin
+        t_src_modes = new(env);
+        return t_src_modes;
+      end
+      "delegation": begin
+        t_delegation = new(env);
+        return t_delegation;
+      end
+      "random": begin
+        t_random = new(env);
+        return t_random;
+      end
+      "claim_race": begin
+        t_claim_race = new(env);
+        return t_claim_race;
+      end
+      "level_drop": begin
+        t_level_drop = new(env);
+        return t_level_drop;
+      end
+      "cfg_race": begin
+        t_cfg_race = new(env);
+        return t_cfg_race;
+      end
+      "reset_traffic": begin
+        t_reset_traffic = new(env);
+        return t_reset_traffic;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage
+
+`default_nettype wire

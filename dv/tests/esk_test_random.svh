@@ -1,0 +1,474 @@
+// esk_test_random: constrained-random test with backpressure and errors, on fixed seeds, on
+// both configurations.
+//
+// Each round:
+//   1. Configuration (nothing else running): the root's msiaddrcfg aimed at the block's own
+//      files, or (odd rounds) the machine-level base moved outside the aperture so that the
+//      root domain's MSIs leave through the MSI manager port; up to 16 random sources, each
+//      owned by a random domain (delegated from the root), in a random mode, aimed at a random
+//      file of a random hart of its domain (one in ten unreachable: the route check masks it),
+//      most enabled; every domain IE 1 and DM 1 (sometimes a child with DM 0); every file's
+//      eidelivery, eithreshold, enables and every hart's hgeie random. One hart is chosen as
+//      the CSR hart: no source targets it in this round.
+//   2. Traffic, all at once with random valid gaps and backpressure on every port:
+//      * the aperture: random MSIs (little- and big-endian, both registers, partial strobes,
+//        identities 0 and above NumIds) to every hart but the CSR hart, INCR bursts, WRAP,
+//        FIXED and reserved bursts (SLVERR), holes (DECERR), reads of every shape, up to 12
+//        outstanding, W before or after AW;
+//      * the APLIC: set/clear pending and enable by number and by word on the round's sources,
+//        random register reads (data not compared while traffic runs, responses compared) and
+//        error bursts;
+//      * the wires of the round's sources, against the fabric or the always-on clock;
+//      * the CSR hart: random accesses of every kind to its files, claims included.
+//      A source takes a new register or wire stimulus only after a cool-down longer than the
+//      APLIC latency bound, so the model and the block see each source's events in one order
+//      (scoreboard, windows).
+//   3. Quiesce, then exact checks: every pending, enable and input word, sourcecfg and target
+//      of the round's sources; genmsi in every domain in MSI mode (Busy polled); every file of
+//      every hart read through topei and claimed until empty, in parallel over the harts.
+// Checks: B, R, CSR, external MSIs and line levels against the model.
+class esk_test_random extends esk_test_base;
+
+  int unsigned rounds;
+  int unsigned ap_writes;  // aperture transactions per round
+  int unsigned aplic_ops;  // APLIC transactions per round
+  int unsigned wire_ops;  // wire changes per round
+  int unsigned csr_ops;  // CSR accesses per round on the CSR hart
+  int unsigned csr_hart;
+  int unsigned srcs[$];  // the round's sources
+  longint unsigned free_at[];  // per source: earliest time of its next stimulus
+  longint unsigned cool_ps;
+  esk_pkg::axi_addr_t holes[$];
+
+  function new(esk_env env_in);
+    super.new(env_in, "random");
+    claim(ChkAxiB);
+    claim(ChkAxiR);
+    claim(ChkCsr);
+    claim(ChkLine);
+    claim(ChkMsiOut);
+    rounds          = 4;
+    ap_writes       = (cfg.NumHarts > 4) ? 400 : 200;
+    aplic_ops       = 120;
+    wire_ops        = 120;
+    csr_ops         = 150;
+    watchdog_cycles = 6000000;
+    free_at         = new[cfg.NumSources + 1];
+    cool_ps         = 400 * env_in.fabric_ps;
+    add_holes();
+  endfunction
+
+  function int unsigned pick_hart(int unsigned d);
+    int unsigned h;
+    for (int unsigned tries = 0; tries < 64; tries++) begin
+      h = rnd(cfg.NumHarts - 1);
+      if (cfg.DomainHarts[d][h] && h != csr_hart) return h;
+    end
+    for (h = 0; h < cfg.NumHarts; h++) begin
+      if (cfg.DomainHarts[d][h] && h != csr_hart) return h;
+    end
+    return cfg.NumHarts;  // no hart but the CSR hart: unreachable
+  endfunction
+
+  function int unsigned pick_file_not_csr(output int unsigned hart);
+    do hart = rnd(cfg.NumHarts - 1); while (hart == csr_hart);
+    return rnd(files_per_hart() - 1);
+  endfunction
+
+  function bit src_free(int unsigned s);
+    return longint'($time) >= free_at[s];
+  endfunction
+
+  // A random one of the round's sources that is free, or 0.
+  function int unsigned pick_free_src();
+    int unsigned s;
+    for (int unsigned tries = 0; tries < 8; tries++) begin
+      s = srcs[rnd(srcs.size()-1)];
+      if (src_free(s)) return s;
+    end
+    return 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // 1. Configuration
+  // ---------------------------------------------------------------------------------------------
+  task configure(int unsigned r);
+    int unsigned      sel;
+    int unsigned      n;
+    int unsigned      s;
+    int unsigned      d;
+    int unsigned      h;
+    int unsigned      g;
+    int unsigned      eiid;
+    esk_pkg::esk_sm_e sm;
+    bit               taken[];
+    taken    = new[cfg.NumSources + 1];
+    csr_hart = rnd(cfg.NumHarts - 1);
+    $display("[%0t ps] round %0d: CSR hart %0d, %s", $time, r, csr_hart,
+             r[0] ? "machine-level MSIs external" : "MSIs internal");
+    env.msiaddr_own();
+    if (r[0]) env.aplic_write(0, OffMmsiaddrcfg, 32'h0008_0000);  // 0x8000_0000
+    n = (cfg.NumSources < 16) ? cfg.NumSources : 16;
+    srcs.delete();
+    while (srcs.size() < n) begin
+      s = 1 + rnd(cfg.NumSources - 1);
+      if (!taken[s]) begin
+        taken[s] = 1'b1;
+        srcs.push_back(s);
+      end
+    end
+    foreach (srcs[k]) begin
+      s   = srcs[k];
+      d   = rnd(cfg.NumDomains - 1);
+      sel = rnd(5);
+      case (sel)
+        0:       sm = esk_pkg::SmDetached;
+        1:       sm = esk_pkg::SmEdge1;
+        2:       sm = esk_pkg::SmEdge0;
+        3:       sm = esk_pkg::SmLevel1;
+        4:       sm = esk_pkg::SmLevel0;
+        default: sm = esk_pkg::SmDetached;
+      endcase
+      if (d == 0) env.aplic_write(0, OffSourcecfg + 4 * (s - 1), 32'(sm));
+      else begin
+        delegate(s, d);
+        env.aplic_write(d, OffSourcecfg + 4 * (s - 1), 32'(sm));
+      end
+      h    = pick_hart(d);
+      g    = cfg.DomainIsMachine[d] ? 0 : rnd(cfg.NumGuests);
+      eiid = rand_id();
+      if (rnd(9) == 0) begin
+        sel = rnd(2);
+        case (sel)
+          0:       h = rnd(cfg.NumHarts - 1);
+          1:       eiid = (rnd(1) != 0) ? 0 : cfg.NumIds + 1 + rnd(100);
+          default: g = cfg.NumGuests + 1;
+        endcase
+      end
+      env.aplic_write(d, OffTarget + 4 * (s - 1), msi_target(h, g, eiid));
+      if (rnd(9) != 0) env.aplic_write(d, OffSetienum, 32'(s));
+      free_at[s] = 0;
+    end
+    for (int unsigned dd = 0; dd < cfg.NumDomains; dd++) begin
+      domaincfg(dd, 1'b1, (dd == 0) || (rnd(7) != 0));
+    end
+    env.wait_quiet();
+    // The guard process makes wait fork wait for these processes only, not for the agents'
+    // processes, which are children of the test's process too.
+    fork
+      begin : guard
+        for (int unsigned hh = 0; hh < cfg.NumHarts; hh++) begin
+          fork
+            automatic int unsigned fh = hh;
+            config_hart(fh);
+          join_none
+        end
+        wait fork;
+      end
+    join
+    env.wait_quiet();
+  endtask
+
+  task config_hart(int unsigned h);
+    esk_pkg::csr_rsp_t rsp;
+    int unsigned       regs;
+    int unsigned       step;
+    step = (cfg.HartXlen == 64) ? 2 : 1;
+    regs = (cfg.NumIds + 1) / 32;
+    for (int unsigned f = 0; f < files_per_hart(); f++) begin
+      env.ireg_write(h, f, esk_pkg::IselEidelivery, 64'(rnd(9) != 0));
+      env.ireg_write(h, f, esk_pkg::IselEithreshold, (rnd(3) == 0) ? 64'(rand_id()) : 0);
+      for (int unsigned k = 0; k < regs; k += step) begin
+        env.ireg_write(h, f, esk_pkg::IselEie0 + 12'(k), (rnd(3
+                       ) != 0) ? '1 : {$urandom(), $urandom()});
+      end
+    end
+    env.csr_access(h, esk_pkg::CsrOpWrite, esk_pkg::CsrRegHgeie, esk_pkg::PrivM, 0, '0, {
+                   $urandom(), $urandom()}, rsp);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // 2. Traffic
+  // ---------------------------------------------------------------------------------------------
+  function esk_axi_item random_aperture_item();
+    esk_axi_item               it;
+    int unsigned               hart;
+    int unsigned               file;
+    int unsigned               kind;
+    logic               [31:0] id0;
+    logic               [31:0] id1;
+    logic               [63:0] both;
+    logic               [ 1:0] burst;
+    logic               [ 7:0] len;
+    esk_pkg::axi_addr_t        page;
+    esk_pkg::axi_addr_t        hole;
+    esk_pkg::axi_addr_t        a;
+    file = pick_file_not_csr(hart);
+    page = env.file_addr(hart, file);
+    hole = holes[rnd(holes.size()-1)];
+    id0  = 32'(rand_id());
+    if (rnd(19) == 0) id0 = (rnd(1) != 0) ? 0 : 32'(cfg.NumIds + 1);
+    id1  = 32'(rand_id());
+    both = {esk_model_pkg::bswap32(id1), id0};
+    kind = rnd(99);
+    if (kind < 30) begin  // seteipnum_le
+      it = esk_axi_item::new_write1(env.rand_id(), page, 3'd2, {32'($urandom()), id0}, 8'h0F);
+    end else if (kind < 45) begin  // seteipnum_be
+      it = esk_axi_item::new_write1(env.rand_id(), page + 4, 3'd2,
+                                    {esk_model_pkg::bswap32(id0), 32'($urandom())}, 8'hF0);
+    end else if (kind < 55) begin  // both registers in one beat
+      it = esk_axi_item::new_write1(env.rand_id(), page, 3'd3, both, 8'hFF);
+    end else if (kind < 60) begin  // random strobes
+      it = esk_axi_item::new_write1(env.rand_id(), page, 3'd3, both, 8'($urandom()));
+    end else if (kind < 70) begin  // INCR burst from the page start or a random word
+      a   = (rnd(1) != 0) ? page : page + 64'(8 * rnd(400));
+      len = 8'(rnd(7));
+      it  = esk_axi_item::new_write(env.rand_id(), a, len, 3'd3, esk_pkg::AxiBurstIncr);
+      it.fill_random_data();
+      it.data[0] = both;
+    end else if (kind < 76) begin  // WRAP, FIXED or reserved burst to a page: SLVERR
+      len = (rnd(1) != 0) ? 8'd1 : 8'd3;
+      burst = (rnd(2) == 0) ?
+          esk_pkg::AxiBurstFixed : ((rnd(1) != 0) ? esk_pkg::AxiBurstWrap : 2'b11);
+      it = esk_axi_item::new_write(env.rand_id(), page, len, 3'd3, burst);
+      it.fill_random_data();
+      it.data[0] = both;
+    end else if (kind < 82) begin  // a hole: DECERR
+      burst = 2'(rnd(2));
+      len   = (burst == esk_pkg::AxiBurstWrap) ? 8'd3 : 8'(rnd(3));
+      it    = esk_axi_item::new_write(env.rand_id(), hole, len, 3'd3, burst);
+      it.fill_random_data();
+    end else begin  // a read of any shape, page or hole
+      a     = (rnd(3) != 0) ? page + 64'(8 * rnd(500)) : hole;
+      burst = 2'(rnd(2));
+      len   = (burst == esk_pkg::AxiBurstWrap) ? 8'd3 : 8'(rnd(7));
+      it    = esk_axi_item::new_read(env.rand_id(), a, len, 3'(rnd(3)), burst);
+      if (burst == esk_pkg::AxiBurstWrap) it.addr = it.addr & ~64'((1 << it.size) - 1);
+    end
+    it.w_first    = 1'(rnd(1));
+    it.chan_delay = rnd(2);
+    return it;
+  endfunction
+
+  task aperture_thread();
+    for (int unsigned n = 0; n < ap_writes; n++) begin
+      while (env.imsic.drv.wr_out.size() + env.imsic.drv.rd_out.size() >= 12) env.wait_fabric(1);
+      env.axi_send(PortImsic, random_aperture_item());
+      env.wait_fabric(rnd(3));
+    end
+  endtask
+
+  task aplic_thread();
+    int unsigned               s;
+    int unsigned               d;
+    int unsigned               off;
+    int unsigned               sel;
+    logic               [31:0] v;
+    logic               [ 1:0] burst;
+    esk_pkg::axi_addr_t        a;
+    esk_axi_item               it;
+    for (int unsigned n = 0; n < aplic_ops; n++) begin
+      if (rnd(4) == 0) begin  // a read, data not compared during traffic
+        d   = rnd(cfg.NumDomains - 1);
+        off = 4 * rnd(32'h1000 - 1);
+        env.aplic_read(d, off, v);
+      end else if (rnd(9) == 0) begin  // an error burst
+        a = (rnd(1) != 0) ? env.aplic_addr(cfg.NumDomains, 8 * rnd(100)) :
+            env.aplic_addr(0, OffSetie);
+        burst = (rnd(1) != 0) ? esk_pkg::AxiBurstWrap : esk_pkg::AxiBurstFixed;
+        it = esk_axi_item::new_write(env.rand_id(), a, 8'd1, 3'd3, burst);
+        it.fill_random_data();
+        env.axi(PortAplic, it);
+      end else begin
+        s = pick_free_src();
+        if (s == 0) begin
+          env.wait_fabric(20);
+          continue;
+        end
+        free_at[s] = longint'($time) + cool_ps;
+        d          = env.sb.model.aplic.owner[s];  // stimulus choice only: the domain that owns s
+        sel        = rnd(9);
+        case (sel)
+          0:       env.aplic_write(d, OffSetipnum, 32'(s));
+          1:       env.aplic_write(d, OffSetipnumLe, 32'(s));
+          2:       env.aplic_write(d, OffSetipnumBe, esk_model_pkg::bswap32(32'(s)));
+          3:       env.aplic_write(d, OffSetip + 4 * (s / 32), 32'd1 << (s % 32));
+          4:       env.aplic_write(d, OffClripnum, 32'(s));
+          5:       env.aplic_write(d, OffInClrip + 4 * (s / 32), 32'd1 << (s % 32));
+          6:       env.aplic_write(d, OffSetienum, 32'(s));
+          7:       env.aplic_write(d, OffClrienum, 32'(s));
+          8:       env.aplic_write(d, OffSetie + 4 * (s / 32), 32'd1 << (s % 32));
+          default: env.aplic_write(d, OffClrie + 4 * (s / 32), 32'd1 << (s % 32));
+        endcase
+        free_at[s] = longint'($time) + cool_ps;
+      end
+    end
+  endtask
+
+  task wire_thread();
+    int unsigned s;
+    for (int unsigned n = 0; n < wire_ops; n++) begin
+      s = pick_free_src();
+      if (s == 0) begin
+        env.wait_fabric(20);
+        continue;
+      end
+      free_at[s] = longint'($time) + cool_ps;
+      if (env.stim_off) continue;
+      if (rnd(3) == 0) env.wires.set(s, !env.wires.level(s), 1'b1);
+      else env.wires.set(s, !env.wires.level(s), 1'b0);
+      free_at[s] = longint'($time) + cool_ps;
+      env.wait_fabric(rnd(30));
+    end
+  endtask
+
+  task csr_thread();
+    int unsigned                 sel;
+    esk_pkg::csr_rsp_t           rsp;
+    int unsigned                 file;
+    int unsigned                 k;
+    logic                 [11:0] isel;
+    esk_pkg::esk_csr_op_e        op;
+    logic                 [63:0] wdata;
+    for (int unsigned n = 0; n < csr_ops; n++) begin
+      file = rnd(files_per_hart() - 1);
+      op = esk_pkg::esk_csr_op_e'(rnd(3));
+      wdata = {$urandom(), $urandom()};
+      k = (cfg.HartXlen == 64) ? 2 * rnd((cfg.NumIds + 1) / 64 - 1) :
+          rnd((cfg.NumIds + 1) / 32 - 1);
+      sel = rnd(9);
+      case (sel)
+        0:       isel = esk_pkg::IselEidelivery;
+        1:       isel = esk_pkg::IselEithreshold;
+        2, 3:    isel = esk_pkg::IselEip0 + 12'(k);
+        4:       isel = esk_pkg::IselEie0 + 12'(k);
+        5:       isel = 12'(rnd(12'h1FF));  // any select, legal or not
+        default: isel = 12'h0;  // topei, hgeip, hgeie below
+      endcase
+      sel = rnd(9);
+      case (sel)
+        0, 1, 2:
+        env.csr_access(csr_hart, esk_pkg::esk_csr_op_e'(rnd(1)), esk_pkg::CsrRegTopei,
+                       env.file_priv(file), env.file_vgein(file), '0, '0, rsp);
+        3:
+        env.csr_access(csr_hart, esk_pkg::CsrOpRead, esk_pkg::CsrRegHgeip, esk_pkg::PrivM, 0, '0,
+                       '0, rsp);
+        4: env.csr_access(csr_hart, op, esk_pkg::CsrRegHgeie, esk_pkg::PrivM, 0, '0, wdata, rsp);
+        default: begin
+          if (isel == 12'h0) isel = esk_pkg::IselEip0;
+          if (rnd(1) != 0) wdata = 64'(rand_id());
+          env.csr_access(csr_hart, op, esk_pkg::CsrRegIreg, env.file_priv(file), env.file_vgein(file
+                         ), isel, wdata, rsp);
+        end
+      endcase
+    end
+  endtask
+
+  task traffic();
+    env.sb.aplic_rdata_check = 1'b0;
+    fork
+      aperture_thread();
+      aplic_thread();
+      wire_thread();
+      csr_thread();
+    join
+    env.wait_quiet();
+    env.sb.aplic_rdata_check = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // 3. Exact checks
+  // ---------------------------------------------------------------------------------------------
+  task drain_hart(int unsigned h);
+    int unsigned id;
+    for (int unsigned f = 0; f < files_per_hart(); f++) begin
+      env.topei(h, f, 1'b0, id);
+      env.claim_all(h, f, cfg.NumIds + 1);
+    end
+  endtask
+
+  task genmsi(int unsigned d);
+    logic        [31:0] v;
+    int unsigned        polls;
+    int unsigned        h;
+    polls = 0;
+    do begin
+      env.aplic_read(d, OffGenmsi, v);
+      polls++;
+    end while (v[12] && polls < 200);
+    if (v[12]) env.sb.mismatch($sformatf("domain %0d genmsi Busy did not clear", d));
+    h = pick_hart(d);
+    env.aplic_write(d, OffGenmsi, {14'(h), 7'd0, 11'(rand_id())});
+    polls = 0;
+    do begin
+      env.aplic_read(d, OffGenmsi, v);
+      polls++;
+    end while (v[12] && polls < 200);
+    if (v[12]) env.sb.mismatch($sformatf("domain %0d genmsi Busy did not clear", d));
+  endtask
+
+  task exact_checks();
+    logic        [31:0] v;
+    int unsigned        words;
+    words = (cfg.NumSources + 32) / 32;
+    for (int unsigned d = 0; d < cfg.NumDomains; d++) begin
+      read_region(d, OffDomaincfg, OffDomaincfg);
+      read_region(d, OffSetip, OffSetip + 4 * (words - 1));
+      read_region(d, OffInClrip, OffInClrip + 4 * (words - 1));
+      read_region(d, OffSetie, OffSetie + 4 * (words - 1));
+      foreach (srcs[k]) begin
+        env.aplic_read(d, OffSourcecfg + 4 * (srcs[k] - 1), v);
+        env.aplic_read(d, OffTarget + 4 * (srcs[k] - 1), v);
+      end
+    end
+    for (int unsigned d = 0; d < cfg.NumDomains; d++) begin
+      if (env.sb.model.aplic.dm[d]) genmsi(d);  // stimulus choice only
+    end
+    env.wait_quiet();
+    // The guard process makes wait fork wait for these processes only, not for the agents'
+    // processes, which are children of the test's process too.
+    fork
+      begin : guard
+        for (int unsigned hh = 0; hh < cfg.NumHarts; hh++) begin
+          fork
+            automatic int unsigned fh = hh;
+            drain_hart(fh);
+          join_none
+        end
+        wait fork;
+      end
+    join
+    env.check_lines();
+  endtask
+
+  // Backpressure on every port
+  function void set_backpressure();
+    env.imsic.drv.gap_pct    = 30;
+    env.imsic.drv.bready_pct = 60;
+    env.imsic.drv.rready_pct = 60;
+    env.aplic.drv.gap_pct    = 30;
+    env.aplic.drv.bready_pct = 60;
+    env.aplic.drv.rready_pct = 60;
+    env.msi.drv.awready_pct  = 50;
+    env.msi.drv.wready_pct   = 50;
+    env.msi.drv.b_max_delay  = 20;
+    foreach (env.csr[h]) env.csr[h].drv.rsp_ready_pct = 50;
+  endfunction
+
+  virtual task body();
+    set_backpressure();
+    for (int unsigned r = 0; r < rounds; r++) begin
+      configure(r);
+      traffic();
+      exact_checks();
+    end
+  endtask
+
+  function void add_holes();
+    holes.push_back(cfg.ImsicMBase + esk_pkg::imsic_region_span(cfg, 1'b0));
+    holes.push_back(cfg.ImsicSBase + esk_pkg::imsic_region_span(cfg, 1'b1) + 64'h40);
+    holes.push_back(cfg.ImsicMBase - 64'h1000);
+    if (cfg.GroupBits != 0) holes.push_back(cfg.ImsicMBase + 64'h8000);
+  endfunction
+
+endclass
