@@ -16,6 +16,7 @@ Test list (dv/tests.list): one test per line, '#' starts a comment,
 Build: once per distinct (top, file list, Verilator arguments) and configuration, in
 build/test/<first test's name>.<config>/, with
     verilator --binary --timing --assert -Wall -Wno-fatal --x-initial unique --x-assign unique
+              -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
               -j <n> --top-module <top> -f <filelist.f> +define+ESK_DEFAULT_CFG=<constant>
 where <constant> is the configuration's esk_pkg constant (none for "any"). Up to four builds
 (nproc/2) run at a time, each with -j nproc/2. Paths are relative to the repository root, where
@@ -23,7 +24,11 @@ every tool runs.
 
 Run: every seed, nproc/2 runs at a time (--jobs), from the repository root, as
     build/test/<name>.<config>/sim +seed=<n> +verilator+rand+reset+2 +verilator+seed+<n>
-with a time limit (--timeout, default 300 s); the output goes to run.<seed>.log beside it.
+with a time limit (--timeout, default 300 s); the output goes to run.<name>.<seed>.log beside it.
+A test whose extra arguments include --coverage-user also gets
+    +verilator+coverage+file+<build folder>/coverage.<name>.<seed>.dat
+and at the end every coverage file of the runs is merged by verilator_coverage into
+build/test/coverage.dat (the coverage database); a merge that fails is a failure.
 A run passes only if it exits with status 0, prints a line that is exactly PASS, and prints no
 line that starts with FAIL, %Error or %Fatal, also after a time stamp "[<time>] " as Verilator
 prints assertion failures. A time-out is a failure. A build error is one
@@ -63,7 +68,11 @@ ANY = "any"  # configuration label of a configuration-independent test
 
 MIN_VERILATOR = (5, 52)
 VERILATOR_FLAGS = ["--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
-                   "--x-initial", "unique", "--x-assign", "unique"]
+                   "--x-initial", "unique", "--x-assign", "unique",
+                   # C++ optimization: -O1 for the code that runs every cycle, -O0 for the
+                   # code that runs once; the tensor-array builds take too long at -Os.
+                   "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0"]
+COVERAGE_FLAG = "--coverage-user"  # a test built with it writes a coverage file per run
 NAME_RE = re.compile(r"^[A-Za-z_][A-Za-z0-9_]*$")
 KNOWN_RE = re.compile(r"^- test ([A-Za-z_][A-Za-z0-9_]*)(?:\.([A-Za-z0-9_]+))?: (\S.*)$")
 BAD_LINE_RE = re.compile(r"^(\[[^\]]*\] *)?(FAIL|%Error|%Fatal)")
@@ -262,6 +271,11 @@ class Runner:
         log = os.path.join(work, f"run.{test.name}.{seed}.log")
         cmd = [os.path.join(work, "sim"), f"+seed={seed}", "+verilator+rand+reset+2",
                f"+verilator+seed+{seed}"] + test.plusargs
+        if COVERAGE_FLAG in test.extra:
+            cov = os.path.join(work, f"coverage.{test.name}.{seed}.dat")
+            if os.path.exists(cov):
+                os.remove(cov)
+            cmd.append(f"+verilator+coverage+file+{cov}")
         status, secs = run_logged(cmd, self.root, log, self.args.timeout)
         with open(log, encoding="utf-8", errors="replace") as f:
             lines = f.read().splitlines()
@@ -333,7 +347,7 @@ def main():
     builds = [(t, c, runner.build_pool.submit(runner.build, t, c)) for t, c in selected]
 
     counts = {"PASS": 0, "FAIL": 0, "XFAIL": 0, "XPASS": 0}
-    executed, perf_lines = 0, []
+    executed, perf_lines, cov_files = 0, [], []
     by_issue = {}  # known-issue key: [runs passed, runs or builds failed]
 
     def report(status, ident, detail, log, key=None):
@@ -362,6 +376,9 @@ def main():
             reason, secs, rlog, perf = rfut.result()
             executed += 1
             perf_lines += [f"{ident}.{seed}: {p}" for p in perf]
+            cov = os.path.join(os.path.dirname(rlog), f"coverage.{test.name}.{seed}.dat")
+            if COVERAGE_FLAG in test.extra and os.path.isfile(cov):
+                cov_files.append(cov)
             if reason is None:
                 report("XPASS" if listed else "PASS", f"{ident}.{seed}", f"{secs:.0f} s", None,
                        key)
@@ -378,6 +395,17 @@ def main():
     if perf_lines:
         print(f"Performance (also in {os.path.relpath(perf_path, root)}):")
         print("\n".join("  " + p for p in perf_lines))
+    if cov_files:
+        cov_db = os.path.join(runner.build_dir, "coverage.dat")
+        merge = subprocess.run(["verilator_coverage", "--write", cov_db] + cov_files,
+                               capture_output=True, text=True, stdin=subprocess.DEVNULL)
+        if merge.returncode != 0 or not os.path.isfile(cov_db):
+            print(f"FAIL coverage: verilator_coverage could not merge {len(cov_files)} files: "
+                  f"{(merge.stdout + merge.stderr).strip()[:300]}")
+            counts["FAIL"] += 1
+        else:
+            print(f"Coverage database: {os.path.relpath(cov_db, root)} "
+                  f"({len(cov_files)} runs merged)")
     if executed == 0:
         print("ERROR: no simulation ran")
     for (name, cfg), (npass, nfail) in by_issue.items():

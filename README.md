@@ -36,7 +36,44 @@ and a direct internal message channel from the APLIC to the interrupt files.
 
 ## Features
 
-See doc/architecture.rst
+What is built and runs at the top level, each part checked by the tests that `make test` runs:
+
+- IMSIC aperture (`msi_ingress`): AXI4 64-bit subordinate, 8-bit IDs, a 16-entry write buffer
+  (WriteBufDepth), seteipnum_le and seteipnum_be, INCR bursts beat by beat, WRAP and FIXED bursts
+  answered SLVERR, holes answered DECERR; the B response leaves only after the file update has
+  committed, in AXI order per ID; one write accepted per fabric cycle.
+- Interrupt files (`file_bank`): eip and eie of the machine, supervisor and guest files of every
+  hart in single-port 64-bit RAM rows behind the RAM wrapper, eight banks at tensor-array, a
+  three-stage read-modify-write pipeline per bank with forwarding, a scheduler that never lets CSR
+  traffic hold up set traffic (a 32-cycle starvation guard serves CSR operations), a direct
+  channel port with credits, and a post-reset clear of the RAMs.
+- Top identities (`top_identity`): per-file row summaries and a cached top identity updated on
+  every row event, a rescan that reads one marked row, eidelivery and eithreshold, meip, seip and
+  the guest lines (hgeip).
+- Hart CSR port (`csr_channel`): per hart an asynchronous request/response crossing, the indirect
+  registers behind miselect/siselect/vsiselect (eidelivery, eithreshold, eip, eie at XLEN 32 and
+  64), mtopei/stopei/vstopei reads and claims, hgeip and hgeie, the error answer for every
+  illegal or unimplemented select; meip, seip, the guest vector and SGEIP through synchronizers
+  in the hart's clock.
+- Wired sources (`gateway`): every source through two-flop synchronizers, the AIA source modes
+  (inactive, detached, Edge1, Edge0, Level1, Level0), rectified inputs and edges, and the
+  always-on slice with saturating transition counters and the hand-over protocol across a
+  fabric-clock stop (tested in the gateway's own testbench; nothing at the top drives it yet).
+- APLIC (`aplic`): a root machine domain and the supervisor child domains of the configuration's
+  domain tree, each with its AXI4 region; domaincfg, sourcecfg with delegation, the target array
+  in RAM, setip/setipnum/in_clrip/clripnum/setie/setienum/clrie/clrienum, setipnum_le/_be,
+  mmsiaddrcfg/h and smsiaddrcfg/h with the lock, genmsi; MSI delivery mode.
+- MSI notifier (`msi_notifier`): a per-domain round-robin scan over a 64-bit word summary,
+  address formation, a route check that masks a bad configuration instead of misrouting it, up to
+  MsiInFlight messages in flight, the commit point and cancel rules of the architecture
+  specification.
+- Delivery router and AXI MSI master (`delivery_router`, `axi_master`): internal messages over the
+  credited direct channel into the file bank, external ones as AXI4 writes with up to 8 IDs
+  outstanding.
+
+The specification is in `doc/`: `architecture.rst` (units, interfaces, throughput argument,
+latency budgets), `registers.rst` (every register and its interpretations), `units/` (one page
+per unit), `integration.rst` and `testplan.rst`.
 
 ## Configurations
 
@@ -72,8 +109,23 @@ which checks the tools and runs `make lint`, `make elab` and `make test`.
 
 ## Measured results
 
+Cycle counts printed by `make test` (the `PERF` lines of the test `perf`, `dv/perf/tb_aia_perf.sv`,
+at tensor-array, worst case over its repetitions and seeds 1 to 3), against the requirements'
+targets. Fabric clock 2.0 ns, hart clock 2.22 ns in that test.
+
 | figure | target | measured | make target |
 |--------|--------|----------|-------------|
+| AW/W utilization, 10,000 single-beat writes from 8 IDs to random files | at least 95% | 99.98% | `make test` (perf) |
+| the same with CSR traffic on every hart | at least 95% | 99.94% | `make test` (perf) |
+| MSI handshake to meip/seip at the hart port | 6 F + 3 H | 4 F + 2 H | `make test` (perf) |
+| wired edge to IMSIC pending, subsystem idle | 14 F | 12 F | `make test` (perf) |
+| claim response | 8 H | 6 H | `make test` (perf) |
+| next top identity valid after a claim | 12 F | 10 F | `make test` (perf) |
+| deep idle to QACTIVE on a wired edge | 3 always-on cycles | not measured | none (no power controller) |
+
+The unit testbenches print the same kinds of figures for their units (for example
+`PERF next_top` of `tb_esk_top_identity`). No figure above comes from synthesis or layout:
+timing at 500 MHz on ASAP7 has not been closed (see Known issues).
 
 ## Known issues
 
@@ -81,6 +133,35 @@ One line each for a failing test, a missed target and a feature not yet built. A
 is written `- test <name>[.<config>]: <reason>`; `make test` reports it as XFAIL and does not
 fail on it.
 
+- test tb_esk_msi_notifier.tensor: seed 3 finds sources that fail the route check read again
+  without a configuration write in between when many are held at once, so the notifier never
+  goes idle; the root cause is not yet fixed.
+- Power and quiesce controller not built: `qacceptn_o` is held 1 and `qdeny_o` follows the
+  synchronized `qreqn_i` (every quiesce request is denied), `qactive_o` is held 1, `wake_req_o` is
+  held 0, the gateway's arm, freeze and resume inputs are tied 0, and no clock is gated. So an
+  MSI for a hart that is off raises no wake request, and deep idle is never entered.
+- Deep idle to QACTIVE on a wired edge (target 3 always-on cycles): not measured, since the power
+  controller does not exist; the gateway's always-on activity output rises at A3 in its own
+  testbench, and a QACTIVE flop after it would make A4.
+- Direct delivery mode not built (the IDCs): a domain with domaincfg.DM = 0 holds its sources'
+  pending bits but delivers nothing; the target registers store the direct-mode hart index and
+  IPRIO for later.
+- Corner cases not tested until the power controller exists: QREQn arriving mid-burst while a
+  wake races in, and a cluster powering down with a claim crossing.
+- The MSI manager port drops a message whose write answers SLVERR or DECERR (the AXI master's
+  unit page); no status register records it, and the top-level responder never answers an error.
+- A claim takes effect at its Clear in the file bank, three fabric cycles after the answer at an
+  idle bank and up to the CSR starvation guard (32 cycles) later under saturating set traffic; a
+  set of the claimed identity applied in that window is consumed by the claim (the hart CSR
+  channel's unit page).
+- Timing not closed: no synthesis or static timing result of the design at 500 MHz on ASAP7
+  exists yet; several paths (the file bank's S2 stage, the notifier's issue stage into the
+  APLIC's pending logic, the ingress beat decode) are deep by inspection.
+- CI stages not in place yet: coverage of lines and branches (90%), the mutant table and
+  `make pnr`; `make formal` proves the FIFO, arbiter and credit counter but is not run by CI.
+- `make test` runs for longer than the ten-minute aim: the tensor-array builds of the top-level
+  testbenches take several minutes each.
+- No register header or driver under `sw/`.
 
 ## Repository layout
 
@@ -93,6 +174,5 @@ fail on it.
 | `doc/`        | specification: architecture, units, registers, integration, test plan     |
 | `syn/`        | SDC and layout flow settings                                              |
 | `lint/`       | lint and elaboration scripts, Verilator waivers, Verible format flags     |
-| `sw/`         | register header and driver                                                |
 | `Makefile`    | the targets above                                                         |
 | `.ci/run`     | the CI entry point                                                        |
