@@ -453,5 +453,8 @@ Verilator 5.052 evaluates wrongly in generate loops after the first iteration.
 Verification
 ------------
 
-No unit test of the channel is in the project's test list yet; the figures above are design
-counts, not measurements of a make target.
+The channel has a testbench of its own, ``dv/unit/csr_channel`` (the ``tb_esk_csr_channel_*``
+lines of the test list): every select at XLEN 32 and 64 against a register model, errors, claims
+and the line synchronizers at five unrelated hart/fabric clock ratios. It prints the claim
+response at the reference clocks (``PERF claim_response``, ``make test``); the other figures on
+this page are design counts.
