@@ -105,7 +105,7 @@ make help
 `CONFIG` defaults to `all`. The whole design is the file list `rtl/esk_aia.f`; the tests are
 listed in `dv/tests.list`, and `make test` prints one line per run, the `PERF` figures the tests
 measured (also in `build/test/perf.txt`) and last `N passed, M failed`. CI runs `bash .ci/run`,
-which checks the tools and runs `make lint`, `make elab` and `make test`.
+which checks the tools and runs `make lint`, `make elab`, `make formal` and `make test`.
 
 ## Measured results
 
@@ -157,8 +157,8 @@ fail on it.
 - Timing not closed: no synthesis or static timing result of the design at 500 MHz on ASAP7
   exists yet; several paths (the file bank's S2 stage, the notifier's issue stage into the
   APLIC's pending logic, the ingress beat decode) are deep by inspection.
-- CI stages not in place yet: coverage of lines and branches (90%), the mutant table and
-  `make pnr`; `make formal` proves the FIFO, arbiter and credit counter but is not run by CI.
+- CI stages not in place yet: coverage of lines and branches (90%) with the test plan's cover
+  points, the mutant table, and `make pnr`.
 - `make test` runs for longer than the ten-minute aim: the tensor-array builds of the top-level
   testbenches take several minutes each.
 - No register header or driver under `sw/`.
