@@ -131,7 +131,8 @@ port                        dir   meaning
 ``msg_ready_i``             in    until ready
 ``msg_done_i``              in    ``[MsiInFlight-1:0]``: bit t, the message tagged t committed
 ``idle_o``                  out   no candidate, no tag in use, no genmsi waiting or completing,
-                                  no eligible source in the last summaries
+                                  no eligible source in the last summaries (held sources are
+                                  masked there and do not count)
 ==========================  ====  ============================================================
 
 
@@ -217,9 +218,10 @@ In the first cycle a message is in the issue stage it is:
   ``src_cfg_wr`` of its source and no ``dom_cfg_wr`` of its domain arrives in this cycle, the
   source is eligible in this cycle (``msi_pend_i`` of its domain, selected by the one-hot source
   and domain registers that the route-check stage loads, so the re-check is one AND level and an
-  OR tree), and the domain's IE and DM are 1 in this cycle. ``msg_valid_o`` and ``msi_sent_valid_o`` (source messages only) rise
-  in this cycle: this is the commit point. If the router is not ready, ``msg_valid_o`` and the
-  message hold until ready (the commit already happened; ``msi_sent`` is not repeated);
+  OR tree), and the domain's IE and DM are 1 in this cycle. ``msg_valid_o`` and
+  ``msi_sent_valid_o`` (source messages only) rise in this cycle: this is the commit point. If
+  the router is not ready, ``msg_valid_o`` and the message hold until ready (the commit already
+  happened; ``msi_sent`` is not repeated);
 * **held** if it is fresh but fails the route check: it is dropped, its tag released, and its
   source enters the held set;
 * **dropped** otherwise (stale, or a genmsi that fails the route check): its tag is released; a
@@ -234,7 +236,24 @@ the EIID is 1..NumIds.
 Held sources stay out of the scan until a ``src_cfg_wr`` of the source, a ``dom_cfg_wr`` of a
 domain in which it is eligible, or until it is eligible in no domain (then nothing could be sent
 for it anyway; when it becomes eligible again it is checked again, and a route that no write
-changed fails again).
+changed fails again). The held set is one register bit per source (``held_q``): the issue stage
+sets the bit of the source it holds, and the release events above clear bits in the same cycle;
+a hold wins over a release in the same cycle, though the two never concern one source (a
+source held in this cycle is eligible and fresh, so no write of it or its domain arrives). The
+source holds a tag until the end of its hold cycle and is held from the next, so the mask of
+stage A covers it in every cycle and no summary registered before the hold can offer it again.
+
+A release costs a target read per released source: each is scanned and read once more, and is
+held again if its route still fails. A ``dom_cfg_wr`` (a domaincfg or msiaddrcfg write) releases
+every held source eligible in the domain, so with k such sources the notifier needs at least k
+launches, at most one per cycle (one candidate per domain every two cycles; the two launch-queue
+entries give one launch per cycle when target reads answer in the next cycle, about two per L + 1
+cycles when they answer after L cycles, less while the read port is not ready). ``idle_o`` stays
+low until the last of them is held again or sent: after an msiaddrcfg write with all 512 sources
+of tensor-array eligible and unroutable, that is at least 512 cycles. Releasing writes that
+arrive faster than the released sources are re-checked keep the notifier re-checking, as the
+specification's rule requires; a source is still never read twice with no release between
+(assertion ``a_tgt_rd_not_held`` below).
 
 genmsi: one request is held at a time (``genmsi_ready_o`` low while it waits for its launch); it
 is never cancelled by configuration pulses and does not depend on IE. When its message is issued
@@ -267,8 +286,12 @@ Assertions
 target read and genmsi handshakes; one-hot launch grants and candidate takes; a locked read keeps
 its room; target read sources legal; responses never beyond the launch queue and in launch order;
 ``msi_sent`` only with the first cycle of a source message, with a legal source, never for a held
-source; held sources never in the pipeline; known outputs after reset and known payloads while
-valid.
+source; held sources never in the pipeline; the held set equal to a checker's held set, built
+apart from ``held_q`` from the ports and the issue stage's route check by the specification's
+hold and release rules, so a spurious or a missing release fails (``a_held_as_specified``); no
+target read of a source that checker holds, so a source whose route fails is not read twice
+without a release between (``a_tgt_rd_not_held``);
+known outputs after reset and known payloads while valid.
 
 ``esk_msi_notifier_scan``: the choice is a source of the summary and in range, not masked, never
 in two consecutive cycles; a candidate stays, with its source, until taken or dropped, and a

@@ -562,6 +562,52 @@ module esk_msi_notifier #(
   end
 
 `ifndef SYNTHESIS
+  // Checker of the held set, written from the specification's rules and apart from held_q: a
+  // fresh source message (tag ok, no configuration pulse of its source or domain, eligible in its
+  // domain with IE and DM set) that fails the route check in its first issue-stage cycle holds
+  // its source; the hold ends with a src_cfg_wr of the source, a dom_cfg_wr of a domain in which
+  // it is eligible, or a cycle in which it is eligible in no domain.
+  logic [NumSources:0] chk_held_d;
+  logic [NumSources:0] chk_held_q;
+  logic [NumSources:0] chk_pend_any;
+  logic [NumSources:0] chk_dom_release;
+  logic                chk_iss_elig;
+  logic                chk_iss_hit;
+  logic                chk_hold;
+
+  always_comb begin : p_chk_hold
+    chk_iss_elig = msi_pend_i[iss_dom][iss_src] & dom_ie_i[iss_dom] & dom_dm_i[iss_dom];
+    chk_iss_hit = (src_cfg_wr_valid_i & (src_cfg_wr_src_i == iss_src)) | dom_cfg_wr_i[iss_dom];
+    chk_hold     = iss_valid & ~committed_q & ~iss_gm & ~iss_route_ok & tag_ok[iss_tag] &
+        ~chk_iss_hit & chk_iss_elig;
+  end
+
+  always_comb begin : p_chk_held_next
+    chk_pend_any    = '0;
+    chk_dom_release = '0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      chk_pend_any = chk_pend_any | msi_pend_i[d];
+      if (dom_cfg_wr_i[d]) begin
+        chk_dom_release = chk_dom_release | msi_pend_i[d];
+      end
+    end
+    chk_held_d = chk_held_q & chk_pend_any & ~chk_dom_release;
+    if (src_cfg_wr_valid_i && (32'(src_cfg_wr_src_i) <= NumSources)) begin
+      chk_held_d[src_cfg_wr_src_i] = 1'b0;
+    end
+    if (chk_hold) begin
+      chk_held_d[iss_src] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_chk_held_reg
+    if (!rst_ni) begin
+      chk_held_q <= '0;
+    end else begin
+      chk_held_q <= chk_held_d;
+    end
+  end
+
   default clocking cb_assert @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni);
@@ -613,6 +659,14 @@ module esk_msi_notifier #(
   assert property ((held_q & (tag_busy | cand_busy)) == '0);
   a_held_src0 :
   assert property (!held_q[0]);
+  // The held set is the specification's: a source is held only after its route check failed and
+  // released only by a write that names it or its domain, or by its eligibility ending. A held
+  // source is never presented for a target read, so a source whose route fails is not read twice
+  // without such a release between.
+  a_held_as_specified :
+  assert property (held_q == chk_held_q);
+  a_tgt_rd_not_held :
+  assert property (tgt_rd_valid_o |-> !chk_held_q[tgt_rd_req_o.src]);
   // Known outputs after reset; payloads known while valid.
   a_known :
   assert property (!$isunknown(

@@ -752,7 +752,9 @@ module tb_esk_msi_notifier #(
         if (gm_expect[d] && !gm_issued[d]) begin
           fail($sformatf("genmsi_done of domain %0d before its message was issued", d));
         end
-        if (gm_issued[d] && tag_busy[gm_tag[d]] && tag_gm[gm_tag[d]]) begin
+        // The genmsi's own tag, unless another domain's genmsi has taken it since it committed.
+        if (gm_issued[d] && tag_busy[gm_tag[d]] && tag_gm[gm_tag[d]] && tag_dom[gm_tag[d]] == d)
+        begin
           fail($sformatf("genmsi_done of domain %0d before its message committed", d));
         end
         ref_cyc = gm_issued[d] ? gm_issue[d] : gm_accept[d];
@@ -1292,14 +1294,17 @@ module tb_esk_msi_notifier #(
              ));
       end
     end while (!quiet());
-    // Held sources whose mask a pulse has just lifted are read once more and dropped again.
+    // Held sources whose mask a pulse has just lifted are read once more and dropped again: a
+    // configuration write just before the drain may have released every source, and each then
+    // needs one target read (at most one launch per cycle, slower while this testbench delays
+    // the reads), so the bound is the one phase_mass_hold uses.
     n = 0;
     while (!idle || !quiet()) begin
       @(negedge clk);
       n++;
-      if (n > 60) begin
+      if (n > 3 * NumSources + 60) begin
         dump_eligible();
-        fail($sformatf("%s: idle_o low 60 cycles after the drain", what));
+        fail($sformatf("%s: idle_o low %0d cycles after the drain", what, n));
       end
     end
   endtask

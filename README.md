@@ -133,9 +133,6 @@ One line each for a failing test, a missed target and a feature not yet built. A
 is written `- test <name>[.<config>]: <reason>`; `make test` reports it as XFAIL and does not
 fail on it.
 
-- test tb_esk_msi_notifier.tensor: seed 3 finds sources that fail the route check read again
-  without a configuration write in between when many are held at once, so the notifier never
-  goes idle; the root cause is not yet fixed.
 - Power and quiesce controller not built: `qacceptn_o` is held 1 and `qdeny_o` follows the
   synchronized `qreqn_i` (every quiesce request is denied), `qactive_o` is held 1, `wake_req_o` is
   held 0, the gateway's arm, freeze and resume inputs are tied 0, and no clock is gated. So an
