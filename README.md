@@ -104,7 +104,9 @@ make help
 
 `CONFIG` defaults to `all`. The whole design is the file list `rtl/esk_aia.f`; the tests are
 listed in `dv/tests.list`, and `make test` prints one line per run, the `PERF` figures the tests
-measured (also in `build/test/perf.txt`) and last `N passed, M failed`. CI runs `bash .ci/run`,
+measured (also in `build/test/perf.txt`) and last `N passed, M failed`; the covergroups of
+the top-level tests go into the coverage database `build/test/coverage.dat` (read it with
+`verilator_coverage`). The test plan is `doc/testplan.rst`. CI runs `bash .ci/run`,
 which checks the tools and runs `make lint`, `make elab`, `make formal` and `make test`.
 
 ## Measured results
@@ -156,8 +158,9 @@ fail on it.
   APLIC's pending logic, the ingress beat decode) are deep by inspection.
 - CI stages not in place yet: coverage of lines and branches (90%) with the test plan's cover
   points, the mutant table, and `make pnr`.
-- `make test` runs for longer than the ten-minute aim: the tensor-array builds of the top-level
-  testbenches take several minutes each.
+- `make lint`, `make elab` and `make test` together take about 25 minutes on an 8-core machine
+  (measured with other work running), against the ten-minute aim: the tensor-array builds of the
+  top-level and performance testbenches take 7 to 11 minutes each.
 - No register header or driver under `sw/`.
 
 ## Repository layout
