@@ -347,8 +347,9 @@ Assertions
 
 Concurrent assertions at the end of each module, under ``default disable iff (!rst_ni)``:
 
-* AXI handshakes (``esk_aplic``): on AW, W and AR (the manager) and on B and R (this slave),
-  valid stays high and the payload stable until ready; B and R payloads known when valid.
+* AXI handshakes (``esk_aplic``, through the common AXI4 handshake checker
+  ``esk_axi_handshake_chk``): on AW, W and AR (the manager) and on B and R (this slave), valid
+  stays high and the payload stable until ready; B and R payloads known when valid.
 * Notifier and genmsi handshakes: ``tgt_rd`` valid held and request stable until ready;
   ``genmsi_valid_o`` held and payload stable until ready; genmsi done only for a request already
   handed over; a queued request only while Busy.

@@ -190,7 +190,8 @@ At the end of the module, under ``ifndef SYNTHESIS``, with ``disable iff (!rst_n
 
 * router handshake: ``a_msg_stable``, ``a_msg_external``, ``a_msg_aligned``;
   ``a_tag_not_in_flight`` (a tag is not presented while a busy slot holds it);
-* AXI handshakes: ``a_aw_stable``, ``a_w_stable`` (valid and payload hold until ready);
+* AXI handshakes: ``a_aw_stable``, ``a_w_stable`` (valid and payload hold until ready), in the
+  common AXI4 handshake checker ``i_axi_chk`` (``esk_axi_handshake_chk`` with AW and W only);
 * write format: ``a_aw_single_beat`` (AWLEN 0, AWSIZE 4 bytes, INCR), ``a_w_last``,
   ``a_w_strb_half``;
 * IDs: ``a_aw_slot_busy`` (an AW names a busy slot whose AW has not been sent), ``a_w_slot_busy``

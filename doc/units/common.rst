@@ -456,15 +456,62 @@ Assertions
    which the formal front end does not support) is included in the arbiter proof.
 
 
+esk_axi_handshake_chk: AXI4 handshake checker
+---------------------------------------------
+
+Function
+   Concurrent assertions only; no logic, every port an input. On each selected AXI4 channel, a
+   valid that is high while its ready is low is still high at the next rising edge of ``clk_i``,
+   and the channel payload is unchanged: the handshake rule of "AMBA AXI and ACE Protocol
+   Specification". A unit instantiates it at the end of its assertions, inside
+   ``ifndef SYNTHESIS``, on its AXI4 port, to check the channels it drives and, where its logic
+   relies on the rule, the channels the other side drives.
+
+Parameters
+   ==================== ============ ======================= ====================================
+   Name                 Type         Default                 Meaning
+   ==================== ============ ======================= ====================================
+   ``axi_req_t``        type         ``esk_pkg::axi_req_t``  Request struct (AW, W, AR, B and R
+                                                             readys).
+   ``axi_rsp_t``        type         ``esk_pkg::axi_rsp_t``  Response struct (AW, W and AR
+                                                             readys, B, R).
+   ``CheckManager``     bit          1                       Check AW, W and AR (driven by the
+                                                             manager).
+   ``CheckSubordinate`` bit          1                       Check B and R (driven by the
+                                                             subordinate).
+   ``ReadChannels``     bit          1                       0 leaves AR and R out, for a
+                                                             write-only manager whose read
+                                                             channels are tied off.
+   ==================== ============ ======================= ====================================
+
+   At least one of ``CheckManager`` and ``CheckSubordinate`` is set (checked at elaboration).
+
+Ports
+   ``clk_i``, ``rst_ni`` (no check while low); ``axi_req_i``, ``axi_rsp_i`` (the interface under
+   check, connected to the unit's request and response ports whichever way they point). The
+   fields of channels that the parameters leave out are not read; their Verilator
+   ``UNUSEDSIGNAL`` warning is waived at the ports for that reason.
+
+Assertions
+   ``gen_manager.a_aw_stable``, ``gen_manager.a_w_stable``, ``gen_manager.gen_read.a_ar_stable``,
+   ``gen_subordinate.a_b_stable``, ``gen_subordinate.gen_read.a_r_stable``, each under
+   ``disable iff (!rst_ni)``.
+
+Users
+   ``esk_aplic`` and ``esk_msi_ingress`` (subordinates: all five channels), ``esk_axi_master``
+   (manager: AW and W, with ``CheckSubordinate`` and ``ReadChannels`` 0).
+
+
 Unit tests
 ----------
 
-Each cell except the wrapper halves has a self-checking Verilator testbench in
-``dv/unit/common/`` (``tb_<cell>``). The expected values come from a model in the testbench: a
-queue (FIFO, crossing), a word array (RAM), a loop (first-set finder, arbiter), a counter
-(credit counter), a delay line (synchronizers) or a sampled enable (clock gate). Every
-testbench has a cycle or step watchdog, uses ``$urandom`` on a fixed seed
-(``+verilator+seed+<n>``), runs with assertions on and from random initial state, applies a
-reset under traffic where the cell has a reset, and checks that its coverage goals (full, empty,
-flush, bypass, take and give together, resets with a transaction in flight) were reached. It ends
-with ``PASS`` or with ``FAIL:`` and a reason and a non-zero exit.
+Each cell except the wrapper halves and the AXI4 handshake checker has a self-checking
+Verilator testbench in ``dv/unit/common/`` (``tb_<cell>``). The checker has no logic to test; its
+assertions run in the top-level tests through the units that instantiate it. The expected
+values come from a model in the testbench: a queue (FIFO, crossing), a word array (RAM), a loop
+(first-set finder, arbiter), a counter (credit counter), a delay line (synchronizers) or a
+sampled enable (clock gate). Every testbench has a cycle or step watchdog, uses ``$urandom`` on
+a fixed seed (``+verilator+seed+<n>``), runs with assertions on and from random initial state,
+applies a reset under traffic where the cell has a reset, and checks that its coverage goals
+(full, empty, flush, bypass, take and give together, resets with a transaction in flight) were
+reached. It ends with ``PASS`` or with ``FAIL:`` and a reason and a non-zero exit.

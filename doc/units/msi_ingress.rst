@@ -298,13 +298,14 @@ Assertions
 At the end of each module, under ``default disable iff (!rst_ni)``:
 
 ``esk_msi_ingress``
-  B and R payload stable while valid and not ready; set request stable while valid and not
-  ready; AW, W and AR of the manager stable while valid and not ready (the AXI rule the unit
-  relies on); WLAST equal to "beat AxLEN"; a set request's tag not outstanding at the
-  handshake, and a done bit only for a tag that is outstanding (a checker table built from the
-  port's handshakes and done bits); second request only with a head request; burst position
-  within AxLEN; a beat loaded with a request and a tag is at the port in the next cycle; queue
-  bounds; outputs known after reset and payloads known while valid.
+  B and R payload stable while valid and not ready, and AW, W and AR of the manager stable
+  while valid and not ready (the AXI rule the unit relies on), both through the common AXI4
+  handshake checker ``esk_axi_handshake_chk``; set request stable while valid and not ready;
+  WLAST equal to "beat AxLEN"; a set request's tag not outstanding at the handshake, and a done
+  bit only for a tag that is outstanding (a checker table built from the port's handshakes and
+  done bits); second request only with a head request; burst position within AxLEN; a beat
+  loaded with a request and a tag is at the port in the next cycle; queue bounds; outputs known
+  after reset and payloads known while valid.
 
 ``esk_msi_ingress_wbuf``
   allocation only with a free entry; tag taken only while one is free, for a valid (or just

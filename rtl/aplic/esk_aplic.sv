@@ -362,26 +362,18 @@ module esk_aplic #(
 
   // AXI handshakes: valid held and payload stable until ready, on every channel. AW, W and AR
   // check the manager; B and R check this slave.
-  a_axi_aw_stable :
-  assert property (axi_req_i.aw_valid && !axi_rsp_o.aw_ready |=> axi_req_i.aw_valid && $stable(
-      axi_req_i.aw
-  ));
-  a_axi_w_stable :
-  assert property (axi_req_i.w_valid && !axi_rsp_o.w_ready |=> axi_req_i.w_valid && $stable(
-      axi_req_i.w
-  ));
-  a_axi_ar_stable :
-  assert property (axi_req_i.ar_valid && !axi_rsp_o.ar_ready |=> axi_req_i.ar_valid && $stable(
-      axi_req_i.ar
-  ));
-  a_axi_b_stable :
-  assert property (axi_rsp_o.b_valid && !axi_req_i.b_ready |=> axi_rsp_o.b_valid && $stable(
-      axi_rsp_o.b
-  ));
-  a_axi_r_stable :
-  assert property (axi_rsp_o.r_valid && !axi_req_i.r_ready |=> axi_rsp_o.r_valid && $stable(
-      axi_rsp_o.r
-  ));
+  esk_axi_handshake_chk #(
+      .axi_req_t       (axi_req_t),
+      .axi_rsp_t       (axi_rsp_t),
+      .CheckManager    (1'b1),
+      .CheckSubordinate(1'b1),
+      .ReadChannels    (1'b1)
+  ) i_axi_chk (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .axi_req_i(axi_req_i),
+      .axi_rsp_i(axi_rsp_o)
+  );
   // Notifier and genmsi handshakes.
   a_tgt_rd_stable :
   assert property (tgt_rd_valid_i && !tgt_rd_ready_o |=> tgt_rd_valid_i && $stable(tgt_rd_req_i));

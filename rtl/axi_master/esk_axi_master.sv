@@ -357,13 +357,20 @@ module esk_axi_master #(
     a_tag_not_in_flight :
     assert property (accept && busy_q[i] |-> tag_q[i] != msg_i.tag);
   end
-  // AXI handshakes: valid and payload hold until ready.
-  a_aw_stable :
-  assert property (axi_req_o.aw_valid && !axi_rsp_i.aw_ready |=>
-                   axi_req_o.aw_valid && $stable(axi_req_o.aw));
-  a_w_stable :
-  assert property (axi_req_o.w_valid && !axi_rsp_i.w_ready |=>
-                   axi_req_o.w_valid && $stable(axi_req_o.w));
+  // AXI handshakes: AW and W valid and payload hold until ready. The read channels are tied
+  // off (a_no_read) and B is the subordinate's.
+  esk_axi_handshake_chk #(
+      .axi_req_t       (axi_req_t),
+      .axi_rsp_t       (axi_rsp_t),
+      .CheckManager    (1'b1),
+      .CheckSubordinate(1'b0),
+      .ReadChannels    (1'b0)
+  ) i_axi_chk (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .axi_req_i(axi_req_o),
+      .axi_rsp_i(axi_rsp_i)
+  );
   // One single-beat 4-byte INCR write per message, strobes inside the addressed half.
   a_aw_single_beat :
   assert property (axi_req_o.aw_valid |-> axi_req_o.aw.len == AwLen && axi_req_o.aw.size == AwSize

@@ -9,3 +9,4 @@ rtl/common/esk_credit_cnt.sv
 rtl/common/esk_cdc_req_rsp_src.sv
 rtl/common/esk_cdc_req_rsp_dst.sv
 rtl/common/esk_cdc_req_rsp.sv
+rtl/common/esk_axi_handshake_chk.sv

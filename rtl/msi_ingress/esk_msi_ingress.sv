@@ -462,30 +462,23 @@ module esk_msi_ingress #(
   endclocking
   default disable iff (!rst_ni);
 
-  // Handshakes of the subordinate's outputs and of the set port
-  a_b_stable :
-  assert property (axi_rsp_o.b_valid && !axi_req_i.b_ready |=> axi_rsp_o.b_valid && $stable(
-      axi_rsp_o.b
-  ));
-  a_r_stable :
-  assert property (axi_rsp_o.r_valid && !axi_req_i.r_ready |=> axi_rsp_o.r_valid && $stable(
-      axi_rsp_o.r
-  ));
+  // AXI handshakes: B and R check this subordinate's outputs; AW, W and AR check the manager
+  // (AXI rules the design relies on).
+  esk_axi_handshake_chk #(
+      .axi_req_t       (axi_req_t),
+      .axi_rsp_t       (axi_rsp_t),
+      .CheckManager    (1'b1),
+      .CheckSubordinate(1'b1),
+      .ReadChannels    (1'b1)
+  ) i_axi_chk (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .axi_req_i(axi_req_i),
+      .axi_rsp_i(axi_rsp_o)
+  );
+  // Set port handshake
   a_set_stable :
   assert property (set_valid_o && !set_ready_i |=> set_valid_o && $stable(set_req_o));
-  // Manager side (AXI rules the design relies on)
-  a_aw_input_stable :
-  assert property (axi_req_i.aw_valid && !axi_rsp_o.aw_ready |=> axi_req_i.aw_valid && $stable(
-      axi_req_i.aw
-  ));
-  a_w_input_stable :
-  assert property (axi_req_i.w_valid && !axi_rsp_o.w_ready |=> axi_req_i.w_valid && $stable(
-      axi_req_i.w
-  ));
-  a_ar_input_stable :
-  assert property (axi_req_i.ar_valid && !axi_rsp_o.ar_ready |=> axi_req_i.ar_valid && $stable(
-      axi_req_i.ar
-  ));
   a_wlast_matches_len :
   assert property (beat_go |-> w_head.last == cur_last);
   // Tags: a tag is reused only after its done bit; done bits only for issued tags
