@@ -3,6 +3,7 @@
 #   make elab   [CONFIG=...]                 Yosys: no latch, loop, undriven or multiple driver
 #   make test   [CONFIG=...] [TESTS=a,b]     the tests in dv/tests.list
 #   make formal                              the SymbiYosys proofs in dv/formal/*.sby
+#   make synth  [CONFIG=...]                 ASAP7 synthesis (OpenROAD flow), slow-corner timing
 #   make clean                               remove the outputs of these targets
 
 CONFIG    ?= all
@@ -11,7 +12,7 @@ BUILD_DIR ?= build
 PYTHON    ?= python3
 export BUILD_DIR
 
-.PHONY: help lint elab test formal clean
+.PHONY: help lint elab test formal synth clean
 
 help:
 	@sed -n 's/^#   //p' Makefile
@@ -28,5 +29,9 @@ test:
 formal:
 	bash dv/run_formal.sh
 
+synth:
+	bash syn/synth.sh $(CONFIG)
+
 clean:
-	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/elab $(BUILD_DIR)/test $(BUILD_DIR)/formal
+	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/elab $(BUILD_DIR)/test $(BUILD_DIR)/formal \
+	       $(BUILD_DIR)/synth

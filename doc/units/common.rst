@@ -56,9 +56,12 @@ Latency and handshake
 
 Implementation
    By default a behavioural model (an array written on a write, a read register loaded on a
-   read). With ``ESK_ASAP7_MACROS`` defined the wrapper is meant to map onto the ASAP7 platform's
-   one-port SRAM macros for the layout flow, which refuses arrays over 4,096 bits. That mapping
-   is not built yet: in that configuration elaboration stops with an error that says so.
+   read). With ``ESK_ASAP7_MACROS`` defined (``make synth`` defines it) an array over 4,096 bits
+   maps onto the ASAP7 platform's one-port SRAM macros, which the layout flow needs: the
+   256 x 32 macro for words up to 32 bits, the 128 x 64 macro up to 128 rows, otherwise the
+   256 x 64 macro, tiled by width (unused bits written as zero) and by depth (a registered row
+   select picks the read data). An array of 4,096 bits or fewer stays in flops. No test of the
+   project's list simulates the macro branch.
 
 CDC constraints
    None; single clock.

@@ -1,0 +1,45 @@
+# OpenROAD flow settings for esk_aia_top on ASAP7, read by the flow as DESIGN_CONFIG. syn/synth.sh
+# sets ESK_CFG (the esk_pkg configuration constant) and ESK_CONFIG (its short name); ESK_TOP and
+# ESK_EXTRA_FILES let a unit be synthesized alone through a wrapper. Outputs go to WORK_HOME.
+
+ESK_ROOT        := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+ESK_CFG         ?= esk_pkg::EskCfgTensorArray
+ESK_CONFIG      ?= tensor
+ESK_TOP         ?= esk_aia_top
+ESK_EXTRA_FILES ?=
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(ESK_TOP)
+export DESIGN_NICKNAME = $(ESK_TOP)_$(ESK_CONFIG)
+
+# The whole-design file list, expanded: the sources of every nested list in rtl/esk_aia.f, in
+# order, with the include directories of its +incdir+ lines.
+ESK_FLISTS := $(addprefix $(ESK_ROOT)/,$(shell sed -n 's/^-f[[:space:]]*//p' \
+    $(ESK_ROOT)/rtl/esk_aia.f))
+export VERILOG_FILES = $(addprefix $(ESK_ROOT)/,$(shell grep -hEv \
+    '^[[:space:]]*($$|//|[-+])' $(ESK_FLISTS))) $(ESK_EXTRA_FILES)
+export VERILOG_INCLUDE_DIRS = $(addprefix $(ESK_ROOT)/,$(shell sed -n \
+    's/^+incdir+//p' $(ESK_FLISTS)))
+# The configuration, and the RAM wrapper's macro mapping (the flow refuses larger memories).
+export VERILOG_DEFINES = -D ESK_DEFAULT_CFG=$(ESK_CFG) -D ESK_ASAP7_MACROS
+export SYNTH_HDL_FRONTEND = slang
+
+export SDC_FILE ?= $(ESK_ROOT)/syn/esk_aia.sdc
+# ABC maps for the fabric period, the shortest of the three clocks (picoseconds).
+export ABC_CLOCK_PERIOD_IN_PS = 2000
+
+# Slow corner. The platform's fakeram libraries have one (typical) corner only.
+export CORNER           = WC
+export CORNERS          = WC BC
+export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+# The one-port macros that rtl/common/esk_ram_sp.sv instantiates with ESK_ASAP7_MACROS.
+ESK_MACROS              = fakeram_256x64 fakeram7_128x64 fakeram7_256x32
+export ADDITIONAL_LEFS  = $(foreach m,$(ESK_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS  = $(foreach m,$(ESK_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export MACRO_PLACE_HALO = 2 2
+# The platform's adder map does not run here; Yosys maps adders itself.
+export ADDER_MAP_FILE   =
+
+# The machine is shared: at most three cores.
+export NUM_CORES = 3

@@ -1,0 +1,112 @@
+#!/usr/bin/env bash
+# make synth. For each configuration: the OpenROAD flow's synthesis of esk_aia_top on ASAP7
+# (syn/config.mk, the flow's "synth" step, with the RAM macro mapping), then OpenSTA setup
+# timing of the synthesized netlist at the slow corner with syn/esk_aia.sdc (syn/sta.tcl).
+# Usage: syn/synth.sh [tensor|bringup|all]. Outputs under $BUILD_DIR/synth/<config> (default
+# build): flow.log, sta.log and the flow's results, logs and reports. Prints the cell count and
+# the worst setup slack (WNS) per clock. Exit status: 2 when a step fails or its report is
+# missing or incomplete, else 1 when a clock has negative slack, else 0.
+set -uo pipefail
+cd "$(dirname "${BASH_SOURCE[0]}")/.." || exit 2
+source lint/common.sh
+
+configs=$(esk_configs "${1:-all}") || exit 2
+for tool in yosys openroad sta make; do
+  esk_need_tool "$tool" || exit 2
+done
+if [[ -z ${FLOW_HOME:-} || ! -f $FLOW_HOME/Makefile ]]; then
+  echo "error: FLOW_HOME does not point at the OpenROAD flow scripts" >&2
+  exit 2
+fi
+esk_need_design || exit 2
+# ABC hangs when TMPDIR is long or TERM is unset.
+export TMPDIR=/tmp
+export TERM=${TERM:-xterm}
+[[ $TERM == dumb ]] && export TERM=xterm
+
+root=$PWD
+build=$(realpath -m "${BUILD_DIR:-build}")
+status=0
+summary=()
+for cfg in $configs; do
+  def=$(esk_cfg_const "$cfg")
+  work=$build/synth/$cfg
+  nick=${ESK_TOP}_$cfg
+  results=$work/results/asap7/$nick/base
+  mkdir -p "$work"
+  flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work"
+    ESK_CFG="$def" ESK_CONFIG="$cfg")
+  echo "== OpenROAD flow synthesis, CONFIG=$cfg (log: $work/flow.log)"
+  start=$SECONDS
+  rm -f "$work/sta.log"
+  if ! "${flow[@]}" synth >"$work/flow.log" 2>&1; then
+    tail -20 "$work/flow.log"
+    summary+=("FAIL synth $cfg: the flow's synthesis failed ($work/flow.log)")
+    status=2
+    continue
+  fi
+  synth_s=$((SECONDS - start))
+  netlist=$results/1_2_yosys.v
+  stat=$work/reports/asap7/$nick/base/synth_stat.txt
+  cells=$(grep -E '^ +[0-9]+ +[0-9.E+-]+ +cells$|^ +[0-9]+ cells$' "$stat" 2>/dev/null | tail -1 |
+    awk '{print $1}')
+  if [[ ! -s $netlist || -z $cells ]]; then
+    summary+=("FAIL synth $cfg: netlist or cell count missing ($netlist, $stat)")
+    status=2
+    continue
+  fi
+  macros=$(grep -cE '^ *fakeram' "$netlist")
+  libs=$("${flow[@]}" --no-print-directory print-LIB_FILES 2>/dev/null |
+    sed -n 's/^LIB_FILES: //p')
+  echo "== OpenSTA, slow corner, CONFIG=$cfg (log: $work/sta.log)"
+  start=$SECONDS
+  ESK_LIBS="$libs" ESK_NETLIST="$netlist" ESK_TOP="$ESK_TOP" ESK_SDC="$root/syn/esk_aia.sdc" \
+    sta -no_init -no_splash -exit syn/sta.tcl >"$work/sta.log" 2>&1
+  sta_rc=$?
+  sta_s=$((SECONDS - start))
+  # The report is complete only with its end marker and a WNS line for every clock; any
+  # error line makes it incomplete.
+  if [[ $sta_rc -ne 0 ]] || ! grep -q '^esk-sta-done' "$work/sta.log" ||
+    grep -qE '^Error' "$work/sta.log" || ! grep -q '^esk-wns ' "$work/sta.log"; then
+    grep -E '^Error' "$work/sta.log" | head -5
+    summary+=("FAIL synth $cfg: the timing report is missing or incomplete ($work/sta.log)")
+    status=2
+    continue
+  fi
+  line="synth $cfg: $cells cells ($macros macros), flow step ${synth_s} s, STA ${sta_s} s"
+  negative=0
+  while read -r _ clk wns tns failing; do
+    line+=$'\n'"  WNS $clk $wns ps (TNS $tns ps, $failing failing endpoints)"
+    if [[ $wns == none ]]; then
+      line+=" no constrained path"
+    elif awk -v s="$wns" 'BEGIN { exit !(s < 0) }'; then
+      negative=1
+    fi
+  done < <(grep '^esk-wns ' "$work/sta.log")
+  # The worst paths in one line each: path group, slack, logic levels (gate outputs on the
+  # path), start and end. The full paths are in sta.log.
+  echo "== input ports captured by another clock than their own, CONFIG=$cfg (expected: irq_i)"
+  grep '^esk-io-crossing ' "$work/sta.log" | sed 's/^esk-io-crossing /  /'
+  echo "== worst setup slack per unit, CONFIG=$cfg (unit, slack ps, endpoint)"
+  grep '^esk-unit-wns ' "$work/sta.log" | awk '{ printf "  %-20s %9s  %s\n", $2, $3, $4 }'
+  for section in "worst paths" "worst internal paths"; do
+    echo "== $section, CONFIG=$cfg (group, slack ps, levels, startpoint -> endpoint)"
+    sed -n "/^esk-section: $section\$/,/^esk-section-end: $section\$/p" "$work/sta.log" |
+      awk '/^Startpoint:/ { start = $2; levels = 0; arrival = 1 }
+           /^Endpoint:/ { end = $2 }
+           /^Path Group:/ { group = $0; sub(/^Path Group: /, "", group); gsub(/ /, "_", group) }
+           arrival && /\/(Y|CON|SN) \(/ { levels++ }
+           /data arrival time/ { arrival = 0 }
+           /slack \(/ { printf "  %-10s %9s %3d  %s -> %s\n", group, $1, levels, start, end }'
+  done
+  if [[ $negative -ne 0 ]]; then
+    summary+=("FAIL $line")
+    [[ $status -eq 0 ]] && status=1
+  else
+    summary+=("PASS $line")
+  fi
+done
+
+echo "== synth summary"
+printf '%s\n' "${summary[@]}"
+exit "$status"

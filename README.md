@@ -99,6 +99,7 @@ make lint   [CONFIG=tensor|bringup|all]   # Verilator -Wall, slang, Verible form
 make elab   [CONFIG=tensor|bringup|all]   # Yosys: no latch, loop, undriven or multiple driver
 make test   [CONFIG=tensor|bringup|all] [TESTS=name1,name2]
 make formal                               # SymbiYosys proofs in dv/formal/
+make synth  [CONFIG=tensor|bringup|all]   # ASAP7 synthesis and slow-corner timing (not in CI)
 make help
 ```
 
@@ -126,8 +127,16 @@ targets. Fabric clock 2.0 ns, hart clock 2.22 ns in that test.
 | deep idle to QACTIVE on a wired edge | 3 always-on cycles | not measured | none (no power controller) |
 
 The unit testbenches print the same kinds of figures for their units (for example
-`PERF next_top` of `tb_esk_top_identity`). No figure above comes from synthesis or layout:
-timing at 500 MHz on ASAP7 has not been closed (see Known issues).
+`PERF next_top` of `tb_esk_top_identity`).
+
+Synthesis with the OpenROAD flow on ASAP7 (`make synth`: synthesis, then static timing at the
+slow corner, before placement: ideal clocks, no wire delay), fabric 2000 ps, hart 2222 ps,
+always-on 10000 ps:
+
+| configuration | cells | SRAM macros | worst setup slack, fabric / hart / always-on | make target |
+|---------------|-------|-------------|----------------------------------------------|-------------|
+| tensor | 234,789 | 16 x 256x64, 2 x 256x32 | +493.5 / +1255.2 / +6930.8 ps | `make synth CONFIG=tensor` |
+| bringup | 34,989 | none | +542.5 / +1277.9 / +6930.8 ps | `make synth CONFIG=bringup` |
 
 ## Known issues
 
@@ -153,9 +162,11 @@ fail on it.
   idle bank and up to the CSR starvation guard (32 cycles) later under saturating set traffic; a
   set of the claimed identity applied in that window is consumed by the claim (the hart CSR
   channel's unit page).
-- Timing not closed: no synthesis or static timing result of the design at 500 MHz on ASAP7
-  exists yet; several paths (the file bank's S2 stage, the notifier's issue stage into the
-  APLIC's pending logic, the ingress beat decode) are deep by inspection.
+- Timing is known only before placement (`make synth`): no wire delay, ideal clocks, no
+  recovery/removal checks, and the platform's SRAM macro libraries exist only at the typical
+  corner; `make pnr` (place, route, both corners, hold) has not been run. The tightest paths are
+  the APLIC port's combinational AW/AR valid-to-ready (+493.5 ps) and the ingress address decode
+  from the AW inputs (+649 ps).
 - CI stages not in place yet: coverage of lines and branches (90%) with the test plan's cover
   points, the mutant table, and `make pnr`.
 - `make lint`, `make elab` and `make test` together take about 25 minutes on an 8-core machine
