@@ -169,9 +169,13 @@ fail on it.
   from the AW inputs (+649 ps).
 - CI stages not in place yet: coverage of lines and branches (90%) with the test plan's cover
   points, the mutant table, and `make pnr`.
-- `make lint`, `make elab` and `make test` together take about 25 minutes on an 8-core machine
-  (measured with other work running), against the ten-minute aim: the tensor-array builds of the
-  top-level and performance testbenches take 7 to 11 minutes each.
+- The top-level tests aplic_regs, src_modes, random and reset_traffic run at bring-up only: at
+  tensor-array (512 sources, 32 harts) each takes longer than the runner's 300 s limit per run.
+  At tensor-array the top level runs smoke, errors, delegation, the three corner-case tests and
+  the performance test.
+- CI (`bash .ci/run` in a fresh clone, 8 cores) takes about 16 minutes against the ten-minute
+  aim: `make lint` 61 s, `make elab` 48 s, `make formal` 3 s, `make test` 867 s, most of it the
+  tensor-array builds of the top-level and performance testbenches (about 6 minutes each).
 - No register header or driver under `sw/`.
 
 ## Repository layout
