@@ -176,6 +176,11 @@ fail on it.
 - CI (`bash .ci/run` in a fresh clone, 8 cores) takes about 16 minutes against the ten-minute
   aim: `make lint` 61 s, `make elab` 48 s, `make formal` 3 s, `make test` 867 s, most of it the
   tensor-array builds of the top-level and performance testbenches (about 6 minutes each).
+- Weaknesses found by review, not by a failing test: the gateway's hand-over across a fabric
+  clock stop assumes the fabric clock runs more than about twice the always-on clock; an
+  internal message queued behind a stalled external one in the notifier's single message port
+  waits for it (no deadlock, coupled latency); the notifier offers one candidate per domain every
+  two cycles.
 - No register header or driver under `sw/`.
 
 ## Repository layout
