@@ -92,13 +92,18 @@ MSI notifier        ``msi_notifier``    per-domain scan over pending-and-enabled
 delivery router     ``delivery_router`` internal messages to the file bank over the credited direct
                                         channel; external messages to the AXI master
 AXI master          ``axi_master``      MSI writes to targets outside the block, up to 8 outstanding
-IDC                 ``idc``             (not yet built) direct-mode delivery for harts 0..3
-power controller    ``power``           (not yet built) clock gating, Q-channel, wake
+IDC                 ``idc``             direct-mode delivery: per domain that can run in direct mode,
+                                        one interrupt delivery controller per IDC hart of the domain
+power controller    ``power``           always-on Q-channel device, quiesce handshake with the
+                                        fabric, light-idle clock gates, cluster sleep and wake
+control and status  ``csp``             the implementation-defined control and status page:
+page                                    identification, power and cluster sleep, MSI master error
+                                        record, route-refusal count, MSI write attributes
 ==================  ==================  ===========================================================
 
-The top level ``rtl/top/esk_aia_top.sv`` instantiates every unit that exists. The outputs of a
-unit not yet built are tied at the top to their safe idle values; each tie-off is in the README's
-known-issues list.
+The top level ``rtl/top/esk_aia_top.sv`` instantiates every unit. An output of a unit not yet
+wired is tied at the top to its safe idle value; each tie-off is in the README's known-issues
+list.
 
 Interfaces
 ==========
@@ -207,6 +212,105 @@ Hart ports (top level, hart clock)
 ``esk_pkg::csr_req_t`` and ``csr_rsp_t`` with valid/ready both ways, one access outstanding;
 ``meip_o``, ``seip_o``, ``geip_o[NumGuests]`` (hgeip bits 1..NumGuests) and ``sgeip_o``
 (``|(hgeip & hgeie)``), each through a two-flop synchronizer in the hart's cluster clock.
+
+Control and status page access (APLIC slave to control and status page)
+-----------------------------------------------------------------------
+
+The APLIC slave decodes, besides the domain regions, one 4 KiB page at ``AplicBase +
+esk_pkg::CspOffset`` (``0x2_0000`` above the base, behind the four possible domain regions). Its
+register access output carries ``acc_csp_o``: 1 for an access to that page (``acc_off_o[9:0]`` is
+then the word offset within the page, ``acc_dom_o`` zero). ``esk_aplic`` steers such an access to
+its control and status page port, ``esk_csp_req_t {we, word, wdata}`` valid/ready and
+``esk_csp_rsp_t {rdata}`` valid only, at most one access in flight, the response at least one
+cycle after the request. The page's bus rules are the APLIC slave's (32-bit registers, all four
+strobes to write, reserved words read zero). Every unit that reports status to software extends
+this one page; the register map is in the register specification, section "Control and status
+page".
+
+IDC interfaces (APLIC to IDC, IDC to top-identity engine)
+---------------------------------------------------------
+
+A domain can run in direct mode when its hart set contains at least one of the harts
+0..NumIdcHarts-1 (the IDC harts); it then has one IDC per IDC hart in its hart set, and its
+domaincfg.DM is writable. A domain without IDC harts has DM read-only 1. Shipped: the root and
+S1 at tensor-array (IDCs of harts 0..3 in each), the root and S1 at bring-up (IDC of hart 0).
+
+* ``idc_pend[d][NumSources:0]`` (APLIC to IDC, registered): sources eligible for direct delivery
+  in domain d: active in d, pending, enabled, and d's domaincfg.DM = 0. IE is not part of it
+  (the IDC line applies IE).
+* ``idc_hart[NumSources:0]`` and ``idc_prio[NumSources:0]`` (APLIC to IDC, registered): the
+  target's hart index (``idc_hart_w`` low bits; a target whose hart index is not an IDC hart of
+  the owner domain is never eligible: the APLIC clears its ``idc_pend`` bit) and IPRIO
+  (IprioBits bits, never 0) of each source, as stored in the direct-mode target format. Held
+  in flops beside the target RAM, written with it.
+* ``dom_ie[d]`` as for the notifier; ``src_cfg_wr`` and ``dom_cfg_wr`` pulses as for the
+  notifier (a change of enable, priority or target starts a rescan).
+* Register access (APLIC register pipeline to IDC): ``esk_idc_req_t {dom, idc, word, we,
+  wdata}`` valid only, ``esk_idc_rsp_t {rdata}`` valid exactly one cycle later. ``word`` is the
+  register's byte offset bits 4:2 (0 idelivery, 1 iforce, 2 ithreshold, 6 topi, 7 claimi). The
+  APLIC sends an access only for an IDC hart in the domain's hart set; other IDC offsets read
+  zero in the APLIC.
+* Claim (IDC to APLIC): ``idc_claim {valid, src}``, one cycle pulse in the cycle of the claimi
+  read's response: the APLIC clears the source's pending bit by the direct-mode rules (a level
+  source's pending follows its input). The claimi read returns the topi value of the cycle of
+  the claim; the claimed source leaves ``idc_pend`` in the next cycle.
+* Lines (IDC to top-identity engine, registered): ``idc_meip[NumIdcHarts]`` the OR of the lines
+  of every machine-level direct-mode domain's IDC of that hart, ``idc_seip[NumIdcHarts]`` the OR
+  over the supervisor-level domains. An IDC's line is ``IE and idelivery and (iforce or topi !=
+  0)``.
+* Status: ``idc_idle`` (no rescan pending or in flight).
+
+The top-identity engine drives meip of an IDC hart from ``idc_meip`` while the machine file's
+eidelivery is 0x40000000, and from the file's own line while it is 1; seip likewise from the
+supervisor file's eidelivery and ``idc_seip``.
+
+Notifier to APLIC: re-pend
+--------------------------
+
+``msi_repend {valid, src}``: an external message of source src was not delivered (the MSI
+master recorded an error for it); the APLIC sets the source's pending bit again by the rule of a
+setipnum write. The notifier holds the source from its scan (as after a route-check failure)
+until a configuration write releases it, so a failing target causes no retry storm.
+
+Error and route records (notifier and AXI master to the control and status page)
+--------------------------------------------------------------------------------
+
+* ``msi_err {valid, esk_msi_err_t}`` one cycle pulse: an external MSI write was answered SLVERR or
+  DECERR, or its B did not arrive within the programmed timeout (``timeout`` set; the write is
+  still outstanding on the bus and is completed normally when its B comes).
+* ``route_err {valid, esk_route_err_t}`` one cycle pulse: a message was refused at the route
+  check (section "APLIC-to-file message path").
+* From the page: ``msi_axattr {prot, cache, qos}`` (the AWPROT, AWCACHE and AWQOS of every MSI
+  write, reset from the configuration's MsiAwProt, MsiAwCache, MsiAwQos) and ``msi_timeout``
+  (24 bits, fabric cycles, 0 = no timeout).
+
+Power and quiesce interfaces
+----------------------------
+
+* Clock requests: the file bank, the MSI notifier and the fabric half of each cluster's CSR
+  crossings and engines (``cluster c``) each run on a clock gated by ``esk_clk_gate`` in the
+  power controller, and each drives ``clk_req`` (combinational, from its registers and its
+  input valids and pulses): high when the unit needs its clock in this cycle. While it is low,
+  every valid-only output of the unit is low and every ready and status output is stable; an
+  input valid or pulse raises it in the same cycle. The power controller opens a gate when its
+  ``clk_req`` is high, when light idle is disabled in the control and status page, or when
+  ``test_en_i`` is set.
+* Port hold: the AXI register slice at each slave port takes ``hold`` from the power controller:
+  while high it accepts no new AW or AR (beats of an accepted write burst and R beats still
+  pass) and reports ``req_pending`` when a new AW or AR is waiting.
+* Quiesce handshake (fabric side of the power controller): it collects every unit's ``idle``
+  output (ingress: write buffer empty and every B sent; APLIC slave idle; notifier, router and
+  AXI master nothing outstanding; file bank and top-identity engine no operation or rescan;
+  every cluster's crossings empty; IDC no rescan) and answers the always-on slice's quiesce
+  request with accept (all idle with the ports held) or deny (a held port has a request, a
+  CSR request is waiting, or a wake is in progress).
+* Cluster quiesce (power controller to CSR channel): ``cluster_quiesce_req[c]`` level;
+  ``cluster_quiesce_ack[c]`` rises when the cluster's crossings take no new request, every
+  access of its harts has finished in the fabric (a claim whose answer its hart did not take is
+  rolled back: the identity is pending again) and both halves of its crossings are held in
+  reset; it falls after the request falls and both halves have left reset.
+* Lines for the wake rule: ``fab_meip``, ``fab_seip`` (after the IDC hand-off) and
+  ``fab_sgeip[h]`` (``|(hgeip & hgeie)`` in the fabric domain, from the CSR channel).
 
 Configurations
 ==============

@@ -419,6 +419,65 @@ Bus rules of the APLIC slave
 * Reserved offsets inside a configured domain region read zero and ignore writes (OKAY).
 * Addresses outside every configured domain region answer DECERR whatever the burst type.
 
+Control and status page
+=======================
+
+An implementation-defined page of 32-bit registers at ``AplicBase + 0x2_0000`` (4 KiB, behind
+the four possible domain regions; ``esk_pkg::CspOffset``), served by the APLIC slave under its
+bus rules. Reserved words read zero and ignore writes (OKAY). Offsets are the
+``esk_pkg::Csp*`` constants.
+
+=======================  =============  ======  ==================================================
+offset                   register       access  fields
+=======================  =============  ======  ==================================================
+0x000                    blkid          RO      0xE5A1_0100: part 0xE5A1 (31:16), version 1.0
+                                                (major 15:8, minor 7:0)
+0x004                    hwcfg0         RO      NumHarts 7:0, NumGuests 15:8, NumDomains 19:16,
+                                                NumIdcHarts 23:20 (saturates at 15),
+                                                NumClusters 31:24
+0x008                    hwcfg1         RO      NumIds 10:0, NumSources 25:16, IprioBits 31:28
+0x00C                    hwcfg2         RO      HartsPerCluster 7:0, HartXlen 15:8
+0x010                    pwrstatus      RO      Q-channel state 2:0 (``esk_qstate_e``) as the
+                                                fabric last saw it, light idle active 4, last
+                                                quiesce request denied 8, denial cause 15:12
+                                                (power controller unit page)
+0x014                    pwrctrl        RW      light-idle enable 0 (reset 1): 0 keeps every
+                                                clock gate open
+0x020                    msierrstatus   RW1C    V 0 (a record is held), OVF 1 (another error
+                                                came while V was set; not recorded), TO 2 (the
+                                                record is a timeout), GENMSI 3, RESP 5:4 (2
+                                                SLVERR, 3 DECERR, 0 for a timeout), DOM 9:8,
+                                                SRC 26:16. Writing 1 to V clears V, OVF and the
+                                                record.
+0x024                    msierraddrlo   RO      address 31:0 of the recorded write
+0x028                    msierraddrhi   RO      address 63:32
+0x02C                    msierrcount    RO      errors and timeouts since reset, saturating at
+                                                0xFFFF_FFFF
+0x030                    msitimeout     RW      23:0: fabric cycles a B may take before the
+                                                write is recorded as a timeout; 0 (reset) off
+0x034                    msiaxattr      RW      AWPROT 2:0, AWCACHE 7:4, AWQOS 11:8 of every MSI
+                                                write; reset MsiAwProt, MsiAwCache, MsiAwQos
+                                                (shipped: 0b010 non-secure unprivileged data,
+                                                0b0000 device non-bufferable, QoS 0)
+0x040                    routeerrcount  RO      messages refused at the route check since reset,
+                                                saturating
+0x044                    routeerrlast   RO      V 0, GENMSI 3, DOM 9:8, SRC 26:16 of the last
+                                                refused message
+0x100 + 8c               clctrl[c]      RW      SLEEP 0: the cluster is about to power down
+0x104 + 8c               clstatus[c]    RO      ASLEEP 0 (crossings drained and held in reset),
+                                                WAKE 1 (wake_req_o[c]), PENDING 2 (an interrupt
+                                                is deliverable to a hart of the cluster)
+=======================  =============  ======  ==================================================
+
+Cluster sleep, in the style of a redistributor's processor-sleep handshake: software (or the
+cluster's power controller) writes SLEEP = 1 before the cluster powers down and waits for ASLEEP
+= 1; it may then stop the cluster's clock and power. While ASLEEP, an interrupt deliverable to
+any of the cluster's harts (meip, seip, or a guest line whose hgeie bit is set) raises
+``wake_req_o[c]``; an interrupt already deliverable when ASLEEP rises raises it at once. After
+power-up, software writes SLEEP = 0; ASLEEP falls when the crossings have left reset. The wake
+pair's four-phase rule, the one-wake-per-sleep rule and the latency budget are in the power
+controller's unit page.
+
 Interpretations
 ===============
 

@@ -59,7 +59,12 @@ package esk_pkg;
     int unsigned HartIdxBits;  // LHXW: hart-within-group bits of a hart index
     int unsigned GroupBits;  // HHXW: group bits of a hart index
     int unsigned GroupShift;  // HHXS: the group field starts at address bit GroupShift + 24
-    logic [AxiAddrW-1:0] AplicBase;  // domain d's region at AplicBase + d * AplicDomainSize
+    logic [AxiAddrW-1:0] AplicBase;  // domain d's region at AplicBase + d * AplicDomainSize;
+                                     // the control and status page at AplicBase + CspOffset
+    int unsigned IprioBits;  // implemented bits of a direct-mode IPRIO and of ithreshold, 1..8
+    logic [2:0] MsiAwProt;  // reset value of the MSI master's AWPROT (msi_axattr register)
+    logic [3:0] MsiAwCache;  // reset value of the MSI master's AWCACHE
+    logic [3:0] MsiAwQos;  // reset value of the MSI master's AWQOS
   } esk_cfg_t;
 
   // A build elaborates one shipped configuration; the other constant is then unused.
@@ -91,7 +96,11 @@ package esk_pkg;
       HartIdxBits: 3,
       GroupBits: 2,
       GroupShift: 0,
-      AplicBase: 64'h0000_0000_0C00_0000
+      AplicBase: 64'h0000_0000_0C00_0000,
+      IprioBits: 4,
+      MsiAwProt: 3'b010,
+      MsiAwCache: 4'b0000,
+      MsiAwQos: 4'h0
   };
 
   // 2 harts in one cluster; the root machine domain and one supervisor domain over both harts.
@@ -119,7 +128,11 @@ package esk_pkg;
       HartIdxBits: 1,
       GroupBits: 0,
       GroupShift: 0,
-      AplicBase: 64'h0000_0000_0C00_0000
+      AplicBase: 64'h0000_0000_0C00_0000,
+      IprioBits: 3,
+      MsiAwProt: 3'b010,
+      MsiAwCache: 4'b0000,
+      MsiAwQos: 4'h0
   };
   /* verilator lint_on UNUSEDPARAM */
 
@@ -181,6 +194,9 @@ package esk_pkg;
   function automatic int unsigned msi_tag_w(esk_cfg_t cfg);
     return bits_for(cfg.MsiInFlight);
   endfunction
+  function automatic int unsigned idc_hart_w(esk_cfg_t cfg);  // IDC index 0..NumIdcHarts-1
+    return bits_for(cfg.NumIdcHarts);
+  endfunction
   function automatic int unsigned guest_sel_w(esk_cfg_t cfg);  // guest bits of an S-region page
     return bits_for(cfg.NumGuests + 1);
   endfunction
@@ -217,6 +233,13 @@ package esk_pkg;
   localparam int unsigned AplicDomainSize = 32'h8000;  // 32 KiB per domain
   localparam int unsigned AplicIdcBase = 32'h4000;  // IDC structures, 32 bytes per hart index
   localparam int unsigned AplicIdcStride = 32;
+
+  // Control and status page: one 4 KiB page behind the domain regions, served by the APLIC
+  // slave (register specification, section "Control and status page").
+  localparam int unsigned CspOffset = MaxDomains * AplicDomainSize;  // 0x2_0000 from AplicBase
+  localparam int unsigned CspSize = 32'h1000;
+  localparam int unsigned CspWordW = 10;  // word offset within the page
+  localparam logic [31:0] CspBlockId = 32'hE5A1_0100;  // part 0xE5A1, version 1.0
 
   // IMSIC region sizes: the M region holds one page per hart, the S region 2^guest_sel_w pages
   // per hart (the supervisor file at guest index 0, guest g at page g).
@@ -283,6 +306,34 @@ package esk_pkg;
   localparam logic [4:0] IdcIthreshold = 5'h08;
   localparam logic [4:0] IdcTopi = 5'h18;
   localparam logic [4:0] IdcClaimi = 5'h1C;
+
+  // Control and status page register offsets (bytes within the page)
+  localparam logic [11:0] CspBlkid = 12'h000;  // RO block identification
+  localparam logic [11:0] CspHwcfg0 = 12'h004;  // RO harts, guests, domains, IDC harts, clusters
+  localparam logic [11:0] CspHwcfg1 = 12'h008;  // RO identities, sources, IPRIO bits
+  localparam logic [11:0] CspHwcfg2 = 12'h00C;  // RO harts per cluster, hart XLEN
+  localparam logic [11:0] CspPwrStatus = 12'h010;  // RO power state and Q-channel record
+  localparam logic [11:0] CspPwrCtrl = 12'h014;  // RW light-idle enable
+  localparam logic [11:0] CspMsiErrStatus = 12'h020;  // RW1C MSI master error record
+  localparam logic [11:0] CspMsiErrAddrLo = 12'h024;  // RO address of the recorded write
+  localparam logic [11:0] CspMsiErrAddrHi = 12'h028;
+  localparam logic [11:0] CspMsiErrCount = 12'h02C;  // RO saturating error count
+  localparam logic [11:0] CspMsiTimeout = 12'h030;  // RW B timeout in fabric cycles, 0 off
+  localparam logic [11:0] CspMsiAxattr = 12'h034;  // RW AWPROT, AWCACHE, AWQOS of MSI writes
+  localparam logic [11:0] CspRouteErrCount = 12'h040;  // RO saturating refused-message count
+  localparam logic [11:0] CspRouteErrLast = 12'h044;  // RO last refused message
+  localparam logic [11:0] CspClusterBase = 12'h100;  // cluster c: ctrl at 0x100 + 8c
+  localparam int unsigned CspClusterStride = 8;  // ctrl, then status at + 4
+
+  // Q-channel device states (AMBA Low Power Interface Specification, Q-Channel)
+  typedef enum logic [2:0] {
+    QRun      = 3'd0,
+    QRequest  = 3'd1,
+    QStopped  = 3'd2,
+    QExit     = 3'd3,
+    QDenied   = 3'd4,
+    QContinue = 3'd5
+  } esk_qstate_e;
 
   // AXI
   typedef enum logic [1:0] {
@@ -484,6 +535,8 @@ package esk_pkg;
       return "the machine and supervisor IMSIC regions overlap";
     if ((cfg.AplicBase & AxiAddrW'(AplicDomainSize - 1)) != 0)
       return "AplicBase must be aligned to the domain region size";
+    if (cfg.IprioBits < 1 || cfg.IprioBits > 8) return "IprioBits must be 1..8";
+    if (cfg.NumClusters > 32) return "NumClusters must be at most 32";
     return "";
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

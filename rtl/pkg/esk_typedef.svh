@@ -79,6 +79,42 @@
     logic [esk_pkg::AxiAddrW-1:0]        addr; \
     logic [31:0]                         data; \
     logic [esk_pkg::msi_tag_w(CFG)-1:0]  tag; \
-  } esk_msg_t;
+  } esk_msg_t; \
+  /* An IDC register access from the APLIC register pipeline: domain, IDC index (hart index */ \
+  /* 0..NumIdcHarts-1), register word (byte offset bits 4:2 in the 32-byte structure). */ \
+  typedef struct packed { \
+    logic [esk_pkg::dom_w(CFG)-1:0]      dom; \
+    logic [esk_pkg::idc_hart_w(CFG)-1:0] idc; \
+    logic [2:0]                          word; \
+    logic                                we; \
+    logic [31:0]                         wdata; \
+  } esk_idc_req_t; \
+  typedef struct packed { \
+    logic [31:0]                         rdata; \
+  } esk_idc_rsp_t; \
+  /* A control and status page access from the APLIC slave: word offset in the 4 KiB page. */ \
+  typedef struct packed { \
+    logic                                we; \
+    logic [esk_pkg::CspWordW-1:0]        word; \
+    logic [31:0]                         wdata; \
+  } esk_csp_req_t; \
+  typedef struct packed { \
+    logic [31:0]                         rdata; \
+  } esk_csp_rsp_t; \
+  /* An external MSI write that failed: answered SLVERR or DECERR, or its B timed out. */ \
+  typedef struct packed { \
+    logic [esk_pkg::src_w(CFG)-1:0]      src; \
+    logic [esk_pkg::dom_w(CFG)-1:0]      dom; \
+    logic                                genmsi; \
+    logic                                timeout; \
+    logic [1:0]                          resp; \
+    logic [esk_pkg::AxiAddrW-1:0]        addr; \
+  } esk_msi_err_t; \
+  /* A message that the notifier refused at its route check. */ \
+  typedef struct packed { \
+    logic [esk_pkg::src_w(CFG)-1:0]      src; \
+    logic [esk_pkg::dom_w(CFG)-1:0]      dom; \
+    logic                                genmsi; \
+  } esk_route_err_t;
 
 `endif  // ESK_TYPEDEF_SVH
