@@ -246,7 +246,10 @@ S1 at tensor-array (IDCs of harts 0..3 in each), the root and S1 at bring-up (ID
 * ``dom_ie[d]`` as for the notifier; ``src_cfg_wr`` and ``dom_cfg_wr`` pulses as for the
   notifier (a change of enable, priority or target starts a rescan).
 * Register access (APLIC register pipeline to IDC): ``esk_idc_req_t {dom, idc, word, we,
-  wdata}`` valid only, ``esk_idc_rsp_t {rdata}`` valid exactly one cycle later. ``word`` is the
+  wdata}`` valid/ready, ``esk_idc_rsp_t {rdata}`` valid exactly one cycle after the accepted
+  request. The IDC holds ready low while the addressed IDC's top is being recomputed (a rescan
+  in progress), so that topi and claimi never answer a stale value; the wait is bounded by the
+  rescan latency of the IDC unit page. ``word`` is the
   register's byte offset bits 4:2 (0 idelivery, 1 iforce, 2 ithreshold, 6 topi, 7 claimi). The
   APLIC sends an access only for an IDC hart in the domain's hart set; other IDC offsets read
   zero in the APLIC.
