@@ -494,12 +494,14 @@ Wired inputs and the gating transition
 * Fabric clock gated (deep idle): the always-on slice samples every input through its own
   two-flop synchronizer at 100 MHz and counts, per source, the transitions it sees (0, 1, or 2
   and more, saturating), starting from the fabric's frozen last sample. It raises activity
-  (QACTIVE and the wake logic) from the OR over active sources of "a transition seen" in its
-  third cycle. The fabric's sample registers and the per-source active flags are static while
+  from the OR over active sources of "a transition seen" in its third cycle; the power
+  controller's QACTIVE flop takes the same OR as one term of its input, so ``qactive_o`` rises
+  at that edge too (section "Power states"). The fabric's sample registers and the per-source active flags are static while
   the fabric clock is stopped, so the always-on slice reads them through ``esk_sync`` without a
   race.
-* Handover on exit: after the fabric clock restarts, the power controller freezes the always-on
-  counters; the fabric reads the frozen counts and last samples (static, through ``esk_sync``)
+* Handover on exit: after the fabric clock restarts (and likewise when a quiesce request is
+  denied after the always-on slice was armed), the power controller pulses the resume and then
+  freezes the always-on counters; the fabric reads the frozen counts and last samples (static, through ``esk_sync``)
   and, in one cycle, turns them into rises: for an edge mode a rising rectified edge happened if
   two or more transitions were seen, or one transition ending at a rectified 1; for a level mode
   if the final rectified value is 1 and either the frozen one was 0 or two or more transitions
@@ -512,6 +514,70 @@ Wired inputs and the gating transition
 * Stated limit: while the block enters, stays in or leaves deep idle, an edge-sensitive input must
   hold each level for at least four always-on periods (40 ns) to be seen; a shorter pulse in that
   time may be missed. While the fabric clock runs, a level held for two fabric cycles is seen.
+
+Power states
+============
+
+The power and quiesce controller (unit page "Power and quiesce controller") runs three states.
+The Q-channel is that of "AMBA Low Power Interface Specification", chapter "Q-Channel": the
+block is the device, the SoC's clock controller the controller.
+
+* Run: every clock runs; the Q-channel is in Q_RUN. ``qactive_o`` is high while any unit is
+  busy, a request waits at a slave port or a hart CSR port, or a cluster wake is in progress;
+  low otherwise, so that the controller may ask for a quiesce.
+* Light idle: the fabric clock runs; the clocks of the file bank, the MSI notifier and the fabric
+  half of each cluster's CSR crossings and engines pass ``esk_clk_gate`` cells whose enable is
+  the unit's clock request (section "Power and quiesce interfaces"), or 1 while the control and
+  status page's pwrctrl disables light idle or ``test_en_i`` is set. Light idle has no
+  handshake: a gate opens in the cycle its unit requests the clock.
+* Deep idle: the Q-channel state Q_STOPPED. The controller may stop the fabric clock; only the
+  always-on slice runs: the gateway's always-on detection, the Q-channel state machine, QACTIVE
+  and the wake pairs.
+
+Entry. On QREQn low (Q_REQUEST) the always-on half arms the gateway and asks the fabric half to
+quiesce; the fabric half holds both slave ports (no new AW or AR; accepted bursts complete) and
+accepts once every unit has been idle for 8 consecutive fabric cycles with the gateway's fabric
+detector held: the ingress's write buffer empty and every B sent, the APLIC slave idle, no
+notifier message in flight and nothing left to scan, the router and the AXI master with nothing
+outstanding, the file bank and the top-identity engine with no operation or rescan, every
+cluster's crossings empty, no IDC rescan. The always-on half lowers QACCEPTn when it has seen the
+accept for two always-on cycles, the gateway's always-on slice records, and no wake races in.
+
+Deny. QDENY rises instead when, between QREQn falling and QACCEPTn falling, a wake races in: a
+transition of a wired source seen by the armed always-on slice, an AW or AR valid at either slave
+port, a CSR request valid at a hart port, a cluster wake in progress, work seen by the fabric
+after its accept; or when the fabric denies (a request waiting at a held port, or the units not
+idle within 1024 fabric cycles). The cause is recorded in pwrstatus. A request in progress at
+QREQn (a multi-beat APLIC access, a stream of MSIs) therefore either completes before the accept
+or, when the next request of the stream waits at the held port, ends in a deny; nothing is cut.
+A wired edge or MSI that arrives around the accept either denies the request (before QACCEPTn
+falls) or, after it, is held (the gateway's always-on slice records the edge; the AW waits at the
+port) and raises QACTIVE; nothing is lost.
+
+Exit. The controller restarts the fabric clock and raises QREQn (Q_EXIT); after a deny it raises
+QREQn (Q_CONTINUE). In both cases the gateway's resume hand-over (section "Wired inputs and the
+gating transition") runs, the fabric releases the port hold, and only then does the state machine
+return to Q_RUN (QACCEPTn high, or QDENY low).
+
+Cluster sleep. Each cluster has a sleep state set by software in the control and status page
+(clctrl.SLEEP) before the cluster powers down, in the style of a redistributor's processor-sleep
+handshake: the controller raises the cluster quiesce request to the CSR channel, which drains the
+cluster's crossings (rolling back a claim whose answer the hart never took) and holds both halves
+in reset; the acknowledge makes clstatus.ASLEEP 1. While ASLEEP, an interrupt deliverable to any
+of the cluster's harts (meip, seip, or a guest line whose hgeie bit is set) raises
+``wake_req_o[c]`` by the four-phase rule, once per sleep period, also from deep idle (an MSI or a
+wired edge first raises QACTIVE, the fabric restarts, the interrupt reaches the line). SLEEP = 0
+releases the crossings; ASLEEP falls when both halves have left reset.
+
+Decided for this project (binding on the RTL, the model and the tests):
+
+* The Q-channel device leaves reset in Q_RUN only; the clock controller holds QREQn high while
+  the always-on reset is asserted and for two always-on cycles after its release. A request
+  withdrawn (QREQn high again) before QACCEPTn or QDENY answers it is a protocol error of the
+  controller. The fabric clock runs in every Q-channel state but Q_STOPPED.
+* A cluster is woken at most once per sleep period (from ASLEEP rising to the SLEEP = 0 write).
+  The wake request rises only while the acknowledge is low, stays high until the acknowledge is
+  high, and does not rise again before the acknowledge is low.
 
 APLIC-to-file message path
 ==========================
@@ -608,8 +674,36 @@ must read one row through the rescan port the next top is there in X+12, at the 
 Deep idle to QACTIVE on a wired edge (target 3 always-on cycles)
 ----------------------------------------------------------------
 
-Two-flop always-on synchronizer (A1, A2), then the OR of the event bits into the QACTIVE flop
-(A3).
+Measured from the first always-on edge that samples the changed input, with the block in
+Q_STOPPED (the gateway's always-on slice recording) and the fabric clock stopped:
+
+==========  ===============================================================================
+cycle       what happens
+==========  ===============================================================================
+A1          first flop of the gateway's always-on synchronizer
+A2          second flop; the transition against the previous sample, the OR over the active
+            sources (the gateway's activity term), OR the power controller's other QACTIVE
+            terms
+A3          QACTIVE flop: ``qactive_o`` high (the gateway's activity flop rises at the same
+            edge)
+==========  ===============================================================================
+
+Interrupt line to wake request on a sleeping cluster (1 F + 4 A)
+----------------------------------------------------------------
+
+==========  ===============================================================================
+cycle       what happens
+==========  ===============================================================================
+F0          the line (meip, seip or sgeip of a hart of the cluster) rises in its register
+F1          the cluster's wake-condition flop (ASLEEP and a line high)
+A1          the first always-on edge after F1 (within one always-on period): synchronizer
+A2          second synchronizer flop
+A3          ``wake_req_o[c]`` flop (A4 when the first synchronizer flop resolves late)
+==========  ===============================================================================
+
+From an MSI handshake to a file of a hart of that cluster (subsystem idle, tensor-array) this is
+6 F + 4 A: the line register at F5 (section "MSI handshake to meip/seip"), the wake condition at
+F6.
 
 Interpretations
 ===============

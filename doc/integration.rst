@@ -74,6 +74,52 @@ Every clock-domain crossing goes through the common cells. Paths that need const
 * the always-on slice's reads of fabric registers that are static while the fabric clock is
   stopped (through ``esk_sync``).
 
+Power
+=====
+
+The block is a Q-channel device ("AMBA Low Power Interface Specification", chapter "Q-Channel")
+toward the SoC's clock controller for the fabric clock, and has one four-phase wake pair per
+cluster toward the cluster's power controller. The states and rules are in the architecture
+specification, section "Power states", and the power controller's unit page.
+
+Clocks and the Q-channel:
+
+* ``clk_aon_i`` runs whenever the block is powered; the always-on slice never stops.
+* Hold ``qreqn_i`` high while ``rst_aon_ni`` is asserted and for two always-on cycles after its
+  release; the block leaves reset in Q_RUN.
+* Deep idle entry: lower ``qreqn_i`` only in Q_RUN with the fabric clock running (``qactive_o``
+  low is the hint that the block is idle). Wait for ``qacceptn_o`` low (Q_STOPPED) or
+  ``qdeny_o`` high (Q_DENIED). Only after ``qacceptn_o`` is low may the fabric clock be stopped;
+  keep it running in every other state.
+* Deep idle exit: on ``qactive_o`` high (or whenever the SoC wants), restart the fabric clock,
+  then raise ``qreqn_i``; wait for ``qacceptn_o`` high before lowering ``qreqn_i`` again. After
+  a deny, raise ``qreqn_i`` and wait for ``qdeny_o`` low. Never raise ``qreqn_i`` before one of
+  the two answers.
+* ``qactive_o`` is a flop output in the always-on clock; a wired edge in deep idle raises it
+  within 3 always-on cycles.
+* Light idle needs nothing from the integrator: the internal clock gates open by themselves;
+  ``test_en_i`` holds them open during scan.
+
+Cluster power-down (software on any hart, or the cluster's power controller through the APLIC
+slave's control and status page):
+
+#. Stop the cluster's harts from issuing CSR accesses (the block cannot stop a hart).
+#. Write clctrl[c].SLEEP = 1; poll clstatus[c] until ASLEEP = 1. The block has then drained the
+   cluster's CSR crossings (a claim whose answer a hart did not take is rolled back and its
+   identity pending again) and holds both halves in reset.
+#. Gate the cluster's hart clock and power the cluster down. Clamp the cluster's CSR request
+   valids and response readies to 0 while it is off (isolation): a high valid is pending work
+   and keeps ``qactive_o`` high.
+#. While ASLEEP, an interrupt deliverable to a hart of the cluster raises ``wake_req_o[c]``. The
+   cluster's power controller raises ``wake_ack_i[c]`` when it has taken the request, keeps it
+   high until ``wake_req_o[c]`` is low, then lowers it. One wake per sleep period.
+
+Cluster power-up:
+
+#. Power the cluster, run its hart clock, release ``rst_hart_ni[c]`` if it was asserted.
+#. Write clctrl[c].SLEEP = 0; poll clstatus[c] until ASLEEP = 0; the CSR ports of the cluster
+   then take accesses again.
+
 Software
 ========
 

@@ -469,6 +469,44 @@ offset                   register       access  fields
                                                 is deliverable to a hart of the cluster)
 =======================  =============  ======  ==================================================
 
+pwrstatus in detail (every field a flop of the power controller's fabric half, which takes the
+always-on state only when it has been the same in two consecutive fabric cycles; while the
+fabric clock is stopped it keeps the last value, so software never reads Q_STOPPED or Q_EXIT
+unless it reads during the handshake):
+
+* Q-channel state 2:0: ``esk_qstate_e``: 0 Q_RUN, 1 Q_REQUEST, 2 Q_STOPPED, 3 Q_EXIT, 4
+  Q_DENIED, 5 Q_CONTINUE.
+* light idle active 4: in the previous fabric cycle at least one light-idle clock gate was
+  closed.
+* last quiesce request denied 8: the most recent quiesce request that was answered was denied
+  (0 after reset and after an accept).
+* denial cause 15:12 (``esk_qdeny_e``), the cause of the most recent deny, kept after a later
+  accept, 0 after reset:
+
+  =====  ===================  ================================================================
+  value  name                 the request was denied because
+  =====  ===================  ================================================================
+  0      QDenyNone            no request has been denied since reset
+  1      QDenyEdge            a transition of a wired source in an edge or level mode was seen
+                              by the armed always-on detection
+  2      QDenyAxiImsic        an AW or AR waited at the IMSIC aperture port
+  3      QDenyAxiAplic        an AW or AR waited at the APLIC port
+  4      QDenyCsr             a CSR request waited at a hart port
+  5      QDenyWake            a cluster wake request was in progress
+  6      QDenyBusy            the units did not become idle within 1024 fabric cycles
+  7      QDenyLate            a unit became busy after the fabric had accepted
+  8-15   reserved             not produced
+  =====  ===================  ================================================================
+
+clstatus[c] in detail: ASLEEP is 1 from the cluster quiesce acknowledge after SLEEP = 1 until
+the acknowledge falls after SLEEP = 0; WAKE is ``wake_req_o[c]`` through a synchronizer; PENDING
+is, registered, the OR over the cluster's harts of meip, seip and the guest lines whose hgeie bit
+is set, whether or not the cluster sleeps. clctrl and clstatus of a cluster at or above
+NumClusters are reserved.
+
+msierrstatus: a write of 1 to V in the same cycle as a new error record is applied first; the
+new error is then recorded with V = 1 and OVF = 0.
+
 Cluster sleep, in the style of a redistributor's processor-sleep handshake: software (or the
 cluster's power controller) writes SLEEP = 1 before the cluster powers down and waits for ASLEEP
 = 1; it may then stop the cluster's clock and power. While ASLEEP, an interrupt deliverable to

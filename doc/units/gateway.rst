@@ -88,14 +88,22 @@ port                     dir   meaning
 ``aon_freeze_i``         in    always-on domain, power controller: stop recording and hold
 ``aon_activity_o``       out   always-on domain, registered: a transition of a source in an
                                edge or level mode was seen while armed
+``aon_activity_next_o``  out   always-on domain, combinational from the always-on slice's flops
+                               and synchronizer: the next value of ``aon_activity_o`` (the
+                               power controller's QACTIVE flop takes it, see below)
+``aon_recording_o``      out   always-on domain, from the state flop: the always-on slice
+                               records (StStart or StRecord)
 ``fab_resume_i``         in    fabric domain, power controller: one-cycle pulse, take the
                                recorded events and resume
 ``fab_resume_done_o``    out   fabric domain: one-cycle pulse, the recorded events are taken
+``fab_held_o``           out   fabric domain, from the state flop: the fabric detector is held
+                               and has not taken a resume yet (StHeld)
 =======================  ====  ================================================================
 
-At the top level ``esk_aia_top`` the power controller is not built yet: ``aon_arm_i``,
-``aon_freeze_i`` and ``fab_resume_i`` are tied low and ``fab_resume_done_o`` is open, so the
-gateway runs in its fabric path only and ``aon_activity_o`` stays low.
+At the top level ``esk_aia_top`` the power and quiesce controller drives ``aon_arm_i``,
+``aon_freeze_i`` and ``fab_resume_i`` by the handshake below and reads ``aon_activity_next_o``,
+``aon_recording_o``, ``fab_held_o`` and ``fab_resume_done_o``; ``aon_activity_o`` is open there
+(the unit's own testbench reads it).
 
 
 Source modes and rectification
@@ -158,8 +166,12 @@ A2 to A3    transition of that source: counts updated, OR over the active source
 A3          ``aon_activity_o`` (registered) rises; ``prev_q`` takes the sample
 ==========  ===============================================================================
 
-This is the architecture's "deep idle to QACTIVE on a wired edge" of three always-on cycles; the
-power controller's QACTIVE flop takes ``aon_activity_o`` as its input term. Activity counts any
+This is the architecture's "deep idle to QACTIVE on a wired edge" of three always-on cycles. The
+power controller's QACTIVE flop takes ``aon_activity_next_o``, the D input of the activity flop,
+as one term of its own D input, so QACTIVE rises at the same edge A3 as ``aon_activity_o``: the
+two flops are one stage, duplicated so that the gateway's output keeps its meaning without the
+power controller's other terms. The OR over the sources (NumSources inputs, 512 at tensor-array)
+and the power controller's OR of a few more terms fit the 10 ns always-on period. Activity counts any
 transition, rising or falling, of a source whose mode is an edge or level mode (the fabric's
 registered mode bit, static while the fabric clock is stopped). Sources in Inactive, Detached or
 a reserved mode raise no activity. Activity stays high until the slice is disarmed.
@@ -397,8 +409,8 @@ Verification status
 -------------------
 
 The top-level tests of the project (for example ``src_modes`` and ``random``) drive the wires
-with the fabric clock running and the handover inputs tied low at the top level: they reach the
-fabric path only (rectification, edge detection and the pending rules behind it). No committed
-test of the handover exists yet: a unit testbench that stops the fabric clock and checks the arm,
-freeze and resume sequence is still to be written, and so is the power controller that drives
-it. The assertions above are part of every simulation that includes the unit.
+with the fabric clock running and ``qreqn_i`` high, so the power controller never arms the
+gateway there: they reach the fabric path only (rectification, edge detection and the pending
+rules behind it). The gateway's own testbench drives the arm, freeze and resume inputs directly.
+No committed test drives the hand-over from the power controller yet. The assertions above are
+part of every simulation that includes the unit.

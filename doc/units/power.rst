@@ -1,0 +1,463 @@
+Power and quiesce controller
+============================
+
+The power and quiesce controller runs the block's three power states (run, light idle, deep
+idle), its AMBA Low Power Interface Q-channel and the per-cluster sleep and wake handshakes. It
+has an always-on half in ``clk_aon_i`` (the Q-channel device state machine, QACTIVE, the
+gateway's arming and freezing, the wake request/acknowledge pairs) and a fabric half in
+``clk_fabric_i`` (the quiesce decision, the port hold, the gateway resume, the cluster sleep
+state machines, the light-idle clock gates). The architecture specification, sections "Power
+and quiesce interfaces", "Power states", "Wired inputs and the gating transition" and "Latency
+budgets", defines the boundary; the register specification, section "Control and status page",
+the software view (pwrstatus, pwrctrl, clctrl, clstatus). Q-channel terms are those of "AMBA Low
+Power Interface Specification", chapter "Q-Channel". This page is the unit's microarchitecture
+and the exact handshake rules and cycle budgets that the tests check.
+
+Files (``rtl/power/power.f``, paths from the repository root; the list needs the shared package
+``rtl/pkg/pkg.f`` and the common cells ``esk_sync`` and ``esk_clk_gate``):
+
+==========================  ==================================================================
+file                        contents
+==========================  ==================================================================
+``esk_power.sv``            top: every crossing (``esk_sync``), the clock gates, the four
+                            slices, light-idle status
+``esk_power_aon.sv``        always-on: Q-channel device state machine, QACTIVE flop, deny
+                            decision and cause, quiesce request to the fabric, gateway arm
+                            and freeze, the exit sequence
+``esk_power_wake.sv``       always-on: one four-phase wake state machine per cluster
+``esk_power_fab.sv``        fabric: quiesce decision (settle and timeout counters), port hold,
+                            gateway resume, fabric busy level, power status register
+``esk_power_cluster.sv``    fabric: one sleep state machine per cluster, cluster quiesce
+                            request, wake condition and pending status
+==========================  ==================================================================
+
+.. contents::
+   :local:
+   :depth: 1
+
+
+Overview
+--------
+
+::
+
+       always-on clock                                        fabric clock
+   qreqn_i --sync--> +----------------+  pq_req --sync-->  +----------------+ --> hold_o
+   qacceptn_o <----- | esk_power_aon  |                    | esk_power_fab  | <-- unit idles,
+   qdeny_o    <----- | Q-channel FSM, | <--sync-- acc,     | quiesce FSM,   |     req_pending
+   qactive_o  <----- | QACTIVE flop,  |   deny x3, resumed | settle/timeout | --> gw_resume_o
+                     | exit sequence  |   fab_busy         |                | <-- gw_held_i,
+   gw_arm_o   <----- |                | --sync--> status   | status filter  |     gw_resume_done_i
+   gw_freeze_o <---- |                |   (8 bits)         +----------------+ --> pwrstatus
+   gw_activity_next_i, gw_recording_i ->                   +-------------------+
+   axi valids, hart CSR valids --sync-->                   | esk_power_cluster | <-- sleep_i[c]
+                     +----------------+ <--sync-- sleeping,| sleep FSM per     | --> quiesce_req
+   wake_req_o[c] <-- | esk_power_wake | want[c]            | cluster, want,    | <-- quiesce_ack
+   wake_ack_i[c] --> | 4-phase per c  | --sync--> wake[c]  | pending           | <-- meip/seip/
+                     +----------------+                    +-------------------+     sgeip
+                                        clk_req, pwrctrl --> esk_clk_gate x (2 + NumClusters)
+
+Every signal between the two halves is a flop of one half read by the other through a two-flop
+``esk_sync``; the sub-modules each run on one clock. Multi-bit values that cross (the power
+status) are quasi-static and filtered at the receiver (section "Crossings").
+
+
+Parameters
+----------
+
+==================  =====================  ==================================================
+parameter           default                meaning
+==================  =====================  ==================================================
+``Cfg``             ``EskCfgTensorArray``  configuration, checked with ``esk_pkg::cfg_error``;
+                                           the unit uses NumHarts, NumClusters and
+                                           HartsPerCluster
+==================  =====================  ==================================================
+
+Fixed constants (localparams of ``esk_power_fab`` and ``esk_power_aon``, part of this
+specification):
+
+====================  =======  ================================================================
+constant              value    meaning
+====================  =======  ================================================================
+``QuiesceSettle``     8        fabric cycles in which every unit must report idle, with the
+                               ports held and the gateway's fabric detector held, before the
+                               fabric accepts
+``QuiesceTimeout``    1024     fabric cycles the fabric waits in its decision for the units to
+                               become idle before it denies (cause Busy)
+``ArmGap``            4        always-on cycles between the fall of the gateway's arm and its
+                               next rise (gateway rule 1)
+``ArmMinAge``         3        always-on cycles the gateway stays armed before the exit
+                               sequence may start (gateway rules 2 and 4)
+====================  =======  ================================================================
+
+
+Ports
+-----
+
+===============================  ====  =========  ==============================================
+port                             dir   clock      meaning
+===============================  ====  =========  ==============================================
+``clk_fabric_i``,                in    --         ungated fabric clock and its synchronized
+``rst_fabric_ni``                                 reset
+``clk_aon_i``, ``rst_aon_ni``    in    --         always-on clock and its synchronized reset
+``test_en_i``                    in    static     scan test: every clock gate open
+``qreqn_i``                      in    async      Q-channel request (synchronized here)
+``qacceptn_o``, ``qdeny_o``,     out   always-on  Q-channel answers and activity, each a flop
+``qactive_o``
+``wake_req_o[c]``                out   always-on  wake request of cluster c, a flop
+``wake_ack_i[c]``                in    async      wake acknowledge of cluster c
+``imsic_axi_valid_i[1:0]``,      in    async      raw AW and AR valid of the IMSIC and APLIC
+``aplic_axi_valid_i[1:0]``                        slave ports, bit 0 AW, bit 1 AR
+``hart_req_valid_i[h]``          in    async      raw CSR request valid of hart h
+``gw_arm_o``, ``gw_freeze_o``    out   always-on  gateway ``aon_arm_i``, ``aon_freeze_i``
+``gw_activity_next_i``           in    always-on  gateway: next value of its activity flop
+``gw_recording_i``               in    always-on  gateway: the always-on slice records
+``gw_resume_o``                  out   fabric     gateway ``fab_resume_i`` (one-cycle pulse)
+``gw_held_i``                    in    fabric     gateway: the fabric detector is held, no
+                                                  resume taken yet (StHeld)
+``gw_resume_done_i``             in    fabric     gateway ``fab_resume_done_o``
+``ingress_idle_i``,              in    fabric     unit idle levels (architecture, "Power and
+``aplic_idle_i``,                                 quiesce interfaces")
+``notifier_idle_i``,
+``router_idle_i``,
+``msi_master_idle_i``,
+``bank_idle_i``, ``top_idle_i``,
+``idc_idle_i``,
+``cluster_idle_i[c]``
+``hold_o``                       out   fabric     hold of both slave ports' register slices
+``imsic_req_pending_i``,         in    fabric     a new AW or AR waits at a held slave port
+``aplic_req_pending_i``
+``bank_clk_req_i``,              in    fabric     clock requests (combinational at the source)
+``notifier_clk_req_i``,
+``cluster_clk_req_i[c]``
+``clk_bank_o``,                  out   --         gated clocks of the file bank, the MSI
+``clk_notifier_o``,                               notifier and the fabric half of cluster c's
+``clk_cluster_o[c]``                              crossings and engines
+``light_idle_en_i``              in    fabric     pwrctrl bit 0 (page)
+``sleep_i[c]``                   in    fabric     clctrl[c].SLEEP (page)
+``cluster_quiesce_req_o[c]``,    out,  fabric     cluster quiesce handshake (CSR channel)
+``cluster_quiesce_ack_i[c]``     in
+``fab_meip_i[h]``,               in    fabric     lines of hart h for the wake rule
+``fab_seip_i[h]``,
+``fab_sgeip_i[h]``
+``pwr_qstate_o``,                out   fabric     pwrstatus fields, registered: Q-channel state
+``pwr_light_idle_o``,                             (``esk_qstate_e``), light idle active, last
+``pwr_denied_o``,                                 request denied, denial cause
+``pwr_deny_cause_o``                              (``esk_qdeny_e``)
+``cl_asleep_o[c]``,              out   fabric     clstatus[c] fields, registered: ASLEEP, WAKE
+``cl_wake_o[c]``,                                 (``wake_req_o[c]`` synchronized), PENDING
+``cl_pending_o[c]``
+===============================  ====  =========  ==============================================
+
+
+Power states
+------------
+
+=============  ================================================================================
+state          what runs
+=============  ================================================================================
+run            every clock; Q-channel in Q_RUN
+light idle     the fabric clock runs; each of the file bank's, the notifier's and each
+               cluster's clocks is gated in every cycle in which its unit does not request it
+               (``clk_req`` low) while pwrctrl light-idle enable is 1 and ``test_en_i`` is 0.
+               Light idle is not a Q-channel state: it is entered and left cycle by cycle, with
+               no handshake, and coexists with Q_RUN and Q_REQUEST
+deep idle      the Q-channel is in Q_STOPPED: the fabric may have been quiesced and its clock
+               stopped by the clock controller; only the always-on slice runs (this unit's
+               always-on half, the gateway's always-on slice, the wake pairs)
+=============  ================================================================================
+
+Gate enable: ``en = clk_req | ~light_idle_en`` into ``esk_clk_gate`` (which ORs in
+``test_en_i``). The enable is combinational from the unit's registers and input valids and is
+captured by the gate's latch at the rising edge, so the gated clock never carries a cut pulse.
+``pwr_light_idle_o`` is 1 in a cycle after one in which at least one of the gates was closed.
+
+
+Q-channel device state machine (always-on)
+------------------------------------------
+
+States are ``esk_pkg::esk_qstate_e``. ``qacceptn_o`` and ``qdeny_o`` are flops loaded from the
+next state: qacceptn low exactly in Q_STOPPED and Q_EXIT, qdeny high exactly in Q_DENIED and
+Q_CONTINUE. ``qreqn_s`` is ``qreqn_i`` after the two-flop synchronizer (reset value 1).
+
+==============  =======================================================  ====================
+state           leaves when                                              to
+==============  =======================================================  ====================
+Q_RUN           ``qreqn_s`` low                                          Q_REQUEST
+Q_REQUEST       a deny term (below) holds                                Q_DENIED
+                the accept condition (below) holds                       Q_STOPPED
+Q_STOPPED       ``qreqn_s`` high                                         Q_EXIT
+Q_EXIT          the exit sequence has finished                           Q_RUN
+Q_DENIED        ``qreqn_s`` high                                         Q_CONTINUE
+Q_CONTINUE      the exit sequence has finished                           Q_RUN
+==============  =======================================================  ====================
+
+Deny has priority over accept in the same cycle. The unit comes out of reset in Q_RUN with
+qacceptn high, qdeny low and qactive low; the clock controller holds ``qreqn_i`` high while
+``rst_aon_ni`` is asserted and until two always-on cycles after its release (integration
+guide).
+
+Engagement. In Q_REQUEST, once the gateway's arm has been low for ``ArmGap`` always-on cycles and
+no deny term holds, the always-on half raises, in one flop edge, the gateway's ``aon_arm_i`` and
+the quiesce request ``pq_req`` to the fabric (the request is then "engaged"). A request denied
+before it engaged has nothing to undo.
+
+Deny terms, checked in every Q_REQUEST cycle, with the cause recorded (first match in this
+order, ``esk_pkg::esk_qdeny_e``):
+
+#. the fabric denied: ``QDenyAxiImsic`` or ``QDenyAxiAplic`` (a new AW or AR waited at that held
+   port), ``QDenyBusy`` (the units did not become idle within ``QuiesceTimeout``);
+#. ``QDenyEdge``: the gateway's always-on slice saw a transition of an active source while armed
+   (``gw_activity_next_i``);
+#. ``QDenyAxiImsic``, ``QDenyAxiAplic``: the synchronized raw AW or AR valid of that port is high;
+#. ``QDenyCsr``: a synchronized hart CSR request valid is high;
+#. ``QDenyWake``: a cluster wake is in progress (a wake state machine is in WReq or WAck, or its
+   synchronized wake condition is high while it is in WIdle);
+#. ``QDenyLate``: the fabric's busy level is high after the fabric's accept has been seen (work
+   came in after the decision; possible only while the port hold is not in place, see "Known
+   limits").
+
+Accept condition: the fabric's accept level has been seen in this and the previous always-on
+cycle, the gateway's always-on slice records (``gw_recording_i``), the fabric's busy level is
+low and no deny term holds. Two cycles of the accept level make every fabric level that changed
+before the accept visible first (each bit of a synchronizer bank may arrive one cycle late); this
+is what makes the request/acknowledge race-free.
+
+Exit sequence (Q_EXIT, Q_DENIED and Q_CONTINUE, for an engaged request):
+
+#. Once the arm is ``ArmMinAge`` always-on cycles old, lower ``pq_req``.
+#. The fabric, seeing ``pq_req`` low, waits for the gateway's fabric detector to hold (it always
+   does within a few cycles of the arm), pulses ``gw_resume_o`` once and raises ``resumed``.
+#. On the synchronized ``resumed``, raise ``gw_freeze_o``.
+#. The gateway takes its recorded events and pulses ``fab_resume_done_o``; the fabric then lowers
+   its accept or deny level, ``resumed`` and the port hold, in one edge.
+#. On the synchronized ``resumed`` low (with ``gw_freeze_o`` high), lower ``gw_freeze_o`` and
+   ``gw_arm_o`` together. The sequence has finished when, in addition, every synchronized fabric
+   level (accept, the three deny levels, resumed) is low.
+
+So the gateway's resume hand-over has run before the state machine returns to Q_RUN, after an
+exit and after a deny alike, and a new request can engage only after the fabric half has returned
+to its idle state. The gateway rules 1 to 6 of its unit page hold by construction: the arm rises
+only while the fabric clock runs (Q_REQUEST) and ``ArmGap`` cycles after it fell; the fabric
+clock may be stopped only in Q_STOPPED, which is entered at least ``ArmMinAge`` cycles after the
+arm (the accept needs ``gw_recording_i``); the resume pulse comes once per arming, after the
+arm is ``ArmMinAge`` cycles old; the freeze rises after the resume and falls with the arm after
+the done.
+
+QACTIVE. ``qactive_o`` is one flop, loaded every always-on cycle with the OR of:
+``gw_activity_next_i`` (the D input of the gateway's own activity flop, so that the two rise at
+the same edge), the four synchronized raw AXI valids, the synchronized hart CSR valids, the
+synchronized fabric busy level, and the wake-in-progress term of the deny list. It is glitch-free
+(a flop) in every state. While the block is idle in Q_RUN it is low, so the clock controller may
+ask for a quiesce; in Q_STOPPED it is the device's request to leave.
+
+
+Quiesce decision (fabric)
+-------------------------
+
+=============  ================================================================================
+state          behaviour
+=============  ================================================================================
+PIdle          no hold; accept, deny and resumed levels low. ``pq_req_s`` high: PHold
+PHold          ports held. Each cycle, first match: ``pq_req_s`` low: PResume; a held port
+               reports a waiting request: deny level of that port (IMSIC first), PDecided; the
+               settle counter reaches ``QuiesceSettle``: accept level, PDecided; the timeout
+               counter reaches ``QuiesceTimeout``: deny level Busy, PDecided
+PDecided       levels held; ``pq_req_s`` low: PResume
+PResume        ``gw_held_i``: one ``gw_resume_o`` pulse, ``resumed`` high, PWaitDone
+PWaitDone      ``gw_resume_done_i``: every level low, hold released, PIdle
+=============  ================================================================================
+
+The settle counter counts consecutive PHold cycles in which every unit's idle level is high and
+``gw_held_i`` is high, and restarts from zero otherwise; "every unit idle" is the AND of the idle
+inputs and of ``cluster_idle_i``. The settle window of 8 cycles covers the stages that a wired
+edge taken by the fabric just before the gateway held, or an answer just before the hold, passes
+through without showing in any idle level (gateway to APLIC pending to the notifier's scan
+register, the set to the line register of the top-identity engine); when it ends, the wake rule
+has seen the final lines. The fabric busy level (``fab_busy``, one flop, the inverse of "every
+unit idle") is sent in every state; in Q_RUN it is QACTIVE's fabric term.
+
+Only one of the four levels (accept, deny IMSIC, deny APLIC, deny Busy) rises per request, and it
+stays until the done of the resume, so each crosses as a stable level.
+
+
+Cluster sleep and wake
+----------------------
+
+Sleep state machine, per cluster, fabric (``esk_power_cluster``):
+
+=============  ================================================================================
+state          behaviour
+=============  ================================================================================
+ClAwake        ``cluster_quiesce_req_o`` low. ``sleep_i`` high: ClQuiesce
+ClQuiesce      ``cluster_quiesce_req_o`` high; ``cluster_quiesce_ack_i`` high: ClAsleep
+ClAsleep       request high; ASLEEP; ``sleep_i`` low: ClRelease
+ClRelease      request low; ASLEEP until ``cluster_quiesce_ack_i`` is low: ClAwake
+=============  ================================================================================
+
+The cluster quiesce pair is four-phase: the request never falls before the acknowledge rose and
+never rises before the acknowledge fell. A SLEEP = 0 write while ClQuiesce waits takes effect
+after the acknowledge (ClAsleep for one cycle, then ClRelease). ``cl_asleep_o`` is high in
+ClAsleep and ClRelease, so ASLEEP falls only when the crossings have left reset.
+
+Wake condition: ``line_any[c]`` = OR over the cluster's harts of ``fab_meip_i``, ``fab_seip_i``,
+``fab_sgeip_i``; ``sleeping[c]`` = state is ClAsleep; ``want[c] = sleeping[c] & line_any[c]``,
+both flops loaded from the next state and the current lines. ``cl_pending_o[c]`` is
+``line_any[c]`` registered. A line already high when ASLEEP rises makes ``want`` high in the same
+edge, so the wake is raised at once.
+
+Wake state machine, per cluster, always-on (``esk_power_wake``), on the synchronized ``want_s``,
+``sleeping_s`` and ``ack_s``:
+
+=============  ================================================================================
+state          behaviour
+=============  ================================================================================
+WIdle          ``wake_req_o`` low; ``want_s`` and ``sleeping_s`` high and ``ack_s`` low: WReq
+WReq           ``wake_req_o`` high; ``ack_s`` high: WAck
+WAck           ``wake_req_o`` low; ``ack_s`` low: WDone
+WDone          ``wake_req_o`` low; ``sleeping_s`` low: WIdle
+=============  ================================================================================
+
+Four-phase rule on ``wake_req_o[c]`` / ``wake_ack_i[c]``: the request rises only while the
+acknowledge is low (as seen through the synchronizer), stays high until the acknowledge is seen
+high, falls then, and does not rise again before the acknowledge has been seen low. The cluster's
+power controller raises the acknowledge when it has taken the request (for example when it has
+started the cluster's power-up) and lowers it after it saw the request fall.
+
+One wake per sleep period: a sleep period is the time in ClAsleep, from ASLEEP rising to the
+SLEEP = 0 write. A cluster is woken at most once per sleep period: after one complete four-phase
+handshake the state machine waits in WDone until ``sleeping_s`` falls, whatever the lines do.
+Software must write SLEEP = 0 after the cluster has powered up (its CSR port stays held in reset
+until then); a cluster that is woken and goes back to sleep without that write is not woken
+again.
+
+Deep idle: ``want`` and ``sleeping`` are fabric flops, static while the fabric clock is stopped,
+and the wake state machines run in the always-on clock. A wake whose condition was set before
+the accept is raised in deep idle too; an interrupt that arrives in deep idle (an MSI at the
+aperture, a wired edge) first raises QACTIVE, the clock controller restarts the fabric, the
+interrupt reaches the line, and ``want`` rises in run.
+
+
+Cycle budgets
+-------------
+
+A is an always-on cycle, F a fabric cycle. "Within" counts from the edge that makes the cause
+visible; a synchronizer whose first flop resolves late adds one cycle of its clock.
+
+==========================================  ======================================================
+path                                        budget
+==========================================  ======================================================
+wired edge in deep idle to ``qactive_o``    3 A: A1, A2 the gateway's two-flop synchronizer, A3
+                                            the QACTIVE flop (the same edge as the gateway's
+                                            activity flop); the requirement's target
+wired edge in Q_REQUEST to ``qdeny_o``      3 A once the gateway records (the deny and QACTIVE
+                                            use the same term)
+``qreqn_i`` fall to ``pq_req``, arm         2 A (synchronizer) + 1 A, or later while ``ArmGap``
+                                            runs
+``qreqn_i`` fall to ``qacceptn_o`` fall,    about 12 A at the reference clocks: arm, gateway hold
+idle block                                  and recording (A4 to A5 after the arm), fabric
+                                            synchronizer, settle 8 F, accept synchronizer 2 A, two
+                                            cycles of the accept level
+``qreqn_i`` rise to ``qacceptn_o`` rise     about 8 A: synchronizer, arm age, ``pq_req`` to the
+                                            fabric, resume pulse, freeze, the gateway's take and
+                                            done (about 5 F), ``resumed`` low, arm low, levels low
+interrupt line to ``wake_req_o[c]``         1 F + 3 A: the ``want`` flop (F1), the first always-on
+(sleeping cluster, run)                     edge after F1 (within one A), the second synchronizer
+                                            flop, the ``wake_req_o`` flop; + 1 A with a late
+                                            synchronizer. Budget: 1 F + 4 A
+MSI handshake to ``wake_req_o[c]``          6 F + 4 A at tensor-array: the line at F5 (the
+(sleeping cluster, run, idle bank)          architecture's MSI budget), ``want`` at F6, then as
+                                            above. This is the ``PERF`` figure for the wake
+SLEEP = 1 to ASLEEP                         1 F to ClQuiesce, then the CSR channel's drain and
+                                            reset (its unit page), then 1 F
+==========================================  ======================================================
+
+Measuring: the QACTIVE figure is the number of rising edges of ``clk_aon_i`` from the first edge
+that samples the changed ``irq_i`` up to and including the edge at which ``qactive_o`` is high,
+with the block in Q_STOPPED and the fabric clock stopped. The wake figure is the number of
+fabric and always-on edges from the AW/W handshake of an MSI to a file of a hart of a cluster in
+ASLEEP to the always-on edge at which ``wake_req_o[c]`` rises; both are observable at the top
+level's ports.
+
+
+Crossings
+---------
+
+======================  ==========  ============================================================
+instance                clock       signals, and why the crossing is safe
+======================  ==========  ============================================================
+``i_sync_qreqn``        always-on   ``qreqn_i`` (reset 1); asynchronous input
+``i_sync_axi``          always-on   the four raw AXI valids; asynchronous to the always-on clock,
+                                    each bit used alone
+``i_sync_csr``          always-on   the hart CSR valids, each bit used alone (OR after the sync)
+``i_sync_wake_ack``     always-on   ``wake_ack_i``, each bit its own handshake
+``i_sync_fab``          always-on   fabric flops: accept, three deny levels, resumed, busy; each a
+                                    level held for the whole handshake phase; the accept is
+                                    used only after two cycles
+``i_sync_cluster``      always-on   fabric flops ``sleeping`` and ``want`` per cluster; WIdle
+                                    starts only on both, so a one-cycle skew between them never
+                                    starts a wake at the end of a period
+``i_sync_pq_req``       fabric      ``pq_req`` (always-on flop)
+``i_sync_status``       fabric      the 8-bit power status (state, denied, cause), always-on
+                                    flops that change at most once per always-on cycle; the fabric
+                                    register takes a value only when it was the same in two
+                                    consecutive fabric cycles, so a mixed value (bits arriving one
+                                    cycle apart) is never taken. Needs a fabric clock more than
+                                    twice the always-on clock, as the gateway's hand-over does
+``i_sync_wake``         fabric      ``wake_req_o`` per cluster, status only
+======================  ==========  ============================================================
+
+Constraints: every first synchronizer stage is a false path (inputs) or a datapath-only maximum
+delay of one receiving period (flop sources). The gateway's own crossings are in its unit page.
+
+
+Known limits
+------------
+
+* The port hold: until the AXI register slices at the slave ports take ``hold_o``, the top level
+  leaves it unused and reports ``req_pending`` from the raw AW and AR valids. A request that
+  arrives after the fabric's accept may then be accepted by the ingress or the APLIC slave; the
+  fabric busy level rises and the always-on half denies (``QDenyLate``) or, in Q_STOPPED, raises
+  QACTIVE. Nothing is lost, but the guarantee "no new AW or AR after the decision" needs the
+  slices.
+* A unit that stays busy (for example an MSI write whose B never comes) makes every quiesce
+  request end in a deny with cause Busy after ``QuiesceTimeout`` cycles.
+* Reset: the unit leaves reset in Q_RUN only; a clock controller that holds ``qreqn_i`` low
+  through reset sees a request that the unit then accepts or denies.
+
+
+Assertions
+----------
+
+Always-on (``esk_power_aon``, ``esk_power_wake``):
+
+* Q-channel: ``qacceptn_o`` falls only while ``qreqn_s`` is low, and only from Q_REQUEST;
+  ``qacceptn_o`` rises only while ``qreqn_s`` is high; ``qdeny_o`` rises only while ``qreqn_s``
+  is low and from Q_REQUEST, falls only while ``qreqn_s`` is high; ``qacceptn_o`` low and
+  ``qdeny_o`` high never together; the outputs match the state (table above); ``qreqn_s`` does
+  not rise in Q_REQUEST (the controller's rule: no withdrawal of a request before the answer).
+* Gateway protocol: freeze only while armed; the arm rises only after ``ArmGap`` cycles low; the
+  arm falls only with the freeze and after the synchronized resumed fell; ``pq_req`` rises only
+  with the arm.
+* Wake: the request rises only while the synchronized acknowledge is low; it falls only after
+  the acknowledge was seen high; at most one rise per sleep period.
+* Known outputs after reset.
+
+Fabric (``esk_power_fab``, ``esk_power_cluster``, ``esk_power``):
+
+* At most one of accept and the three deny levels; each stays until the done; ``gw_resume_o`` a
+  single pulse per engagement, only while ``gw_held_i``; hold high in every state but PIdle.
+* Cluster quiesce four-phase order; ``want`` only while sleeping.
+* Each clock gate's latched enable is stable while its clock is high (sampled at both clock
+  edges).
+* Known outputs after reset.
+
+
+Verification status
+-------------------
+
+Tests are written from this page by others. The top-level testbench holds ``qreqn_i`` high and
+never writes the control and status page (whose port is not yet connected to the APLIC slave in
+the top level), so the tests of the project's list reach Q_RUN, the QACTIVE terms, the clock
+gates (open: every unit's ``clk_req`` is tied high until the units drive it) and nothing else of
+this unit.
