@@ -41,9 +41,9 @@ parameter          default                meaning
 Ports
 -----
 
-==========================  ====  ===================================================================
+==========================  ====  ================================================================
 port                        dir   meaning
-==========================  ====  ===================================================================
+==========================  ====  ================================================================
 ``clk_i``, ``rst_ni``       in    fabric clock (ungated) and synchronized reset
 ``req_i``, ``req_valid_i``  in    page access from the APLIC slave: ``{we, word, wdata}``
 ``req_ready_o``             out   always 1: the unit takes one access per cycle
@@ -66,7 +66,7 @@ port                        dir   meaning
 ``msi_axattr_prot_o``,      out   msiaxattr fields, flops
 ``msi_axattr_cache_o``,
 ``msi_axattr_qos_o``
-==========================  ====  ===================================================================
+==========================  ====  ================================================================
 
 
 Access and timing

@@ -335,6 +335,18 @@ package esk_pkg;
     QContinue = 3'd5
   } esk_qstate_e;
 
+  // Cause of the most recent quiesce deny (pwrstatus 15:12; power controller unit page)
+  typedef enum logic [3:0] {
+    QDenyNone     = 4'd0,  // no request denied since reset
+    QDenyEdge     = 4'd1,  // a wired-source transition seen by the armed always-on detection
+    QDenyAxiImsic = 4'd2,  // an AW or AR waited at the IMSIC aperture port
+    QDenyAxiAplic = 4'd3,  // an AW or AR waited at the APLIC port
+    QDenyCsr      = 4'd4,  // a CSR request waited at a hart port
+    QDenyWake     = 4'd5,  // a cluster wake request was in progress
+    QDenyBusy     = 4'd6,  // the units did not become idle within the quiesce timeout
+    QDenyLate     = 4'd7   // a unit became busy after the fabric had accepted
+  } esk_qdeny_e;
+
   // AXI
   typedef enum logic [1:0] {
     AxiBurstFixed = 2'b00,
