@@ -11,5 +11,6 @@
 -f rtl/msi_notifier/msi_notifier.f
 -f rtl/delivery_router/delivery_router.f
 -f rtl/axi_master/axi_master.f
+-f rtl/power/power.f
 -f rtl/csp/csp.f
 -f rtl/top/top.f

@@ -96,14 +96,14 @@ port                     dir   meaning
 ``fab_resume_i``         in    fabric domain, power controller: one-cycle pulse, take the
                                recorded events and resume
 ``fab_resume_done_o``    out   fabric domain: one-cycle pulse, the recorded events are taken
-``fab_held_o``           out   fabric domain, from the state flop: the fabric detector is held
+``fab_wait_resume_o``    out   fabric domain, from the state flop: the fabric detector is held
                                and has not taken a resume yet (StHeld)
 =======================  ====  ================================================================
 
 At the top level ``esk_aia_top`` the power and quiesce controller drives ``aon_arm_i``,
-``aon_freeze_i`` and ``fab_resume_i`` by the handshake below and reads ``aon_activity_next_o``,
-``aon_recording_o``, ``fab_held_o`` and ``fab_resume_done_o``; ``aon_activity_o`` is open there
-(the unit's own testbench reads it).
+``aon_freeze_i`` and ``fab_resume_i`` by the handshake below and reads
+``aon_activity_next_o``, ``aon_recording_o``, ``fab_wait_resume_o`` and ``fab_resume_done_o``;
+``aon_activity_o`` is open there (the unit's own testbench reads it).
 
 
 Source modes and rectification

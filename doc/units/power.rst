@@ -46,7 +46,7 @@ Overview
    qacceptn_o <----- | esk_power_aon  |                    | esk_power_fab  | <-- unit idles,
    qdeny_o    <----- | Q-channel FSM, | <--sync-- acc,     | quiesce FSM,   |     req_pending
    qactive_o  <----- | QACTIVE flop,  |   deny x3, resumed | settle/timeout | --> gw_resume_o
-                     | exit sequence  |   fab_busy         |                | <-- gw_held_i,
+                     | exit sequence  |   fab_busy         |                | <-- gw_wait_resume_i,
    gw_arm_o   <----- |                | --sync--> status   | status filter  |     gw_resume_done_i
    gw_freeze_o <---- |                |   (8 bits)         +----------------+ --> pwrstatus
    gw_activity_next_i, gw_recording_i ->                   +-------------------+
@@ -73,8 +73,8 @@ parameter           default                meaning
                                            HartsPerCluster
 ==================  =====================  ==================================================
 
-Fixed constants (localparams of ``esk_power_fab`` and ``esk_power_aon``, part of this
-specification):
+Fixed constants (parameters of ``esk_power_fab`` and ``esk_power_aon``, set by ``esk_power``
+and not parameters of ``esk_power``; part of this specification):
 
 ====================  =======  ================================================================
 constant              value    meaning
@@ -113,7 +113,7 @@ port                             dir   clock      meaning
 ``gw_activity_next_i``           in    always-on  gateway: next value of its activity flop
 ``gw_recording_i``               in    always-on  gateway: the always-on slice records
 ``gw_resume_o``                  out   fabric     gateway ``fab_resume_i`` (one-cycle pulse)
-``gw_held_i``                    in    fabric     gateway: the fabric detector is held, no
+``gw_wait_resume_i``             in    fabric     gateway: the fabric detector is held, no
                                                   resume taken yet (StHeld)
 ``gw_resume_done_i``             in    fabric     gateway ``fab_resume_done_o``
 ``ingress_idle_i``,              in    fabric     unit idle levels (architecture, "Power and
@@ -264,15 +264,15 @@ PHold          ports held. Each cycle, first match: ``pq_req_s`` low: PResume; a
                settle counter reaches ``QuiesceSettle``: accept level, PDecided; the timeout
                counter reaches ``QuiesceTimeout``: deny level Busy, PDecided
 PDecided       levels held; ``pq_req_s`` low: PResume
-PResume        ``gw_held_i``: one ``gw_resume_o`` pulse, ``resumed`` high, PWaitDone
+PResume        ``gw_wait_resume_i``: one ``gw_resume_o`` pulse, ``resumed`` high, PWaitDone
 PWaitDone      ``gw_resume_done_i``: every level low, hold released, PIdle
 =============  ================================================================================
 
 The settle counter counts consecutive PHold cycles in which every unit's idle level is high and
-``gw_held_i`` is high, and restarts from zero otherwise; "every unit idle" is the AND of the idle
-inputs and of ``cluster_idle_i``. The settle window of 8 cycles covers the stages that a wired
-edge taken by the fabric just before the gateway held, or an answer just before the hold, passes
-through without showing in any idle level (gateway to APLIC pending to the notifier's scan
+``gw_wait_resume_i`` is high, and restarts from zero otherwise; "every unit idle" is the AND of
+the idle inputs and of ``cluster_idle_i``. The settle window of 8 cycles covers the stages that
+a wired edge taken by the fabric just before the gateway held, or an answer just before the hold,
+passes through without showing in any idle level (gateway to APLIC pending to the notifier's scan
 register, the set to the line register of the top-identity engine); when it ends, the wake rule
 has seen the final lines. The fabric busy level (``fab_busy``, one flop, the inverse of "every
 unit idle") is sent in every state; in Q_RUN it is QACTIVE's fabric term.
@@ -289,7 +289,8 @@ Sleep state machine, per cluster, fabric (``esk_power_cluster``):
 =============  ================================================================================
 state          behaviour
 =============  ================================================================================
-ClAwake        ``cluster_quiesce_req_o`` low. ``sleep_i`` high: ClQuiesce
+ClAwake        ``cluster_quiesce_req_o`` low. ``sleep_i`` high and the acknowledge low:
+               ClQuiesce
 ClQuiesce      ``cluster_quiesce_req_o`` high; ``cluster_quiesce_ack_i`` high: ClAsleep
 ClAsleep       request high; ASLEEP; ``sleep_i`` low: ClRelease
 ClRelease      request low; ASLEEP until ``cluster_quiesce_ack_i`` is low: ClAwake
@@ -423,7 +424,13 @@ Known limits
 * A unit that stays busy (for example an MSI write whose B never comes) makes every quiesce
   request end in a deny with cause Busy after ``QuiesceTimeout`` cycles.
 * Reset: the unit leaves reset in Q_RUN only; a clock controller that holds ``qreqn_i`` low
-  through reset sees a request that the unit then accepts or denies.
+  through reset sees a request that the unit then accepts or denies. The fabric reset is
+  asserted only together with the always-on reset, or in Q_RUN with no request engaged: a fabric
+  reset alone in the middle of a quiesce handshake loses the fabric half's levels, and the exit
+  sequence then waits for a resume that never comes.
+* A CSR request that the crossing takes within a few hart cycles may be missed by the always-on
+  synchronizer (100 MHz); it is then seen through the cluster's idle level (the fabric's settle
+  window, or the fabric busy level after the accept), not as cause Csr.
 
 
 Assertions
@@ -446,7 +453,7 @@ Always-on (``esk_power_aon``, ``esk_power_wake``):
 Fabric (``esk_power_fab``, ``esk_power_cluster``, ``esk_power``):
 
 * At most one of accept and the three deny levels; each stays until the done; ``gw_resume_o`` a
-  single pulse per engagement, only while ``gw_held_i``; hold high in every state but PIdle.
+  single pulse per engagement, only while ``gw_wait_resume_i``; hold high in every state but PIdle.
 * Cluster quiesce four-phase order; ``want`` only while sleeping.
 * Each clock gate's latched enable is stable while its clock is high (sampled at both clock
   edges).

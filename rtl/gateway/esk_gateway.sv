@@ -37,7 +37,7 @@ module esk_gateway #(
     // Wired inputs, asynchronous: irq_i[k] is source k + 1
     input  logic             [NumSources-1:0] irq_i,
     // APLIC (fabric): registered source mode of the owner, and the pulse of a new mode or owner
-    input  esk_pkg::esk_sm_e                  src_mode_i       [NumSources:0],
+    input  esk_pkg::esk_sm_e                  src_mode_i         [NumSources:0],
     input  logic             [  NumSources:0] src_mode_chg_i,
     // APLIC (fabric): rectified input and rising rectified edge, combinational from flops
     output logic             [  NumSources:0] rect_level_o,
@@ -47,9 +47,15 @@ module esk_gateway #(
     input  logic                              aon_arm_i,
     input  logic                              aon_freeze_i,
     output logic                              aon_activity_o,
-    // Power controller, fabric domain: take the recorded events and resume; done pulse
+    // Power controller, always-on domain: next value of aon_activity_o (combinational, for the
+    // QACTIVE flop); the always-on slice records (from its state flop)
+    output logic                              aon_activity_next_o,
+    output logic                              aon_recording_o,
+    // Power controller, fabric domain: take the recorded events and resume; done pulse; the
+    // fabric detector is held and has not taken a resume yet (from its state flop)
     input  logic                              fab_resume_i,
-    output logic                              fab_resume_done_o
+    output logic                              fab_resume_done_o,
+    output logic                              fab_wait_resume_o
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -153,26 +159,29 @@ module esk_gateway #(
       .aon_armed_i      (fab_aon_armed),
       .aon_frozen_i     (fab_aon_frozen),
       .fab_resume_i     (fab_resume_i),
-      .fab_resume_done_o(fab_resume_done_o)
+      .fab_resume_done_o(fab_resume_done_o),
+      .fab_wait_resume_o(fab_wait_resume_o)
   );
 
   esk_gateway_aon #(
       .Cfg(Cfg)
   ) i_aon (
-      .clk_i        (clk_aon_i),
-      .rst_ni       (rst_aon_ni),
-      .irq_sync_i   (aon_irq_sync),
-      .fab_sample_i (aon_fab_sample),
-      .fab_active_i (aon_fab_active),
-      .fab_held_i   (aon_fab_held),
-      .arm_i        (aon_arm_i),
-      .freeze_i     (aon_freeze_i),
-      .activity_o   (aon_activity_o),
-      .aon_sample_o (aon_sample),
-      .aon_cnt_one_o(aon_cnt_one),
-      .aon_cnt_two_o(aon_cnt_two),
-      .armed_o      (aon_armed),
-      .frozen_o     (aon_frozen)
+      .clk_i          (clk_aon_i),
+      .rst_ni         (rst_aon_ni),
+      .irq_sync_i     (aon_irq_sync),
+      .fab_sample_i   (aon_fab_sample),
+      .fab_active_i   (aon_fab_active),
+      .fab_held_i     (aon_fab_held),
+      .arm_i          (aon_arm_i),
+      .freeze_i       (aon_freeze_i),
+      .activity_o     (aon_activity_o),
+      .activity_next_o(aon_activity_next_o),
+      .recording_o    (aon_recording_o),
+      .aon_sample_o   (aon_sample),
+      .aon_cnt_one_o  (aon_cnt_one),
+      .aon_cnt_two_o  (aon_cnt_two),
+      .armed_o        (aon_armed),
+      .frozen_o       (aon_frozen)
   );
 
   assign rect_level_o = {fab_rect_level, 1'b0};
@@ -201,9 +210,11 @@ module esk_gateway #(
   end
   // Known outputs after reset.
   a_known_fab :
-  assert property (!$isunknown({rect_level_o, rect_rise_o, fab_resume_done_o}));
+  assert property (!$isunknown({rect_level_o, rect_rise_o, fab_resume_done_o, fab_wait_resume_o}));
   a_known_aon :
-  assert property (@(posedge clk_aon_i) disable iff (!rst_aon_ni) !$isunknown(aon_activity_o));
+  assert property (@(posedge clk_aon_i) disable iff (!rst_aon_ni) !$isunknown(
+      {aon_activity_o, aon_activity_next_o, aon_recording_o}
+  ));
 `endif
 
 endmodule

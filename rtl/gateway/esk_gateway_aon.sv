@@ -6,7 +6,8 @@
 // 0, 1, 2+ in thermometer code (cnt_one_q, cnt_two_q). The start (StStart) counts, besides the
 // first own transition, a difference between the fabric's frozen sample and the first own
 // sample taken after the hold. Frozen (freeze_i) it holds both; disarmed it clears the counts.
-// activity_o = registered OR over active sources of (count != 0 or a transition this cycle).
+// activity_o = registered OR over active sources of (count != 0 or a transition this cycle);
+// activity_next_o is its D input, for the power controller's QACTIVE flop.
 // Latency: an input edge captured at A1 and A2 (synchronizer) sets activity_o at A3. Recording
 // starts two cycles after the held flag arrives (StWait, StStart). The cycle in which freeze_i
 // is first seen still counts, so the last counted sample is two cycles older than that edge.
@@ -36,6 +37,10 @@ module esk_gateway_aon #(
     input  logic                  arm_i,
     input  logic                  freeze_i,
     output logic                  activity_o,
+    // Power controller: next value of activity_o (its QACTIVE flop takes it at the same edge);
+    // recording (StStart or StRecord), from the state flop
+    output logic                  activity_next_o,
+    output logic                  recording_o,
     // To the fabric slice, registered (read there through esk_sync)
     output logic [NumSources-1:0] aon_sample_o,
     output logic [NumSources-1:0] aon_cnt_one_o,
@@ -175,12 +180,14 @@ module esk_gateway_aon #(
     end
   end
 
-  assign activity_o    = activity_q;
-  assign aon_sample_o  = prev_q;
-  assign aon_cnt_one_o = cnt_one_q;
-  assign aon_cnt_two_o = cnt_two_q;
-  assign armed_o       = armed_q;
-  assign frozen_o      = frozen_q;
+  assign activity_o      = activity_q;
+  assign activity_next_o = activity_d;
+  assign recording_o     = (state_q == StStart) || (state_q == StRecord);
+  assign aon_sample_o    = prev_q;
+  assign aon_cnt_one_o   = cnt_one_q;
+  assign aon_cnt_two_o   = cnt_two_q;
+  assign armed_o         = armed_q;
+  assign frozen_o        = frozen_q;
 
   initial begin : p_param_check
     if (esk_pkg::cfg_error(Cfg) != "") begin
@@ -231,7 +238,9 @@ module esk_gateway_aon #(
   assert property (chk_wait_cycles <= 8);
   // Known outputs after reset.
   a_known :
-  assert property (!$isunknown({activity_o, aon_cnt_one_o, aon_cnt_two_o, armed_o, frozen_o}));
+  assert property (!$isunknown(
+      {activity_o, activity_next_o, recording_o, aon_cnt_one_o, aon_cnt_two_o, armed_o, frozen_o}
+  ));
   a_known_sample :
   assert property (state_q != StIdle |-> !$isunknown(aon_sample_o));
 `endif

@@ -50,7 +50,9 @@ module esk_gateway_fab #(
     input  logic                              aon_frozen_i,
     // Power controller: take the recorded events and resume; done pulse
     input  logic                              fab_resume_i,
-    output logic                              fab_resume_done_o
+    output logic                              fab_resume_done_o,
+    // Power controller: held and no resume taken yet (StHeld), from the state flop
+    output logic                              fab_wait_resume_o
 );
 
   typedef enum logic [1:0] {
@@ -210,6 +212,7 @@ module esk_gateway_fab #(
   assign fab_active_o      = active_q;
   assign fab_held_o        = held_q;
   assign fab_resume_done_o = done_q;
+  assign fab_wait_resume_o = state_q == StHeld;
 
   initial begin : p_param_check
     if (esk_pkg::cfg_error(Cfg) != "") begin
@@ -250,7 +253,15 @@ module esk_gateway_fab #(
   // Known outputs after reset.
   a_known :
   assert property (!$isunknown(
-      {rect_level_o, rect_rise_o, fab_sample_o, fab_active_o, fab_held_o, fab_resume_done_o}
+      {
+        rect_level_o,
+        rect_rise_o,
+        fab_sample_o,
+        fab_active_o,
+        fab_held_o,
+        fab_resume_done_o,
+        fab_wait_resume_o
+      }
   ));
 `endif
 

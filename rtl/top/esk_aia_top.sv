@@ -100,6 +100,10 @@ module esk_aia_top #(
 
   // The hart-domain resets are synchronized inside the CSR channel, per cluster.
 
+  // Light-idle gated clocks of the file bank and the MSI notifier (power controller).
+  logic clk_bank;
+  logic clk_notifier;
+
   // ---------------------------------------------------------------------------------------------
   // Inter-unit signals
   // ---------------------------------------------------------------------------------------------
@@ -161,7 +165,13 @@ module esk_aia_top #(
   logic [NumSources:0] src_mode_chg;
   logic [NumSources:0] rect_level;
   logic [NumSources:0] rect_rise;
-  logic aon_activity;
+  logic gw_arm;
+  logic gw_freeze;
+  logic gw_activity;
+  logic gw_activity_next;
+  logic gw_recording;
+  logic gw_resume;
+  logic gw_wait_resume;
 
   // APLIC and MSI notifier
   logic [NumSources:0] msi_pend[NumDomains];
@@ -237,7 +247,7 @@ module esk_aia_top #(
       .row_evt_t     (esk_row_evt_t),
       .rescan_req_t  (esk_rescan_req_t)
   ) i_file_bank (
-      .clk_i          (clk_fabric_i),
+      .clk_i          (clk_bank),
       .rst_ni         (rst_fabric_n),
       .set0_req_i     (ingress_set_req),
       .set0_valid_i   (ingress_set_valid),
@@ -357,20 +367,23 @@ module esk_aia_top #(
   esk_gateway #(
       .Cfg(Cfg)
   ) i_gateway (
-      .clk_i            (clk_fabric_i),
-      .rst_ni           (rst_fabric_n),
-      .clk_aon_i        (clk_aon_i),
-      .rst_aon_ni       (rst_aon_n),
-      .irq_i            (irq_i),
-      .src_mode_i       (src_mode),
-      .src_mode_chg_i   (src_mode_chg),
-      .rect_level_o     (rect_level),
-      .rect_rise_o      (rect_rise),
-      .aon_arm_i        (1'b0),
-      .aon_freeze_i     (1'b0),
-      .aon_activity_o   (aon_activity),
-      .fab_resume_i     (1'b0),
-      .fab_resume_done_o(gateway_resume_done)
+      .clk_i              (clk_fabric_i),
+      .rst_ni             (rst_fabric_n),
+      .clk_aon_i          (clk_aon_i),
+      .rst_aon_ni         (rst_aon_n),
+      .irq_i              (irq_i),
+      .src_mode_i         (src_mode),
+      .src_mode_chg_i     (src_mode_chg),
+      .rect_level_o       (rect_level),
+      .rect_rise_o        (rect_rise),
+      .aon_arm_i          (gw_arm),
+      .aon_freeze_i       (gw_freeze),
+      .aon_activity_o     (gw_activity),
+      .aon_activity_next_o(gw_activity_next),
+      .aon_recording_o    (gw_recording),
+      .fab_resume_i       (gw_resume),
+      .fab_resume_done_o  (gateway_resume_done),
+      .fab_wait_resume_o  (gw_wait_resume)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -427,7 +440,7 @@ module esk_aia_top #(
       .genmsi_req_t(esk_genmsi_req_t),
       .msg_t       (esk_msg_t)
   ) i_msi_notifier (
-      .clk_i             (clk_fabric_i),
+      .clk_i             (clk_notifier),
       .rst_ni            (rst_fabric_n),
       .msi_pend_i        (msi_pend),
       .tgt_rd_req_o      (tgt_rd_req),
@@ -501,33 +514,160 @@ module esk_aia_top #(
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Power and quiesce controller: not built yet. The Q-channel denies every quiesce request, the
-  // block stays active, and no wake request is raised. Each tie-off is a known issue.
+  // Power and quiesce controller and the control and status page
   // ---------------------------------------------------------------------------------------------
-  logic qreqn_aon;
+  localparam int unsigned NumClusters = Cfg.NumClusters;
 
-  esk_sync #(
-      .Width     (1),
-      .Stages    (2),
-      .ResetValue(1'b1)
-  ) i_sync_qreqn (
-      .clk_i (clk_aon_i),
-      .rst_ni(rst_aon_n),
-      .d_i   (qreqn_i),
-      .q_o   (qreqn_aon)
+  logic                                   light_idle_en;
+  logic                 [NumClusters-1:0] cluster_sleep;
+  logic                 [NumClusters-1:0] cluster_quiesce_req;
+  logic                 [NumClusters-1:0] cluster_quiesce_ack;
+  logic                 [NumClusters-1:0] cluster_clk;
+  logic                 [NumClusters-1:0] cluster_asleep;
+  logic                 [NumClusters-1:0] cluster_wake;
+  logic                 [NumClusters-1:0] cluster_pending;
+  logic                                   port_hold;
+  logic                                   imsic_req_pending;
+  logic                                   aplic_req_pending;
+  logic                 [   NumHarts-1:0] fab_sgeip;
+  esk_pkg::esk_qstate_e                   pwr_qstate;
+  logic                                   pwr_light_idle;
+  logic                                   pwr_denied;
+  esk_pkg::esk_qdeny_e                    pwr_deny_cause;
+  esk_csp_req_t                           csp_req;
+  logic                                   csp_req_valid;
+  esk_msi_err_t                           csp_msi_err;
+  esk_route_err_t                         csp_route_err;
+  logic                                   csp_req_ready;
+  esk_csp_rsp_t                           csp_rsp;
+  logic                                   csp_rsp_valid;
+  logic                 [           23:0] csp_msi_timeout;
+  logic                 [            2:0] csp_msi_awprot;
+  logic                 [            3:0] csp_msi_awcache;
+  logic                 [            3:0] csp_msi_awqos;
+
+  // Tie: the AXI register slices at the slave ports, which take the hold and report a new AW or
+  // AR waiting at a held port, are not in place yet: the hold is unused and req_pending is the
+  // raw AW or AR valid of the port (power controller unit page, "Known limits").
+  assign imsic_req_pending   = imsic_axi_req_i.aw_valid || imsic_axi_req_i.ar_valid;
+  assign aplic_req_pending   = aplic_axi_req_i.aw_valid || aplic_axi_req_i.ar_valid;
+
+  // Tie: the CSR channel does not export the cluster quiesce handshake and SGEIP in the fabric
+  // domain yet. Until it does, the acknowledge follows the request once the cluster's crossings
+  // are idle (no drain of a taken claim, no reset of the halves), and the guest lines take no
+  // part in the wake rule.
+  assign cluster_quiesce_ack = cluster_quiesce_req & cluster_idle;
+  assign fab_sgeip           = '0;
+
+  // Tie: the page port is not steered from the APLIC slave yet, and the error and route records
+  // are not driven by the AXI master and the notifier yet.
+  assign csp_req             = '0;
+  assign csp_req_valid       = 1'b0;
+  assign csp_msi_err         = '0;
+  assign csp_route_err       = '0;
+
+  esk_power #(
+      .Cfg(Cfg)
+  ) i_power (
+      .clk_fabric_i         (clk_fabric_i),
+      .rst_fabric_ni        (rst_fabric_n),
+      .clk_aon_i            (clk_aon_i),
+      .rst_aon_ni           (rst_aon_n),
+      .test_en_i            (test_en_i),
+      .qreqn_i              (qreqn_i),
+      .qacceptn_o           (qacceptn_o),
+      .qdeny_o              (qdeny_o),
+      .qactive_o            (qactive_o),
+      .wake_req_o           (wake_req_o),
+      .wake_ack_i           (wake_ack_i),
+      .imsic_axi_valid_i    ({imsic_axi_req_i.ar_valid, imsic_axi_req_i.aw_valid}),
+      .aplic_axi_valid_i    ({aplic_axi_req_i.ar_valid, aplic_axi_req_i.aw_valid}),
+      .hart_req_valid_i     (hart_csr_req_valid_i),
+      .gw_arm_o             (gw_arm),
+      .gw_freeze_o          (gw_freeze),
+      .gw_activity_next_i   (gw_activity_next),
+      .gw_recording_i       (gw_recording),
+      .gw_resume_o          (gw_resume),
+      .gw_wait_resume_i     (gw_wait_resume),
+      .gw_resume_done_i     (gateway_resume_done),
+      .ingress_idle_i       (ingress_idle),
+      .aplic_idle_i         (aplic_idle),
+      .notifier_idle_i      (notifier_idle),
+      .router_idle_i        (router_idle),
+      .msi_master_idle_i    (msi_master_idle),
+      .bank_idle_i          (bank_idle),
+      .top_idle_i           (top_idle),
+      // Tie: the IDCs are not built; nothing of theirs can be busy.
+      .idc_idle_i           (1'b1),
+      .cluster_idle_i       (cluster_idle),
+      .hold_o               (port_hold),
+      .imsic_req_pending_i  (imsic_req_pending),
+      .aplic_req_pending_i  (aplic_req_pending),
+      // Tie: the file bank, the notifier and the CSR channel do not drive clk_req yet; their
+      // gates stay open.
+      .bank_clk_req_i       (1'b1),
+      .notifier_clk_req_i   (1'b1),
+      .cluster_clk_req_i    ({NumClusters{1'b1}}),
+      .clk_bank_o           (clk_bank),
+      .clk_notifier_o       (clk_notifier),
+      .clk_cluster_o        (cluster_clk),
+      .light_idle_en_i      (light_idle_en),
+      .sleep_i              (cluster_sleep),
+      .cluster_quiesce_req_o(cluster_quiesce_req),
+      .cluster_quiesce_ack_i(cluster_quiesce_ack),
+      .fab_meip_i           (fab_meip),
+      .fab_seip_i           (fab_seip),
+      .fab_sgeip_i          (fab_sgeip),
+      .pwr_qstate_o         (pwr_qstate),
+      .pwr_light_idle_o     (pwr_light_idle),
+      .pwr_denied_o         (pwr_denied),
+      .pwr_deny_cause_o     (pwr_deny_cause),
+      .cl_asleep_o          (cluster_asleep),
+      .cl_wake_o            (cluster_wake),
+      .cl_pending_o         (cluster_pending)
   );
 
-  assign qacceptn_o = 1'b1;
-  assign qdeny_o    = ~qreqn_aon;
-  assign qactive_o  = 1'b1;
-  assign wake_req_o = '0;
+  esk_csp #(
+      .Cfg        (Cfg),
+      .csp_req_t  (esk_csp_req_t),
+      .csp_rsp_t  (esk_csp_rsp_t),
+      .msi_err_t  (esk_msi_err_t),
+      .route_err_t(esk_route_err_t)
+  ) i_csp (
+      .clk_i             (clk_fabric_i),
+      .rst_ni            (rst_fabric_n),
+      .req_i             (csp_req),
+      .req_valid_i       (csp_req_valid),
+      .req_ready_o       (csp_req_ready),
+      .rsp_o             (csp_rsp),
+      .rsp_valid_o       (csp_rsp_valid),
+      .pwr_qstate_i      (pwr_qstate),
+      .pwr_light_idle_i  (pwr_light_idle),
+      .pwr_denied_i      (pwr_denied),
+      .pwr_deny_cause_i  (pwr_deny_cause),
+      .light_idle_en_o   (light_idle_en),
+      .sleep_o           (cluster_sleep),
+      .cl_asleep_i       (cluster_asleep),
+      .cl_wake_i         (cluster_wake),
+      .cl_pending_i      (cluster_pending),
+      .msi_err_valid_i   (1'b0),
+      .msi_err_i         (csp_msi_err),
+      .route_err_valid_i (1'b0),
+      .route_err_i       (csp_route_err),
+      .msi_timeout_o     (csp_msi_timeout),
+      .msi_axattr_prot_o (csp_msi_awprot),
+      .msi_axattr_cache_o(csp_msi_awcache),
+      .msi_axattr_qos_o  (csp_msi_awqos)
+  );
 
-  // Status signals for the power controller, unused until it exists.
-  logic unused_status;
-  assign unused_status = ^{ingress_idle, bank_init_done, bank_idle, top_idle, cluster_idle,
-                           aon_activity, aplic_init_done, aplic_idle, notifier_idle,
-                           router_idle, msi_master_idle, gateway_resume_done,
-                           wake_ack_i, test_en_i};
+  // Unused until their consumers exist: the port hold (register slices), the clusters' gated
+  // clocks (CSR channel), the page's answer (APLIC slave) and its MSI write attributes and
+  // timeout (AXI master), the gateway's registered activity (its own testbench reads it), the
+  // reset-sweep flags (status only).
+  logic unused_power;
+  assign unused_power = ^{port_hold, cluster_clk, csp_req_ready, csp_rsp, csp_rsp_valid,
+                          csp_msi_timeout, csp_msi_awprot, csp_msi_awcache, csp_msi_awqos,
+                          gw_activity, bank_init_done, aplic_init_done};
 
   // A write error on the MSI manager port drops that message (AXI MSI master unit page); no
   // status register records it yet.

@@ -99,20 +99,23 @@ module tb_esk_gateway;
   esk_gateway #(
       .Cfg(Cfg)
   ) i_dut (
-      .clk_i            (clk_fab),
-      .rst_ni           (rst_fab_n),
-      .clk_aon_i        (clk_aon),
-      .rst_aon_ni       (rst_aon_n),
-      .irq_i            (irq),
-      .src_mode_i       (src_mode),
-      .src_mode_chg_i   (src_mode_chg),
-      .rect_level_o     (rect_level),
-      .rect_rise_o      (rect_rise),
-      .aon_arm_i        (aon_arm),
-      .aon_freeze_i     (aon_freeze),
-      .aon_activity_o   (aon_activity),
-      .fab_resume_i     (fab_resume),
-      .fab_resume_done_o(fab_resume_done)
+      .clk_i              (clk_fab),
+      .rst_ni             (rst_fab_n),
+      .clk_aon_i          (clk_aon),
+      .rst_aon_ni         (rst_aon_n),
+      .irq_i              (irq),
+      .src_mode_i         (src_mode),
+      .src_mode_chg_i     (src_mode_chg),
+      .rect_level_o       (rect_level),
+      .rect_rise_o        (rect_rise),
+      .aon_arm_i          (aon_arm),
+      .aon_freeze_i       (aon_freeze),
+      .aon_activity_o     (aon_activity),
+      .aon_activity_next_o(),
+      .aon_recording_o    (),
+      .fab_resume_i       (fab_resume),
+      .fab_resume_done_o  (fab_resume_done),
+      .fab_wait_resume_o  ()
   );
 
   // -----------------------------------------------------------------------------------------------
