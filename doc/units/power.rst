@@ -463,8 +463,9 @@ Fabric (``esk_power_fab``, ``esk_power_cluster``, ``esk_power``):
 Verification status
 -------------------
 
-Tests are written from this page by others. The top-level testbench holds ``qreqn_i`` high and
-never writes the control and status page (whose port is not yet connected to the APLIC slave in
-the top level), so the tests of the project's list reach Q_RUN, the QACTIVE terms, the clock
-gates (open: every unit's ``clk_req`` is tied high until the units drive it) and nothing else of
-this unit.
+No committed test checks this unit yet: the Q-channel and wake agents, the reference model's
+power states and the directed tests are to be written from this page. The top-level tests of the
+project's list hold ``qreqn_i`` high, leave ``wake_ack_i`` low and never access the control and
+status page (its port is tied off at the top level), so they reach Q_RUN, the QACTIVE terms and
+the clock gates (open, since every unit's ``clk_req`` is tied high at the top level) and nothing
+else of this unit; the assertions above run in every simulation that includes it.
