@@ -455,8 +455,8 @@ Fabric (``esk_power_fab``, ``esk_power_cluster``, ``esk_power``):
 * At most one of accept and the three deny levels; each stays until the done; ``gw_resume_o`` a
   single pulse per engagement, only while ``gw_wait_resume_i``; hold high in every state but PIdle.
 * Cluster quiesce four-phase order; ``want`` only while sleeping.
-* Each clock gate's latched enable is stable while its clock is high (sampled at both clock
-  edges).
+* Each clock gate's latched enable is stable while its clock is high (checked at every change
+  of the latched enable: the ungated clock is then low).
 * Known outputs after reset.
 
 
