@@ -86,6 +86,44 @@ test               stimulus
                    message in flight
 =================  ================================================================================
 
+Power tests (``dv/tests/esk_test_pwr_*.svh``) use three more agents: the Q-channel agent
+(``dv/agents/qchannel``: the SoC's controller, with random request timing, and a monitor that
+checks every change against the Q-channel state diagram), the clock controller
+(``dv/agents/clock``: it stops the block's fabric clock in Q_STOPPED and restarts it on QACTIVE,
+and stops a cluster's hart clock) and the wake responder (``dv/agents/wake``: each cluster's power
+controller, with random acknowledge delay, clusters that power down with their reset held and
+come back). The AXI ports, the wires and the watchdog run on the free-running fabric clock, the
+block on the gated one. The checkers ``dv/assertions/esk_pwr_checker.sv`` (Q-channel rules, wake
+four-phase order, no AW or AR handshake in Q_STOPPED) and ``esk_clk_gate_checker.sv`` (latched
+enable stable while the clock is high, no cut pulse) are bound to the block and to every clock
+gate in every top-level run. While the fabric clock is stopped the scoreboard's line checks are
+held and reopen from the model after the exit.
+
+====================  =============================================================================
+test                  stimulus and oracle
+====================  =============================================================================
+``pwr_qch``           each Q-channel transition: accept with the clock running and stopped, deny by
+                      the quiesce timeout (a B held back); bounds on the answer and the exit,
+                      QACTIVE low when idle
+``pwr_deny``          requests raced by a wired edge, an MSI, an APLIC read and a CSR stream at
+                      0..6 always-on cycles after QREQn: at least one deny per kind, an edge not
+                      denied is delivered or raises QACTIVE, nothing lost
+``pwr_edge``          a wired edge in each always-on cycle from 5 before to 5 after the accept;
+                      deep idle to QACTIVE (``PERF pwr_qactive_edge``, target 3 always-on cycles)
+``pwr_burst``         QREQn in each beat of an 8-beat APLIC write and read burst and of a stream of
+                      8 MSIs: an accept only after the whole burst or stream was answered
+``pwr_deep_wired``    deep idle entered and left under random wired edges and CSR reads, the agent
+                      requesting at random; every interrupt claimed at the end against the model
+``pwr_deep``          the same with MSIs at random times, also while the block is in Q_STOPPED
+``pwr_wake``          cluster sleep through the page, power-down, wake on an MSI, one wake per
+                      sleep period, a wake for an interrupt pending at sleep, a wake from deep idle
+                      (``PERF pwr_wake_msi``, budget 6 F + 4 A)
+``pwr_claim_reset``   a cluster reset 0..23 hart cycles into a claim: the identity claimed once if
+                      the answer was taken, pending again otherwise
+``pwr_random``        the traffic of ``pwr_deep`` with Q-channel requests and cluster sleep,
+                      power-down and wake periods mixed in
+====================  =============================================================================
+
 Performance
 ===========
 
@@ -106,12 +144,22 @@ drop relative to scan and commit, and the phase of a configuration write relativ
 flight. ``random`` reaches the configuration-write phases but not the claim/set offsets nor the
 level-drop phases other than idle; those are reached only by their directed tests.
 
+``dv/coverage/esk_pwr_coverage.svh``, sampled by the Q-channel monitor, the wake responder and
+the block's fabric clock: every Q-channel state and transition, accept and deny by the recorded
+denial cause, QACTIVE rises by state, each light-idle clock gate closing (file bank, notifier,
+cluster) in and out of Q_RUN, each entry into Q_STOPPED by clock stopped and each gate's state,
+and cluster sleep, wake and power-down crossed with a claim in flight. The gate bins stay empty
+while the units' clock requests are tied high at the top level, and the cluster bins while the
+page is not reachable (README, known issues).
+
 Not covered yet
 ===============
 
-* The power and quiesce controller does not exist: no Q-channel or wake agent, no power-state
-  cover points, and no test of "QREQn arriving mid-burst while a wake races in" or "a cluster
-  powering down with a claim crossing".
+* Power: the denial cause and the other page registers (pwrstatus, pwrctrl, clctrl, clstatus)
+  are not read by any test yet; the tests that need the page (``pwr_wake``, ``pwr_random``), the
+  port hold (``pwr_deep``) or the CSR channel's cluster quiesce (``pwr_claim_reset``) fail in
+  the known way listed in the README. The reference model has no power states: the power
+  oracles are port-level, from the power controller unit page.
 * Direct delivery mode (the IDCs) does not exist; domains are tested in MSI mode only.
 * The MSI manager port's responder answers OKAY only; error responses there are not tested.
 * Line, branch and toggle coverage of the RTL are not collected by ``make test``; the covergroup

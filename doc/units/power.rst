@@ -463,9 +463,14 @@ Fabric (``esk_power_fab``, ``esk_power_cluster``, ``esk_power``):
 Verification status
 -------------------
 
-No committed test checks this unit yet: the Q-channel and wake agents, the reference model's
-power states and the directed tests are to be written from this page. The top-level tests of the
-project's list hold ``qreqn_i`` high, leave ``wake_ack_i`` low and never access the control and
-status page (its port is tied off at the top level), so they reach Q_RUN, the QACTIVE terms and
-the clock gates (open, since every unit's ``clk_req`` is tied high at the top level) and nothing
-else of this unit; the assertions above run in every simulation that includes it.
+The top-level power tests of the test plan (``pwr_qch``, ``pwr_deny``, ``pwr_edge``,
+``pwr_burst``, ``pwr_deep_wired``, ``pwr_deep``, ``pwr_wake``, ``pwr_claim_reset``,
+``pwr_random``) are written from this page with the Q-channel agent, the clock controller and the
+wake responder; the bound checkers of ``dv/assertions`` run in every top-level simulation. Run at
+bring-up: every Q-channel transition, accept and deny by the timeout, by a wired edge, by an MSI,
+an APLIC access and a CSR stream, a wired edge in each always-on cycle around the accept, QREQn in
+each beat of a burst and of an MSI stream, deep idle under wired and CSR traffic, and the deep
+idle to QACTIVE figure (3 always-on cycles) pass. The cluster sleep and wake tests need the
+page's bus port, the tests with MSIs in Q_STOPPED the port hold, and the claim across a cluster
+reset the CSR channel's cluster quiesce: they fail as the README's known issues say. The light-idle
+gates are never closed while the units' clock requests are tied high.

@@ -74,6 +74,12 @@ package esk_dv_pkg;
   `include "esk_coverage.svh"
   `include "esk_race_monitor.svh"
   `include "esk_rst_driver.svh"
+  `include "esk_clk_ctrl.svh"
+  `include "esk_pwr_coverage.svh"
+  `include "esk_qch_monitor.svh"
+  `include "esk_qch_driver.svh"
+  `include "esk_qch_agent.svh"
+  `include "esk_wake_responder.svh"
   `include "esk_scoreboard.svh"
   `include "esk_env.svh"
 

@@ -20,15 +20,15 @@ class esk_env;
   virtual esk_axi_if   aplic_vif;
   virtual esk_axi_if   msi_vif;
   virtual esk_wires_if wires_vif;
-  virtual esk_csr_if   csr_vifs  [];
-  virtual esk_lines_if lines_vifs[];
+  virtual esk_csr_if   csr_vifs      [];
+  virtual esk_lines_if lines_vifs    [];
   virtual esk_probe_if probe_vif;
   virtual esk_rst_if   rst_vif;
 
   esk_axi_mgr_agent    imsic;
   esk_axi_mgr_agent    aplic;
   esk_axi_sub_agent    msi;
-  esk_csr_agent        csr       [];
+  esk_csr_agent        csr           [];
   esk_wires_driver     wires;
   esk_wires_monitor    wires_mon;
   esk_lines_monitor    lines;
@@ -39,6 +39,17 @@ class esk_env;
   // While set, the stimulus methods (axi, axi_send, csr_access, the wire methods) return at once
   // without driving anything: stimulus processes run out while the block is reset under them.
   bit                  stim_off;
+
+  // Power: the clock controller, the Q-channel agent, the wake responder and their coverage.
+  virtual esk_clk_if   clk_vif;
+  virtual esk_qch_if   qch_vif;
+  virtual esk_wake_if  wake_vif;
+  virtual esk_pwr_if   pwr_probe_vif;
+  longint unsigned     aon_ps;
+  esk_clk_ctrl         clk;
+  esk_qch_agent        qch;
+  esk_wake_responder   wake;
+  esk_pwr_coverage     pwr_cov;
 
   function new(esk_pkg::esk_cfg_t cfg_in, longint unsigned fabric_ps_in,
                longint unsigned hart_ps_in);
@@ -67,6 +78,16 @@ class esk_env;
 
   function void set_rst_vif(virtual esk_rst_if vif);
     rst_vif = vif;
+  endfunction
+
+  function void set_pwr_vifs(virtual esk_clk_if clk_in, virtual esk_qch_if qch_in,
+                             virtual esk_wake_if wake_in, virtual esk_pwr_if probe_in,
+                             longint unsigned aon_ps_in);
+    clk_vif       = clk_in;
+    qch_vif       = qch_in;
+    wake_vif      = wake_in;
+    pwr_probe_vif = probe_in;
+    aon_ps        = aon_ps_in;
   endfunction
 
   function void set_hart_vifs(int unsigned hart, virtual esk_csr_if csr_in,
@@ -102,6 +123,16 @@ class esk_env;
     wires_mon.add_subscriber(cov);
     wires_mon.add_subscriber(sb);
     lines.add_subscriber(sb);
+    clk     = new(clk_vif, cfg.NumClusters);
+    pwr_cov = new(pwr_probe_vif, cfg.NumClusters, cfg.HartsPerCluster);
+    pwr_cov.set_csr(csr);
+    qch = new(qch_vif, clk, int'(aon_ps));
+    qch.mon.set_coverage(pwr_cov);
+    qch.mon.add_subscriber(sb);
+    wake = new(wake_vif, rst_vif, clk, cfg.NumClusters, cfg.HartsPerCluster, int'(aon_ps),
+               int'(hart_ps));
+    wake.set_coverage(pwr_cov);
+    wake.add_subscriber(sb);
   endfunction
 
   // Drives every input to its idle value and starts every process.
@@ -115,6 +146,10 @@ class esk_env;
     race.start();
     rst.start();
     foreach (csr[h]) csr[h].start();
+    clk.start();
+    qch.start();
+    wake.start();
+    pwr_cov.start();
   endtask
 
   // Waits until every reset is released, then arms the line checks.

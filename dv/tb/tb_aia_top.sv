@@ -14,8 +14,12 @@
 // Watchdog: the test's limit in fabric cycles (+watchdog_cycles=<n> overrides it); reaching it
 // fails the test.
 // Result: the last line is PASS, or FAIL: reason with a non-zero exit ($fatal).
-// Unused ports: the Q-channel request is held high (run) and the wake acknowledges low, since
-// no agent drives them yet; scan test mode is off.
+// Power: the Q-channel agent drives qreqn_i and the wake responder wake_ack_i; the clock
+// controller (esk_clk_if) stops the block's fabric clock (in Q_STOPPED) and each cluster's hart
+// clock (a cluster powered down). The AXI ports, the wires and the watchdog run on the
+// free-running fabric clock, the block on the gated one (the same edges while it runs). The
+// power checkers of dv/assertions are bound to the block and to every clock gate. Scan test
+// mode is off.
 `include "esk_cfg_default.svh"
 
 module tb_aia_top;
@@ -35,7 +39,8 @@ module tb_aia_top;
   // -----------------------------------------------------------------------------------------------
   // Clocks and resets
   // -----------------------------------------------------------------------------------------------
-  logic                   clk_fabric;
+  logic                   clk_fabric_free;  // free-running: ports, wires, watchdog
+  logic                   clk_fabric;  // the block's fabric clock (esk_clk_if.fabric_en)
   logic                   clk_aon;
   logic [NumClusters-1:0] clk_hart;
   logic                   rst_fabric_n;
@@ -47,6 +52,12 @@ module tb_aia_top;
   logic [NumClusters-1:0] por_hart_n;
 
   esk_rst_if i_rst_if ();
+  esk_clk_if i_clk_if ();
+
+  initial begin : p_clk_if_init
+    i_clk_if.fabric_en = 1'b1;
+    i_clk_if.hart_en   = '1;
+  end
 
   initial begin : p_rst_if_init
     i_rst_if.fabric_n = 1'b1;
@@ -72,11 +83,15 @@ module tb_aia_top;
     end
   end
 
+  // The block's clock follows the free-running one while its enable, taken while both are low,
+  // is high: it stops and starts with whole pulses.
   initial begin : p_clk_fabric
-    clk_fabric = 1'b0;
+    clk_fabric_free = 1'b0;
+    clk_fabric      = 1'b0;
     forever begin
       #(FabricPs / 2);
-      clk_fabric = ~clk_fabric;
+      clk_fabric_free = ~clk_fabric_free;
+      clk_fabric      = clk_fabric_free & (i_clk_if.fabric_en !== 1'b0);
     end
   end
 
@@ -118,7 +133,7 @@ module tb_aia_top;
       #($urandom_range(hart_ps - 1));
       forever begin
         #(lo);
-        clk_hart[c] = 1'b1;
+        clk_hart[c] = (i_clk_if.hart_en[c] !== 1'b0);
         #(hi);
         clk_hart[c] = 1'b0;
       end
@@ -137,22 +152,22 @@ module tb_aia_top;
   // Interfaces
   // -----------------------------------------------------------------------------------------------
   esk_axi_if i_imsic_if (
-      .clk_i (clk_fabric),
+      .clk_i (clk_fabric_free),
       .rst_ni(rst_fabric_n)
   );
 
   esk_axi_if i_aplic_if (
-      .clk_i (clk_fabric),
+      .clk_i (clk_fabric_free),
       .rst_ni(rst_fabric_n)
   );
 
   esk_axi_if i_msi_if (
-      .clk_i (clk_fabric),
+      .clk_i (clk_fabric_free),
       .rst_ni(rst_fabric_n)
   );
 
   esk_wires_if i_wires_if (
-      .clk_fabric_i(clk_fabric),
+      .clk_fabric_i(clk_fabric_free),
       .clk_aon_i   (clk_aon)
   );
 
@@ -257,12 +272,27 @@ module tb_aia_top;
     end
   end
 
+  // Q-channel, wake pairs and the power probe (coverage only)
+  esk_qch_if i_qch_if (
+      .clk_aon_i (clk_aon),
+      .rst_aon_ni(rst_aon_n)
+  );
+
+  esk_wake_if i_wake_if (.clk_aon_i(clk_aon));
+
+  esk_pwr_if i_pwr_probe_if (.clk_i(clk_fabric));
+
+  assign i_pwr_probe_if.cause         = i_dut.i_power.aon_cause;
+  assign i_pwr_probe_if.light_idle_en = i_dut.light_idle_en;
+  assign i_pwr_probe_if.bank_en       = i_dut.i_power.bank_en;
+  assign i_pwr_probe_if.notifier_en   = i_dut.i_power.notifier_en;
+  assign i_pwr_probe_if.cluster_en    = esk_pkg::MaxHarts'(i_dut.i_power.cluster_en);
+  assign i_pwr_probe_if.asleep        = esk_pkg::MaxHarts'(i_dut.cluster_asleep);
+  assign i_pwr_probe_if.quiesce_req   = esk_pkg::MaxHarts'(i_dut.cluster_quiesce_req);
+
   // -----------------------------------------------------------------------------------------------
   // The design
   // -----------------------------------------------------------------------------------------------
-  logic                   qacceptn;
-  logic                   qdeny;
-  logic                   qactive;
   logic [NumClusters-1:0] wake_req;
 
   esk_aia_top #(
@@ -292,17 +322,41 @@ module tb_aia_top;
       .hart_seip_o         (hart_seip),
       .hart_geip_o         (hart_geip),
       .hart_sgeip_o        (hart_sgeip),
-      .qreqn_i             (1'b1),
-      .qacceptn_o          (qacceptn),
-      .qdeny_o             (qdeny),
-      .qactive_o           (qactive),
+      .qreqn_i             (i_qch_if.qreqn),
+      .qacceptn_o          (i_qch_if.qacceptn),
+      .qdeny_o             (i_qch_if.qdeny),
+      .qactive_o           (i_qch_if.qactive),
       .wake_req_o          (wake_req),
-      .wake_ack_i          ('0)
+      .wake_ack_i          (i_wake_if.wake_ack[NumClusters-1:0])
   );
 
-  // The Q-channel and wake outputs have no agent yet.
-  logic unused_power;
-  assign unused_power = ^{qacceptn, qdeny, qactive, wake_req};
+  assign i_wake_if.wake_req = esk_pkg::MaxHarts'(wake_req);
+
+  // Power checkers of dv/assertions, beside the design's own assertions.
+  bind esk_aia_top esk_pwr_checker #(
+      .NumClusters(Cfg.NumClusters)
+  ) i_pwr_checker (
+      .clk_aon_i(clk_aon_i),
+      .rst_aon_ni(rst_aon_n),
+      .clk_fabric_i(clk_fabric_i),
+      .rst_fabric_ni(rst_fabric_n),
+      .qreqn_i(qreqn_i),
+      .qacceptn_i(qacceptn_o),
+      .qdeny_i(qdeny_o),
+      .qactive_i(qactive_o),
+      .wake_req_i(wake_req_o),
+      .wake_ack_i(wake_ack_i),
+      .imsic_req_hs_i((imsic_axi_req_i.aw_valid && imsic_axi_rsp_o.aw_ready) ||
+                      (imsic_axi_req_i.ar_valid && imsic_axi_rsp_o.ar_ready)),
+      .aplic_req_hs_i((aplic_axi_req_i.aw_valid && aplic_axi_rsp_o.aw_ready) ||
+                      (aplic_axi_req_i.ar_valid && aplic_axi_rsp_o.ar_ready))
+  );
+
+  bind esk_clk_gate esk_clk_gate_checker i_clk_gate_checker (
+      .clk_i       (clk_i),
+      .clk_o       (clk_o),
+      .en_latched_i(en_latched)
+  );
 
   // -----------------------------------------------------------------------------------------------
   // Watchdog
@@ -317,7 +371,7 @@ module tb_aia_top;
 
   esk_dv_pkg::esk_env env_h;  // the environment, for the watchdog's report
 
-  always @(posedge clk_fabric) begin : p_watchdog
+  always @(posedge clk_fabric_free) begin : p_watchdog
     cycles <= cycles + 1;
     if (cycles >= watchdog_limit) begin
       if (env_h != null) env_h.report_hang();
@@ -349,6 +403,7 @@ module tb_aia_top;
     env.set_wires_vif(i_wires_if);
     env.set_probe_vif(i_probe_if);
     env.set_rst_vif(i_rst_if);
+    env.set_pwr_vifs(i_clk_if, i_qch_if, i_wake_if, i_pwr_probe_if, longint'(AonPs));
     for (int unsigned h = 0; h < NumHarts; h++) env.set_hart_vifs(h, csr_vifs[h], lines_vifs[h]);
     env.build();
     env_h = env;

@@ -3,7 +3,9 @@
 // choice of a test by name (the testbench's +TEST=<name>).
 //
 // Tests: smoke, aplic_regs, errors, src_modes, delegation, random, and the corner cases
-// claim_race, level_drop and cfg_race, and reset_traffic (see each file's header).
+// claim_race, level_drop and cfg_race, and reset_traffic; the power tests pwr_qch, pwr_deny,
+// pwr_edge, pwr_burst, pwr_deep (and pwr_deep_wired, the same without MSIs), pwr_wake,
+// pwr_claim_reset and pwr_random (see each file's header).
 // Timing: each test runs in the testbench's main process until its verdict.
 package esk_dv_test_pkg;
 
@@ -20,19 +22,36 @@ package esk_dv_test_pkg;
   `include "esk_test_level_drop.svh"
   `include "esk_test_cfg_race.svh"
   `include "esk_test_reset_traffic.svh"
+  `include "esk_test_pwr_base.svh"
+  `include "esk_test_pwr_qch.svh"
+  `include "esk_test_pwr_deny.svh"
+  `include "esk_test_pwr_edge.svh"
+  `include "esk_test_pwr_burst.svh"
+  `include "esk_test_pwr_deep.svh"
+  `include "esk_test_pwr_wake.svh"
+  `include "esk_test_pwr_claim_reset.svh"
+  `include "esk_test_pwr_random.svh"
 
   // The test named name, or null when there is none.
   function automatic esk_test_base make_test(string name, esk_env env);
-    esk_test_smoke         t_smoke;
-    esk_test_aplic_regs    t_aplic_regs;
-    esk_test_errors        t_errors;
-    esk_test_src_modes     t_src_modes;
-    esk_test_delegation    t_delegation;
-    esk_test_random        t_random;
-    esk_test_claim_race    t_claim_race;
-    esk_test_level_drop    t_level_drop;
-    esk_test_cfg_race      t_cfg_race;
-    esk_test_reset_traffic t_reset_traffic;
+    esk_test_smoke           t_smoke;
+    esk_test_aplic_regs      t_aplic_regs;
+    esk_test_errors          t_errors;
+    esk_test_src_modes       t_src_modes;
+    esk_test_delegation      t_delegation;
+    esk_test_random          t_random;
+    esk_test_claim_race      t_claim_race;
+    esk_test_level_drop      t_level_drop;
+    esk_test_cfg_race        t_cfg_race;
+    esk_test_reset_traffic   t_reset_traffic;
+    esk_test_pwr_qch         t_pwr_qch;
+    esk_test_pwr_deny        t_pwr_deny;
+    esk_test_pwr_edge        t_pwr_edge;
+    esk_test_pwr_burst       t_pwr_burst;
+    esk_test_pwr_deep        t_pwr_deep;
+    esk_test_pwr_wake        t_pwr_wake;
+    esk_test_pwr_claim_reset t_pwr_claim_reset;
+    esk_test_pwr_random      t_pwr_random;
     case (name)
       "smoke": begin
         t_smoke = new(env);
@@ -73,6 +92,42 @@ package esk_dv_test_pkg;
       "reset_traffic": begin
         t_reset_traffic = new(env);
         return t_reset_traffic;
+      end
+      "pwr_qch": begin
+        t_pwr_qch = new(env);
+        return t_pwr_qch;
+      end
+      "pwr_deny": begin
+        t_pwr_deny = new(env);
+        return t_pwr_deny;
+      end
+      "pwr_edge": begin
+        t_pwr_edge = new(env);
+        return t_pwr_edge;
+      end
+      "pwr_burst": begin
+        t_pwr_burst = new(env);
+        return t_pwr_burst;
+      end
+      "pwr_deep": begin
+        t_pwr_deep = new(env);
+        return t_pwr_deep;
+      end
+      "pwr_wake": begin
+        t_pwr_wake = new(env);
+        return t_pwr_wake;
+      end
+      "pwr_claim_reset": begin
+        t_pwr_claim_reset = new(env);
+        return t_pwr_claim_reset;
+      end
+      "pwr_random": begin
+        t_pwr_random = new(env);
+        return t_pwr_random;
+      end
+      "pwr_deep_wired": begin
+        t_pwr_deep = new(env, "pwr_deep_wired");
+        return t_pwr_deep;
       end
       default: return null;
     endcase

@@ -1,0 +1,205 @@
+// esk_pwr_coverage: functional coverage of the power states (power and quiesce controller).
+//
+// Function: covergroups of
+//   cg_qstate     every Q-channel state entered (esk_qch_monitor);
+//   cg_qtrans     every transition of the Q-channel state diagram;
+//   cg_answer     each answer (accept, deny) with the denial cause the always-on half recorded
+//                 (QDenyNone for an accept);
+//   cg_qactive    each rise of QACTIVE by the Q-channel state it rose in;
+//   cg_gate       each closing of a light-idle clock gate by unit (file bank, notifier, cluster)
+//                 and whether the Q-channel was in Q_RUN;
+//   cg_deep       each entry into Q_STOPPED by whether the fabric clock was then stopped and by
+//                 the state of each unit's clock gate (open or closed) at the entry;
+//   cg_cluster    each cluster sleep (ASLEEP rising), wake (wake request rising) and power-down
+//                 crossed with a claim of a hart of the cluster in flight at the CSR port.
+// The cause and the gate enables are read through esk_pwr_if (coverage only).
+// Coverage is read from the Verilator coverage database (verilator_coverage), not from
+// get_coverage().
+// Timing: cg_gate and the ASLEEP rises are sampled at the block's fabric clock; the others at
+// the monitors' events.
+class esk_pwr_coverage;
+
+  typedef enum int unsigned {
+    ClSleep     = 0,
+    ClWake      = 1,
+    ClPowerDown = 2
+  } cl_event_e;
+
+  virtual esk_pwr_if probe;
+  esk_csr_agent      csr                                                        [];
+  int unsigned       num_clusters;
+  int unsigned       harts_per_cluster;
+  int unsigned       qstate;  // the Q-channel state, from the monitor
+  bit                fabric_stopped;  // set by the tests' clock controller view
+
+  // The simulator also declares each covergroup's sample arguments in the enclosing class.
+  /* verilator lint_off VARHIDDEN */
+  covergroup cg_qstate with function sample (int unsigned qs_state);
+    cp_state: coverpoint qs_state {
+      bins run = {esk_pkg::QRun};
+      bins request = {esk_pkg::QRequest};
+      bins stopped = {esk_pkg::QStopped};
+      bins exit_ = {esk_pkg::QExit};
+      bins denied = {esk_pkg::QDenied};
+      bins continue_ = {esk_pkg::QContinue};
+    }
+  endgroup
+
+  covergroup cg_qtrans with function sample (int unsigned qt_code);
+    cp_trans: coverpoint qt_code {
+      bins run_request = {esk_pkg::QRun * 8 + esk_pkg::QRequest};
+      bins request_stopped = {esk_pkg::QRequest * 8 + esk_pkg::QStopped};
+      bins request_denied = {esk_pkg::QRequest * 8 + esk_pkg::QDenied};
+      bins stopped_exit = {esk_pkg::QStopped * 8 + esk_pkg::QExit};
+      bins exit_run = {esk_pkg::QExit * 8 + esk_pkg::QRun};
+      bins denied_continue = {esk_pkg::QDenied * 8 + esk_pkg::QContinue};
+      bins continue_run = {esk_pkg::QContinue * 8 + esk_pkg::QRun};
+    }
+  endgroup
+
+  covergroup cg_answer with function sample (bit an_accept, int unsigned an_cause);
+    cp_answer: coverpoint an_accept {bins deny = {0}; bins accept = {1};}
+    cp_cause: coverpoint an_cause {
+      bins none = {esk_pkg::QDenyNone};
+      bins edge_ = {esk_pkg::QDenyEdge};
+      bins axi_imsic = {esk_pkg::QDenyAxiImsic};
+      bins axi_aplic = {esk_pkg::QDenyAxiAplic};
+      bins csr = {esk_pkg::QDenyCsr};
+      bins wake = {esk_pkg::QDenyWake};
+      bins busy = {esk_pkg::QDenyBusy};
+      bins late = {esk_pkg::QDenyLate};
+    }
+    x_answer_cause: cross cp_answer, cp_cause;
+  endgroup
+
+  covergroup cg_qactive with function sample (int unsigned qa_state);
+    cp_state: coverpoint qa_state {
+      bins run = {esk_pkg::QRun};
+      bins request = {esk_pkg::QRequest};
+      bins stopped = {esk_pkg::QStopped};
+      bins other = {esk_pkg::QExit, esk_pkg::QDenied, esk_pkg::QContinue};
+    }
+  endgroup
+
+  covergroup cg_gate with function sample (int unsigned g_unit, bit g_run);
+    cp_unit: coverpoint g_unit {bins bank = {0}; bins notifier = {1}; bins cluster = {2};}
+    cp_run: coverpoint g_run;
+    x_unit_run: cross cp_unit, cp_run;
+  endgroup
+
+  covergroup cg_deep with function sample (
+      bit dp_stopped, bit dp_bank, bit dp_notifier, bit dp_cluster
+  );
+    cp_stopped: coverpoint dp_stopped;
+    cp_bank_closed: coverpoint dp_bank;
+    cp_notifier_closed: coverpoint dp_notifier;
+    cp_cluster_closed: coverpoint dp_cluster;
+    x_stopped_bank: cross cp_stopped, cp_bank_closed;
+    x_stopped_notifier: cross cp_stopped, cp_notifier_closed;
+    x_stopped_cluster: cross cp_stopped, cp_cluster_closed;
+  endgroup
+
+  covergroup cg_cluster with function sample (int unsigned cl_event, bit cl_claim);
+    cp_event: coverpoint cl_event {bins sleep = {0}; bins wake = {1}; bins power_down = {2};}
+    cp_claim: coverpoint cl_claim;
+    x_event_claim: cross cp_event, cp_claim;
+  endgroup
+  /* verilator lint_on VARHIDDEN */
+
+  function new(virtual esk_pwr_if probe_in, int unsigned num_clusters_in,
+               int unsigned harts_per_cluster_in);
+    probe             = probe_in;
+    num_clusters      = num_clusters_in;
+    harts_per_cluster = harts_per_cluster_in;
+    qstate            = esk_pkg::QRun;
+    fabric_stopped    = 1'b0;
+    cg_qstate         = new();
+    cg_qtrans         = new();
+    cg_answer         = new();
+    cg_qactive        = new();
+    cg_gate           = new();
+    cg_deep           = new();
+    cg_cluster        = new();
+  endfunction
+
+  function void set_csr(esk_csr_agent agents[]);
+    csr = agents;
+  endfunction
+
+  function bit cluster_gate_closed();
+    for (int unsigned c = 0; c < num_clusters; c++) begin
+      if (probe.cluster_en[c] !== 1'b1) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function void sample_transition(int unsigned from, int unsigned to);
+    qstate = to;
+    cg_qstate.sample(to);
+    cg_qtrans.sample(from * 8 + to);
+    if (to == esk_pkg::QStopped) begin
+      cg_answer.sample(1'b1, esk_pkg::QDenyNone);
+      cg_deep.sample(fabric_stopped, probe.bank_en !== 1'b1, probe.notifier_en !== 1'b1,
+                     cluster_gate_closed());
+    end
+    if (to == esk_pkg::QDenied) cg_answer.sample(1'b0, 32'(probe.cause));
+  endfunction
+
+  function void sample_qactive(int unsigned state);
+    cg_qactive.sample(state);
+  endfunction
+
+  function void sample_cluster(cl_event_e ev, bit claim);
+    cg_cluster.sample(ev, claim);
+  endfunction
+
+  // A claim (topei write) of a hart of cluster c is between its request and its response.
+  function bit claim_in_flight(int unsigned c);
+    for (int unsigned h = c * harts_per_cluster; h < (c + 1) * harts_per_cluster; h++) begin
+      if (h < csr.size() && csr[h].mon.outstanding &&
+          csr[h].mon.req_q.csr == esk_pkg::CsrRegTopei &&
+          csr[h].mon.req_q.op != esk_pkg::CsrOpRead) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task start();
+    fork
+      run();
+    join_none
+  endtask
+
+  // Gate closings and ASLEEP rises, at the block's fabric clock.
+  task run();
+    logic                         bank_q;
+    logic                         notifier_q;
+    logic [esk_pkg::MaxHarts-1:0] cluster_q;
+    logic [esk_pkg::MaxHarts-1:0] asleep_q;
+    bank_q     = 1'b1;
+    notifier_q = 1'b1;
+    cluster_q  = '1;
+    asleep_q   = '0;
+    forever begin
+      @(posedge probe.clk_i);
+      if (bank_q === 1'b1 && probe.bank_en === 1'b0) cg_gate.sample(0, qstate == esk_pkg::QRun);
+      if (notifier_q === 1'b1 && probe.notifier_en === 1'b0) begin
+        cg_gate.sample(1, qstate == esk_pkg::QRun);
+      end
+      for (int unsigned c = 0; c < num_clusters; c++) begin
+        if (cluster_q[c] === 1'b1 && probe.cluster_en[c] === 1'b0) begin
+          cg_gate.sample(2, qstate == esk_pkg::QRun);
+        end
+        if (asleep_q[c] === 1'b0 && probe.asleep[c] === 1'b1) begin
+          cg_cluster.sample(ClSleep, claim_in_flight(c));
+        end
+      end
+      bank_q     = probe.bank_en;
+      notifier_q = probe.notifier_en;
+      cluster_q  = probe.cluster_en;
+      asleep_q   = probe.asleep;
+    end
+  endtask
+
+endclass

@@ -1,0 +1,64 @@
+// esk_test_pwr_random: the random traffic of pwr_deep (wired edges, MSIs, CSR reads) with power
+// events mixed in: Q-channel requests with random timing (the fabric clock stopped after every
+// accept) and, per cluster, random sleep periods (SLEEP = 1 in the page, ASLEEP, power-down,
+// woken by the wake responder on an interrupt or left asleep for a while, SLEEP = 0).
+//
+// Checks: those of pwr_deep, and the wake responder's and the bound checker's four-phase rules;
+// the CSR traffic of a cluster pauses while it sleeps (its port is held in reset).
+class esk_test_pwr_random extends esk_test_pwr_deep;
+
+  bit asleep[esk_pkg::MaxHarts];
+
+  function new(esk_env env_in);
+    super.new(env_in, "pwr_random");
+    foreach (asleep[c]) asleep[c] = 1'b0;
+  endfunction
+
+  task sleep_proc(int unsigned c);
+    int unsigned w0;
+    while (run_on) begin
+      wait_aon(20 + rnd(200));
+      if (!run_on) break;
+      asleep[c] = 1'b1;
+      // The cluster's harts finish their accesses first (software quiesces the harts).
+      for (int unsigned h = c * cfg.HartsPerCluster; h < (c + 1) * cfg.HartsPerCluster; h++) begin
+        while (!env.csr[h].idle()) env.wait_fabric(1);
+        env.sb.hold_lines[h] = 1'b1;
+      end
+      w0 = env.wake.wakes[c];
+      sleep(c);
+      env.wake.power_down(c);
+      for (int unsigned n = 0; n < 300 && env.wake.wakes[c] == w0; n++) wait_aon(1);
+      if (!env.wake.powered[c]) env.wake.power_up(c);
+      wake_up(c);
+      for (int unsigned h = c * cfg.HartsPerCluster; h < (c + 1) * cfg.HartsPerCluster; h++) begin
+        env.sb.release_lines(h, env.sb.aplic_bound());
+      end
+      asleep[c] = 1'b0;
+    end
+  endtask
+
+  virtual task csr_proc(int unsigned h);
+    logic [63:0] v;
+    while (run_on) begin
+      if (!asleep[h/cfg.HartsPerCluster]) begin
+        env.ireg_read(h, esk_pkg::FileM, esk_pkg::IselEidelivery, v);
+      end
+      wait_aon(2 + rnd(30));
+    end
+  endtask
+
+  virtual task body();
+    for (int unsigned c = 0; c < cfg.NumClusters; c++) begin
+      fork
+        automatic int unsigned cc = c;
+        begin
+          while (!run_on) wait_aon(1);
+          sleep_proc(cc);
+        end
+      join_none
+    end
+    super.body();
+  endtask
+
+endclass

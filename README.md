@@ -124,7 +124,8 @@ targets. Fabric clock 2.0 ns, hart clock 2.22 ns in that test.
 | wired edge to IMSIC pending, subsystem idle | 14 F | 12 F | `make test` (perf) |
 | claim response | 8 H | 6 H | `make test` (perf) |
 | next top identity valid after a claim | 12 F | 10 F | `make test` (perf) |
-| deep idle to QACTIVE on a wired edge | 3 always-on cycles | not measured | none (no power controller) |
+| deep idle to QACTIVE on a wired edge | 3 always-on cycles | 3 A at bring-up (seeds 1 to 3); tensor-array not run | `make test` (pwr_edge) |
+| MSI handshake to wake request, sleeping cluster | 6 F + 4 A (power controller unit page) | not measured (pwr_wake fails, see known issues) | `make test` (pwr_wake) |
 
 The unit testbenches print the same kinds of figures for their units (for example
 `PERF next_top` of `tb_esk_top_identity`).
@@ -148,14 +149,28 @@ fail on it.
   synchronized `qreqn_i` (every quiesce request is denied), `qactive_o` is held 1, `wake_req_o` is
   held 0, the gateway's arm, freeze and resume inputs are tied 0, and no clock is gated. So an
   MSI for a hart that is off raises no wake request, and deep idle is never entered.
-- Deep idle to QACTIVE on a wired edge (target 3 always-on cycles): not measured, since the power
-  controller does not exist; the gateway's always-on activity output rises at A3 in its own
-  testbench, and a QACTIVE flop after it would make A4.
+- Deep idle to QACTIVE on a wired edge (target 3 always-on cycles): measured 3 always-on cycles
+  by pwr_edge at bring-up only; the tensor-array run of the power tests has not been made.
 - Direct delivery mode not built (the IDCs): a domain with domaincfg.DM = 0 holds its sources'
   pending bits but delivers nothing; the target registers store the direct-mode hart index and
   IPRIO for later.
-- Corner cases not tested until the power controller exists: QREQn arriving mid-burst while a
-  wake races in, and a cluster powering down with a claim crossing.
+- test pwr_deep: the AXI register slices that take the port hold are not in place (the hold is
+  tied at the top level), so an MSI that arrives while the block is in Q_STOPPED is handshaken at
+  the aperture (assertion a_no_req_stopped, seed 2) or, with the fabric clock stopped, taken by
+  the manager's handshake and never seen by the block (its B never comes; watchdog, seeds 1 and
+  3); in those runs both harts' CSR reads also stay unanswered, a cause not yet analysed.
+- test pwr_wake: the control and status page's bus port is tied off at the top level (the APLIC
+  slave answers DECERR at AplicBase + 0x2_0000), so clctrl.SLEEP cannot be written, no cluster
+  sleeps and no wake is raised; the MSI-to-wake figure is therefore not measured.
+- test pwr_random: its cluster sleep periods need the page (as pwr_wake): ASLEEP never rises.
+- test pwr_claim_reset: the CSR channel's cluster quiesce (drain, claim rollback, reset of both
+  halves) is not connected: a reset of a cluster's hart domain 6 to 8 hart cycles after a claim's
+  request handshake, before its answer was taken, loses the claimed identity (topei reads 0).
+- Power tests not yet written: the page registers (pwrstatus and the denial cause, pwrctrl,
+  clctrl, clstatus, blkid, hwcfg), the deny cause Wake and the cluster reset through SLEEP in each
+  stage of a claim (both need the page). The light-idle clock gates never close while the units'
+  clock requests are tied high, so no test reaches them; the reference model has no power states
+  (the power checks are port-level oracles from the power controller unit page).
 - The MSI manager port drops a message whose write answers SLVERR or DECERR (the AXI master's
   unit page); no status register records it, and the top-level responder never answers an error.
 - A claim takes effect at its Clear in the file bank, three fabric cycles after the answer at an
