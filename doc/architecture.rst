@@ -103,7 +103,10 @@ page                                    identification, power and cluster sleep,
 
 The top level ``rtl/top/esk_aia_top.sv`` instantiates every unit. An output of a unit not yet
 wired is tied at the top to its safe idle value; each tie-off is in the README's known-issues
-list.
+list. At the boundary of each of the three AXI ports the top level places an AXI4 register
+slice (``esk_axi_slice``, a common cell): every AXI port output comes from a flop and no path
+runs through logic from a port input to a port output. Each slice adds one fabric cycle to each
+direction of its port.
 
 Interfaces
 ==========
@@ -300,7 +303,11 @@ Power and quiesce interfaces
   ``test_en_i`` is set.
 * Port hold: the AXI register slice at each slave port takes ``hold`` from the power controller:
   while high it accepts no new AW or AR (beats of an accepted write burst and R beats still
-  pass) and reports ``req_pending`` when a new AW or AR is waiting.
+  pass) and reports ``req_pending`` when a new AW or AR is waiting. The hold takes effect from
+  the cycle after ``hold`` rises (an AW or AR can still be taken in that cycle), and
+  ``req_pending`` is registered. Each slice also gives ``idle`` (none of its registers holds a
+  transfer): a transfer taken just before the hold sits in the slice for a cycle or two while
+  the unit behind it is still idle, so the quiesce handshake reads the slices' ``idle`` too.
 * Quiesce handshake (fabric side of the power controller): it collects every unit's ``idle``
   output (ingress: write buffer empty and every B sent; APLIC slave idle; notifier, router and
   AXI master nothing outstanding; file bank and top-identity engine no operation or rescan;
@@ -556,15 +563,20 @@ MSI handshake to meip/seip at the hart port (target 6 F + 3 H)
 ==========  ===============================================================================
 cycle       what happens
 ==========  ===============================================================================
-F0          AW and W handshake of a single-beat write
-F1          ingress decode register: hart, file, identity, bank; set request valid at port 0
-F1          bank scheduler takes it from an empty queue (bypass) and issues the S1 read
-F2          S2: data, forward, set the bit, eie bit of the identity
-F3          S3: write back, row event
-F4          top-identity cache updated
-F5          line register (threshold compare, eidelivery)
+F0          AW and W handshake of a single-beat write at the block's port (the AXI register
+            slice takes both)
+F1          the slice offers AW and W to the ingress, which takes them and decodes the beat
+F2          ingress decode register: hart, file, identity, bank; set request valid at port 0;
+            bank scheduler takes it from an empty queue (bypass) and issues the S1 read
+F3          S2: data, forward, set the bit, eie bit of the identity
+F4          S3: write back, row event
+F5          top-identity cache updated
+F6          line register (threshold compare, eidelivery)
 H1-H3       two-flop synchronizer in the hart clock; the port changes within 3 H
 ==========  ===============================================================================
+
+The register slice at the port costs one fabric cycle (F1); the B response of the write also
+leaves the block one cycle after the ingress answers it, through the slice's B register.
 
 Wired edge to IMSIC pending through the direct channel (target 14 F)
 --------------------------------------------------------------------

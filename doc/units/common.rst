@@ -505,11 +505,114 @@ Users
    (manager: AW and W, with ``CheckSubordinate`` and ``ReadChannels`` 0).
 
 
+esk_axi_slice_chan and esk_axi_slice: AXI4 register slice
+---------------------------------------------------------
+
+Function
+   ``esk_axi_slice_chan`` is a register slice of one valid/ready channel: a two-entry skid
+   buffer. A transfer taken at the input is offered at the output from the output register
+   (main); when the output stalls, the next transfer waits in the skid register and moves to
+   main when main is taken. ``esk_axi_slice`` puts one channel slice on each of the five AXI4
+   channels (AW, W and AR towards the subordinate, B and R towards the manager). The top level
+   places one at the boundary of each of its three AXI ports, so that no path runs through logic
+   from a port input to a port output and every port output comes from a flop. The slice never
+   reorders, merges or drops a transfer.
+
+Parameters
+   ================ ====== ========================== ==========================================
+   Name             Type   Default                    Meaning
+   ================ ====== ========================== ==========================================
+   ``data_t``       type   ``logic``                  Channel payload (``esk_axi_slice_chan``).
+   ``axi_req_t``    type   ``esk_pkg::axi_req_t``     Request struct (``esk_axi_slice``).
+   ``axi_rsp_t``    type   ``esk_pkg::axi_rsp_t``     Response struct.
+   ``aw_chan_t``,   type   the ``esk_pkg`` channel    Channel payloads; their widths are
+   ``w_chan_t``,           structs                    checked against the request and response
+   ``b_chan_t``,                                      structs at elaboration.
+   ``ar_chan_t``,
+   ``r_chan_t``
+   ``ReadChannels`` bit    1                          0: AR and R are constant ties (a
+                                                      write-only manager port): ``ar_valid`` 0
+                                                      and ``r_ready`` 1 on the manager side,
+                                                      ``ar_ready`` 0 and ``r_valid`` 0 on the
+                                                      subordinate side.
+   ================ ====== ========================== ==========================================
+
+Ports of ``esk_axi_slice``
+   ================== ===== ===============================================================
+   Port               Dir   Meaning
+   ================== ===== ===============================================================
+   ``clk_i``          in    Clock.
+   ``rst_ni``         in    Asynchronous reset, active low: both registers of every channel
+                            empty, every ready low.
+   ``slv_req_i``      in    Request from the manager (the port side at a subordinate port).
+   ``slv_rsp_o``      out   Response to the manager, every field from a flop.
+   ``mst_req_o``      out   Request to the subordinate, every field from a flop.
+   ``mst_rsp_i``      in    Response from the subordinate.
+   ``hold_i``         in    Power controller: while high, no new AW or AR is taken from the
+                            next cycle on. W, B and R are not held, so the W beats of a write
+                            already taken and the B and R of accesses already taken still pass.
+   ``req_pending_o``  out   Registered: in the previous cycle, with the hold in effect (high
+                            in that cycle and the one before), an AW or AR was valid at the
+                            subordinate side.
+   ``idle_o``         out   No transfer held in any channel's registers.
+   ================== ===== ===============================================================
+
+   ``esk_axi_slice_chan`` has ``clk_i``, ``rst_ni``, ``hold_i``, ``in_valid_i``, ``in_ready_o``,
+   ``in_data_i``, ``out_valid_o``, ``out_ready_i``, ``out_data_o`` and ``idle_o`` (main register
+   empty) with the same meanings for one channel.
+
+Latency and handshake
+   One cycle from an input handshake to valid at the output, in each direction: an AXI4 access
+   through a slice at a subordinate port takes one cycle more for its request channels (AW, W,
+   AR) and one more for its response channels (B, R). Throughput: one transfer per cycle per
+   channel, in and out at once. ``in_ready_o`` is a flop: it is low only while the skid register
+   is full (the output stalled with two transfers held) or when ``hold_i`` was high in the
+   previous cycle; it does not depend on ``out_ready_i`` in the same cycle, which is what the
+   second entry pays for. ``out_valid_o`` never waits for ``out_ready_i`` and ``out_data_o``
+   holds while valid and not ready (the handshake rule of "AMBA AXI and ACE Protocol
+   Specification", section "Channel handshake").
+
+   Hold: an AW or AR handshake can still happen in the cycle in which ``hold_i`` first rises;
+   from the next cycle no AW or AR is taken until the cycle after ``hold_i`` falls. A transfer
+   taken before the hold is still in the slice while the unit behind it reads as idle for up to
+   two cycles; a quiesce decision reads ``idle_o`` of the slice as well as the unit's own idle.
+
+Implementation
+   Control flops (main valid, skid valid, ready) are reset; the two payload registers are not
+   and are loaded only by their enables. The main register loads from the skid register when the
+   skid is full and main is taken, else from the input when main is empty or being taken; the
+   skid register loads from the input when main is full and stays. The input reaches the payload
+   flops through one 2:1 multiplexer, and ``in_valid_i`` and ``out_ready_i`` reach only the load
+   enables and the next-state logic of the control flops. Area per channel: two payload
+   registers and three control flops.
+
+CDC constraints
+   None; single clock.
+
+Assertions
+   ``esk_axi_slice_chan``: ``a_out_stable`` (output handshake rule), ``a_skid_behind_main``,
+   ``a_ready_rule`` (ready equals "skid empty and no hold in the previous cycle"),
+   ``a_fill_step`` (the fill level moves exactly by the handshakes: nothing lost or duplicated),
+   ``a_skid_moves_up`` and ``a_in_to_main`` (the payload offered next is the one taken in
+   order), ``a_known_after_reset``; inside ``ifdef ESK_FORMAL`` the single-expression forms
+   ``a_fv_skid_behind_main``, ``a_fv_out_stable`` and ``a_fv_ready_when_room``.
+   ``esk_axi_slice``: ``esk_axi_handshake_chk`` on both sides (all channels, or AW, W and B with
+   ``ReadChannels`` 0), ``a_hold_blocks_aw``, ``a_hold_blocks_ar``, ``a_pending_only_held``,
+   ``a_known_after_reset``.
+
+Users
+   ``esk_aia_top``: ``i_imsic_axi_slice`` and ``i_aplic_axi_slice`` at the two subordinate
+   ports (``hold_i`` tied 0 until the power controller drives it), ``i_msi_axi_slice`` at the
+   MSI manager port (``ReadChannels`` 0, ``hold_i`` 0).
+
+
 Unit tests
 ----------
 
-Each cell except the wrapper halves and the AXI4 handshake checker has a self-checking
-Verilator testbench in ``dv/unit/common/`` (``tb_<cell>``). The checker has no logic to test; its
+Each cell except the wrapper halves, the AXI4 handshake checker and the AXI4 register slice has
+a self-checking Verilator testbench in ``dv/unit/common/`` (``tb_<cell>``). The register slice
+has no testbench of its own yet; it runs in every top-level test at its three ports, with its
+assertions on. The checker has no logic to test; its
 assertions run in the top-level tests through the units that instantiate it. The expected
 values come from a model in the testbench: a queue (FIFO, crossing), a word array (RAM), a loop
 (first-set finder, arbiter), a counter (credit counter), a delay line (synchronizers) or a

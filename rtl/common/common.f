@@ -10,3 +10,5 @@ rtl/common/esk_cdc_req_rsp_src.sv
 rtl/common/esk_cdc_req_rsp_dst.sv
 rtl/common/esk_cdc_req_rsp.sv
 rtl/common/esk_axi_handshake_chk.sv
+rtl/common/esk_axi_slice_chan.sv
+rtl/common/esk_axi_slice.sv

@@ -101,6 +101,77 @@ module esk_aia_top #(
   // The hart-domain resets are synchronized inside the CSR channel, per cluster.
 
   // ---------------------------------------------------------------------------------------------
+  // AXI port register slices: every AXI port output comes from a flop and no input reaches an
+  // output through logic. The units see the ports one cycle later in each direction.
+  // ---------------------------------------------------------------------------------------------
+  axi_req_t imsic_axi_req;
+  axi_rsp_t imsic_axi_rsp;
+  axi_req_t aplic_axi_req;
+  axi_rsp_t aplic_axi_rsp;
+  axi_req_t msi_axi_req;
+  axi_rsp_t msi_axi_rsp;
+  // Port hold and status of the slices, for the power controller (not built yet: the ports are
+  // never held, and the pending and idle status is not read).
+  logic     unused_port_status;
+  logic     imsic_port_idle;
+  logic     aplic_port_idle;
+  logic     msi_port_idle;
+
+  // The hold status outputs are left open until the power controller reads them.
+  /* verilator lint_off PINCONNECTEMPTY */
+  esk_axi_slice #(
+      .axi_req_t   (axi_req_t),
+      .axi_rsp_t   (axi_rsp_t),
+      .ReadChannels(1'b1)
+  ) i_imsic_axi_slice (
+      .clk_i        (clk_fabric_i),
+      .rst_ni       (rst_fabric_n),
+      .slv_req_i    (imsic_axi_req_i),
+      .slv_rsp_o    (imsic_axi_rsp_o),
+      .mst_req_o    (imsic_axi_req),
+      .mst_rsp_i    (imsic_axi_rsp),
+      .hold_i       (1'b0),
+      .req_pending_o(),
+      .idle_o       (imsic_port_idle)
+  );
+
+  esk_axi_slice #(
+      .axi_req_t   (axi_req_t),
+      .axi_rsp_t   (axi_rsp_t),
+      .ReadChannels(1'b1)
+  ) i_aplic_axi_slice (
+      .clk_i        (clk_fabric_i),
+      .rst_ni       (rst_fabric_n),
+      .slv_req_i    (aplic_axi_req_i),
+      .slv_rsp_o    (aplic_axi_rsp_o),
+      .mst_req_o    (aplic_axi_req),
+      .mst_rsp_i    (aplic_axi_rsp),
+      .hold_i       (1'b0),
+      .req_pending_o(),
+      .idle_o       (aplic_port_idle)
+  );
+
+  // The MSI manager port never reads: its read channels are constant ties.
+  esk_axi_slice #(
+      .axi_req_t   (axi_req_t),
+      .axi_rsp_t   (axi_rsp_t),
+      .ReadChannels(1'b0)
+  ) i_msi_axi_slice (
+      .clk_i        (clk_fabric_i),
+      .rst_ni       (rst_fabric_n),
+      .slv_req_i    (msi_axi_req),
+      .slv_rsp_o    (msi_axi_rsp),
+      .mst_req_o    (msi_axi_req_o),
+      .mst_rsp_i    (msi_axi_rsp_i),
+      .hold_i       (1'b0),
+      .req_pending_o(),
+      .idle_o       (msi_port_idle)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign unused_port_status = ^{imsic_port_idle, aplic_port_idle, msi_port_idle};
+
+  // ---------------------------------------------------------------------------------------------
   // Inter-unit signals
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned NumSources = Cfg.NumSources;
@@ -217,8 +288,8 @@ module esk_aia_top #(
   ) i_msi_ingress (
       .clk_i      (clk_fabric_i),
       .rst_ni     (rst_fabric_n),
-      .axi_req_i  (imsic_axi_req_i),
-      .axi_rsp_o  (imsic_axi_rsp_o),
+      .axi_req_i  (imsic_axi_req),
+      .axi_rsp_o  (imsic_axi_rsp),
       .set_req_o  (ingress_set_req),
       .set_valid_o(ingress_set_valid),
       .set_ready_i(ingress_set_ready),
@@ -386,8 +457,8 @@ module esk_aia_top #(
   ) i_aplic (
       .clk_i             (clk_fabric_i),
       .rst_ni            (rst_fabric_n),
-      .axi_req_i         (aplic_axi_req_i),
-      .axi_rsp_o         (aplic_axi_rsp_o),
+      .axi_req_i         (aplic_axi_req),
+      .axi_rsp_o         (aplic_axi_rsp),
       .rect_level_i      (rect_level),
       .rect_rise_i       (rect_rise),
       .src_mode_o        (src_mode),
@@ -494,8 +565,8 @@ module esk_aia_top #(
       .msg_valid_i(ext_valid),
       .msg_ready_o(ext_ready),
       .done_o     (ext_done),
-      .axi_req_o  (msi_axi_req_o),
-      .axi_rsp_i  (msi_axi_rsp_i),
+      .axi_req_o  (msi_axi_req),
+      .axi_rsp_i  (msi_axi_rsp),
       .error_o    (msi_master_error),
       .idle_o     (msi_master_idle)
   );
