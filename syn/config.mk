@@ -24,6 +24,18 @@ export VERILOG_INCLUDE_DIRS = $(addprefix $(ESK_ROOT)/,$(shell sed -n \
 export VERILOG_DEFINES = -D ESK_DEFAULT_CFG=$(ESK_CFG) -D ESK_ASAP7_MACROS
 export SYNTH_HDL_FRONTEND = slang
 
+# The units of the top level stay separate modules in the netlist (everything inside a unit is
+# flattened), so that the timing and area reports attribute every cell to its unit. The list is
+# read from the top level's instances: "<module>$<top>.<instance>" is the name the front end
+# gives a unit's module. Optimization does not cross a unit boundary, which costs little: the
+# units register their outputs.
+ifeq ($(ESK_TOP),esk_aia_top)
+ESK_UNITS := $(shell awk '/^  esk_[a-z0-9_]+ #/ { m = $$1 } \
+    /^  esk_[a-z0-9_]+ i_[a-z0-9_]+ / { print $$1 ":" $$2 } \
+    /^  [^ a-z.] i_[a-z0-9_]+ / { print m ":" $$2 }' $(ESK_ROOT)/rtl/top/esk_aia_top.sv)
+export SYNTH_KEEP_MODULES = $(foreach u,$(ESK_UNITS),$(word 1,$(subst :, ,$(u)))$$esk_aia_top.$(word 2,$(subst :, ,$(u))))
+endif
+
 export SDC_FILE ?= $(ESK_ROOT)/syn/esk_aia.sdc
 # ABC maps for the fabric period, the shortest of the three clocks (picoseconds).
 export ABC_CLOCK_PERIOD_IN_PS = 2000

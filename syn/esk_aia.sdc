@@ -7,10 +7,16 @@
 set fabric_period 2000
 set hart_period 2222
 set aon_period 10000
-# Input and output delays: 30% of the clock period of the port's domain, leaving 70% of the
-# cycle inside the block, a conventional budget for a block boundary before the SoC budget is
-# known.
-set io_fraction 0.3
+# Input and output delays: half the clock period of the port's domain, on every port. Reason:
+# every synchronous port of the block is registered at the boundary (the AXI register slices of
+# the three AXI ports: every output from a flop, every input into a flop through one 2:1
+# multiplexer and a load enable; the CSR crossings' request and response registers and the line
+# synchronizers at the hart ports; flops at the always-on outputs), so the block needs little of
+# the cycle at its pins and the SoC side gets the other half: its launching or capturing flop,
+# the last multiplexer level of its interconnect and a buffered route of up to about a
+# millimetre on ASAP7 (a few hundred picoseconds at the fabric clock). An SoC that needs more
+# of the cycle adds a register slice of its own.
+set io_fraction 0.5
 
 # Bits of a port bus (OpenSTA expands a bus name to its bits), or the port itself when the bus
 # has one bit and the netlist writes it as a scalar.

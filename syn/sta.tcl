@@ -1,7 +1,9 @@
 # OpenSTA setup timing of a synthesized netlist at the slow corner (run by syn/synth.sh).
 # Environment: ESK_LIBS (Liberty files of the corner and the macros), ESK_NETLIST, ESK_TOP,
 # ESK_SDC. Writes to standard output: the constraint checks, one "esk-wns <clock> <ps> <TNS ps>
-# <failing endpoints>" line per clock, the 20 worst setup paths over all clocks, the five worst
+# <failing endpoints>" line per clock, every input-to-output path and their count
+# ("esk-io-to-io"), area, cells, flops and macros in total and per unit ("esk-total-area",
+# "esk-unit-area"), the 20 worst setup paths over all clocks, the five worst
 # register-to-register paths of each clock, and "esk-sta-done" at the end. Wire loads are not
 # modelled before placement: gate delays and pin loads only, so the figures are optimistic for
 # long nets and pessimistic for unbuffered high-fanout nets.
@@ -62,15 +64,76 @@ foreach key [lsort [array names io_cross]] {
   puts "esk-io-crossing $key [llength [lsort -unique $io_cross($key)]] bits"
 }
 
-# Worst setup slack per unit: the endpoints (register data pins) of each top-level instance, by
-# the instance name that prefixes the flattened register names.
+# Paths from an input port to an output port with no flop between them. The AXI register slices
+# and the hart-port crossings register every port, so there must be none; the search includes
+# unconstrained paths so that a missing delay cannot hide one. One line per path found and a
+# count line; syn/synth.sh fails the configuration when the count is not zero.
+set io_io [find_timing_paths -path_delay max -from [all_inputs -no_clocks] -to [all_outputs] \
+    -unconstrained -group_path_count 10000 -endpoint_path_count 1 -unique_paths_to_endpoint]
+foreach pe $io_io {
+  puts [format "esk-io-to-io-path %s -> %s" [get_full_name [get_property $pe startpoint]] \
+      [get_full_name [$pe pin]]]
+}
+puts "esk-io-to-io [llength $io_io]"
+
+# Area, cell count and flop count, in total and per unit (the top-level instance a cell belongs
+# to; cells of the top level itself count as "top"). Area in square
+# micrometres from the Liberty cell areas, macros included.
+array set unit_area {}
+array set unit_cells {}
+array set unit_flops {}
+array set unit_macros {}
+# The unit of a cell or pin: the first component of its name, up to the hierarchy divider (the
+# units stay separate modules) or the "." of a flattened name.
+proc esk_unit_of {name} {
+  if {[regexp {^([^/.]+)[/.]} $name -> unit]} {
+    return $unit
+  }
+  return top
+}
+foreach inst [get_cells -hierarchical *] {
+  if {[get_property $inst is_hierarchical]} {
+    # A unit's module instance: its cells are counted one by one.
+    continue
+  }
+  set unit [esk_unit_of [get_full_name $inst]]
+  set area [get_property [get_property $inst liberty_cell] area]
+  if {![info exists unit_area($unit)]} {
+    set unit_area($unit) 0.0
+    set unit_cells($unit) 0
+    set unit_flops($unit) 0
+    set unit_macros($unit) 0
+  }
+  set unit_area($unit) [expr {$unit_area($unit) + $area}]
+  incr unit_cells($unit)
+  if {[string match fakeram* [get_property $inst ref_name]]} {
+    incr unit_macros($unit)
+  }
+}
+foreach inst [all_registers -cells -edge_triggered] {
+  set unit [esk_unit_of [get_full_name $inst]]
+  if {![string match fakeram* [get_property $inst ref_name]]} {
+    incr unit_flops($unit)
+  }
+}
+set total_area 0.0
+set total_cells 0
+set total_flops 0
+set total_macros 0
+foreach unit [lsort [array names unit_area]] {
+  puts [format "esk-unit-area %s %.1f %d %d %d" $unit $unit_area($unit) $unit_cells($unit) \
+      $unit_flops($unit) $unit_macros($unit)]
+  set total_area [expr {$total_area + $unit_area($unit)}]
+  incr total_cells $unit_cells($unit)
+  incr total_flops $unit_flops($unit)
+  incr total_macros $unit_macros($unit)
+}
+puts [format "esk-total-area %.1f %d %d %d" $total_area $total_cells $total_flops $total_macros]
+
+# Worst setup slack per unit: the endpoints (register data pins) of each top-level instance.
 array set unit_pins {}
 foreach pin [all_registers -data_pins] {
-  set name [get_full_name $pin]
-  set dot [string first . $name]
-  if {$dot > 0} {
-    lappend unit_pins([string range $name 0 [expr {$dot - 1}]]) $pin
-  }
+  lappend unit_pins([esk_unit_of [get_full_name $pin]]) $pin
 }
 foreach unit [lsort [array names unit_pins]] {
   set ends [find_timing_paths -path_delay max -to $unit_pins($unit) -group_path_count 1 \

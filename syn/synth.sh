@@ -5,7 +5,8 @@
 # Usage: syn/synth.sh [tensor|bringup|all]. Outputs under $BUILD_DIR/synth/<config> (default
 # build): flow.log, sta.log and the flow's results, logs and reports. Prints the cell count and
 # the worst setup slack (WNS) per clock. Exit status: 2 when a step fails or its report is
-# missing or incomplete, else 1 when a clock has negative slack, else 0.
+# missing or incomplete, else 1 when a clock has negative slack or a path runs from an input
+# port to an output port without a flop, else 0.
 set -uo pipefail
 cd "$(dirname "${BASH_SOURCE[0]}")/.." || exit 2
 source lint/common.sh
@@ -75,6 +76,26 @@ for cfg in $configs; do
   fi
   line="synth $cfg: $cells cells ($macros macros), flow step ${synth_s} s, STA ${sta_s} s"
   negative=0
+  # No path may run from an input port to an output port without a flop; a missing count line
+  # is an incomplete report.
+  io_io=$(sed -n 's/^esk-io-to-io //p' "$work/sta.log")
+  if [[ -z $io_io ]]; then
+    summary+=("FAIL synth $cfg: no input-to-output path count in the timing report ($work/sta.log)")
+    status=2
+    continue
+  fi
+  line+=$'\n'"  input-to-output paths: $io_io"
+  read -r area total_cells flops total_macros < <(sed -n 's/^esk-total-area //p' "$work/sta.log")
+  if [[ -z ${total_macros:-} ]]; then
+    summary+=("FAIL synth $cfg: no area and flop count in the timing report ($work/sta.log)")
+    status=2
+    continue
+  fi
+  line+=$'\n'"  area $area um2, $total_cells cells, $flops flops, $total_macros macros"
+  if [[ $io_io != 0 ]]; then
+    grep '^esk-io-to-io-path ' "$work/sta.log" | head -20
+    negative=1
+  fi
   while read -r _ clk wns tns failing; do
     line+=$'\n'"  WNS $clk $wns ps (TNS $tns ps, $failing failing endpoints)"
     if [[ $wns == none ]]; then
@@ -87,6 +108,9 @@ for cfg in $configs; do
   # path), start and end. The full paths are in sta.log.
   echo "== input ports captured by another clock than their own, CONFIG=$cfg (expected: irq_i)"
   grep '^esk-io-crossing ' "$work/sta.log" | sed 's/^esk-io-crossing /  /'
+  echo "== area per unit, CONFIG=$cfg (unit, area um2, cells, flops, macros)"
+  grep '^esk-unit-area ' "$work/sta.log" |
+    awk '{ printf "  %-20s %12s %8s %8s %4s\n", $2, $3, $4, $5, $6 }'
   echo "== worst setup slack per unit, CONFIG=$cfg (unit, slack ps, endpoint)"
   grep '^esk-unit-wns ' "$work/sta.log" | awk '{ printf "  %-20s %9s  %s\n", $2, $3, $4 }'
   for section in "worst paths" "worst internal paths"; do
