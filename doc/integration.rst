@@ -2,9 +2,10 @@
 Esker-AIA integration guide
 ===========================
 
-This page is for the SoC integrator: what to connect, how to configure, and what the block
-expects of its clocks, resets and software. The behaviour behind each port is in the architecture
-specification and the register specification.
+This page is for the SoC integrator: what to connect, how to configure, what the block expects
+of its clocks, resets, constraints and software, and what it costs. The behaviour behind each
+port is in the architecture specification and the register specification; the programming model
+is that of "The RISC-V Advanced Interrupt Architecture", Version 1.0 (ratified).
 
 .. contents::
    :local:
@@ -16,73 +17,580 @@ Files
   It includes ``rtl/pkg/pkg.f`` (with ``+incdir+rtl/pkg`` for ``esk_typedef.svh`` and
   ``esk_cfg_default.svh``), the common cells and every unit.
 * Top module: ``esk_aia_top``. Every other module is internal.
+* ``syn/esk_aia.sdc``: the block's timing constraints (section "Timing constraints"), written for
+  any configuration; ``syn/config.mk``, ``syn/synth.sh`` and ``syn/sta.tcl``: the reference
+  synthesis and timing flow on ASAP7 (``make synth``).
+* Technology: RAMs, clock gates and synchronizers are instantiated only through the wrappers in
+  ``rtl/common`` (``esk_ram_sp``, ``esk_clk_gate``, ``esk_sync``, ``esk_rst_sync``). A port to
+  another library replaces the bodies of these wrappers and nothing else.
 
 Configuration
 =============
 
-``esk_aia_top`` has one configuration parameter ``Cfg`` of type ``esk_pkg::esk_cfg_t``; every
-field is documented in ``rtl/pkg/esk_pkg.sv`` and every rule in ``esk_pkg::cfg_error``, which the
-block checks at elaboration. Two configurations ship: ``esk_pkg::EskCfgTensorArray`` and
-``esk_pkg::EskCfgBringUp``. Without an override the parameter takes ``ESK_DEFAULT_CFG``
-(tensor-array unless the define names another constant). The AXI and CSR port structs are type
-parameters with the ``esk_pkg`` types as defaults.
+``esk_aia_top`` has one configuration parameter ``Cfg`` of type ``esk_pkg::esk_cfg_t``. Without
+an override the parameter takes ``ESK_DEFAULT_CFG`` (tensor-array unless the define names
+another constant, for example ``+define+ESK_DEFAULT_CFG=esk_pkg::EskCfgBringUp``). The AXI and
+CSR port structs are type parameters with the ``esk_pkg`` types as defaults; their layout is
+fixed (64-bit address and data, 8-bit IDs), and the units read the ``esk_pkg`` channel structs.
+
+Fields
+------
+
+======================  ==============================================  ============  ==========
+field                   meaning                                         tensor-array  bring-up
+======================  ==============================================  ============  ==========
+``NumHarts``            harts served                                    32            2
+``NumClusters``         hart clusters (one hart clock, one wake pair)   4             1
+``HartsPerCluster``     hart h is in cluster h / HartsPerCluster        8             2
+``NumGuests``           guest interrupt files per hart                  4             1
+``NumIds``              identities per file                             511           63
+``NumSources``          wired sources 1..NumSources                     512           32
+``NumDomains``          APLIC domains, 0 the root                       4             2
+``DomainHarts``         hart set of each domain                         see below     both, both
+``DomainIsMachine``     level of each domain                            root only     root only
+``DomainParent``        parent of each child domain                     all root      root
+``NumIdcHarts``         harts 0..NumIdcHarts-1 have IDCs                4             1
+``HartXlen``            XLEN of the harts' CSR accesses                 64            32
+``NumBanks``            interrupt-file SRAM banks                       8             2
+``BankQueueDepth``      per-bank, per-port set queue                    2             2
+``WriteBufDepth``       aperture writes outstanding                     16            2
+``DirectDepth``         direct channel entries (credits)                4             2
+``MsiInFlight``         notifier messages in flight                     8             2
+``AxiMstOutstanding``   MSI master writes outstanding (one ID each)     8             2
+``ImsicMBase``          machine IMSIC region base                       0x2000_0000   0x2000_0000
+``ImsicSBase``          supervisor IMSIC region base                    0x2400_0000   0x2400_0000
+``HartIdxBits``         LHXW: hart-within-group bits                    3             1
+``GroupBits``           HHXW: group bits                                2             0
+``GroupShift``          HHXS: group field at address bit HHXS + 24      0             0
+``AplicBase``           APLIC domain 0 base                             0x0C00_0000   0x0C00_0000
+``IprioBits``           implemented IPRIO and ithreshold bits           4             3
+``MsiAwProt``           reset AWPROT of MSI writes                      0b010         0b010
+``MsiAwCache``          reset AWCACHE of MSI writes                     0b0000        0b0000
+``MsiAwQos``            reset AWQOS of MSI writes                       0             0
+======================  ==============================================  ============  ==========
+
+Tensor-array hart sets: root all 32 harts, S1 harts 0-15 (the management partition), S2 harts
+16-23 and S3 harts 24-31 (tenant partitions). The MSI attribute defaults are a non-secure,
+unprivileged data access (AWPROT 0b010) to device, non-bufferable memory (AWCACHE 0b0000) at QoS
+0; software changes them in the control and status page (``msiaxattr``) before it sends MSIs to
+targets outside the block.
+
+Legality rules
+--------------
+
+``esk_pkg::cfg_error`` states them and every unit checks them at elaboration (``$fatal`` with the
+first rule broken):
+
+* 1 <= NumHarts <= 32, NumHarts = NumClusters * HartsPerCluster, NumClusters <= 32.
+* 1 <= NumGuests <= 63; NumIds + 1 a multiple of 64, NumIds <= 2047; 1 <= NumSources <= 1023.
+* 1 <= NumDomains <= 4; domain 0 is machine level; every domain has at least one hart and names
+  only existing harts; a child's parent has a lower index and holds all of the child's harts; a
+  machine-level domain is never the child of a supervisor-level one.
+* NumIdcHarts <= NumHarts; HartXlen 32 or 64; 1 <= IprioBits <= 8.
+* NumBanks a power of two, at least 2, and not more than the rows of all files; BankQueueDepth,
+  WriteBufDepth, DirectDepth, MsiInFlight and AxiMstOutstanding at least 1.
+* 2^(HartIdxBits + GroupBits) >= NumHarts; HartIdxBits <= 15, GroupBits <= 7, GroupShift <= 31
+  (the msiaddrcfgh field widths); with a group field, GroupShift + 24 is above the supervisor
+  region's hart field (HartIdxBits + guest_sel_w + 12).
+* ImsicMBase and ImsicSBase aligned to their region spans, and the two regions disjoint;
+  AplicBase aligned to 32 KiB.
+
+Memory map
+==========
+
+All addresses are on the two AXI subordinate ports; the IMSIC aperture and the APLIC regions may
+be mapped through one interconnect, but they are two ports. An address of a port that maps to
+nothing answers DECERR.
+
+IMSIC aperture (port ``imsic_axi``)
+-----------------------------------
+
+One 4 KiB page per interrupt file; offset 0x000 of a page is seteipnum_le, 0x004 seteipnum_be,
+every other offset reads zero and ignores writes (register specification, section "IMSIC
+aperture").
+
+==============  ===========================  ======================================================
+configuration   region                       pages (hart h = {group g, hart-in-group j})
+==============  ===========================  ======================================================
+tensor-array    M 0x2000_0000 - 0x23FF_FFFF  machine file of hart h: 0x2000_0000 + g * 0x0100_0000
+                                             + j * 0x1000, g = h[4:3], j = h[2:0]; hart 0 at
+                                             0x2000_0000, hart 8 at 0x2100_0000, hart 31 at
+                                             0x2300_7000. Holes: 0x8000 - 0xFF_FFFF of each group.
+tensor-array    S 0x2400_0000 - 0x27FF_FFFF  0x2400_0000 + g * 0x0100_0000 + j * 0x8000 + k *
+                                             0x1000: k = 0 the supervisor file, k = 1..4 guest
+                                             file k; hart 31 guest 4 at 0x2703_C000. Holes: k =
+                                             5..7 and 0x4_0000 - 0xFF_FFFF of each group.
+bring-up        M 0x2000_0000 - 0x2000_1FFF  hart 0 at 0x2000_0000, hart 1 at 0x2000_1000
+bring-up        S 0x2400_0000 - 0x2400_3FFF  hart 0 S 0x2400_0000, guest 1 0x2400_1000; hart 1 S
+                                             0x2400_2000, guest 1 0x2400_3000
+==============  ===========================  ======================================================
+
+The root domain's msiaddrcfg values that address these files: tensor-array mmsiaddrcfg
+0x0002_0000, mmsiaddrcfgh 0x0002_3000, smsiaddrcfg 0x0002_4000, smsiaddrcfgh 0x0030_0000;
+bring-up 0x0002_0000, 0x0000_1000, 0x0002_4000, 0x0010_0000.
+
+APLIC regions, IDC structures and the control and status page (port ``aplic_axi``)
+----------------------------------------------------------------------------------
+
+Domain d at ``AplicBase + d * 0x8000`` (32 KiB, register map in the register specification,
+section "APLIC domain registers"). In a domain with IDC harts, the IDC of hart index h is the
+32-byte structure at domain base + 0x4000 + 32 * h. The control and status page is the 4 KiB page
+at ``AplicBase + 0x2_0000`` (register specification, section "Control and status page").
+
+==============  =========================  ================================================
+configuration   range                      contents
+==============  =========================  ================================================
+tensor-array    0x0C00_0000 - 0x0C00_7FFF  root domain (machine level, harts 0-31); IDCs of
+                                           harts 0-3 at 0x0C00_4000, 0x0C00_4020,
+                                           0x0C00_4040, 0x0C00_4060
+tensor-array    0x0C00_8000 - 0x0C00_FFFF  S1 (harts 0-15); IDCs of harts 0-3 at 0x0C00_C000
+                                           + 32 * h
+tensor-array    0x0C01_0000 - 0x0C01_7FFF  S2 (harts 16-23); no IDC (MSI mode only)
+tensor-array    0x0C01_8000 - 0x0C01_FFFF  S3 (harts 24-31); no IDC (MSI mode only)
+tensor-array    0x0C02_0000 - 0x0C02_0FFF  control and status page
+bring-up        0x0C00_0000 - 0x0C00_7FFF  root domain (harts 0-1); IDC of hart 0 at
+                                           0x0C00_4000
+bring-up        0x0C00_8000 - 0x0C00_FFFF  S1 (harts 0-1); IDC of hart 0 at 0x0C00_C000
+bring-up        0x0C01_0000 - 0x0C01_FFFF  hole (DECERR)
+bring-up        0x0C02_0000 - 0x0C02_0FFF  control and status page
+both            anything else              hole (DECERR)
+==============  =========================  ================================================
 
 Ports
 =====
 
-================================  ==========  =================================================
-port group                        clock       notes
-================================  ==========  =================================================
-``clk_fabric_i``, ``rst_fabric_ni``  --       fabric clock (500 MHz reference) and its reset
-``clk_hart_i[c]``, ``rst_hart_ni[c]``  --     one hart clock and reset per cluster
-``clk_aon_i``, ``rst_aon_ni``     --          always-on clock (100 MHz reference) and reset
-``test_en_i``                     static      scan test: holds the internal clock gates open
-``imsic_axi_req_i/rsp_o``         fabric      AXI4 subordinate, IMSIC aperture
-``aplic_axi_req_i/rsp_o``         fabric      AXI4 subordinate, APLIC domain regions
-``msi_axi_req_o/rsp_i``           fabric      AXI4 manager, MSIs to targets outside the block
-``irq_i[k]``                      async       wired source k + 1
-``hart_csr_*[h]``                 hart        CSR request/response of hart h (its cluster clock)
-``hart_meip_o``, ``hart_seip_o``  hart        synchronized in the hart's cluster clock
-``hart_geip_o[h]``, ``hart_sgeip_o``  hart    hgeip bits 1..NumGuests, and SGEIP
-``qreqn_i``, ``qacceptn_o``,      async       AMBA Low Power Interface Q-channel of the block
-``qdeny_o``, ``qactive_o``
-``wake_req_o[c]``, ``wake_ack_i[c]``  always-on  wake request/acknowledge per cluster
-================================  ==========  =================================================
+=========================================  ============  ==========================================
+port group                                 clock         notes
+=========================================  ============  ==========================================
+``clk_fabric_i``, ``rst_fabric_ni``        --            fabric clock (500 MHz reference) and its
+                                                         reset
+``clk_hart_i[c]``, ``rst_hart_ni[c]``      --            one hart clock and reset per cluster
+``clk_aon_i``, ``rst_aon_ni``              --            always-on clock (100 MHz reference) and
+                                                         reset
+``test_en_i``                              static        scan test: holds the internal clock gates
+                                                         open
+``imsic_axi_req_i/rsp_o``                  fabric        AXI4 subordinate, IMSIC aperture
+``aplic_axi_req_i/rsp_o``                  fabric        AXI4 subordinate, APLIC domain regions and
+                                                         the control and status page
+``msi_axi_req_o/rsp_i``                    fabric        AXI4 manager, MSIs to targets outside the
+                                                         block
+``irq_i[k]``                               async         wired source k + 1
+``hart_csr_*[h]``                          hart          CSR request/response of hart h (its
+                                                         cluster clock)
+``hart_meip_o``, ``hart_seip_o``           hart          synchronized in the hart's cluster clock
+``hart_geip_o[h]``, ``hart_sgeip_o``       hart          hgeip bits 1..NumGuests, and SGEIP
+``qreqn_i``, ``qacceptn_o``, ``qdeny_o``,  async in,     AMBA Low Power Interface Q-channel of the
+``qactive_o``                              always-on     block
+                                           out
+``wake_req_o[c]``, ``wake_ack_i[c]``       always-on     wake request/acknowledge per cluster
+                                           out, async
+                                           in
+=========================================  ============  ==========================================
 
-The AXI ports are 64-bit data, 64-bit address, 8-bit ID. The IMSIC aperture accepts up to
-WriteBufDepth writes outstanding (16 at tensor-array).
+The AXI ports are 64-bit data, 64-bit address, 8-bit ID, AXI4 without exclusive-access support
+(an exclusive access is a normal one and answers OKAY). The IMSIC aperture accepts one write per
+fabric cycle and up to WriteBufDepth writes outstanding inside the unit (16 at tensor-array),
+plus the two held in the port's register slice. The MSI manager port issues single-beat INCR
+writes with up to AxiMstOutstanding IDs outstanding and never reads (``ar_valid`` 0,
+``r_ready`` 1).
+
+Every AXI port has an AXI4 register slice at the block's boundary (``esk_axi_slice``, common-cell
+page): every AXI output of the block comes from a flop, every AXI input goes into flops through
+one multiplexer and a load enable, and no path runs from a port input to a port output. The
+slice adds one fabric cycle in each direction and keeps one transfer per cycle per channel.
 
 Clocks and resets
 =================
 
-The three clocks are asynchronous to one another. Each reset input is asserted asynchronously
-and may be released at any time; the block releases it internally through a reset synchronizer
-in its own domain. A cluster's hart reset also resets the hart half of that cluster's CSR
-crossings: assert it only while the cluster's harts have no CSR access outstanding, and assert
-the fabric reset together with every cluster reset (the crossing's halves must be reset
-together; the common-cell page gives the rule).
+============  =========================  ===========================================================
+clock         reference frequency        runs
+============  =========================  ===========================================================
+fabric        500 MHz (2.0 ns)           every unit's datapath and the AXI ports
+hart, per     450 MHz (2.22 ns)          the hart half of the cluster's CSR crossings and the
+cluster                                  synchronizers of its harts' interrupt lines
+always-on     100 MHz (10 ns)            the always-on slice: input activity, Q-channel, wake pairs
+============  =========================  ===========================================================
+
+The three clocks are asynchronous to one another, and the hart clocks of different clusters to
+each other; any frequency ratio works (the CSR crossing's unit testbench runs 2.0 / 2.22, 2.22 /
+2.0, 2.0 / 7.0 and 7.0 / 2.0 ns). One limit, stated in the architecture specification (section
+"Wired inputs and the gating transition"): the gateway's hand-over across a fabric clock stop
+assumes the fabric clock runs more than about twice the always-on clock.
+
+Each reset input is asserted asynchronously and may be released at any time; the block releases
+it internally through an ``esk_rst_sync`` in its own domain. A cluster's hart reset also resets
+the hart half of that cluster's CSR crossings: assert it only while the cluster's harts have no
+CSR access outstanding, and assert the fabric reset together with every cluster reset (the
+crossing's halves are reset together: the per-cluster reset request is the AND of
+``rst_fabric_ni`` and ``rst_hart_ni[c]``, released in each clock; the common-cell page gives the
+rule). After the fabric reset the file bank and the APLIC target array clear their RAMs (the
+file bank one row per bank per cycle, 256 cycles at tensor-array); the AXI ports hold their
+requests until then (ready low at the unit; the port's slice takes two transfers per channel
+and then holds ready low).
+
+Clock-domain crossings
+======================
+
+Every crossing goes through a common cell; nothing else crosses. Each needs the constraint in
+the last column, for the reason given. The block's SDC writes them for its own paths; an SoC
+that flattens the block into its own timing run keeps them.
+
+Hart CSR request, hart to fabric (per hart, ``esk_cdc_req_rsp``)
+   The request toggle into the fabric synchronizer's first flop, and the held request payload
+   into the fabric flops that load it: a datapath-only maximum delay of one fabric period. The
+   payload is held from before the toggle flips until the response returns and is used only
+   after the toggle has passed the two-flop synchronizer, so one period bounds its skew against
+   the toggle.
+
+Hart CSR response, fabric to hart (per hart, ``esk_cdc_req_rsp``)
+   The response toggle into the hart synchronizer's first flop, and the held response payload
+   (``hart_csr_rsp_o``) to every hart-clock flop that captures it, inside and outside the block:
+   a datapath-only maximum delay of one hart period (section "Hart CSR port").
+
+Interrupt lines, fabric to hart (``esk_sync``)
+   meip, seip, the guest lines and sgeip, registered in the fabric clock, into the first flop of
+   a two-flop synchronizer in the cluster's clock: a maximum delay of one hart period (a false
+   path would do; the bound keeps the line latency of the architecture specification).
+
+Hart idle, hart to fabric (``esk_sync``)
+   Into the first flop: a maximum delay of one fabric period, for the same reason.
+
+Wired inputs ``irq_i`` (``esk_sync``)
+   Asynchronous inputs, each into two synchronizers (fabric and always-on): no external delay;
+   the path into each first flop is bounded by one period of the receiving clock.
+
+Gateway, fabric to always-on and back (``esk_sync``)
+   The fabric's samples and active flags (static while the fabric clock is stopped) into the
+   always-on clock, and the frozen transition counts and samples (static while the fabric reads
+   them) into the fabric clock: one receiving period each.
+
+``qreqn_i`` and ``wake_ack_i`` (``esk_sync``)
+   Asynchronous inputs into always-on synchronizers (``wake_ack_i`` is read by the power
+   controller, not built yet).
+
+Reset inputs (``esk_rst_sync``)
+   Asynchronous assertion: a false path from the raw input, which reaches only asynchronous reset
+   pins of the synchronizer flops; the synchronized resets are timed as recovery and removal
+   after reset buffering, in the layout flow.
+
+A hold check between unrelated clocks has no meaning; the SDC makes every inter-clock hold check
+a false path.
 
 Timing constraints
 ==================
 
-Every clock-domain crossing goes through the common cells. Paths that need constraints:
+``syn/esk_aia.sdc`` constrains ``esk_aia_top`` of any configuration (it reads the number of
+clusters and harts from the ports). Times are in picoseconds.
 
-* the first flop of every ``esk_sync`` (false path from the source domain);
-* the held request and response payload registers of ``esk_cdc_req_rsp``, captured in the other
-  domain two or more cycles after the toggle: constrain them with a maximum data-path delay of one
-  destination clock period;
-* the always-on slice's reads of fabric registers that are static while the fabric clock is
-  stopped (through ``esk_sync``).
+* Clocks: ``clk_fabric`` 2000 ps on ``clk_fabric_i``, ``clk_hart_<c>`` 2222 ps on each bit of
+  ``clk_hart_i``, ``clk_aon`` 10000 ps on ``clk_aon_i``; all in one asynchronous clock group set
+  with ``-allow_paths``, so that the crossing paths stay timed and the maximum delays apply.
+* Crossings: between every pair of clocks a ``set_max_delay -ignore_clock_latency`` of one
+  period of the receiving clock, and a hold false path (section "Clock-domain crossings").
+* Port delays: every port except the clocks carries an input or output delay of half the
+  period of its domain, against its own clock: the AXI ports and ``test_en_i`` against
+  ``clk_fabric``; each hart port against its cluster's clock; the Q-channel outputs and the wake
+  requests against ``clk_aon``. Reason: every synchronous port of the block is registered at the
+  boundary (the AXI register slices; the CSR crossings' request and response registers and the
+  line synchronizers at the hart ports), so the block needs little of the cycle at its pins, and
+  the SoC gets the other half for its launching or capturing flop, the last multiplexer level of
+  its interconnect and a buffered route of up to about a millimetre. An SoC that needs more adds
+  a register slice of its own.
+* Asynchronous inputs: ``irq_i``, ``qreqn_i`` and ``wake_ack_i`` have input delay 0 against
+  ``clk_aon`` (they have no clock; the arrival time within the receiving period is part of the
+  synchronizer latency); their paths into the fabric synchronizers are crossing paths and get
+  the maximum delay above.
+* ``test_en_i`` is set to 0 by case analysis (functional mode: the clock gates follow their
+  functional enables); the reset inputs are false paths (asynchronous assertion, release through
+  the synchronizers).
+* No multicycle path and no other exception.
 
-Software
-========
+What the integrator's own SDC must add: the other half of each port budget on the SoC side; the
+hart-port response constraint of section "Hart CSR port"; and, in layout, clock-tree latency and
+uncertainty (the block's SDC sets none before clock-tree synthesis).
 
-Software sees the IMSIC interrupt files through the aperture (seteipnum) and through each hart's
-CSRs (forwarded by the core over the CSR port), and the APLIC domains through their regions. The
-register layouts are in the register specification.
+``make synth`` checks the result: no negative setup slack at the slow corner and no path from an
+input port to an output port (the timing report counts them; section "Synthesized area and
+timing").
 
-Not yet built
+Hart CSR port
 =============
 
-The README's known-issues list names the parts of the block that are not built yet and what the
-top level drives in their place.
+Each hart has a request channel (``hart_csr_req_i[h]``, ``hart_csr_req_valid_i[h]``,
+``hart_csr_req_ready_o[h]``) and a response channel (``hart_csr_rsp_o[h]``,
+``hart_csr_rsp_valid_o[h]``, ``hart_csr_rsp_ready_i[h]``) in its cluster's clock. The encoding
+is ``esk_pkg::csr_req_t`` and ``csr_rsp_t`` (register specification, section "Hart CSR port").
+Rules:
+
+* Valid/ready with the AXI handshake rule: the core holds ``req_valid`` and the request stable
+  until ``req_ready``; the block holds ``rsp_valid`` and the response stable until ``rsp_ready``.
+* One access outstanding per hart: ``req_ready`` is low from the request handshake until the
+  response handshake (and while the cluster's crossings are in reset).
+* The core forwards mireg/sireg/vsireg, mtopei/stopei/vstopei, hgeip and hgeie accesses, with
+  the current miselect, siselect or vsiselect value, privilege level and hstatus.VGEIN, and
+  stalls the instruction until the response; an ``error`` response is turned into the exception
+  the privileged specification names.
+
+A claim (a csrrw of mtopei), fabric 2.0 ns, hart 2.22 ns, subsystem idle::
+
+   hart cycle     H0    H1    H2    H3    H4    H5    H6    H7
+   clk_hart_i    _/~\__/~\__/~\__/~\__/~\__/~\__/~\__/~\__
+   req_valid_i   _/~~~~~\_________________________________
+   req_ready_o   ~~~~~~~\____________________________/~~~~   (low while outstanding)
+   req_i         =< A   >=================================
+   rsp_valid_o   ______________________________/~~~~~\____
+   rsp_ready_i   ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~  (the core always takes it here)
+   rsp_o         ====================< R, stable ......  >=
+                                     ^ launched in the fabric clock about 2 hart cycles before
+                                       rsp_valid_o rises
+
+   fabric side (2.0 ns): request toggle synchronized in 2 to 3 F, engine accept, decode,
+   execute (3 F), response register and toggle; response toggle synchronized in 2 to 3 H.
+
+The response reaches the port 6 to 8 hart cycles after H0 (target 8; the performance test's
+``PERF claim_response`` line measures it). The next top identity is valid within 12 fabric
+cycles of the answer.
+
+Response timing constraint. ``hart_csr_rsp_o[h]`` is not launched in the hart clock: it is the
+crossing's response payload register in the fabric clock, held stable by the handshake from
+before ``rsp_valid_o`` rises until the response is taken. ``rsp_valid_o`` rises two hart edges
+(``SyncStages``) after the response toggle is first sampled, so the payload has at least one
+hart period to settle at the core's capture flops. Constraint, for the whole path from the
+block's fabric-clock response register to every hart-clock flop of the core that captures
+``hart_csr_rsp_o``: a datapath-only maximum delay of one hart period (2222 ps at 450 MHz), for
+example ``set_max_delay -datapath_only 2222`` in a flat SoC run from the ``async_rsp_data_o``
+registers of ``i_csr_channel.gen_cluster[c].gen_hart[j].i_xing.i_dst`` (hart h = c *
+HartsPerCluster + j) to those flops.
+The block's SDC takes the first half: an output delay of half the hart period on
+``hart_csr_rsp_o`` under the one-hart-period maximum delay from ``clk_fabric``, so the block's
+share is at most 1111 ps; the SoC's route from the pin to its capture flop then gets at most the
+other 1111 ps. The other hart outputs (``req_ready_o``, ``rsp_valid_o``, the lines) are launched
+from hart-clock flops and are ordinary synchronous outputs; the request inputs are captured by
+hart-clock flops.
+
+Q-channel, cluster sleep, wake and power-down
+=============================================
+
+This section is written with the power and quiesce controller: the Q-channel handshake, the
+light-idle and deep-idle states, the cluster sleep, wake and power-down sequences and their
+timing.
+
+Device tree
+===========
+
+A node set for tensor-array in MSI mode, following the Linux ``riscv,imsics`` and
+``riscv,aplic`` bindings. ``cpuN_intc`` are the harts' local interrupt controllers, listed in
+hart-index order (the order of ``interrupts-extended`` is the IMSIC hart index); ``vendor,soc``
+stands for the SoC's own compatible prefix, which the bindings require before the generic one.
+The delegation ranges are an example policy of the management hypervisor (each child its own
+sources), not a property of the block.
+
+::
+
+   imsic_m: interrupt-controller@20000000 {
+       compatible = "vendor,soc-imsics", "riscv,imsics";
+       interrupts-extended =
+           <&cpu0_intc 11>, <&cpu1_intc 11>, <&cpu2_intc 11>, <&cpu3_intc 11>,
+           <&cpu4_intc 11>, <&cpu5_intc 11>, <&cpu6_intc 11>, <&cpu7_intc 11>,
+           <&cpu8_intc 11>, <&cpu9_intc 11>, <&cpu10_intc 11>, <&cpu11_intc 11>,
+           <&cpu12_intc 11>, <&cpu13_intc 11>, <&cpu14_intc 11>, <&cpu15_intc 11>,
+           <&cpu16_intc 11>, <&cpu17_intc 11>, <&cpu18_intc 11>, <&cpu19_intc 11>,
+           <&cpu20_intc 11>, <&cpu21_intc 11>, <&cpu22_intc 11>, <&cpu23_intc 11>,
+           <&cpu24_intc 11>, <&cpu25_intc 11>, <&cpu26_intc 11>, <&cpu27_intc 11>,
+           <&cpu28_intc 11>, <&cpu29_intc 11>, <&cpu30_intc 11>, <&cpu31_intc 11>;
+       reg = <0x0 0x20000000 0x0 0x8000>, <0x0 0x21000000 0x0 0x8000>,
+             <0x0 0x22000000 0x0 0x8000>, <0x0 0x23000000 0x0 0x8000>;
+       interrupt-controller;
+       #interrupt-cells = <0>;
+       msi-controller;
+       #msi-cells = <0>;
+       riscv,num-ids = <511>;
+       riscv,hart-index-bits = <3>;
+       riscv,group-index-bits = <2>;
+       riscv,group-index-shift = <24>;
+   };
+
+   imsic_s: interrupt-controller@24000000 {
+       compatible = "vendor,soc-imsics", "riscv,imsics";
+       interrupts-extended =
+           <&cpu0_intc 9>, <&cpu1_intc 9>, <&cpu2_intc 9>, <&cpu3_intc 9>,
+           <&cpu4_intc 9>, <&cpu5_intc 9>, <&cpu6_intc 9>, <&cpu7_intc 9>,
+           <&cpu8_intc 9>, <&cpu9_intc 9>, <&cpu10_intc 9>, <&cpu11_intc 9>,
+           <&cpu12_intc 9>, <&cpu13_intc 9>, <&cpu14_intc 9>, <&cpu15_intc 9>,
+           <&cpu16_intc 9>, <&cpu17_intc 9>, <&cpu18_intc 9>, <&cpu19_intc 9>,
+           <&cpu20_intc 9>, <&cpu21_intc 9>, <&cpu22_intc 9>, <&cpu23_intc 9>,
+           <&cpu24_intc 9>, <&cpu25_intc 9>, <&cpu26_intc 9>, <&cpu27_intc 9>,
+           <&cpu28_intc 9>, <&cpu29_intc 9>, <&cpu30_intc 9>, <&cpu31_intc 9>;
+       reg = <0x0 0x24000000 0x0 0x40000>, <0x0 0x25000000 0x0 0x40000>,
+             <0x0 0x26000000 0x0 0x40000>, <0x0 0x27000000 0x0 0x40000>;
+       interrupt-controller;
+       #interrupt-cells = <0>;
+       msi-controller;
+       #msi-cells = <0>;
+       riscv,num-ids = <511>;
+       riscv,num-guest-ids = <511>;
+       riscv,guest-index-bits = <3>;
+       riscv,hart-index-bits = <3>;
+       riscv,group-index-bits = <2>;
+       riscv,group-index-shift = <24>;
+   };
+
+   aplic_m: interrupt-controller@c000000 {
+       compatible = "vendor,soc-aplic", "riscv,aplic";
+       reg = <0x0 0x0c000000 0x0 0x8000>;
+       interrupt-controller;
+       #interrupt-cells = <2>;
+       msi-parent = <&imsic_m>;
+       riscv,num-sources = <512>;
+       riscv,children = <&aplic_s1>, <&aplic_s2>, <&aplic_s3>;
+       riscv,delegation = <&aplic_s1 1 256>, <&aplic_s2 257 384>, <&aplic_s3 385 512>;
+   };
+
+   aplic_s1: interrupt-controller@c008000 {
+       compatible = "vendor,soc-aplic", "riscv,aplic";
+       reg = <0x0 0x0c008000 0x0 0x8000>;
+       interrupt-controller;
+       #interrupt-cells = <2>;
+       msi-parent = <&imsic_s>;
+       riscv,num-sources = <512>;
+   };
+
+   aplic_s2: interrupt-controller@c010000 {
+       compatible = "vendor,soc-aplic", "riscv,aplic";
+       reg = <0x0 0x0c010000 0x0 0x8000>;
+       interrupt-controller;
+       #interrupt-cells = <2>;
+       msi-parent = <&imsic_s>;
+       riscv,num-sources = <512>;
+   };
+
+   aplic_s3: interrupt-controller@c018000 {
+       compatible = "vendor,soc-aplic", "riscv,aplic";
+       reg = <0x0 0x0c018000 0x0 0x8000>;
+       interrupt-controller;
+       #interrupt-cells = <2>;
+       msi-parent = <&imsic_s>;
+       riscv,num-sources = <512>;
+   };
+
+Notes:
+
+* A device wired to source k names ``interrupts-extended = <&aplic_sN k IRQ_TYPE>`` of the
+  domain that owns it; an S2 or S3 operating system sees only its own APLIC node and the
+  supervisor IMSIC, and the hypervisor gives each partition only its harts.
+* Direct mode (the IDCs of harts 0-3 in the root and S1): such a domain's node has
+  ``interrupts-extended = <&cpu0_intc 11>, ... <&cpu3_intc 11>`` (9 for S1) instead of
+  ``msi-parent``. S2 and S3 have no IDC hart and run in MSI mode only. The IDCs are not built yet
+  (README, known issues).
+* The control and status page (0x0C02_0000, 4 KiB) is implementation-defined: no generic binding
+  describes it; a vendor node with ``reg = <0x0 0x0c020000 0x0 0x1000>`` gives it to the
+  platform firmware.
+* The MSI manager port and the block's own APLIC share the IMSIC address layout, so a device
+  that writes MSIs over the SoC fabric uses ``msi-parent = <&imsic_s>`` as well.
+
+Software bring-up order
+=======================
+
+#. Clocks and resets: start the fabric, always-on and hart clocks; release ``rst_aon_ni``,
+   ``rst_fabric_ni`` and each ``rst_hart_ni[c]``. The file bank and the APLIC target array clear
+   their RAMs after the fabric reset; AXI accesses during that time wait (ready low).
+#. Discover: read ``blkid`` and ``hwcfg0`` to ``hwcfg2`` in the control and status page (number
+   of harts, guests, domains, IDC harts, clusters, identities, sources, IPRIO bits, XLEN).
+#. Machine files, on each hart in M-mode: through miselect/mireg set eithreshold (0x72) and the
+   eie bits of the identities in use (0xC0 + k), then eidelivery (0x70) = 1; read mtopei to
+   check that nothing is pending.
+#. Root domain: write mmsiaddrcfg, mmsiaddrcfgh, smsiaddrcfg and smsiaddrcfgh with the values of
+   section "Memory map" (they make the APLIC address the block's own files); set L in
+   mmsiaddrcfgh to lock them if the supervisors must not see a change. Write domaincfg with
+   DM = 1 (MSI mode), IE still 0.
+#. Delegation: for each source a child domain owns, write the root's sourcecfg[k] with D = 1 and
+   the child index (children in increasing domain index: S1 = 0, S2 = 1, S3 = 2). For sources the
+   root keeps, write sourcecfg (SM), target (hart index, EIID) and setienum, then domaincfg.IE = 1.
+#. MSI attributes: if any target is outside the block (the MSI manager port), write ``msiaxattr``
+   (AWPROT, AWCACHE, AWQOS) and ``msitimeout`` before the first such MSI.
+#. Supervisor files, in each operating system: siselect/sireg as in step 3 for the S file; the
+   hypervisor sets up guest files through vsiselect/vsireg with hstatus.VGEIN, and hgeie.
+#. Child domains, in each operating system: sourcecfg (SM), target (hart index, guest index,
+   EIID), setienum, then domaincfg with DM = 1 and IE = 1.
+#. Interrupt handling: on meip or seip, claim with a csrrw of mtopei or stopei (the returned
+   identity is in bits 26:16; 0 means none), handle, and repeat until the claim returns 0. For
+   a level source in MSI mode, re-pend it with setipnum after servicing the device if its line
+   is still high (register specification, "Interpretations").
+#. Before a cluster powers down: the sequence of section "Q-channel, cluster sleep, wake and
+   power-down".
+
+Synthesized area and timing
+===========================
+
+``make synth`` (OpenROAD flow scripts synthesis on ASAP7, then OpenSTA at the slow corner before
+placement: ideal clocks, no wire delay, the port delays and crossings of ``syn/esk_aia.sdc``).
+The units stay separate modules in the netlist, so every cell is counted in its unit; areas in
+square micrometres, the SRAM macros included.
+
+Totals (``make synth CONFIG=tensor`` and ``make synth CONFIG=bringup``; cell, flop and macro
+counts of the netlist, flops without the macros):
+
+=============  ==========  =======  ======  =========================  ============================
+configuration  area (um2)  cells    flops   SRAM macros                worst setup slack, fabric /
+                                                                       hart / always-on (ps)
+=============  ==========  =======  ======  =========================  ============================
+tensor-array   51,748.0    290,697  47,126  18: 16 x 256x64 (file      +733.2 / +817.5 / +4883.6
+                                            bank), 2 x 256x32 (APLIC
+                                            target array)
+bring-up       6,973.7     48,047   9,330   none                       +733.2 / +832.3 / +4883.6
+=============  ==========  =======  ======  =========================  ============================
+
+Both configurations: no failing endpoint at any clock, and no path from an input port to an
+output port. The worst fabric path of both starts at the MSI manager port's ``aw_ready`` input
+(half a period of input delay) and ends at the skid register of that port's AW slice (six
+levels: the handshake, the load enable and its buffers); the worst path inside the block is in
+the APLIC (+751.9 ps at tensor-array, 29 levels, from the register pipeline's domain write to
+the eligibility register). The always-on slack is that of the output delays (half of 10 ns).
+
+Per unit (top-level instance):
+
+========================  ========  =======  =======  ========  =======  =======  =======
+instance                  T area    T cells  T flops  T macros  B area   B cells  B flops
+========================  ========  =======  =======  ========  =======  =======  =======
+``i_imsic_axi_slice``     480.6     3,196    721      0         480.6    3,196    721
+``i_aplic_axi_slice``     480.6     3,196    721      0         480.6    3,196    721
+``i_msi_axi_slice``       260.2     1,823    371      0         260.2    1,823    371
+``i_msi_ingress``         1,005.4   6,773    1,284    0         451.3    3,173    561
+``i_file_bank``           15,252.4  31,559   4,691    16        1,804.5  12,725   2,290
+``i_top_identity``        8,793.0   69,449   8,283    0         128.6    918      174
+``i_csr_channel``         8,431.2   58,928   11,230   0         534.8    3,580    744
+``i_gateway``             6,264.3   36,971   10,262   0         405.7    2,376    662
+``i_aplic``               6,863.9   46,515   7,121    2         1,616.7  11,126   2,165
+``i_msi_notifier``        3,538.8   29,693   1,901    0         486.9    3,734    467
+``i_delivery_router``     190.3     1,231    286      0         159.7    1,045    237
+``i_axi_master``          183.8     1,339    249      0         160.7    1,134    211
+top level, synchronizers  3.3       24       6        0         3.1      21       6
+========================  ========  =======  =======  ========  =======  =======  =======
+
+T: tensor-array, B: bring-up; areas in square micrometres. The instances are the three AXI
+port register slices, then the units in build order (architecture specification, section
+"Units"); the last row holds the top level's own cells and its reset and Q-channel
+synchronizers.
+
+How to read the figures: they are before placement (no wire delay, ideal clocks), and every unit
+is optimized on its own, so an input that the top level ties off is not propagated into the unit
+(the gateway's always-on slice, for example, is kept whole although the power controller that
+drives it is not built). The file bank's area is dominated by its 16 SRAM macros; the
+top-identity engine and the CSR channel scale with the 192 files and 32 harts of tensor-array.
+
+Known limits
+============
+
+* Timing is known only before placement: no wire delay, ideal clocks, no recovery or removal
+  checks; the SRAM macro libraries of the platform exist only at the typical corner. ``make pnr``
+  (placement, routing, both corners, hold) has not been run.
+* Not built yet, with what the top level drives in their place (README, known issues): the power
+  and quiesce controller (the Q-channel denies every request, ``qactive_o`` is 1, no wake request
+  is raised, no clock is gated), the IDCs (direct mode delivers nothing) and the control and
+  status page.
+* The AXI ports' ``hold`` inputs (for the quiesce handshake) are tied off until the power
+  controller exists.
+* Interrupt state is not protected by ECC (planned for the next release, with SECDED on the
+  file and domain RAMs).
+* The README's known-issues list has every failing test, missed target and feature not yet
+  built, each with its reason.

@@ -58,9 +58,19 @@ foreach clk $hart_clocks {
 # ----------------------------------------------------------------------------------------------
 # Clock-domain crossings
 # ----------------------------------------------------------------------------------------------
-# Every crossing goes through the common cells (integration guide, "Timing constraints"): the
+# Every crossing goes through the common cells (integration guide, "Clock-domain crossings"): the
 # first flop of each esk_sync, and the held request and response payload registers of each
 # esk_cdc_req_rsp, which the other domain captures two or more of its cycles after the toggle.
+# The crossings of the block, all covered by the constraints below:
+#   hart to fabric: each hart's CSR request toggle and held request payload (esk_cdc_req_rsp),
+#     the hart-idle levels (esk_sync);
+#   fabric to hart: each hart's CSR response toggle and held response payload, which also
+#     drives hart_csr_rsp_o (esk_cdc_req_rsp), and the interrupt lines meip, seip, the guest
+#     lines and sgeip (esk_sync);
+#   fabric to always-on and back: the gateway's samples, active flags and frozen counts, static
+#     while read (esk_sync);
+#   asynchronous inputs: irq_i into the fabric and always-on synchronizers, qreqn_i (esk_sync);
+#   resets: every reset input into its esk_rst_sync (a false path below).
 # The clocks are declared asynchronous. -allow_paths keeps the crossing paths timed so that
 # the maximum delays below apply: without it OpenSTA treats the groups as false paths, which
 # would take precedence over any maximum delay.

@@ -142,8 +142,20 @@ on the W data, in parallel with the address. Ahead of all this sit the queue's b
 multiplexer and the start/next address multiplexer. This is one comparator tree level, so the
 decode fits one 2 ns stage and the request is registered after it, which gives the one-cycle
 handshake-to-request latency that the MSI-to-meip budget needs (architecture specification,
-section "Latency budgets"). This depth estimate comes from the structure: the unit has not been
-synthesized or timed yet.
+section "Latency budgets").
+
+At the top level the AXI register slice of the aperture port (``esk_axi_slice``) sits in front
+of the unit, so the decode starts at flops: the slice's AW and W output registers, then the
+queues' bypass multiplexers. ``make synth`` (slow corner, before placement, 2000 ps fabric
+period) prints the unit's worst setup slack: +1003.4 ps at tensor-array and +1158.0 ps at
+bring-up. The tensor-array path ends at the write buffer's tag masks and starts at the file
+bank's initialization flag (port 0's ``set_ready``, through the set handshake to the tag take).
+A path query on the same netlist and constraints (OpenSTA, from the slice's registers to the set
+stage's registers and the write buffer's masks) gives, at tensor-array, +1446.9 ps into the
+decoded hart and file registers and +1256.6 ps at worst (the tag masks, through the identity
+and strobe checks); at bring-up +1492.8 ps and +1398.5 ps. The decode therefore stays in one
+stage with more than half the period to spare: no stage was added, and the unit's
+handshake-to-request latency is unchanged.
 
 The next-beat address (INCR: the current beat address aligned to the beat size, plus
 ``1 << AxSIZE``) is one 64-bit increment from the same multiplexed address to a register. It is
@@ -152,7 +164,9 @@ in parallel with the decode and is needed only from beat 1 on.
 Latency
 =======
 
-Cycles with the unit idle, counted from the later of the AW and W handshakes (cycle t):
+Cycles with the unit idle, counted from the later of the AW and W handshakes at the unit's port
+(cycle t). At the block's port the register slice adds one cycle before the unit's handshake and
+one after its B and R:
 
 ============================================  ==========================================
 event                                         cycle

@@ -9,6 +9,7 @@
 //   asynchronous; each reset is asserted asynchronously and released in its own domain.
 // Latency (tensor-array, idle): MSI handshake to meip/seip within 6 fabric + 3 hart cycles;
 //   wired edge to IMSIC pending within 14 fabric cycles; claim response within 8 hart cycles.
+//   Each AXI port passes an AXI4 register slice: one fabric cycle in each direction, included.
 // Handshakes: AXI4 on the three AXI ports; valid/ready both ways on each hart's CSR port with
 //   one access outstanding; AMBA Low Power Interface Q-channel; a four-phase wake request /
 //   acknowledge pair per cluster.
