@@ -231,8 +231,8 @@ and then holds ready low).
 Clock-domain crossings
 ======================
 
-Every crossing goes through a common cell; nothing else crosses. Each needs the constraint in
-the last column, for the reason given. The block's SDC writes them for its own paths; an SoC
+Every crossing goes through a common cell; nothing else crosses. Each needs the constraint
+given with it, for the reason given. The block's SDC writes them for its own paths; an SoC
 that flattens the block into its own timing run keeps them.
 
 Hart CSR request, hart to fabric (per hart, ``esk_cdc_req_rsp``)

@@ -70,6 +70,10 @@ What is built and runs at the top level, each part checked by the tests that `ma
 - Delivery router and AXI MSI master (`delivery_router`, `axi_master`): internal messages over the
   credited direct channel into the file bank, external ones as AXI4 writes with up to 8 IDs
   outstanding.
+- AXI4 register slices (`esk_axi_slice` in `rtl/common`) at the boundary of the three AXI ports:
+  every AXI output from a flop, no path from a port input to a port output, one transfer per
+  cycle per channel; a hold input and a request-pending flag at the two subordinate ports for
+  the power controller (tied off until it exists).
 
 The specification is in `doc/`: `architecture.rst` (units, interfaces, throughput argument,
 latency budgets), `registers.rst` (every register and its interpretations), `units/` (one page
@@ -119,8 +123,8 @@ targets. Fabric clock 2.0 ns, hart clock 2.22 ns in that test.
 | figure | target | measured | make target |
 |--------|--------|----------|-------------|
 | AW/W utilization, 10,000 single-beat writes from 8 IDs to random files | at least 95% | 99.98% | `make test` (perf) |
-| the same with CSR traffic on every hart | at least 95% | 99.94% | `make test` (perf) |
-| MSI handshake to meip/seip at the hart port | 6 F + 3 H | 4 F + 2 H | `make test` (perf) |
+| the same with CSR traffic on every hart | at least 95% | 99.92% | `make test` (perf) |
+| MSI handshake (at the block's port, through the AXI register slice) to meip/seip at the hart port | 6 F + 3 H | 5 F + 2 H | `make test` (perf) |
 | wired edge to IMSIC pending, subsystem idle | 14 F | 12 F | `make test` (perf) |
 | claim response | 8 H | 6 H | `make test` (perf) |
 | next top identity valid after a claim | 12 F | 10 F | `make test` (perf) |
@@ -129,14 +133,17 @@ targets. Fabric clock 2.0 ns, hart clock 2.22 ns in that test.
 The unit testbenches print the same kinds of figures for their units (for example
 `PERF next_top` of `tb_esk_top_identity`).
 
-Synthesis with the OpenROAD flow on ASAP7 (`make synth`: synthesis, then static timing at the
-slow corner, before placement: ideal clocks, no wire delay), fabric 2000 ps, hart 2222 ps,
-always-on 10000 ps:
+Synthesis with the OpenROAD flow on ASAP7 (`make synth`: synthesis with each top-level unit kept
+as its own module, then static timing at the slow corner before placement: ideal clocks, no wire
+delay), fabric 2000 ps, hart 2222 ps, always-on 10000 ps, half-period input and output delays on
+every port (`syn/esk_aia.sdc`). Both configurations have no failing endpoint and no path from an
+input port to an output port. The per-unit breakdown is in the integration guide, section
+"Synthesized area and timing".
 
-| configuration | cells | SRAM macros | worst setup slack, fabric / hart / always-on | make target |
-|---------------|-------|-------------|----------------------------------------------|-------------|
-| tensor | 234,789 | 16 x 256x64, 2 x 256x32 | +493.5 / +1255.2 / +6930.8 ps | `make synth CONFIG=tensor` |
-| bringup | 34,989 | none | +542.5 / +1277.9 / +6930.8 ps | `make synth CONFIG=bringup` |
+| configuration | area | cells | flops | SRAM macros | worst setup slack, fabric / hart / always-on | make target |
+|---------------|------|-------|-------|-------------|----------------------------------------------|-------------|
+| tensor | 51,748 um2 | 290,697 | 47,126 | 18: 16 x 256x64, 2 x 256x32 | +733.2 / +817.5 / +4883.6 ps | `make synth CONFIG=tensor` |
+| bringup | 6,974 um2 | 48,047 | 9,330 | none | +733.2 / +832.3 / +4883.6 ps | `make synth CONFIG=bringup` |
 
 ## Known issues
 
@@ -164,9 +171,11 @@ fail on it.
   channel's unit page).
 - Timing is known only before placement (`make synth`): no wire delay, ideal clocks, no
   recovery/removal checks, and the platform's SRAM macro libraries exist only at the typical
-  corner; `make pnr` (place, route, both corners, hold) has not been run. The tightest paths are
-  the APLIC port's combinational AW/AR valid-to-ready (+493.5 ps) and the ingress address decode
-  from the AW inputs (+649 ps).
+  corner; `make pnr` (place, route, both corners, hold) has not been run. The tightest paths
+  (`make synth`, both configurations) are the MSI manager port's `aw_ready` input into its
+  register slice (+733.2 ps with half a period of input delay) and, inside the block, the APLIC's
+  domain-write to eligibility path (+751.9 ps at tensor-array, 29 logic levels). The units are
+  synthesized as separate modules, so a tie-off at the top level is not propagated into a unit.
 - CI stages not in place yet: coverage of lines and branches (90%) with the test plan's cover
   points, the mutant table, and `make pnr`.
 - The top-level tests aplic_regs, src_modes, random and reset_traffic run at bring-up only: at
@@ -181,6 +190,9 @@ fail on it.
   internal message queued behind a stalled external one in the notifier's single message port
   waits for it (no deadlock, coupled latency); the notifier offers one candidate per domain every
   two cycles.
+- The AXI4 register slice (`esk_axi_slice`) has no unit testbench or formal proof yet; it runs,
+  with its assertions, in every top-level and performance test at the three ports, but its hold
+  input is tied 0 at the top until the power controller exists, so no test exercises the hold.
 - No register header or driver under `sw/`.
 
 ## Repository layout
