@@ -9,6 +9,7 @@
 //   asynchronous; each reset is asserted asynchronously and released in its own domain.
 // Latency (tensor-array, idle): MSI handshake to meip/seip within 6 fabric + 3 hart cycles;
 //   wired edge to IMSIC pending within 14 fabric cycles; claim response within 8 hart cycles.
+//   Each AXI port passes an AXI4 register slice: one fabric cycle in each direction, included.
 // Handshakes: AXI4 on the three AXI ports; valid/ready both ways on each hart's CSR port with
 //   one access outstanding; AMBA Low Power Interface Q-channel; a four-phase wake request /
 //   acknowledge pair per cluster.
@@ -101,8 +102,79 @@ module esk_aia_top #(
   // The hart-domain resets are synchronized inside the CSR channel, per cluster.
 
   // Light-idle gated clocks of the file bank and the MSI notifier (power controller).
-  logic clk_bank;
-  logic clk_notifier;
+  logic     clk_bank;
+  logic     clk_notifier;
+
+  // ---------------------------------------------------------------------------------------------
+  // AXI port register slices: every AXI port output comes from a flop and no input reaches an
+  // output through logic. The units see the ports one cycle later in each direction.
+  // ---------------------------------------------------------------------------------------------
+  axi_req_t imsic_axi_req;
+  axi_rsp_t imsic_axi_rsp;
+  axi_req_t aplic_axi_req;
+  axi_rsp_t aplic_axi_rsp;
+  axi_req_t msi_axi_req;
+  axi_rsp_t msi_axi_rsp;
+  // Port hold and status of the slices, for the power controller: the two slave ports are held
+  // while the controller decides a quiesce request; a transfer still in a slice keeps the
+  // quiesce from being accepted.
+  logic     port_hold;
+  logic     imsic_req_pending;
+  logic     aplic_req_pending;
+  logic     imsic_port_idle;
+  logic     aplic_port_idle;
+  logic     msi_port_idle;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  esk_axi_slice #(
+      .axi_req_t   (axi_req_t),
+      .axi_rsp_t   (axi_rsp_t),
+      .ReadChannels(1'b1)
+  ) i_imsic_axi_slice (
+      .clk_i        (clk_fabric_i),
+      .rst_ni       (rst_fabric_n),
+      .slv_req_i    (imsic_axi_req_i),
+      .slv_rsp_o    (imsic_axi_rsp_o),
+      .mst_req_o    (imsic_axi_req),
+      .mst_rsp_i    (imsic_axi_rsp),
+      .hold_i       (port_hold),
+      .req_pending_o(imsic_req_pending),
+      .idle_o       (imsic_port_idle)
+  );
+
+  esk_axi_slice #(
+      .axi_req_t   (axi_req_t),
+      .axi_rsp_t   (axi_rsp_t),
+      .ReadChannels(1'b1)
+  ) i_aplic_axi_slice (
+      .clk_i        (clk_fabric_i),
+      .rst_ni       (rst_fabric_n),
+      .slv_req_i    (aplic_axi_req_i),
+      .slv_rsp_o    (aplic_axi_rsp_o),
+      .mst_req_o    (aplic_axi_req),
+      .mst_rsp_i    (aplic_axi_rsp),
+      .hold_i       (port_hold),
+      .req_pending_o(aplic_req_pending),
+      .idle_o       (aplic_port_idle)
+  );
+
+  // The MSI manager port never reads: its read channels are constant ties.
+  esk_axi_slice #(
+      .axi_req_t   (axi_req_t),
+      .axi_rsp_t   (axi_rsp_t),
+      .ReadChannels(1'b0)
+  ) i_msi_axi_slice (
+      .clk_i        (clk_fabric_i),
+      .rst_ni       (rst_fabric_n),
+      .slv_req_i    (msi_axi_req),
+      .slv_rsp_o    (msi_axi_rsp),
+      .mst_req_o    (msi_axi_req_o),
+      .mst_rsp_i    (msi_axi_rsp_i),
+      .hold_i       (1'b0),
+      .req_pending_o(),
+      .idle_o       (msi_port_idle)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ---------------------------------------------------------------------------------------------
   // Inter-unit signals
@@ -227,8 +299,8 @@ module esk_aia_top #(
   ) i_msi_ingress (
       .clk_i      (clk_fabric_i),
       .rst_ni     (rst_fabric_n),
-      .axi_req_i  (imsic_axi_req_i),
-      .axi_rsp_o  (imsic_axi_rsp_o),
+      .axi_req_i  (imsic_axi_req),
+      .axi_rsp_o  (imsic_axi_rsp),
       .set_req_o  (ingress_set_req),
       .set_valid_o(ingress_set_valid),
       .set_ready_i(ingress_set_ready),
@@ -399,8 +471,8 @@ module esk_aia_top #(
   ) i_aplic (
       .clk_i             (clk_fabric_i),
       .rst_ni            (rst_fabric_n),
-      .axi_req_i         (aplic_axi_req_i),
-      .axi_rsp_o         (aplic_axi_rsp_o),
+      .axi_req_i         (aplic_axi_req),
+      .axi_rsp_o         (aplic_axi_rsp),
       .rect_level_i      (rect_level),
       .rect_rise_i       (rect_rise),
       .src_mode_o        (src_mode),
@@ -507,8 +579,8 @@ module esk_aia_top #(
       .msg_valid_i(ext_valid),
       .msg_ready_o(ext_ready),
       .done_o     (ext_done),
-      .axi_req_o  (msi_axi_req_o),
-      .axi_rsp_i  (msi_axi_rsp_i),
+      .axi_req_o  (msi_axi_req),
+      .axi_rsp_i  (msi_axi_rsp),
       .error_o    (msi_master_error),
       .idle_o     (msi_master_idle)
   );
@@ -526,9 +598,6 @@ module esk_aia_top #(
   logic                 [NumClusters-1:0] cluster_asleep;
   logic                 [NumClusters-1:0] cluster_wake;
   logic                 [NumClusters-1:0] cluster_pending;
-  logic                                   port_hold;
-  logic                                   imsic_req_pending;
-  logic                                   aplic_req_pending;
   logic                 [   NumHarts-1:0] fab_sgeip;
   esk_pkg::esk_qstate_e                   pwr_qstate;
   logic                                   pwr_light_idle;
@@ -545,12 +614,6 @@ module esk_aia_top #(
   logic                 [            2:0] csp_msi_awprot;
   logic                 [            3:0] csp_msi_awcache;
   logic                 [            3:0] csp_msi_awqos;
-
-  // Tie: the AXI register slices at the slave ports, which take the hold and report a new AW or
-  // AR waiting at a held port, are not in place yet: the hold is unused and req_pending is the
-  // raw AW or AR valid of the port (power controller unit page, "Known limits").
-  assign imsic_req_pending   = imsic_axi_req_i.aw_valid || imsic_axi_req_i.ar_valid;
-  assign aplic_req_pending   = aplic_axi_req_i.aw_valid || aplic_axi_req_i.ar_valid;
 
   // Tie: the CSR channel does not export the cluster quiesce handshake and SGEIP in the fabric
   // domain yet. Until it does, the acknowledge follows the request once the cluster's crossings
@@ -590,11 +653,11 @@ module esk_aia_top #(
       .gw_resume_o          (gw_resume),
       .gw_wait_resume_i     (gw_wait_resume),
       .gw_resume_done_i     (gateway_resume_done),
-      .ingress_idle_i       (ingress_idle),
-      .aplic_idle_i         (aplic_idle),
+      .ingress_idle_i       (ingress_idle && imsic_port_idle),
+      .aplic_idle_i         (aplic_idle && aplic_port_idle),
       .notifier_idle_i      (notifier_idle),
       .router_idle_i        (router_idle),
-      .msi_master_idle_i    (msi_master_idle),
+      .msi_master_idle_i    (msi_master_idle && msi_port_idle),
       .bank_idle_i          (bank_idle),
       .top_idle_i           (top_idle),
       // Tie: the IDCs are not built; nothing of theirs can be busy.
@@ -660,12 +723,12 @@ module esk_aia_top #(
       .msi_axattr_qos_o  (csp_msi_awqos)
   );
 
-  // Unused until their consumers exist: the port hold (register slices), the clusters' gated
+  // Unused until their consumers exist: the clusters' gated
   // clocks (CSR channel), the page's answer (APLIC slave) and its MSI write attributes and
   // timeout (AXI master), the gateway's registered activity (its own testbench reads it), the
   // reset-sweep flags (status only).
   logic unused_power;
-  assign unused_power = ^{port_hold, cluster_clk, csp_req_ready, csp_rsp, csp_rsp_valid,
+  assign unused_power = ^{cluster_clk, csp_req_ready, csp_rsp, csp_rsp_valid,
                           csp_msi_timeout, csp_msi_awprot, csp_msi_awcache, csp_msi_awqos,
                           gw_activity, bank_init_done, aplic_init_done};
 
