@@ -214,7 +214,7 @@ NumSources behaves as a source owned by no domain.
 ===============  =======================  =========  ==============================================
 offset           register                 reset      summary
 ===============  =======================  =========  ==============================================
-0x0000           domaincfg                8000_0000  bits 31:24 read 0x80; IE bit 8; DM bit 2;
+0x0000           domaincfg                see below  bits 31:24 read 0x80; IE bit 8; DM bit 2;
                                                      BE bit 0
 0x0004 + 4(i-1)  sourcecfg[i], i=1..1023  0          D bit 10; D = 1: child index 9:0; D = 0: SM 2:0
 0x1BC0           mmsiaddrcfg              0          root: machine base PPN[31:0]
@@ -236,6 +236,7 @@ offset           register                 reset      summary
 0x3004 + 4(i-1)  target[i], i=1..1023     0          MSI: Hart Index 31:18, Guest Index 17:12,
                                                      EIID 10:0; direct: Hart Index 31:18, IPRIO 7:0
 0x4000 + 32h     IDC of hart index h      0          idelivery, iforce, ithreshold, topi, claimi
+                                                     (IDC harts of the domain's hart set only)
 other            reserved                 0          reads zero, writes ignored, OKAY
 ===============  =======================  =========  ==============================================
 
@@ -247,13 +248,22 @@ bits      name   rw    rule
 ========  =====  ====  ===================================================================
 31:24     -      RO    read 0x80
 8         IE     RW    1: the domain's sources may signal (MSIs sent, or IDC lines)
-2         DM     RW    0: direct delivery mode, 1: MSI delivery mode
-0         BE     RO 0  read-only zero in this implementation: the domain's registers are
-                       little-endian (big-endian software uses setipnum_be)
+2         DM     RW    0: direct delivery mode, 1: MSI delivery mode. Writable in a domain
+                       that can run in direct mode (its hart set holds one of the IDC harts
+                       0..NumIdcHarts-1); read-only 1 in every other domain
+0         BE     RO 0  read-only zero in this implementation: the domain's registers and its
+                       MSIs are little-endian (big-endian software uses setipnum_be)
 others    -      RO 0
 ========  =====  ====  ===================================================================
 
+Reset value: 0x8000_0000 in a domain that can run in direct mode (IE 0, DM 0), 0x8000_0004 in
+the others (DM read-only 1). Shipped: at tensor-array the root and S1 can run in direct mode
+(IDC harts 0..3 are in both hart sets), S2 and S3 cannot; at bring-up both domains can (hart 0).
+
 A write (taken, all four strobes set) lifts the route-check mask of every source of the domain.
+A write that changes DM switches the domain's delivery mode at the end of the write's cycle; the
+section "Interpretations" (item "Delivery-mode switch") gives what happens to pending sources,
+messages in flight and the IDCs' topi.
 
 sourcecfg[i]
 ------------
@@ -264,8 +274,10 @@ sourcecfg[i]
   (bit 10) and in bits 9:0 the child index of the child it was delegated to.
 * Any other domain, and i above NumSources: reads zero, writes ignored.
 * Writes: by the rules of section "Interpretations", items 1 to 3. Reserved SM values 2 and 3 are
-  written as 0 (Inactive). A domain with no child has D read-only zero: a write is taken with
-  D = 0 and SM = bits 2:0. A write with D = 1 whose child index names no child is ignored.
+  written as 0 (Inactive). A domain with no child (a leaf domain) has D read-only zero: a write
+  with D = 1 leaves the register 0 (the source becomes Inactive, with the rules of a change to
+  Inactive), a write with D = 0 is taken with SM = bits 2:0. In a domain with children, a write
+  with D = 1 whose child index names no child is ignored.
 * A taken write lifts the route-check mask of the source.
 
 msiaddrcfg registers
@@ -289,9 +301,12 @@ smsiaddrcfgh    22:20       LHXS (supervisor)
 smsiaddrcfgh    11:0        supervisor base PPN[43:32]
 ==============  ==========  ======================================================
 
-Other bits read zero. In a supervisor-level child domain, mmsiaddrcfg and mmsiaddrcfgh read zero
-and smsiaddrcfg and smsiaddrcfgh read the root's values; all four ignore writes. A taken write to
-one of the root's four registers lifts the route-check mask of every source of every domain.
+Other bits read zero. The four registers exist in the root only, whatever its delivery mode (the
+child domains' MSIs are formed from them even while the root runs in direct mode). A
+supervisor-level child domain has none of them: all four read zero and ignore writes. A
+machine-level child domain (no shipped configuration has one) reads the root's values with L
+read as 1 and ignores writes. A taken write to one of the root's four registers lifts the
+route-check mask of every source of every domain.
 
 MSI address
 -----------
@@ -311,8 +326,15 @@ setip, setipnum, in_clrip, clripnum
   NumSources read zero. A write of 1 to bit j requests "set pending" for that source, a 0 does
   nothing.
 * setipnum, setipnum_le: a write of i requests "set pending" for source i; setipnum_be the same
-  with the value byte-swapped. The whole 32-bit value is compared: 0 and values above NumSources
-  are ignored. They read zero.
+  with the value byte-swapped (source ``{b0, b1, b2, b3}`` of the register's bytes, b0 the byte
+  at the lowest address). The whole 32-bit value is compared: 0 and values above NumSources are
+  ignored. They read zero.
+* setipnum_le and setipnum_be under the slave's sizes and strobes (offsets 0x2000 and 0x2004
+  share one 8-byte word): a 64-bit beat at 0x2000 writes setipnum_le when strobes 0..3 are all
+  set and setipnum_be when strobes 4..7 are all set, both (setipnum_le first) when all eight
+  are; a 32-bit beat at 0x2000 writes setipnum_le with strobes 0..3 all set, one at 0x2004
+  setipnum_be with strobes 4..7 all set; any other strobe pattern, every 8-bit and 16-bit beat,
+  and strobes outside the beat's active lanes write nothing and answer OKAY.
 * in_clrip[k] reads the rectified inputs of the domain's owned active sources 32k..32k+31 (others
   zero); a write of 1 to bit j requests "clear pending". clripnum: a write of i requests "clear
   pending" for source i; reads zero.
@@ -341,18 +363,20 @@ bits      field       rw    rule
 others    -           RO 0
 ========  ==========  ====  ================================================================
 
-A write is ignored while Busy is set or when the domain's DM is 0. Otherwise it stores Hart Index
-and EIID, sets Busy and sends one MSI to that hart index with guest index 0, through the domain's
-address formation and the route check. Busy clears when that MSI and every MSI of the domain
-issued before it have committed (architecture specification, section "APLIC-to-file message
-path"). Reads return Hart Index, Busy and EIID.
+genmsi belongs to MSI delivery mode: while the domain's DM is 0 it reads zero and ignores writes.
+With DM = 1 a write is ignored while Busy is set. Otherwise it stores Hart Index and EIID, sets
+Busy and sends one MSI to that hart index with guest index 0, through the domain's address
+formation and the route check. Busy clears when that MSI and every MSI of the domain issued
+before it have committed (architecture specification, section "APLIC-to-file message path").
+Reads (DM = 1) return Hart Index, Busy and EIID. A message in flight when DM is written to 0 is
+still delivered and still clears Busy; the fields read again when DM returns to 1.
 
 target[i]
 ---------
 
 Stored for owned, active sources only; a source that is not owned, inactive or above NumSources
-reads zero and ignores writes. The fields are stored as written, under the domain's DM at the time
-of the write; a later DM change leaves the stored bits as they are.
+reads zero and ignores writes. The register has the format of the domain's current delivery
+mode, for reads and for writes:
 
 ==========  ============  ================================================================
 DM          bits          field
@@ -363,22 +387,40 @@ DM          bits          field
 1 (MSI)     10:0          EIID, 11 bits stored
 1 (MSI)     11            read-only zero
 0 (direct)  31:18         Hart Index, 14 bits stored
-0 (direct)  7:0           IPRIO, 8 bits; a write of 0 is stored as 1
+0 (direct)  7:0           IPRIO, WARL: IprioBits bits implemented (tensor-array 4, bring-up
+                          3), the bits above read zero; a value whose implemented bits are 0
+                          is stored and read as 1
 0 (direct)  17:8          read-only zero
 ==========  ============  ================================================================
+
+One 32-bit value is stored per source, written under the format of the DM at the time of the
+write (in direct mode Hart Index, zeros in 17:8 and bits 7:0 as written, 0 stored as 1); a DM
+change leaves it as it is, and reads show it in the format of the current DM: in MSI mode the
+stored bits, in direct mode Hart Index, zeros in 17:8 and the IPRIO that the IDCs use (the
+stored bits 7:0 under the IPRIO rule above). So in direct mode only the implemented IPRIO bits
+are ever seen; a target written in MSI mode reads in direct mode with IPRIO taken from the low
+EIID bits (1 when they are 0 in the implemented bits), and a target written in direct mode
+reads in MSI mode with Guest Index 0 and EIID equal to the bits 7:0 written (1 for 0). A
+target that has not been written since the source became active holds zero: it reads 0 in MSI
+mode and 0x0000_0001 (hart index 0, IPRIO 1) in direct mode.
+
+In direct mode the source is delivered only to an IDC of the owner domain: a Hart Index that
+is not one of the domain's IDC harts (below NumIdcHarts and in the domain's hart set) is stored
+and read back, but the source is then never eligible for an IDC; it stays pending.
 
 A taken write lifts the route-check mask of the source.
 
 Interrupt delivery controllers (IDC)
 ------------------------------------
 
-Current state: the IDCs are not built. Until they are, the whole IDC area (0x4000 to 0x7FFF of
-every domain region) reads zero and ignores writes, with OKAY, and a domain in direct mode
-delivers nothing.
-
-Specified for the build: one 32-byte structure per hart index h at ``0x4000 + 32 * h`` for the
-hart indices 0..NumIdcHarts-1 that are in the domain's hart set; the rest of the area reads zero
-and ignores writes.
+One 32-byte structure per hart index h at ``0x4000 + 32 * h`` for the hart indices
+0..NumIdcHarts-1 that are in the domain's hart set (shipped: hart indices 0..3 in the root and
+S1 at tensor-array, hart index 0 in both domains at bring-up; S2 and S3 have none). The APLIC
+slave passes accesses to the five registers below of those structures to the IDC unit; the
+reserved words 0x0C to 0x14 of a structure, every other structure and the rest of the area
+read zero and ignore writes (OKAY). The structures exist whatever the domain's DM; in MSI mode
+no source is eligible for them, so topi reads 0 there. A 64-bit read at offset 0x18 reads topi,
+then claimi (the lower register first). The register rules are the IDC unit's; their summary:
 
 ========  ===========  =====  ==============================================================
 offset    register     reset  rule
@@ -413,7 +455,9 @@ Bus rules of the APLIC slave
 * A read beat accesses the registers whose byte lanes are active (address and size); the data of
   inactive lanes is not specified (the reference model returns zero there; the scoreboard
   compares active lanes only).
-* INCR bursts are taken beat by beat, as in the IMSIC aperture.
+* INCR bursts are taken beat by beat, as in the IMSIC aperture. A beat that would lie past the
+  4 KiB page of the burst's start address (a burst the AXI protocol forbids) answers SLVERR and
+  has no effect, and so do the later beats of that burst.
 * WRAP and FIXED bursts to a configured domain region answer SLVERR (B, or every R beat) and have
   no effect.
 * Reserved offsets inside a configured domain region read zero and ignore writes (OKAY).
@@ -424,8 +468,8 @@ Control and status page
 
 An implementation-defined page of 32-bit registers at ``AplicBase + 0x2_0000`` (4 KiB, behind
 the four possible domain regions; ``esk_pkg::CspOffset``), served by the APLIC slave under its
-bus rules. Reserved words read zero and ignore writes (OKAY). Offsets are the
-``esk_pkg::Csp*`` constants.
+bus rules (WRAP and FIXED bursts SLVERR, 32-bit registers, all four strobes to write). Reserved
+words read zero and ignore writes (OKAY). Offsets are the ``esk_pkg::Csp*`` constants.
 
 =======================  =============  ======  ==================================================
 offset                   register       access  fields
@@ -493,8 +537,11 @@ specification.
    are ignored.
 #. Child index. In a domain with children, child index 0..(number of children - 1) names the
    children in increasing domain index. A write with D = 1 and a child index that names no child
-   is ignored. In a domain with no children D is read-only zero: the write is taken with D = 0
-   and SM = bits 2:0. Reserved SM values 2 and 3 are written as Inactive (0).
+   is ignored (the ratified text leaves an invalid child index to the implementation). In a
+   domain with no children (a leaf domain) D is read-only zero and, as the ratified APLIC
+   chapter says, a write with D = 1 leaves the whole register 0: the source becomes Inactive
+   there (item 16: pending, enable and target cleared); a write with D = 0 is taken with SM =
+   bits 2:0. Reserved SM values 2 and 3 are written as Inactive (0).
 #. Delegation and mode changes. A delegation change (D set or cleared, or a different child)
    resets the source in its new owner: SM Inactive (or, when the delegating domain takes the
    source back with D = 0, the SM written), pending 0, enable 0, target 0. An SM change of an
@@ -510,18 +557,24 @@ specification.
    setip/setipnum write, but only while the rectified input is high; cleared when the rectified
    input falls to 0, when the MSI is sent, or by an in_clrip/clripnum write. After sending, a
    still-high level source does not become pending again by itself: software re-pends it with
-   setipnum (the AIA's recommended handling of level-sensitive sources in MSI mode). Level in
-   direct mode: pending equals the rectified input; setip and in_clrip writes are ignored.
+   setipnum (the AIA's recommended handling of level-sensitive sources in MSI mode).
+   Level1/Level0 in direct mode, as the ratified APLIC chapter gives it: the pending bit is the
+   rectified input; setip/setipnum writes, in_clrip/clripnum writes and claims do not change
+   it (a claimed level source whose input is still high stays pending and is claimed again).
+   A set, an edge or a re-pend in the same cycle as a clear, a claim or a send wins (the event
+   is the newer one).
 #. Inactive sources: pending and enable read zero and ignore writes; target reads zero and
    ignores writes.
 #. Target. MSI mode: Guest Index read-only zero in machine-level domains, 6 bits stored in
-   supervisor-level domains; EIID 11 bits stored. Direct mode: IPRIO 8 bits, a write of 0 is
-   stored as 1. The fields are stored as written at the time of the write, under the domain's
-   DM then.
-#. msiaddrcfg: only the root holds the four registers (reset zero, unlocked). When L
-   (mmsiaddrcfgh bit 31) is set, all four are read-only until reset. In supervisor-level child
-   domains, mmsiaddrcfg and mmsiaddrcfgh read zero and smsiaddrcfg and smsiaddrcfgh read the
-   root's values; all four ignore writes.
+   supervisor-level domains; EIID 11 bits stored. Direct mode: IPRIO WARL with IprioBits bits
+   implemented (the higher bits read zero), a value whose implemented bits are 0 read and used
+   as 1. One value is stored, under the format of the DM at the time of the write (in direct
+   mode bits 7:0 as written, 0 as 1); reads show it in the format of the current DM (section
+   "target[i]"), and in direct mode the IDCs use the IPRIO that a read shows. The ratified text
+   does not say what a target holds after DM changes; this is the choice made here.
+#. msiaddrcfg: only the root holds the four registers (reset zero, unlocked), in either
+   delivery mode. When L (mmsiaddrcfgh bit 31) is set, all four are read-only until reset.
+   Supervisor-level child domains do not have them: all four read zero and ignore writes.
 #. MSI address: ``esk_pkg::msi_address`` (the AIA formula) with the root's fields; a
    machine-level domain uses the machine PPN and LHXS, a supervisor-level domain the supervisor
    PPN and LHXS with the guest index; HHXS, HHXW and LHXW always come from mmsiaddrcfgh.
@@ -533,21 +586,29 @@ specification.
    msiaddrcfg, is written. Addresses outside the aperture go to the AXI MSI master (external),
    with data = EIID.
 #. Commit point, in-flight rules and genmsi: as the architecture specification's section
-   "APLIC-to-file message path" says. genmsi: writes are ignored while Busy is set or when
-   DM = 0; a write sets Busy and sends one MSI with the written hart index and EIID (guest index
+   "APLIC-to-file message path" says. genmsi is a register of MSI delivery mode: while DM = 0 it
+   reads zero and ignores writes (the ratified text places genmsi with MSI delivery; a domain
+   in direct mode is treated as one without it). With DM = 1, writes are ignored while Busy is
+   set; a write sets Busy and sends one MSI with the written hart index and EIID (guest index
    0) through the domain's address formation; Busy clears when that MSI and every MSI of the
-   domain issued before it have committed. genmsi reads return hart index, Busy and EIID.
-#. setipnum_be and domaincfg.BE: setipnum_be takes the byte-swapped value (big-endian);
-   domaincfg.BE is read-only zero (the domain's registers are little-endian).
+   domain issued before it have committed, also if DM was written to 0 in between. genmsi
+   reads return hart index, Busy and EIID.
+#. setipnum_be and domaincfg.BE: setipnum_be takes the byte-swapped value (big-endian), under
+   the sizes and strobes of section "setip, setipnum, in_clrip, clripnum". domaincfg.BE is
+   read-only zero, which the ratified text permits: the domain's registers and its MSIs are
+   little-endian.
 #. After reset every interrupt file and every target reads zero; eidelivery 0, eithreshold 0,
-   hgeie 0, domaincfg 0x8000_0000.
+   hgeie 0; domaincfg 0x8000_0000 in a domain that can run in direct mode and 0x8000_0004 in one
+   that cannot (DM read-only 1).
 #. (added) Burst type and holes. Decoding comes first: a hole of the aperture or an address
    outside every configured APLIC domain answers DECERR whatever the burst type. SLVERR answers
    WRAP and FIXED bursts (of any length, a single beat too) and the reserved burst encoding 3 to
    addresses that map to registers. Each beat of a burst is decoded by its own address and the
    write response is the most severe over the beats (DECERR over SLVERR over OKAY); beats that
    map to registers take effect. AXI keeps a burst inside one 4 KiB page, so in practice all
-   beats agree. AxLOCK, AxCACHE, AxPROT and AxQOS are ignored; an exclusive access is handled as
+   beats agree; at the APLIC slave an INCR beat past the start address's 4 KiB page answers
+   SLVERR and has no effect, whatever its address (the slave adds beat offsets within the
+   page). AxLOCK, AxCACHE, AxPROT and AxQOS are ignored; an exclusive access is handled as
    a normal one and answers OKAY (exclusive failure), never EXOKAY.
 #. (added) A sourcecfg write that changes neither the delegation nor the SM (the same value
    again, after the rules of items 2 and 3) changes no state; only the route-check mask of the
@@ -560,7 +621,9 @@ specification.
    sourcecfg then reads ``0x400 | child index``. Bits of sourcecfg other than D, the child index
    and SM read zero.
 #. (added) Target Hart Index: all 14 bits are stored as written; the register does not restrict
-   it to the domain's harts. The route check rejects a hart outside the domain's hart set.
+   it to the domain's harts. In MSI mode the route check rejects a hart outside the domain's
+   hart set; in direct mode a source whose Hart Index is not one of the domain's IDC harts is
+   never eligible for an IDC and stays pending.
 #. (added) genmsi and the route check: a genmsi MSI that fails the route check is dropped (it has
    no pending bit to hold); Busy then clears as for a sent MSI. genmsi does not depend on IE.
    External MSIs (address outside the aperture) are sent whatever their EIID, with the data
@@ -576,5 +639,30 @@ specification.
    answers ``error``. An access that answers ``error`` returns ``rdata`` 0. eidelivery and
    eithreshold are zero-extended to XLEN. With HartXlen 32, hgeie and hgeip hold guests 1..31
    at most.
-#. (added) The IDC area reads zero and ignores writes (OKAY) until the IDCs are built; a domain in
-   direct mode keeps its pending state by the rules above and signals nothing.
+#. (added) IDC area. The structures of the domain's IDC harts are the IDC unit's registers, in
+   either delivery mode (section "Interrupt delivery controllers (IDC)"); every other word of
+   the area reads zero and ignores writes (OKAY). A domain without IDC harts has DM read-only
+   1 and no IDC structure.
+#. (added) Delivery-mode switch (a domaincfg write that changes DM, taken at the end of its
+   cycle, with the ``dom_cfg_wr`` pulse of the architecture specification). MSI to direct: a
+   message between the notifier's scan and its issue stage is cancelled (the source stays
+   pending); a message already issued is delivered and its pending bit was cleared at the issue;
+   no message is sent after the switch. Edge and detached sources keep their pending bits; level
+   sources follow their rectified inputs from the switch on; every pending, enabled source whose
+   target names an IDC hart of the domain becomes eligible for that IDC, whose topi takes it
+   into account after the IDC's rescan (the IDC unit page gives the latency). Direct to MSI:
+   the sources leave the IDCs' eligibility at the switch, so each IDC's topi falls to 0 (or to
+   another domain's source) after its rescan; every pending bit is kept, and pending, enabled
+   sources are sent as MSIs by the MSI-mode rules with their targets read in the MSI format. A
+   claimi read answered before the switch has cleared its edge or detached source, so that
+   source is not also sent as an MSI. Enables, targets and source modes are not changed by a
+   switch.
+#. (added) IDC claims. A claim (a claimi read that returned source i) clears the pending bit of
+   an edge or detached source i as in_clrip would; for a level source in direct mode it has no
+   effect on the pending bit, which follows the input. A claim is applied in the cycle of the
+   claimi response, whatever the domain's DM is in that cycle.
+#. (added) Re-pend. When the MSI master records an error for an external message of source i
+   (architecture specification, section "Notifier to APLIC: re-pend"), source i is set pending
+   again by the rule of a setipnum write of its owner domain: edge and detached sources become
+   pending; a level source in MSI mode only while its rectified input is high; an inactive
+   source, or a level source in direct mode, is not changed.

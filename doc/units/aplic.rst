@@ -15,9 +15,14 @@ Interrupt Architecture" (chapter "Advanced Platform-Level Interrupt Controller (
 machine-level domain and the child domains of the configuration's domain tree, each with its own
 register region. It owns the per-source state (owner domain, source mode, pending, enable), the
 target array, each domain's domaincfg and genmsi, and the root's msiaddrcfg registers. It
-applies the pending rules to the rectified inputs from the wired-source gateway, tells the MSI
-notifier which sources are eligible for a message in which domain, answers the notifier's target
-reads and clears pending bits when the notifier reports a message as sent.
+applies the pending rules of both delivery modes to the rectified inputs from the wired-source
+gateway, tells the MSI notifier which sources are eligible for a message in which domain,
+answers the notifier's target reads and clears pending bits when the notifier reports a message
+as sent (and sets them again when it reports an external message as undelivered). For direct
+mode it tells the interrupt delivery controllers (IDCs) which sources are eligible in which
+domain, with each source's target hart and priority, passes the IDC registers of each domain
+region to the IDC unit and clears pending bits on the IDCs' claims. Its AXI slave also serves
+the block's control and status page, whose accesses it passes to the page's port.
 
 The register map, reset values, WARL rules, bus rules and the binding interpretations are those
 of the register specification (sections "APLIC domain registers" and "Interpretations"); this
@@ -47,17 +52,21 @@ Modules
 ====================  =========================================================================
 module                function
 ====================  =========================================================================
-``esk_aplic``         top: the five modules below, the outputs, the interface assertions
+``esk_aplic``         top: the modules below, the steering of status page accesses to the
+                      ``csp`` port, the outputs, the interface assertions
 ``esk_aplic_axi``     AXI4 slave front end: one transaction at a time, beats split into 32-bit
-                      register accesses, region decode, DECERR and SLVERR
+                      register accesses, region and status page decode, DECERR and SLVERR
 ``esk_aplic_regs``    register access pipeline: decode, per-source read, ownership and
-                      delegation rules, WARL fields, registered operations
-``esk_aplic_src``     per-source state in flops, pending rules, ``msi_pend_o``, the first level
-                      of the per-source read multiplexer
-``esk_aplic_dom``     domaincfg IE and DM per domain, the root's msiaddrcfg with L, genmsi per
-                      domain with Busy, the genmsi request port
+                      delegation rules, WARL fields, registered operations, the ``idc`` port
+``esk_aplic_srccfg``  the sourcecfg read value and write decision (combinational, in Exec)
+``esk_aplic_src``     per-source state in flops, pending rules of both delivery modes,
+                      ``msi_pend_o`` and ``idc_pend_o``, the first level of the per-source read
+                      multiplexer
+``esk_aplic_dom``     domaincfg IE and DM per domain (DM read-only 1 without IDC harts), the
+                      root's msiaddrcfg with L, genmsi per domain with Busy, the genmsi port
 ``esk_aplic_target``  the target array (``esk_ram_sp``), the reset sweep, the arbitration of its
-                      single port between the notifier and the register path
+                      single port between the notifier and the register path, and the
+                      direct-mode target view in flops (``idc_hart_o``, ``idc_prio_o``)
 ====================  =========================================================================
 
 Parameters
@@ -67,18 +76,28 @@ Parameters
 parameter           meaning
 ==================  =========================================================================
 ``Cfg``             the configuration (``esk_pkg::esk_cfg_t``). Read: ``NumSources``,
-                    ``NumDomains``, ``DomainParent``, ``DomainIsMachine``, ``AplicBase``.
-                    Checked at elaboration with ``esk_pkg::cfg_error``.
+                    ``NumDomains``, ``DomainParent``, ``DomainIsMachine``, ``DomainHarts``,
+                    ``NumIdcHarts``, ``IprioBits``, ``AplicBase``. Checked at elaboration
+                    with ``esk_pkg::cfg_error``.
 ``axi_req_t``       AXI4 request and response structs of the slave (``esk_pkg::axi_req_t``,
 ``axi_rsp_t``       ``esk_pkg::axi_rsp_t``)
 ``tgt_rd_req_t``    ``esk_tgt_rd_req_t`` and ``esk_tgt_rd_rsp_t`` of ``ESK_TYPEDEF_ALL``
 ``tgt_rd_rsp_t``
 ``genmsi_req_t``    ``esk_genmsi_req_t`` of ``ESK_TYPEDEF_ALL``
+``idc_req_t``       ``esk_idc_req_t`` and ``esk_idc_rsp_t`` of ``ESK_TYPEDEF_ALL`` (checked at
+``idc_rsp_t``       elaboration against the configuration)
+``csp_req_t``       ``esk_csp_req_t`` and ``esk_csp_rsp_t`` of ``ESK_TYPEDEF_ALL``
+``csp_rsp_t``
 ==================  =========================================================================
 
 Derived (local parameters): ``NumSources``, ``NumDomains``, ``SrcW = esk_pkg::src_w(Cfg)``,
-``DomW = esk_pkg::dom_w(Cfg)``. ``esk_aplic_target`` has ``GuardCycles`` (8), the starvation
-bound of the register path at the target RAM.
+``DomW = esk_pkg::dom_w(Cfg)``, ``IdcW = esk_pkg::idc_hart_w(Cfg)``, ``IprioW = IprioBits``.
+``esk_aplic_target`` has ``GuardCycles`` (8), the starvation bound of the register path at the
+target RAM.
+
+Direct-mode capability, a constant of the configuration: a domain can run in direct mode when
+its hart set holds one of the IDC harts 0..NumIdcHarts-1. Shipped: the root and S1 at
+tensor-array (IDC harts 0..3 in each), the root and S1 at bring-up (IDC hart 0).
 
 Sizes: tensor-array 512 sources (513 bit positions, 17 words of 32), 4 domains; bring-up 32
 sources (2 words), 2 domains. The target RAM is 512 x 32 bits at tensor-array and 32 x 32 at
@@ -127,9 +146,32 @@ port                    dir     meaning
                                 earlier message of the domain have committed; clears Busy
 ``msi_sent_valid_i``    in      the notifier issued the message of source ``msi_sent_src_i``
 ``msi_sent_src_i``      in      (the commit point); clears its pending bit
+``msi_repend_valid_i``  in      an external message of source ``msi_repend_src_i`` was not
+``msi_repend_src_i``    in      delivered: set its pending bit again as setipnum would
+``idc_pend_o``          out     per domain (unpacked ``[NumDomains]`` of
+                                ``logic [NumSources:0]``), registered: the source is active in
+                                the domain, pending, enabled, the domain has DM = 0 and the
+                                target's hart index is an IDC hart of the domain (zero for a
+                                domain that cannot run in direct mode)
+``idc_hart_o``          out     per source (unpacked ``[NumSources:0]``), registered: the low
+                                ``IdcW`` bits of the target's hart index
+``idc_prio_o``          out     per source, registered: the direct-mode IPRIO (``IprioW`` bits,
+                                never 0)
+``idc_req_o``           out     IDC register access ``{dom, idc, word, we, wdata}``,
+``idc_valid_o``         out     valid/ready; only for the five registers of an IDC hart in the
+``idc_ready_i``         in      domain's hart set
+``idc_rsp_i``           in      ``{rdata}``, valid exactly one cycle after the accepted request
+``idc_rsp_valid_i``     in
+``idc_claim_valid_i``   in      a claimi read of an IDC took source ``idc_claim_src_i`` (in the
+``idc_claim_src_i``     in      cycle of its response): clears pending by the direct-mode rules
+``csp_req_o``           out     control and status page access ``{we, word, wdata}``,
+``csp_valid_o``         out     valid/ready, one in flight
+``csp_ready_i``         in
+``csp_rsp_i``           in      ``{rdata}``, valid one cycle or more after the accepted request
+``csp_rsp_valid_i``     in
 ``pending_o``           out     per source: pending, enable and owner domain (unpacked
-``enable_o``            out     ``[NumSources:0]`` of ``logic [DomW-1:0]``), for the
-``owner_o``             out     direct-mode delivery controllers
+``enable_o``            out     ``[NumSources:0]`` of ``logic [DomW-1:0]``), for status
+``owner_o``             out     units; the IDCs use ``idc_pend_o``
 ``init_done_o``         out     the target RAM sweep after reset has finished
 ``idle_o``              out     no register access is in progress
 ======================  ======  ==========================================================
@@ -140,6 +182,14 @@ reflects the new configuration; values in or before cycle t may reflect the old 
 pulse comes in the cycle in which the new owner, SM, pending and enable are written; a target
 pulse comes in the cycle after the RAM write (so that no output depends combinationally on
 ``tgt_rd_valid_i``).
+
+Timing contract with the IDCs: the same pulses. After a ``src_cfg_wr_valid_o`` or
+``dom_cfg_wr_o`` pulse in cycle t, ``idc_pend_o``, ``idc_hart_o`` and ``idc_prio_o`` from cycle
+t + 1 on reflect the new configuration (the target view flops are written at the RAM write, one
+cycle before the pulse). An enable change (setie, clrie and their *num forms) changes
+``idc_pend_o`` at the end of the operation's cycle without a pulse, as it changes ``msi_pend_o``.
+An ``idc_claim_valid_i`` in cycle t removes an edge or detached source from ``idc_pend_o`` from
+t + 1 on; a level source in direct mode stays while its rectified input is high.
 
 Timing contract with the gateway: ``rect_level_i`` and ``rect_rise_i`` in cycle t must be
 rectified with ``src_mode_o`` of cycle t - 1 or later. In a cycle in which ``src_mode_chg_o`` of a
@@ -164,9 +214,15 @@ enable              flops, 1 bit per source         0
 mode-change mark    flops, 1 bit per source         0 (``src_mode_chg_o``)
 ``msi_pend``        flops, ``NumDomains`` bits per  0
                     source
+``idc_pend``        flops, ``NumDomains`` bits per  0
+                    source
+direct-mode view    flops, ``IdcW`` + 1 +           hart index 0, below NumIdcHarts,
+of the target       ``IprioW`` bits per source      IPRIO 1 (the view of a zero target)
+                    (``esk_aplic_target``)
 target              ``esk_ram_sp``, 32 bits per     cleared by the sweep
                     source (``esk_aplic_target``)
-domaincfg IE, DM    flops per domain                0, 0 (domaincfg reads 0x8000_0000)
+domaincfg IE, DM    flops per domain                IE 0; DM 0 where the domain can run
+                                                    in direct mode, else 1 (read-only)
 msiaddrcfg, L       flops, root only                0, unlocked
 genmsi              flops per domain: hart index,   0, not busy
                     EIID, Busy, queued
@@ -184,8 +240,19 @@ Target array. One 32-bit target per row, no read-modify-write: the RAM has no wr
 register write replaces the whole target. The row of source i is i; with a power-of-two
 ``NumSources`` the top bit is dropped, so that source ``NumSources`` uses row 0 (no source 0 needs
 it) and the depth stays a power of two (512 rows at tensor-array). The value stored is the
-target as written under the WARL rules of the domain's DM at the time of the write (register
-specification, section "target[i]"); reads return it unchanged.
+target under the field rules of the domain's DM at the time of the write, in direct mode with
+bits 7:0 as written and 0 as 1 (register specification, section "target[i]"); a read returns it
+in the format of the current DM (the
+direct-mode format zeroes bits 17:8 and applies the IPRIO rule to bits 7:0, one mask and an
+8-bit zero test in RamData).
+
+Direct-mode view of the target. Beside the RAM, ``esk_aplic_target`` keeps per source the low
+``IdcW`` bits of the hart index, a flag "hart index below NumIdcHarts" and the IPRIO under the
+direct-mode rule (implemented bits, 0 as 1), written from the write data of every register-path
+write of the row (target writes and the clears of delegation changes and changes to Inactive),
+whatever the DM of the write. So the IDCs see exactly what a direct-mode read shows, also for a
+target written in MSI mode, and need no RAM port. ``esk_aplic_src`` combines the flag and the
+hart bits with a constant table "IDC hart h is in the hart set of domain d" for ``idc_pend``.
 
 Register access pipeline
 ========================
@@ -204,7 +271,8 @@ Idle           accept; decode the offset into the register class (comparators on
                from the data (byte-swapped for setipnum_be) and its range check (the whole
                32-bit value); registered
 Fetch          ``esk_aplic_src`` selects the 32-source word (17:1 at tensor-array, 2:1 at
-               bring-up) of owner, SM, pending, enable and rectified input; registered
+               bring-up) of owner, SM, pending, enable and rectified input; registered (an
+               IDC access passes the stage unchanged)
 Select         the source within the word (32:1) and, for setip, in_clrip and setie, the word
                filtered by "owned by the access's domain and active"; registered
 Exec           the register rules: read value, sourcecfg write decision (ownership, chain,
@@ -214,12 +282,14 @@ Ram            target RAM access, waits for the grant (reads, target writes, and
                clear of a delegation change or of a change to Inactive)
 RamData        target read data registered
 CfgOp          after the target clear, the sourcecfg operation
+Idc            an IDC register access: ``idc_valid_o`` until ``idc_ready_i``
+IdcData        the IDC's response (one cycle after acceptance), registered
 Rsp            response; the operation and strobe registers are applied in this cycle
 =============  ===============================================================================
 
 A register read takes 5 cycles from the accept to the response, a target read 7 (more while the
 notifier holds the RAM), a sourcecfg write with a delegation change or a change to Inactive
-7. Because the operation is
+7, an IDC access 7 (more while the IDC holds ready low during a rescan). Because the operation is
 applied in the Rsp cycle, the next access, and the upper register of a 64-bit beat, see its
 effect, as the bus rules require.
 
@@ -236,7 +306,9 @@ new SM, whether pending and enable are cleared, whether the SM or owner changes.
 sourcecfg rules as implemented (register specification, section "Interpretations", items 1-3
 and 15-17): the write is ignored unless the source number is 1..NumSources and the access's
 domain is the owner or on the chain above it. D is taken from bit 10 only if the domain has
-children. With D = 1, a child index that names no child is ignored; naming the child the source
+children; in a leaf domain a write with bit 10 set is taken as the value 0 (SM Inactive, so the
+register is left 0 with the rules of a change to Inactive). With D = 1, a child index that
+names no child is ignored; naming the child the source
 is already delegated to changes nothing; otherwise the source moves to that child with SM
 Inactive, pending, enable and target cleared. With D = 0 in the owner, reserved SM values 2 and 3
 become Inactive; an SM change clears pending, and a change to Inactive also clears enable and
@@ -268,10 +340,12 @@ Pending update rules
 ====================
 
 Each source's pending bit is computed once per cycle from its current state and the inputs of
-that cycle (register specification, section "Interpretations", items 3, 5, 6, 16 and 20). "set"
-is a setip or by-number set request from the owner domain, "clear" an in_clrip or clripnum
-request from the owner domain, "sent" the notifier's ``msi_sent`` for the source, "rise" and
-"level" the gateway's inputs (ignored in the cycle of ``src_mode_chg_o``).
+that cycle (register specification, section "Interpretations", items 3, 5, 6, 16 and 20 and the
+items on claims and re-pends). "set" is a setip or by-number set request from the owner domain
+or a re-pend (``msi_repend``), "clear" an in_clrip or clripnum request from the owner domain or
+an IDC claim (``idc_claim``), "sent" the notifier's ``msi_sent`` for the source, "rise" and
+"level" the gateway's inputs (ignored in the cycle of ``src_mode_chg_o``). "Direct mode" is the
+owner domain's current DM = 0.
 
 ==================  ==========================================================================
 mode                next pending
@@ -280,10 +354,10 @@ Inactive            0
 Detached            set, or pending and not (clear or sent)
 Edge1, Edge0        rise, or set, or pending and not (clear or sent)
 Level, MSI mode     level and (rise, or set, or pending and not (clear or sent))
-Level, direct mode  level (set and clear are ignored)
+Level, direct mode  level (set, clear and claim are ignored)
 ==================  ==========================================================================
 
-A new edge in the cycle of a clear or a send wins (the event is newer). A sourcecfg operation
+A new edge or set in the cycle of a clear, a claim or a send wins (the event is newer). A sourcecfg operation
 that changes the SM or owner clears pending in the same cycle, whatever the other inputs; in the
 next cycle the gateway inputs are ignored, and from the cycle after the new mode's rules apply
 (for a level source in direct mode the pending bit then follows the input, as item 20 requires).
@@ -298,8 +372,18 @@ eligibility register of the domain). A ``msi_sent_valid_i`` in cycle t clears pe
 ``msi_pend_o`` at the end of t, so the source is not eligible in t + 1. Both are one cycle by
 construction; the committed tests measure them (see the test plan).
 
-The direct-mode claim of an interrupt (the IDCs' claimi) is not built yet; when it is, it
-becomes one more clear input of the detached and edge rules above.
+``idc_pend_o[d][i]`` is registered and computed from the same next state (owner, SM, pending,
+enable, d's next DM) and the current direct-mode target view; so a rise in F3 makes the source
+eligible for the IDC in F4, and a claim in t removes it at the end of t.
+
+Delivery-mode switch. A domaincfg write that changes DM changes ``dom_dm_o``, ``msi_pend_o`` and
+``idc_pend_o`` at the same clock edge and pulses ``dom_cfg_wr_o``: from the next cycle on the
+domain's sources are eligible in the new mode only. Nothing else changes at the switch: pending
+bits stay (level sources then follow the rules of the new mode: in direct mode the input from
+the first cycle), enables, targets and modes stay. The notifier's commit-point rules cancel a
+message not yet issued and deliver one already issued; a claim response in the cycle of the
+switch is applied as a clear. The register specification's interpretation "Delivery-mode switch"
+states what software sees.
 
 AXI slave behaviour
 ===================
@@ -309,22 +393,32 @@ channel that did not win last time wins (reads and writes alternate). W is taken
 write burst waits for its next beat; B and R come from registers.
 
 * Region decode, per beat: the beat address lies in domain d's region when its bits 63:15
-  equal ``(AplicBase >> 15) + d`` for some d below NumDomains (one comparator per domain).
-  Outside every region a beat answers DECERR and has no effect, whatever the burst type.
+  equal ``(AplicBase >> 15) + d`` for some d below NumDomains (one comparator per domain), and
+  in the control and status page when its bits 63:12 equal ``(AplicBase + CspOffset) >> 12``.
+  Outside all of them a beat answers DECERR and has no effect, whatever the burst type.
+* A status page access carries ``acc_csp_o`` = 1, the word offset in ``acc_off_o[9:0]`` and
+  domain 0; ``esk_aplic`` sends it to the ``csp`` port instead of the register pipeline and
+  returns the port's response (the page's registers are another unit's). The access takes the
+  front end's cycles plus the page's response time.
 * Inside a region, a WRAP or FIXED burst, the reserved burst encoding 3 or a size above 8 bytes
   answers SLVERR on every beat and has no effect. The beats of such a burst are all decoded at
   the start address (FIXED stays there, WRAP stays inside its wrap boundary, which never leaves a
   region).
-* INCR beat n is at the start address aligned to the size plus ``n << AxSIZE`` (a 64-bit add per
-  beat, registered).
+* INCR beat n is at the start address aligned to the size plus ``n << AxSIZE``. The add is 12
+  bits wide (the page offset; bits 63:12 stay the start address's, since AXI keeps a burst in
+  one 4 KiB page), registered into the beat address when the burst moves on. A carry out of
+  bit 11 marks the rest of the burst as having left the page: those beats answer SLVERR and have
+  no effect. The add replaced a 64-bit one on the same register; no cycle was added, so every
+  latency above is unchanged.
 * A beat covers the register in byte lanes 0..3 when its address bit 2 is 0, and the register in
   lanes 4..7 when bit 2 is 1 or the size is 8 bytes; the lower register is accessed first and its
   effects are complete before the upper one is accessed.
 * A write beat writes a covered register only when its four strobes are set; any other strobe
   pattern leaves it unchanged. A read beat returns the covered registers and zero in the other
   lanes.
-* Reserved offsets inside a region (including the IDC area 0x4000-0x7FFF, not built yet) read
-  zero and ignore writes with OKAY.
+* Reserved offsets inside a region read zero and ignore writes with OKAY; in the IDC area
+  0x4000-0x7FFF that is every word except the five registers of an IDC hart in the domain's
+  hart set, which go to the ``idc`` port.
 * The B response is the most severe over the beats: DECERR over SLVERR over OKAY. Every R beat
   carries its own response. AxLOCK, AxCACHE, AxPROT and AxQOS are ignored: an exclusive access is
   handled as a normal one and answers OKAY.
@@ -336,7 +430,8 @@ path never holds a resource the notifier needs.
 genmsi
 ======
 
-A taken genmsi write (Busy clear, DM = 1) stores the hart index and EIID, sets Busy and queues a
+genmsi reads zero while the domain's DM is 0 (a register of MSI delivery mode). A taken genmsi
+write (Busy clear, DM = 1) stores the hart index and EIID, sets Busy and queues a
 request for the domain. The request register of the genmsi port is loaded with the lowest queued
 domain when it is empty; its payload (domain, hart index, EIID) is held until
 ``genmsi_ready_i``. Busy clears on ``genmsi_done_i`` of the domain. One request per domain can be
@@ -353,6 +448,22 @@ Concurrent assertions at the end of each module, under ``default disable iff (!r
 * Notifier and genmsi handshakes: ``tgt_rd`` valid held and request stable until ready;
   ``genmsi_valid_o`` held and payload stable until ready; genmsi done only for a request already
   handed over; a queued request only while Busy.
+* IDC port (``esk_aplic_regs``): valid held and payload stable until ready; the response exactly
+  one cycle after acceptance and at no other time; only the five registers of an IDC hart of the
+  access's domain are sent.
+* Status page port (``esk_aplic``): valid held and payload stable until ready; no new access
+  while one is in flight; a response only for an accepted access, at least one cycle later; at
+  most one of the page and the register pipeline answers in a cycle, and at most one of the
+  page, the register pipeline and the IDC port is requested (one-hot).
+* Front end (``esk_aplic_axi``): a status page access names domain 0 and a word of the page; a
+  beat past the start page reaches no register.
+* Direct mode (``esk_aplic_src``, ``esk_aplic``, ``esk_aplic_dom``, ``esk_aplic_target``): a
+  source eligible for an IDC in at most one domain, never also eligible for an MSI, only while
+  the domain's DM is 0, and only while pending and enabled; DM never 0 in a domain that cannot
+  run in direct mode; no IPRIO 0 in the target view; claims and re-pends name existing sources.
+* Pending rules (``esk_aplic_src``): a level source of a direct-mode domain is pending exactly
+  while its rectified input was high in the cycle before; a claim of an edge or detached source
+  without a new edge or set clears it; a re-pend of an edge or detached source sets it.
 * Target RAM port exclusivity (``esk_aplic_target``): at most one of sweep, notifier read and
   register access per cycle; no notifier or register grant during the sweep; the register
   request held stable until granted; the wait counter bounded by ``GuardCycles`` and a guard
