@@ -1,21 +1,22 @@
 `default_nettype none
-// esk_aplic_axi: AXI4 slave front end of the APLIC domain regions.
+// esk_aplic_axi: AXI4 slave front end of the APLIC domain regions and the control and status page.
 //
 // Function: takes one AXI transaction at a time (AW and AR alternate when both wait) and splits
-// each beat into 32-bit register accesses for esk_aplic_regs: the register in byte lanes 0..3
-// and the one in lanes 4..7 of the beat's 8-byte word, lower address first. A read beat accesses
-// the registers whose lanes the beat's address and size make active (inactive lanes read zero);
-// a write beat writes a register only when its four byte strobes are set. Each beat is decoded by
-// its own address: outside every configured domain region it answers DECERR; inside a region,
-// a WRAP or FIXED burst, the reserved burst type or a size above 8 bytes answers SLVERR; neither
-// has any effect. INCR beat n is at the start address aligned to the size plus n << AxSIZE.
+// each beat into 32-bit register accesses: the register in byte lanes 0..3 and the one in lanes
+// 4..7 of the beat's 8-byte word, lower address first. A read beat accesses the registers whose
+// lanes the beat's address and size make active (inactive lanes read zero); a write beat writes
+// a register only when its four byte strobes are set. Each beat is decoded by its own address:
+// a domain region (acc_dom_o) or the control and status page (acc_csp_o); elsewhere DECERR.
+// Inside either, a WRAP or FIXED burst, the reserved burst type, a size above 8 bytes or an INCR
+// beat past the 4 KiB page of the start address answers SLVERR; neither has any effect.
+// INCR beat n is at the start address aligned to the size plus n << AxSIZE, within the page.
 // The B response is the most severe over the beats (DECERR over SLVERR over OKAY).
 // Latency: per beat, one decode cycle (reads) or the W handshake (writes), then per register
-// access the pipeline of esk_aplic_regs; R and B are registered.
+// access the latency of the access port; R and B are registered. The next-beat address is a
+// 12-bit add (the page offset), registered with the beat.
 // Handshakes: AXI4 valid/ready on all channels; AW and AR are taken only in Idle, W only while
-// a write burst waits for its next beat. acc valid/ready to esk_aplic_regs, one access in
-// flight, finished by acc_rsp_valid_i. AxLOCK, AxCACHE, AxPROT and AxQOS are ignored (an
-// exclusive access is a normal one and answers OKAY).
+// a write burst waits for its next beat. acc valid/ready, one access in flight, finished by
+// acc_rsp_valid_i. AxLOCK, AxCACHE, AxPROT and AxQOS are ignored.
 module esk_aplic_axi #(
     parameter  esk_pkg::esk_cfg_t Cfg        = esk_pkg::EskCfgTensorArray,
     parameter  type               axi_req_t  = esk_pkg::axi_req_t,
@@ -32,10 +33,12 @@ module esk_aplic_axi #(
     // AXI4 slave
     input  axi_req_t            axi_req_i,
     output axi_rsp_t            axi_rsp_o,
-    // Register access to esk_aplic_regs (acc_off_o: byte offset bits 14:2 in the region)
+    // Register access (acc_off_o: byte offset bits 14:2 in the domain region; for the control
+    // and status page, acc_csp_o high, the word offset in bits 9:0 and acc_dom_o zero)
     output logic                acc_valid_o,
     input  logic                acc_ready_i,
     output logic     [DomW-1:0] acc_dom_o,
+    output logic                acc_csp_o,
     output logic                acc_we_o,
     output logic     [    12:0] acc_off_o,
     output logic     [    31:0] acc_wdata_o,
@@ -50,6 +53,11 @@ module esk_aplic_axi #(
   localparam int unsigned RegionLsb = $clog2(AplicDomainSize);
   localparam int unsigned RegionW = AxiAddrW - RegionLsb;
   localparam logic [RegionW-1:0] RegionBase = RegionW'(Cfg.AplicBase >> RegionLsb);
+  // The control and status page, and the 4 KiB page that bounds every AXI burst.
+  localparam int unsigned PageLsb = $clog2(CspSize);
+  localparam int unsigned PageW = AxiAddrW - PageLsb;
+  localparam logic [AxiAddrW-1:0] CspAddr = Cfg.AplicBase + AxiAddrW'(CspOffset);
+  localparam logic [PageW-1:0] CspPage = CspAddr[AxiAddrW-1:PageLsb];
 
   typedef enum logic [2:0] {
     StIdle,      // AW or AR may be taken
@@ -81,6 +89,8 @@ module esk_aplic_axi #(
   logic                   half_q;
   logic                   wait_rsp_d;  // the access was handed over, waiting for its response
   logic                   wait_rsp_q;
+  logic                   crossed_d;  // an INCR beat has left the start address's 4 KiB page
+  logic                   crossed_q;
   // Datapath registers (loaded at the handshakes, no reset)
   axi_id_t                id_q;
   logic    [AxiAddrW-1:0] addr_q;
@@ -88,6 +98,8 @@ module esk_aplic_axi #(
   logic    [         2:0] size_q;
   logic    [    DomW-1:0] dom_q;
   logic    [    DomW-1:0] dom_d;
+  logic                   csp_q;
+  logic                   csp_d;
   logic    [        63:0] wdata_q;
   logic    [        63:0] rdata_d;
   logic    [        63:0] rdata_q;
@@ -95,15 +107,19 @@ module esk_aplic_axi #(
   // ---------------------------------------------------------------------------------------------
   // Beat decode: region of the beat address, active registers
   // ---------------------------------------------------------------------------------------------
-  logic                   beat_hit;  // the beat address lies in a configured domain region
+  logic                   beat_hit;  // a configured domain region or the status page
+  logic                   beat_csp;  // the control and status page
   logic    [    DomW-1:0] beat_dom;
+  logic                   beat_ok;  // the beat may access registers
   logic                   lo_lanes;
   logic                   hi_lanes;
   logic    [         1:0] beat_resp;
   logic    [AxiAddrW-1:0] next_addr;
+  logic                   next_cross;  // the next INCR beat leaves the page
 
   always_comb begin : p_beat_region
-    beat_hit = 1'b0;
+    beat_csp = addr_q[AxiAddrW-1:PageLsb] == CspPage;
+    beat_hit = beat_csp;
     beat_dom = '0;
     for (int unsigned d = 0; d < NumDomains; d++) begin
       if (addr_q[AxiAddrW-1:RegionLsb] == RegionBase + RegionW'(d)) begin
@@ -115,15 +131,26 @@ module esk_aplic_axi #(
 
   // Lanes 0..3 are active when the beat starts below byte 4; lanes 4..7 when it starts there or
   // when it is 8 bytes wide.
-  assign lo_lanes  = ~addr_q[2];
-  assign hi_lanes  = addr_q[2] | (size_q == 3'd3);
-  assign beat_resp = !beat_hit ? AxiRespDecerr : (!burst_ok_q ? AxiRespSlverr : AxiRespOkay);
+  assign lo_lanes = ~addr_q[2];
+  assign hi_lanes = addr_q[2] | (size_q == 3'd3);
+  // A beat past the start page breaks the AXI rule that a burst stays in one 4 KiB page: it
+  // answers SLVERR whatever its address (its page bits are the start page's, see below).
+  assign beat_ok = beat_hit & burst_ok_q & ~crossed_q;
+  assign beat_resp = crossed_q ? AxiRespSlverr :
+      (!beat_hit ? AxiRespDecerr : (!burst_ok_q ? AxiRespSlverr : AxiRespOkay));
 
-  // Next INCR beat: the address aligned to the size plus the size.
+  // Next INCR beat: the page offset aligned to the size plus the size, a 12-bit add; the page
+  // bits 63:12 stay those of the start address, and a carry out of the page marks the rest of
+  // the burst as crossed.
   always_comb begin : p_next_addr
+    logic [PageLsb:0] offset;
+    offset     = {1'b0, addr_q[PageLsb-1:0] & ~((PageLsb'(1) << size_q) - PageLsb'(1))} +
+        ((PageLsb + 1)'(1) << size_q);
     next_addr = addr_q;
+    next_cross = 1'b0;
     if (incr_q) begin
-      next_addr = (addr_q & ~((AxiAddrW'(1) << size_q) - AxiAddrW'(1))) + (AxiAddrW'(1) << size_q);
+      next_addr[PageLsb-1:0] = offset[PageLsb-1:0];
+      next_cross             = offset[PageLsb];
     end
   end
 
@@ -165,8 +192,10 @@ module esk_aplic_axi #(
     hi_d       = hi_q;
     half_d     = half_q;
     wait_rsp_d = wait_rsp_q;
+    crossed_d  = crossed_q;
     beat_next  = 1'b0;
     dom_d      = dom_q;
+    csp_d      = csp_q;
     unique case (state_q)
       StIdle: begin
         if (take_wr || take_rd) begin
@@ -178,15 +207,17 @@ module esk_aplic_axi #(
           incr_d     = take_wr ? axi_req_i.aw.burst == AxiBurstIncr :
                                  axi_req_i.ar.burst == AxiBurstIncr;
           resp_d = AxiRespOkay;
+          crossed_d = 1'b0;
           state_d = take_wr ? StWrData : StRdDecode;
         end
       end
       StWrData: begin
         if (w_hs) begin
-          lo_d   = beat_hit & burst_ok_q & lo_lanes & (axi_req_i.w.strb[3:0] == 4'hF);
-          hi_d   = beat_hit & burst_ok_q & hi_lanes & (axi_req_i.w.strb[7:4] == 4'hF);
+          lo_d   = beat_ok & lo_lanes & (axi_req_i.w.strb[3:0] == 4'hF);
+          hi_d   = beat_ok & hi_lanes & (axi_req_i.w.strb[7:4] == 4'hF);
           half_d = ~lo_d;
           dom_d  = beat_dom;
+          csp_d  = beat_csp;
           if (beat_resp > resp_q) begin
             resp_d = beat_resp;
           end
@@ -223,10 +254,11 @@ module esk_aplic_axi #(
         end
       end
       StRdDecode: begin
-        lo_d    = beat_hit & burst_ok_q & lo_lanes;
-        hi_d    = beat_hit & burst_ok_q & hi_lanes;
+        lo_d    = beat_ok & lo_lanes;
+        hi_d    = beat_ok & hi_lanes;
         half_d  = ~lo_d;
         dom_d   = beat_dom;
+        csp_d   = beat_csp;
         resp_d  = beat_resp;
         state_d = (lo_d || hi_d) ? StRdAccess : StRdData;
       end
@@ -256,6 +288,9 @@ module esk_aplic_axi #(
       end
       default: state_d = StIdle;
     endcase
+    if (beat_next && next_cross) begin
+      crossed_d = 1'b1;
+    end
   end
 
   // Read data of the beat: cleared at its decode, each half filled by its response.
@@ -284,6 +319,7 @@ module esk_aplic_axi #(
       hi_q       <= 1'b0;
       half_q     <= 1'b0;
       wait_rsp_q <= 1'b0;
+      crossed_q  <= 1'b0;
     end else begin
       state_q    <= state_d;
       prio_wr_q  <= prio_wr_d;
@@ -295,6 +331,7 @@ module esk_aplic_axi #(
       hi_q       <= hi_d;
       half_q     <= half_d;
       wait_rsp_q <= wait_rsp_d;
+      crossed_q  <= crossed_d;
     end
   end
 
@@ -316,6 +353,7 @@ module esk_aplic_axi #(
   always_ff @(posedge clk_i) begin : p_dom_reg
     if (dom_en) begin
       dom_q <= dom_d;
+      csp_q <= csp_d;
     end
   end
 
@@ -361,6 +399,7 @@ module esk_aplic_axi #(
 
   assign acc_valid_o = ((state_q == StWrAccess) | (state_q == StRdAccess)) & ~wait_rsp_q;
   assign acc_dom_o   = dom_q;
+  assign acc_csp_o   = csp_q;
   assign acc_we_o    = state_q == StWrAccess;
   assign acc_off_o   = {addr_q[RegionLsb-1:3], half_q};
   assign acc_wdata_o = half_q ? wdata_q[63:32] : wdata_q[31:0];
@@ -388,6 +427,12 @@ module esk_aplic_axi #(
   assert property (acc_valid_o |-> !wait_rsp_q);
   a_access_in_region :
   assert property (acc_valid_o |-> 32'(acc_dom_o) < NumDomains);
+  // A status page access names no domain and lies in the page's 1024 words.
+  a_csp_access :
+  assert property (acc_valid_o && acc_csp_o |-> (acc_dom_o == '0) && (acc_off_o[12:10] == '0));
+  // A beat past the start page never reaches a register.
+  a_crossed_no_access :
+  assert property (crossed_q && (state_q == StRdDecode || w_hs) |=> !lo_q && !hi_q);
   a_known :
   assert property (!$isunknown(
       {
@@ -406,7 +451,7 @@ module esk_aplic_axi #(
   a_r_known :
   assert property (axi_rsp_o.r_valid |-> !$isunknown(axi_rsp_o.r));
   a_acc_known :
-  assert property (acc_valid_o |-> !$isunknown({acc_dom_o, acc_we_o, acc_off_o}));
+  assert property (acc_valid_o |-> !$isunknown({acc_dom_o, acc_csp_o, acc_we_o, acc_off_o}));
 `endif
 
 endmodule

@@ -3,8 +3,9 @@
 //
 // Function: domaincfg IE and DM of every domain; the root's four msiaddrcfg registers with the
 // lock bit L; genmsi of every domain (hart index, EIID, Busy) and the genmsi request port. The
-// write rules are applied here: msiaddrcfg writes are taken in the root only and only while L
-// is clear; a genmsi write is taken only while Busy is clear and DM is 1.
+// write rules are applied here: DM is writable only in a domain that can run in direct mode (an
+// IDC hart in its hart set) and reads 1 elsewhere; msiaddrcfg writes are taken in the root only
+// and only while L is clear; a genmsi write is taken only while Busy is clear and DM is 1.
 // Latency: a write strobe (wr_*_i, driven from a register by esk_aplic_regs) in cycle t changes
 // the registers at the end of cycle t; dom_cfg_wr_o pulses in cycle t for a taken domaincfg
 // write (its domain) or a taken msiaddrcfg write (every domain). dom_ie_nxt_o/dom_dm_nxt_o are
@@ -62,6 +63,23 @@ module esk_aplic_dom #(
   localparam int unsigned MsiLockBit = 31;
   localparam int unsigned GenmsiHartLsb = 18;
 
+  // The configuration reads only its domain and IDC fields here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // [d]: domain d can run in direct mode (one of the harts 0..NumIdcHarts-1 is in its hart set).
+  function automatic logic [NumDomains-1:0] direct_capable(esk_cfg_t cfg);
+    logic [NumDomains-1:0] t;
+    t = '0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      for (int unsigned h = 0; h < cfg.NumIdcHarts; h++) begin
+        t[d] = t[d] | cfg.DomainHarts[d][h];
+      end
+    end
+    return t;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam logic [NumDomains-1:0] CanDirect = direct_capable(Cfg);
+
   logic          [NumDomains-1:0]                 ie_d;
   logic          [NumDomains-1:0]                 ie_q;
   logic          [NumDomains-1:0]                 dm_d;
@@ -97,7 +115,7 @@ module esk_aplic_dom #(
     dm_d = dm_q;
     if (wr_domaincfg_i) begin
       ie_d[wr_dom_i] = wr_data_i[DomcfgIeBit];
-      dm_d[wr_dom_i] = wr_data_i[DomcfgDmBit];
+      dm_d[wr_dom_i] = wr_data_i[DomcfgDmBit] | ~CanDirect[wr_dom_i];
     end
   end
 
@@ -158,7 +176,7 @@ module esk_aplic_dom #(
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_ctrl_reg
     if (!rst_ni) begin
       ie_q        <= '0;
-      dm_q        <= '0;
+      dm_q        <= ~CanDirect;
       addr_cfg_q  <= '0;
       lock_q      <= 1'b0;
       busy_q      <= '0;
@@ -259,6 +277,9 @@ module esk_aplic_dom #(
   assert property ((genmsi_done_i & ~(busy_q & ~queued_q)) == '0);
   a_out_queued :
   assert property (out_valid_q |-> queued_q[out_dom_q]);
+  // DM is read-only 1 in a domain that cannot run in direct mode.
+  a_dm_read_only :
+  assert property ((~dm_q & ~CanDirect) == '0);
   // A locked configuration never changes.
   a_lock_holds :
   assert property (lock_q |=> lock_q && $stable(addr_cfg_q));

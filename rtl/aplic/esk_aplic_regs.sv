@@ -5,18 +5,17 @@
 // decodes it, reads the state of the source or source word it names, applies the register
 // specification's rules (ownership, delegation, SM, WARL fields) and answers with the read data.
 // Writes become one registered operation for esk_aplic_src, a write strobe for esk_aplic_dom, or
-// a target RAM access through esk_aplic_target.
+// a target RAM access through esk_aplic_target, or an access of the IDC register port.
 // Pipeline (one access in flight, no throughput target): Idle (accept and decode, registered),
-// Fetch (esk_aplic_src selects the 32-source word, 17:1 at tensor-array, registered), Select
-// (the source within the word and the ownership filter of the word, 32:1, registered), Exec
-// (rules, read value, operation; registered), then Ram (target access, waits for the grant) and
-// RamData (read data) or CfgOp (the sourcecfg operation after a delegation change or a change
-// to Inactive has cleared the target), and Rsp (acc_rsp_valid_o). A read takes 5 cycles, a
-// target read 7 or more.
-// Handshakes: acc valid/ready (ready only in Idle), then one acc_rsp_valid_o pulse per access;
-// the front end waits for it. The operation registers are applied in the Rsp cycle, so the
-// next access sees their effect. src_cfg_wr_valid_o pulses with every taken sourcecfg write
-// (with the operation) and in the cycle after every target RAM write of the register path.
+// Fetch (esk_aplic_src selects the 32-source word, registered), Select (the source within the
+// word and the word's ownership filter, registered), Exec (rules, read value, operation;
+// registered), then Ram (target access, waits for the grant) and RamData (read data) or CfgOp
+// (the sourcecfg operation after its target clear), or Idc and IdcData (IDC access), and Rsp
+// (acc_rsp_valid_o). A read takes 5 cycles, a target read 7 or more, an IDC access 7 or more.
+// Handshakes: acc valid/ready (ready only in Idle), one acc_rsp_valid_o pulse per access; idc
+// valid/ready with the response one cycle after acceptance. Operation registers are applied in
+// the Rsp cycle, so the next access sees their effect. src_cfg_wr_valid_o pulses with every
+// taken sourcecfg write and in the cycle after every target RAM write of the register path.
 module esk_aplic_regs #(
     parameter  esk_pkg::esk_cfg_t Cfg        = esk_pkg::EskCfgTensorArray,
     // Derived, do not override.
@@ -27,7 +26,8 @@ module esk_aplic_regs #(
     localparam int unsigned       NumWords   = (NumSources + 32) / 32,
     localparam int unsigned       WordW      = esk_pkg::bits_for(NumWords),
     localparam int unsigned       HartIdxW   = esk_pkg::HartIndexW,
-    localparam int unsigned       EiidW      = esk_pkg::EiidW
+    localparam int unsigned       EiidW      = esk_pkg::EiidW,
+    localparam int unsigned       IdcW       = esk_pkg::idc_hart_w(Cfg)
 ) (
     input  logic                                                  clk_i,
     // Also read by the assertions' disable iff, which Verilator counts as a synchronous use.
@@ -88,6 +88,17 @@ module esk_aplic_regs #(
     output logic                   [          31:0]               ram_wdata_o,
     input  logic                                                  ram_gnt_i,
     input  logic                   [          31:0]               ram_rdata_i,
+    // IDC register access: the IDC of hart index idc_idc_o in domain idc_dom_o, register word
+    // idc_word_o (byte offset bits 4:2); the read data one cycle after acceptance
+    output logic                                                  idc_valid_o,
+    input  logic                                                  idc_ready_i,
+    output logic                   [      DomW-1:0]               idc_dom_o,
+    output logic                   [      IdcW-1:0]               idc_idc_o,
+    output logic                   [           2:0]               idc_word_o,
+    output logic                                                  idc_we_o,
+    output logic                   [          31:0]               idc_wdata_o,
+    input  logic                                                  idc_rsp_valid_i,
+    input  logic                   [          31:0]               idc_rsp_rdata_i,
     // Configuration-change pulse to the notifier
     output logic                                                  src_cfg_wr_valid_o,
     output logic                   [      SrcW-1:0]               src_cfg_wr_src_o,
@@ -119,7 +130,8 @@ module esk_aplic_regs #(
     RegSetipnumLe,
     RegSetipnumBe,
     RegGenmsi,
-    RegTarget
+    RegTarget,
+    RegIdc
   } reg_e;
 
   // Word offsets (byte offset bits 14:2) of the register map.
@@ -148,7 +160,44 @@ module esk_aplic_regs #(
   localparam int unsigned TgtHartLsb = 18;
   localparam int unsigned TgtGuestLsb = 12;
   localparam int unsigned MsiLockBit = 31;
+  localparam int unsigned GenmsiBusyBit = 12;
   localparam logic [7:0] DomaincfgTop = 8'h80;
+  // Implemented bits of a direct-mode IPRIO.
+  localparam logic [7:0] IprioMask = 8'((1 << Cfg.IprioBits) - 1);
+  // IDC structures: hart index bits of the word offset, and the registers that exist.
+  localparam int unsigned IdcHartLsb = 3;
+  localparam int unsigned IdcHartMsb = 11;
+  localparam logic [7:0] IdcWords = 8'b1100_0111;  // idelivery, iforce, ithreshold, topi, claimi
+
+  // The configuration reads only its domain and IDC fields here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // [d][h]: hart index h is an IDC hart (below NumIdcHarts) in the hart set of domain d.
+  function automatic logic [MaxDomains-1:0][MaxHarts-1:0] idc_table(esk_cfg_t cfg);
+    logic [MaxDomains-1:0][MaxHarts-1:0] t;
+    t = '0;
+    for (int unsigned d = 0; d < cfg.NumDomains; d++) begin
+      for (int unsigned h = 0; h < cfg.NumIdcHarts; h++) begin
+        t[d][h] = cfg.DomainHarts[d][h];
+      end
+    end
+    return t;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam logic [MaxDomains-1:0][MaxHarts-1:0] IsIdcHart = idc_table(Cfg);
+
+  // Direct-mode IPRIO: the implemented bits of the value; zero becomes 1.
+  function automatic logic [7:0] iprio_warl(logic [7:0] v);
+    return ((v & IprioMask) == '0) ? 8'd1 : (v & IprioMask);
+  endfunction
+
+  // A target as the domain's current delivery mode shows it. The RAM holds the value stored
+  // under the mode of its write; in direct mode bits 17:8 read zero and IPRIO as the IDC uses
+  // it (so a target stored in MSI mode, or never written, reads a legal IPRIO).
+  function automatic logic [31:0] target_view(logic [31:0] v, logic msi_mode);
+    if (msi_mode) return v;
+    return {v[31:18], 10'd0, iprio_warl(v[7:0])};
+  endfunction
 
   function automatic reg_e decode(logic [12:0] w);
     if (w == WDomaincfg) return RegDomaincfg;
@@ -169,6 +218,7 @@ module esk_aplic_regs #(
     if (w == WSetipnumBe) return RegSetipnumBe;
     if (w == WGenmsi) return RegGenmsi;
     if (w[12:10] == WTargetBlk) return RegTarget;
+    if (w[12]) return RegIdc;
     return RegReserved;
   endfunction
 
@@ -188,7 +238,7 @@ module esk_aplic_regs #(
   // ---------------------------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------------------------
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     StIdle,     // ready; the accepted access is decoded into the access registers
     StFetch,    // esk_aplic_src registers the 32-source word
     StSelect,   // the source within the word, the word's ownership filter
@@ -196,6 +246,8 @@ module esk_aplic_regs #(
     StRam,      // target RAM access waits for its grant
     StRamData,  // target read data
     StCfgOp,    // sourcecfg operation after its target clear
+    StIdc,      // IDC access waits for its ready
+    StIdcData,  // IDC response
     StRsp       // response; operations are applied in this cycle
   } state_e;
 
@@ -205,7 +257,8 @@ module esk_aplic_regs #(
   logic    [DomW-1:0] dom_q;
   logic               we_q;
   reg_e               cls_q;
-  logic    [     9:0] idx_q;  // source number, or word index k of a word register
+  // Source number, word index k of a word register, or {hart index, register word} of an IDC.
+  logic    [     9:0] idx_q;
   logic               ok_q;  // source number or word index in range
   logic    [    31:0] wdata_q;
   // Select registers: datapath, loaded in Select
@@ -240,6 +293,12 @@ module esk_aplic_regs #(
     end else if (is_num_reg(acc_cls)) begin
       acc_idx = acc_num[9:0];
       acc_ok  = (acc_num != '0) && (acc_num <= 32'(NumSources));
+    end else if (acc_cls == RegIdc) begin
+      // An IDC structure exists for the IDC harts in the domain's hart set; its reserved words
+      // and every other structure read zero here.
+      acc_idx = acc_off_i[9:0];
+      acc_ok  = (32'(acc_off_i[IdcHartMsb:IdcHartLsb]) < Cfg.NumIdcHarts) &&
+          IsIdcHart[DomIdxW'(acc_dom_i)][acc_off_i[IdcHartLsb+:5]] && IdcWords[acc_off_i[2:0]];
     end
   end
 
@@ -344,7 +403,7 @@ module esk_aplic_regs #(
         read_value[8]     = dom_ie_i[dom_q];
         read_value[2]     = dom_dm_i[dom_q];
       end
-      RegSourcecfg:   read_value = srccfg_value;
+      RegSourcecfg: read_value = srccfg_value;
       RegMmsiaddrcfg: begin
         if (dom_is_machine) begin
           read_value = msi_addr_cfg_i.m_ppn[31:0];
@@ -361,26 +420,39 @@ module esk_aplic_regs #(
           read_value[11:0]       = msi_addr_cfg_i.m_ppn[43:32];
         end
       end
-      RegSmsiaddrcfg: read_value = msi_addr_cfg_i.s_ppn[31:0];
+      // The supervisor registers are the root's; a machine-level child reads them, a
+      // supervisor-level domain has none of the four.
+      RegSmsiaddrcfg: begin
+        if (dom_is_machine) begin
+          read_value = msi_addr_cfg_i.s_ppn[31:0];
+        end
+      end
       RegSmsiaddrcfgh: begin
-        read_value[22:20] = msi_addr_cfg_i.s_lhxs;
-        read_value[11:0]  = msi_addr_cfg_i.s_ppn[43:32];
+        if (dom_is_machine) begin
+          read_value[22:20] = msi_addr_cfg_i.s_lhxs;
+          read_value[11:0]  = msi_addr_cfg_i.s_ppn[43:32];
+        end
       end
       RegSetip, RegInClrip, RegSetie: begin
         if (ok_q) begin
           read_value = view_q;
         end
       end
+      // genmsi belongs to MSI delivery mode: it reads zero while the domain is in direct mode.
       RegGenmsi: begin
-        read_value[31:TgtHartLsb] = genmsi_hart_i[dom_q];
-        read_value[12]            = genmsi_busy_i[dom_q];
-        read_value[EiidW-1:0]     = genmsi_eiid_i[dom_q];
+        if (dom_dm_i[dom_q]) begin
+          read_value[31:TgtHartLsb] = genmsi_hart_i[dom_q];
+          read_value[GenmsiBusyBit] = genmsi_busy_i[dom_q];
+          read_value[EiidW-1:0]     = genmsi_eiid_i[dom_q];
+        end
       end
-      default:        read_value = '0;
+      default:      read_value = '0;
     endcase
   end
 
-  // Target value as stored: the fields of the domain's delivery mode at the time of the write.
+  // Target value as stored: the fields of the domain's delivery mode at the time of the write
+  // (MSI: Hart Index, Guest Index in a supervisor-level domain, EIID; direct: Hart Index and
+  // bits 7:0).
   logic [31:0] target_value;
 
   always_comb begin : p_target_value
@@ -392,6 +464,8 @@ module esk_aplic_regs #(
       end
       target_value[EiidW-1:0] = wdata_q[EiidW-1:0];
     end else begin
+      // Bits 7:0 are kept as written (0 as 1); reads and the IDCs see them through the IPRIO
+      // rule (target_view), so the unimplemented IPRIO bits never show in direct mode.
       target_value[7:0] = (wdata_q[7:0] == 8'd0) ? 8'd1 : wdata_q[7:0];
     end
   end
@@ -442,7 +516,12 @@ module esk_aplic_regs #(
         if (cls_q == RegSourcecfg && we_q && cfg_taken && cfg_clr_tgt) begin
           state_d = StRam;
         end
+        if (cls_q == RegIdc && ok_q) begin
+          state_d = StIdc;
+        end
       end
+      StIdc:     if (idc_ready_i) state_d = StIdcData;
+      StIdcData: if (idc_rsp_valid_i) state_d = StRsp;
       StRam: begin
         if (ram_gnt_i) begin
           state_d = StRsp;
@@ -531,7 +610,9 @@ module esk_aplic_regs #(
     if (exec) begin
       rdata_q <= read_value;
     end else if (state_q == StRamData) begin
-      rdata_q <= ram_rdata_i;
+      rdata_q <= target_view(ram_rdata_i, dom_dm_i[dom_q]);
+    end else if (state_q == StIdcData && idc_rsp_valid_i) begin
+      rdata_q <= idc_rsp_rdata_i;
     end
   end
 
@@ -565,6 +646,12 @@ module esk_aplic_regs #(
   assign ram_we_o              = ram_we_q;
   assign ram_src_o             = SrcW'(idx_q);
   assign ram_wdata_o           = ram_wdata_q;
+  assign idc_valid_o           = state_q == StIdc;
+  assign idc_dom_o             = dom_q;
+  assign idc_idc_o             = idx_q[IdcHartLsb+:IdcW];
+  assign idc_word_o            = idx_q[2:0];
+  assign idc_we_o              = we_q;
+  assign idc_wdata_o           = wdata_q;
   assign src_cfg_wr_valid_o    = cfg_wr_q;
   assign src_cfg_wr_src_o      = SrcW'(idx_q);
   assign idle_o                = state_q == StIdle;
@@ -595,6 +682,19 @@ module esk_aplic_regs #(
   assert property (ram_req_o |-> ok_q && (idx_q != '0));
   a_one_rsp_per_access :
   assert property (acc_rsp_valid_o |=> !acc_rsp_valid_o);
+  // IDC port: valid held and payload stable until ready; the response comes exactly one cycle
+  // after acceptance and at no other time; only IDC harts of the access's domain are named.
+  a_idc_stable :
+  assert property (idc_valid_o && !idc_ready_i |=> idc_valid_o && $stable(
+      {idc_dom_o, idc_idc_o, idc_word_o, idc_we_o, idc_wdata_o}
+  ));
+  a_idc_rsp_timing :
+  assert property (idc_valid_o && idc_ready_i |=> idc_rsp_valid_i);
+  a_idc_rsp_expected :
+  assert property (idc_rsp_valid_i |-> state_q == StIdcData);
+  a_idc_hart_legal :
+  assert property (idc_valid_o |-> (32'(idc_idc_o) < Cfg.NumIdcHarts) &&
+                   IsIdcHart[DomIdxW'(idc_dom_o)][5'(idc_idc_o)] && IdcWords[idc_word_o]);
   a_known :
   assert property (!$isunknown(
       {
@@ -607,6 +707,7 @@ module esk_aplic_regs #(
         op_cfg_o,
         dom_wr_q,
         ram_req_o,
+        idc_valid_o,
         src_cfg_wr_valid_o,
         idle_o,
         state_q
@@ -614,6 +715,10 @@ module esk_aplic_regs #(
   ));
   a_rsp_known :
   assert property (acc_rsp_valid_o |-> !$isunknown(acc_rsp_rdata_o));
+  a_idc_known :
+  assert property (idc_valid_o |-> !$isunknown(
+      {idc_dom_o, idc_idc_o, idc_word_o, idc_we_o, idc_wdata_o}
+  ));
 `endif
 
 endmodule

@@ -3,12 +3,13 @@
 //
 // Function: for every source 1..NumSources the owner domain, the source mode (SM), the pending
 // bit and the enable bit, in flops; the pending rules of every source mode and delivery mode;
-// the eligibility vectors msi_pend_o; a read port that returns the state of one 32-source word
-// to the register read path. Source 0 does not exist: its state is constant zero.
+// the eligibility vectors msi_pend_o (MSI mode) and idc_pend_o (direct mode); a read port that
+// returns the state of one 32-source word to the register read path. Source 0 does not exist.
 // Latency: every update takes one cycle. A register operation (op_*_i, driven from a register
-// by esk_aplic_regs), rect_rise_i/rect_level_i and msi_sent in cycle t change the state at the
-// end of cycle t. msi_pend_o is registered and computed from the next state, so it changes at
-// the same clock edge as pending, enable, owner, SM and the domain's IE and DM.
+// by esk_aplic_regs), rect_rise_i/rect_level_i, msi_sent, msi_repend and idc_claim in cycle t
+// change the state at the end of cycle t. msi_pend_o and idc_pend_o are registered and
+// computed from the next state, so they change at the same clock edge as pending, enable,
+// owner, SM and the domain's IE and DM (idc_pend_o from the current direct-mode target view).
 // The read port returns the word selected in cycle t (rd_en_i) in cycle t + 1.
 // Handshakes: none; every input is taken in the cycle it is valid. src_mode_chg_o is high in
 // the first cycle in which src_mode_o shows a new SM or owner; in that cycle the source's
@@ -21,7 +22,8 @@ module esk_aplic_src #(
     localparam int unsigned       SrcW       = esk_pkg::src_w(Cfg),
     localparam int unsigned       DomW       = esk_pkg::dom_w(Cfg),
     localparam int unsigned       NumWords   = (NumSources + 32) / 32,
-    localparam int unsigned       WordW      = esk_pkg::bits_for(NumWords)
+    localparam int unsigned       WordW      = esk_pkg::bits_for(NumWords),
+    localparam int unsigned       IdcW       = esk_pkg::idc_hart_w(Cfg)
 ) (
     input  logic                                            clk_i,
     // Also read by the assertions' disable iff, which Verilator counts as a synchronous use.
@@ -37,6 +39,18 @@ module esk_aplic_src #(
     output logic             [NumDomains-1:0][NumSources:0] msi_pend_o,
     input  logic                                            msi_sent_valid_i,
     input  logic             [      SrcW-1:0]               msi_sent_src_i,
+    // Notifier: an external message was not delivered; set pending again as setipnum would
+    input  logic                                            msi_repend_valid_i,
+    input  logic             [      SrcW-1:0]               msi_repend_src_i,
+    // IDCs: eligibility for direct delivery, the claimed source (clears pending by the
+    // direct-mode rules)
+    output logic             [NumDomains-1:0][NumSources:0] idc_pend_o,
+    input  logic                                            idc_claim_valid_i,
+    input  logic             [      SrcW-1:0]               idc_claim_src_i,
+    // Direct-mode view of the targets (esk_aplic_target): hart index low bits and whether the
+    // hart index is below NumIdcHarts
+    input  logic             [  NumSources:0][    IdcW-1:0] idc_hart_i,
+    input  logic             [  NumSources:0]               idc_fits_i,
     // Domain IE and DM, current and next state (esk_aplic_dom)
     input  logic             [NumDomains-1:0]               dom_dm_i,
     input  logic             [NumDomains-1:0]               dom_ie_nxt_i,
@@ -67,7 +81,7 @@ module esk_aplic_src #(
     output logic             [          31:0]               rd_pending_o,
     output logic             [          31:0]               rd_enable_o,
     output logic             [          31:0]               rd_rect_o,
-    // Per-source state for the direct-mode delivery controllers
+    // Per-source state for status units (the IDCs use idc_pend_o)
     output logic             [  NumSources:0]               pending_o,
     output logic             [  NumSources:0]               enable_o,
     output logic             [  NumSources:0][    DomW-1:0] owner_o
@@ -78,6 +92,23 @@ module esk_aplic_src #(
   // Padded width of the read port's source range.
   localparam int unsigned PadSources = NumWords * 32;
   localparam int unsigned DomPad = 1 << DomW;
+
+  // The configuration reads only its domain and IDC fields here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // [d][h]: hart index h is an IDC hart (below NumIdcHarts) in the hart set of domain d.
+  function automatic logic [DomPad-1:0][(1<<IdcW)-1:0] idc_table(esk_cfg_t cfg);
+    logic [DomPad-1:0][(1<<IdcW)-1:0] t;
+    t = '0;
+    for (int unsigned d = 0; d < cfg.NumDomains; d++) begin
+      for (int unsigned h = 0; h < cfg.NumIdcHarts; h++) begin
+        t[d][h] = cfg.DomainHarts[d][h];
+      end
+    end
+    return t;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam logic [DomPad-1:0][(1<<IdcW)-1:0] IsIdcHart = idc_table(Cfg);
 
   // ---------------------------------------------------------------------------------------------
   // State
@@ -94,6 +125,8 @@ module esk_aplic_src #(
   logic    [  NumSources:0]               mode_chg_q;
   logic    [NumDomains-1:0][NumSources:0] msi_pend_d;
   logic    [NumDomains-1:0][NumSources:0] msi_pend_q;
+  logic    [NumDomains-1:0][NumSources:0] idc_pend_d;
+  logic    [NumDomains-1:0][NumSources:0] idc_pend_q;
 
   // ---------------------------------------------------------------------------------------------
   // Per-source decode of the inputs
@@ -101,6 +134,11 @@ module esk_aplic_src #(
   logic    [  NumSources:0]               op_hit;  // the operation's word and mask select it
   logic    [  NumSources:0]               op_mine;  // owned by the access's domain and active
   logic    [  NumSources:0]               sent;  // msi_sent names it
+  logic    [  NumSources:0]               repend;  // msi_repend names it
+  logic    [  NumSources:0]               claim;  // idc_claim names it
+  logic    [  NumSources:0]               set_any;  // a set request of the owner domain
+  logic    [  NumSources:0]               clr_any;  // a clear request or a claim
+  logic    [  NumSources:0]               cfg_clr;  // a sourcecfg operation clears pending
   logic    [  NumSources:0]               is_edge;
   logic    [  NumSources:0]               is_level;
   logic    [  NumSources:0]               is_detached;
@@ -120,11 +158,30 @@ module esk_aplic_src #(
     end
   end
 
-  // The notifier commits one message per cycle at most: a comparator per source.
+  // The notifier commits one message and re-pends one source per cycle at most, an IDC claims
+  // one source per cycle at most: a comparator per source and input.
   always_comb begin : p_sent_decode
-    sent = '0;
+    sent   = '0;
+    repend = '0;
+    claim  = '0;
     for (int unsigned i = 1; i <= NumSources; i++) begin
-      sent[i] = msi_sent_valid_i & (msi_sent_src_i == SrcW'(i));
+      sent[i]   = msi_sent_valid_i & (msi_sent_src_i == SrcW'(i));
+      repend[i] = msi_repend_valid_i & (msi_repend_src_i == SrcW'(i));
+      claim[i]  = idc_claim_valid_i & (idc_claim_src_i == SrcW'(i));
+    end
+  end
+
+  // Requests on the pending bit: setip/setipnum of the owner domain or a re-pend (the rule of a
+  // setipnum write); in_clrip/clripnum of the owner domain or a claim (the rules below decide
+  // what a claim of a level source does); the sourcecfg operation's clear.
+  always_comb begin : p_req_decode
+    set_any = '0;
+    clr_any = '0;
+    cfg_clr = '0;
+    for (int unsigned i = 1; i <= NumSources; i++) begin
+      set_any[i] = (op_set_ip_i & op_hit[i] & op_mine[i]) | repend[i];
+      clr_any[i] = (op_clr_ip_i & op_hit[i] & op_mine[i]) | claim[i];
+      cfg_clr[i] = op_cfg_i & op_hit[i] & op_clr_pending_i;
     end
   end
 
@@ -147,28 +204,25 @@ module esk_aplic_src #(
 
   // ---------------------------------------------------------------------------------------------
   // Pending rules (register specification, section "Interpretations", items 3, 5 and 20).
-  // A new edge in the cycle of a clear or a send wins: the event is newer than the clear.
-  // A sourcecfg operation that changes the SM or the owner clears pending last.
+  // A new edge or set in the cycle of a clear, a claim or a send wins: the event is newer.
+  // A level source in direct mode follows its rectified input: sets, clears and claims do not
+  // change it. A sourcecfg operation that changes the SM or the owner clears pending last.
   // ---------------------------------------------------------------------------------------------
   always_comb begin : p_pending_next
-    logic set_req;
-    logic clr_req;
     logic keep;
     pending_d = '0;
     for (int unsigned i = 1; i <= NumSources; i++) begin
-      set_req = op_set_ip_i & op_hit[i] & op_mine[i];
-      clr_req = op_clr_ip_i & op_hit[i] & op_mine[i];
-      keep    = pending_q[i] & ~clr_req & ~sent[i];
+      keep = pending_q[i] & ~clr_any[i] & ~sent[i];
       if (is_detached[i]) begin
-        pending_d[i] = set_req | keep;
+        pending_d[i] = set_any[i] | keep;
       end else if (is_edge[i]) begin
-        pending_d[i] = rect_rise[i] | set_req | keep;
+        pending_d[i] = rect_rise[i] | set_any[i] | keep;
       end else if (is_level[i] && direct[i]) begin
         pending_d[i] = rect_lvl[i];
       end else if (is_level[i]) begin
-        pending_d[i] = rect_lvl[i] & (rect_rise[i] | set_req | keep);
+        pending_d[i] = rect_lvl[i] & (rect_rise[i] | set_any[i] | keep);
       end
-      if (op_cfg_i && op_hit[i] && op_clr_pending_i) begin
+      if (cfg_clr[i]) begin
         pending_d[i] = 1'b0;
       end
     end
@@ -216,6 +270,21 @@ module esk_aplic_src #(
     end
   end
 
+  // Direct-mode eligibility from the next state: active in d, pending, enabled, d in direct mode
+  // (DM = 0; only a domain with IDC harts has it), and the target's hart index an IDC hart of
+  // d. IE is applied by the IDC's line.
+  always_comb begin : p_idc_pend_next
+    logic idc_ok;
+    idc_pend_d = '0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      for (int unsigned i = 1; i <= NumSources; i++) begin
+        idc_ok = idc_fits_i[i] & IsIdcHart[d][idc_hart_i[i]];
+        idc_pend_d[d][i] = (owner_d[i] == DomW'(d)) & (sm_d[i] != SmInactive) & pending_d[i] &
+            enable_d[i] & ~dom_dm_nxt_i[d] & idc_ok;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_state_reg
     if (!rst_ni) begin
       owner_q    <= '0;
@@ -224,6 +293,7 @@ module esk_aplic_src #(
       enable_q   <= '0;
       mode_chg_q <= '0;
       msi_pend_q <= '0;
+      idc_pend_q <= '0;
     end else begin
       owner_q    <= owner_d;
       sm_q       <= sm_d;
@@ -231,6 +301,7 @@ module esk_aplic_src #(
       enable_q   <= enable_d;
       mode_chg_q <= mode_chg_d;
       msi_pend_q <= msi_pend_d;
+      idc_pend_q <= idc_pend_d;
     end
   end
 
@@ -304,6 +375,7 @@ module esk_aplic_src #(
   assign src_mode_o     = sm_q;
   assign src_mode_chg_o = mode_chg_q;
   assign msi_pend_o     = msi_pend_q;
+  assign idc_pend_o     = idc_pend_q;
   assign rd_owner_o     = rd_owner_q;
   assign rd_sm_o        = rd_sm_q;
   assign rd_pending_o   = rd_pending_q;
@@ -328,6 +400,12 @@ module esk_aplic_src #(
   logic [NumSources:0] chk_reserved;
   logic [NumSources:0] chk_owner_bad;
   logic [NumSources:0] chk_pend_overlap;
+  logic [NumSources:0] chk_idc_overlap;
+  logic [NumSources:0] chk_idc_msi;
+  logic [NumSources:0] chk_lvl_direct;  // level source of a direct-mode domain, mode settled
+  logic [NumSources:0] chk_claim_clr;  // a claim that clears an edge or detached source
+  logic [NumSources:0] chk_repend_set;  // a re-pend that sets an edge or detached source
+  logic [NumSources:0] chk_idc_not_direct;
 
   always_comb begin : p_chk
     chk_inactive     = '0;
@@ -339,11 +417,24 @@ module esk_aplic_src #(
       chk_reserved[i]  = (sm_q[i] == SmReserved2) | (sm_q[i] == SmReserved3);
       chk_owner_bad[i] = 32'(owner_q[i]) >= NumDomains;
     end
+    chk_idc_overlap    = '0;
+    chk_idc_msi        = '0;
+    chk_idc_not_direct = '0;
     for (int unsigned d = 0; d < NumDomains; d++) begin
       for (int unsigned e = d + 1; e < NumDomains; e++) begin
         chk_pend_overlap = chk_pend_overlap | (msi_pend_q[d] & msi_pend_q[e]);
+        chk_idc_overlap  = chk_idc_overlap | (idc_pend_q[d] & idc_pend_q[e]);
+      end
+      for (int unsigned e = 0; e < NumDomains; e++) begin
+        chk_idc_msi = chk_idc_msi | (idc_pend_q[d] & msi_pend_q[e]);
+      end
+      if (dom_dm_i[d]) begin
+        chk_idc_not_direct = chk_idc_not_direct | idc_pend_q[d];
       end
     end
+    chk_lvl_direct = is_level & direct & ~mode_chg_q & ~cfg_clr;
+    chk_claim_clr  = claim & (is_edge | is_detached) & ~rect_rise & ~set_any & ~cfg_clr;
+    chk_repend_set = repend & (is_edge | is_detached) & ~cfg_clr;
   end
 
   default clocking cb_assert @(posedge clk_i);
@@ -366,6 +457,28 @@ module esk_aplic_src #(
   a_sent_in_range :
   assert property (msi_sent_valid_i |-> (msi_sent_src_i != '0) &&
                    (32'(msi_sent_src_i) <= NumSources));
+  a_repend_in_range :
+  assert property (msi_repend_valid_i |-> (msi_repend_src_i != '0) &&
+                   (32'(msi_repend_src_i) <= NumSources));
+  a_claim_in_range :
+  assert property (idc_claim_valid_i |-> (idc_claim_src_i != '0) &&
+                   (32'(idc_claim_src_i) <= NumSources));
+  // Pending rules: a level source of a direct-mode domain is pending exactly while its
+  // rectified input is high; a claim clears an edge or detached source unless a new edge or
+  // set comes with it; a re-pend sets an active edge or detached source.
+  a_level_direct_follows :
+  assert property ((($past(chk_lvl_direct) & (pending_q ^ $past(rect_level_i)))) == '0);
+  a_claim_clears :
+  assert property (($past(chk_claim_clr) & pending_q) == '0);
+  a_repend_sets :
+  assert property (($past(chk_repend_set) & ~pending_q) == '0);
+  // Direct-mode eligibility: one domain at most, never also MSI-eligible, only in direct mode.
+  a_idc_pend_one_domain :
+  assert property (chk_idc_overlap == '0);
+  a_idc_pend_not_msi :
+  assert property (chk_idc_msi == '0);
+  a_idc_pend_direct :
+  assert property (chk_idc_not_direct == '0);
   // Ownership consistency: each source has one valid owner; at most one domain sees it eligible.
   a_owner_in_range :
   assert property (chk_owner_bad == '0);
@@ -381,7 +494,9 @@ module esk_aplic_src #(
   assert property (!pending_q[0] && !enable_q[0] && (owner_q[0] == '0) &&
                    (sm_q[0] == SmInactive) && !mode_chg_q[0]);
   a_known :
-  assert property (!$isunknown({owner_q, sm_q, pending_q, enable_q, mode_chg_q, msi_pend_q}));
+  assert property (!$isunknown(
+      {owner_q, sm_q, pending_q, enable_q, mode_chg_q, msi_pend_q, idc_pend_q}
+  ));
 `endif
 
 endmodule

@@ -9,7 +9,8 @@
 // Read: the owner reads D = 0 and the SM; a domain on the delegation chain above the owner reads
 // D = 1 and the child index of the next domain on the chain; every other domain reads zero.
 // Write: taken when the source exists and the domain is the owner or on the chain above it, and
-// a D = 1 write names a child (D is read-only zero in a domain without children). A D = 1 write
+// a D = 1 write names a child. In a domain without children a D = 1 write is taken as the value
+// 0 (SM Inactive): D is read-only zero there and the register is left 0. A D = 1 write
 // naming another child than the next one on the chain, or a D = 0 write from above the owner, is
 // a delegation change: new owner, SM Inactive or the written SM, pending, enable and target
 // cleared. A D = 0 write of the owner changes the SM (reserved values 2 and 3 as Inactive),
@@ -162,6 +163,7 @@ module esk_aplic_srccfg #(
   assign wr_d         = wdata_i[SrccfgDBit] & (NumChildren[dom_x] != '0);
   assign child_ok     = 32'(wr_child_idx) < 32'(NumChildren[dom_x]);
 
+  // The SM of a D = 0 write; a D = 1 write in a domain without children writes 0 (Inactive).
   always_comb begin : p_wr_sm
     unique case (wdata_i[2:0])
       3'd1:    wr_sm = SmDetached;
@@ -171,6 +173,9 @@ module esk_aplic_srccfg #(
       3'd7:    wr_sm = SmLevel0;
       default: wr_sm = SmInactive;
     endcase
+    if (wdata_i[SrccfgDBit]) begin
+      wr_sm = SmInactive;
+    end
   end
 
   always_comb begin : p_read

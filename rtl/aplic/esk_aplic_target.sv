@@ -7,6 +7,9 @@
 // every row, one per cycle; init_done_o rises when it has finished. Afterwards each cycle the
 // port serves the notifier's read if it requests one, else the register path; a register access
 // that has lost GuardCycles cycles to the notifier takes the next cycle (tgt_rd_ready_o low).
+// Beside the RAM, flops per source hold the direct-mode view of the target for the IDCs: the
+// hart index's low bits, whether it is below NumIdcHarts, and the IPRIO (never 0), written with
+// every register-path write of the row; their reset value is that of a zero target.
 // Latency: a notifier read accepted in cycle t (valid and ready) returns {src, target} in t + 1
 // (tgt_rd_rsp_valid_o), in order; the notifier always accepts. A register access is granted in
 // the cycle reg_gnt_o is high; read data is on reg_rdata_o in the next cycle only.
@@ -20,28 +23,35 @@ module esk_aplic_target #(
     parameter  int unsigned       GuardCycles  = 8,
     // Derived, do not override.
     localparam int unsigned       NumSources   = Cfg.NumSources,
-    localparam int unsigned       SrcW         = esk_pkg::src_w(Cfg)
+    localparam int unsigned       SrcW         = esk_pkg::src_w(Cfg),
+    localparam int unsigned       IdcW         = esk_pkg::idc_hart_w(Cfg),
+    localparam int unsigned       IprioW       = Cfg.IprioBits
 ) (
-    input  logic                   clk_i,
+    input  logic                                   clk_i,
     // Also read by the assertions' disable iff, which Verilator counts as a synchronous use.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                   rst_ni,
+    input  logic                                   rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // Status: the sweep after reset has finished
-    output logic                   init_done_o,
+    output logic                                   init_done_o,
     // Notifier target reads
-    input  tgt_rd_req_t            tgt_rd_req_i,
-    input  logic                   tgt_rd_valid_i,
-    output logic                   tgt_rd_ready_o,
-    output tgt_rd_rsp_t            tgt_rd_rsp_o,
-    output logic                   tgt_rd_rsp_valid_o,
+    input  tgt_rd_req_t                            tgt_rd_req_i,
+    input  logic                                   tgt_rd_valid_i,
+    output logic                                   tgt_rd_ready_o,
+    output tgt_rd_rsp_t                            tgt_rd_rsp_o,
+    output logic                                   tgt_rd_rsp_valid_o,
     // Register path
-    input  logic                   reg_req_i,
-    input  logic                   reg_we_i,
-    input  logic        [SrcW-1:0] reg_src_i,
-    input  logic        [    31:0] reg_wdata_i,
-    output logic                   reg_gnt_o,
-    output logic        [    31:0] reg_rdata_o
+    input  logic                                   reg_req_i,
+    input  logic                                   reg_we_i,
+    input  logic        [    SrcW-1:0]             reg_src_i,
+    input  logic        [        31:0]             reg_wdata_i,
+    output logic                                   reg_gnt_o,
+    output logic        [        31:0]             reg_rdata_o,
+    // Direct-mode view of every target, registered: hart index low bits, hart index below
+    // NumIdcHarts, IPRIO
+    output logic        [NumSources:0][  IdcW-1:0] idc_hart_o,
+    output logic        [NumSources:0]             idc_fits_o,
+    output logic        [NumSources:0][IprioW-1:0] idc_prio_o
 );
 
   // Row of a source: with a power-of-two NumSources the address drops the top bit of the source
@@ -161,6 +171,57 @@ module esk_aplic_target #(
     tgt_rd_rsp_o.target = ram_rdata;
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // Direct-mode view of the targets
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned TgtHartLsb = 18;
+  localparam logic [IprioW-1:0] IprioOne = IprioW'(1);
+
+  logic [NumSources:0][  IdcW-1:0] idc_hart_d;
+  logic [NumSources:0][  IdcW-1:0] idc_hart_q;
+  logic [NumSources:0]             idc_fits_d;
+  logic [NumSources:0]             idc_fits_q;
+  logic [NumSources:0][IprioW-1:0] idc_prio_d;
+  logic [NumSources:0][IprioW-1:0] idc_prio_q;
+  logic [    IdcW-1:0]             wr_hart;
+  logic                            wr_fits;
+  logic [  IprioW-1:0]             wr_prio;
+
+  // The written target under the direct-mode rules: IPRIO's implemented bits, zero as 1.
+  assign wr_hart = reg_wdata_i[TgtHartLsb+:IdcW];
+  assign wr_fits = 32'(reg_wdata_i[31:TgtHartLsb]) < Cfg.NumIdcHarts;
+  assign wr_prio = (reg_wdata_i[IprioW-1:0] == '0) ? IprioOne : reg_wdata_i[IprioW-1:0];
+
+  always_comb begin : p_idc_view_next
+    idc_hart_d = idc_hart_q;
+    idc_fits_d = idc_fits_q;
+    idc_prio_d = idc_prio_q;
+    for (int unsigned i = 1; i <= NumSources; i++) begin
+      if (reg_gnt && reg_we_i && (reg_src_i == SrcW'(i))) begin
+        idc_hart_d[i] = wr_hart;
+        idc_fits_d[i] = wr_fits;
+        idc_prio_d[i] = wr_prio;
+      end
+    end
+  end
+
+  // Reset to the view of a zero target, which the sweep writes into the RAM.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_idc_view_reg
+    if (!rst_ni) begin
+      idc_hart_q <= '0;
+      idc_fits_q <= {(NumSources + 1) {Cfg.NumIdcHarts > 0}};
+      idc_prio_q <= {(NumSources + 1) {IprioOne}};
+    end else begin
+      idc_hart_q <= idc_hart_d;
+      idc_fits_q <= idc_fits_d;
+      idc_prio_q <= idc_prio_d;
+    end
+  end
+
+  assign idc_hart_o         = idc_hart_q;
+  assign idc_fits_o         = idc_fits_q;
+  assign idc_prio_o         = idc_prio_q;
+
   assign tgt_rd_rsp_valid_o = rsp_valid_q;
   assign reg_rdata_o        = ram_rdata;
   assign init_done_o        = ~sweep_q;
@@ -178,6 +239,14 @@ module esk_aplic_target #(
   end
 
 `ifndef SYNTHESIS
+  logic [NumSources:0] chk_prio_zero;
+
+  always_comb begin : p_chk
+    for (int unsigned i = 0; i <= NumSources; i++) begin
+      chk_prio_zero[i] = idc_prio_q[i] == '0;
+    end
+  end
+
   default clocking cb_assert @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni);
@@ -204,6 +273,9 @@ module esk_aplic_target #(
   assert property (32'(wait_q) <= GuardCycles);
   a_guard_grants :
   assert property (guard |-> reg_gnt);
+  // The IDCs never see priority 0.
+  a_idc_prio_nonzero :
+  assert property (chk_prio_zero == '0);
   a_known :
   assert property (!$isunknown({init_done_o, tgt_rd_ready_o, tgt_rd_rsp_valid_o, reg_gnt_o}));
   a_rsp_known :

@@ -376,13 +376,41 @@ module esk_aia_top #(
   // ---------------------------------------------------------------------------------------------
   // APLIC domain block
   // ---------------------------------------------------------------------------------------------
+  // Direct-mode outputs and inputs of the APLIC, the IDC register port and the control and
+  // status page port. The IDCs and the page are separate units: until they are instantiated
+  // here, the ports below are answered by the zero responders further down, the re-pend and
+  // claim inputs are tied low, and the direct-mode outputs are unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [                NumSources:0] aplic_idc_pend         [  NumDomains];
+  logic         [esk_pkg::idc_hart_w(Cfg)-1:0] aplic_idc_hart         [NumSources:0];
+  logic         [           Cfg.IprioBits-1:0] aplic_idc_prio         [NumSources:0];
+  esk_idc_req_t                                aplic_idc_req;
+  esk_csp_req_t                                aplic_csp_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                        aplic_idc_valid;
+  logic                                        aplic_idc_ready;
+  esk_idc_rsp_t                                aplic_idc_rsp;
+  logic                                        aplic_idc_rsp_valid;
+  logic                                        aplic_idc_claim_valid;
+  logic         [                    SrcW-1:0] aplic_idc_claim_src;
+  logic                                        aplic_msi_repend_valid;
+  logic         [                    SrcW-1:0] aplic_msi_repend_src;
+  logic                                        aplic_csp_valid;
+  logic                                        aplic_csp_ready;
+  esk_csp_rsp_t                                aplic_csp_rsp;
+  logic                                        aplic_csp_rsp_valid;
+
   esk_aplic #(
       .Cfg         (Cfg),
       .axi_req_t   (axi_req_t),
       .axi_rsp_t   (axi_rsp_t),
       .tgt_rd_req_t(esk_tgt_rd_req_t),
       .tgt_rd_rsp_t(esk_tgt_rd_rsp_t),
-      .genmsi_req_t(esk_genmsi_req_t)
+      .genmsi_req_t(esk_genmsi_req_t),
+      .idc_req_t   (esk_idc_req_t),
+      .idc_rsp_t   (esk_idc_rsp_t),
+      .csp_req_t   (esk_csp_req_t),
+      .csp_rsp_t   (esk_csp_rsp_t)
   ) i_aplic (
       .clk_i             (clk_fabric_i),
       .rst_ni            (rst_fabric_n),
@@ -410,12 +438,67 @@ module esk_aia_top #(
       .genmsi_done_i     (genmsi_done),
       .msi_sent_valid_i  (msi_sent_valid),
       .msi_sent_src_i    (msi_sent_src),
+      .msi_repend_valid_i(aplic_msi_repend_valid),
+      .msi_repend_src_i  (aplic_msi_repend_src),
+      .idc_pend_o        (aplic_idc_pend),
+      .idc_hart_o        (aplic_idc_hart),
+      .idc_prio_o        (aplic_idc_prio),
+      .idc_req_o         (aplic_idc_req),
+      .idc_valid_o       (aplic_idc_valid),
+      .idc_ready_i       (aplic_idc_ready),
+      .idc_rsp_i         (aplic_idc_rsp),
+      .idc_rsp_valid_i   (aplic_idc_rsp_valid),
+      .idc_claim_valid_i (aplic_idc_claim_valid),
+      .idc_claim_src_i   (aplic_idc_claim_src),
+      .csp_req_o         (aplic_csp_req),
+      .csp_valid_o       (aplic_csp_valid),
+      .csp_ready_i       (aplic_csp_ready),
+      .csp_rsp_i         (aplic_csp_rsp),
+      .csp_rsp_valid_i   (aplic_csp_rsp_valid),
       .pending_o         (aplic_pending),
       .enable_o          (aplic_enable),
       .owner_o           (aplic_owner),
       .init_done_o       (aplic_init_done),
       .idle_o            (aplic_idle)
   );
+
+  // The notifier's re-pend of an undelivered external message connects here.
+  assign aplic_msi_repend_valid = 1'b0;
+  assign aplic_msi_repend_src   = '0;
+
+  // The IDCs connect here: until then every IDC register reads zero and ignores writes, and no
+  // claim is made. The responder answers one cycle after each access, as an IDC does.
+  logic aplic_idc_rsp_valid_q;
+
+  always_ff @(posedge clk_fabric_i or negedge rst_fabric_n) begin : p_aplic_idc_rsp
+    if (!rst_fabric_n) begin
+      aplic_idc_rsp_valid_q <= 1'b0;
+    end else begin
+      aplic_idc_rsp_valid_q <= aplic_idc_valid & aplic_idc_ready;
+    end
+  end
+
+  assign aplic_idc_ready       = 1'b1;
+  assign aplic_idc_rsp         = '0;
+  assign aplic_idc_rsp_valid   = aplic_idc_rsp_valid_q;
+  assign aplic_idc_claim_valid = 1'b0;
+  assign aplic_idc_claim_src   = '0;
+
+  // The control and status page connects here: until then every word of the page reads zero
+  // and ignores writes. The responder answers one cycle after each access.
+  logic aplic_csp_rsp_valid_q;
+
+  always_ff @(posedge clk_fabric_i or negedge rst_fabric_n) begin : p_aplic_csp_rsp
+    if (!rst_fabric_n) begin
+      aplic_csp_rsp_valid_q <= 1'b0;
+    end else begin
+      aplic_csp_rsp_valid_q <= aplic_csp_valid & aplic_csp_ready;
+    end
+  end
+
+  assign aplic_csp_ready     = 1'b1;
+  assign aplic_csp_rsp       = '0;
+  assign aplic_csp_rsp_valid = aplic_csp_rsp_valid_q;
 
   // ---------------------------------------------------------------------------------------------
   // MSI notifier

@@ -62,7 +62,8 @@ What is built and runs at the top level, each part checked by the tests that `ma
 - APLIC (`aplic`): a root machine domain and the supervisor child domains of the configuration's
   domain tree, each with its AXI4 region; domaincfg, sourcecfg with delegation, the target array
   in RAM, setip/setipnum/in_clrip/clripnum/setie/setienum/clrie/clrienum, setipnum_le/_be,
-  mmsiaddrcfg/h and smsiaddrcfg/h with the lock, genmsi; MSI delivery mode.
+  mmsiaddrcfg/h and smsiaddrcfg/h with the lock, genmsi; MSI delivery mode; the APLIC side of
+  direct delivery mode (see the known issues); the decode of the control and status page.
 - MSI notifier (`msi_notifier`): a per-domain round-robin scan over a 64-bit word summary,
   address formation, a route check that masks a bad configuration instead of misrouting it, up to
   MsiInFlight messages in flight, the commit point and cancel rules of the architecture
@@ -151,9 +152,24 @@ fail on it.
 - Deep idle to QACTIVE on a wired edge (target 3 always-on cycles): not measured, since the power
   controller does not exist; the gateway's always-on activity output rises at A3 in its own
   testbench, and a QACTIVE flop after it would make A4.
-- Direct delivery mode not built (the IDCs): a domain with domaincfg.DM = 0 holds its sources'
-  pending bits but delivers nothing; the target registers store the direct-mode hart index and
-  IPRIO for later.
+- Direct delivery mode not built (the IDCs): the APLIC's direct-mode side is built (DM
+  writable in the domains with IDC harts, the direct-mode pending and target rules, the
+  eligibility, hart and priority outputs, the IDC register port, the claim input), but no IDC
+  unit is instantiated: the top level answers the IDC register port with zeros, so the IDC area
+  reads zero and ignores writes, no claim is made, and a domain with domaincfg.DM = 0 holds its
+  sources' pending bits but delivers nothing.
+- Control and status page not built: the APLIC slave decodes the page and passes its accesses
+  to the page port, which the top level answers with zeros (every word reads zero, writes are
+  ignored).
+- The notifier's re-pend of an undelivered external message is not connected: the APLIC's
+  re-pend input is tied low at the top level.
+- test aplic_regs.bringup: the reference model still holds the APLIC rules that the register
+  specification replaced with the ratified ones: it keeps the SM of a D = 1 sourcecfg write in a
+  leaf domain (the register is now left 0), stores and reads an 8-bit IPRIO (now IprioBits, 3
+  at bring-up), and reads the root's smsiaddrcfg/h in a supervisor-level child (now zero).
+- test random.bringup: the reference model reads a target in direct mode as stored with an
+  8-bit IPRIO, where the register specification now shows it in the direct-mode format (bits
+  17:8 zero, IPRIO in IprioBits bits); seeds 1 and 2 pass, seed 3 reads such targets.
 - Corner cases not tested until the power controller exists: QREQn arriving mid-burst while a
   wake races in, and a cluster powering down with a claim crossing.
 - The MSI manager port drops a message whose write answers SLVERR or DECERR (the AXI master's
