@@ -332,9 +332,10 @@ setip, setipnum, in_clrip, clripnum
 * setipnum_le and setipnum_be under the slave's sizes and strobes (offsets 0x2000 and 0x2004
   share one 8-byte word): a 64-bit beat at 0x2000 writes setipnum_le when strobes 0..3 are all
   set and setipnum_be when strobes 4..7 are all set, both (setipnum_le first) when all eight
-  are; a 32-bit beat at 0x2000 writes setipnum_le with strobes 0..3 all set, one at 0x2004
-  setipnum_be with strobes 4..7 all set; any other strobe pattern, every 8-bit and 16-bit beat,
-  and strobes outside the beat's active lanes write nothing and answer OKAY.
+  are; a 32-bit beat at 0x2000 writes setipnum_le with strobes 0..3 all set, a 32-bit beat or
+  an unaligned 64-bit beat at 0x2004 (lanes 4..7 active) setipnum_be with strobes 4..7 all set;
+  any other strobe pattern, every 8-bit and 16-bit beat, and strobes outside the beat's active
+  lanes write nothing and answer OKAY. INCR bursts apply the same per beat.
 * in_clrip[k] reads the rectified inputs of the domain's owned active sources 32k..32k+31 (others
   zero); a write of 1 to bit j requests "clear pending". clripnum: a write of i requests "clear
   pending" for source i; reads zero.
@@ -461,7 +462,8 @@ Bus rules of the APLIC slave
 * WRAP and FIXED bursts to a configured domain region answer SLVERR (B, or every R beat) and have
   no effect.
 * Reserved offsets inside a configured domain region read zero and ignore writes (OKAY).
-* Addresses outside every configured domain region answer DECERR whatever the burst type.
+* Addresses outside every configured domain region and the control and status page answer
+  DECERR whatever the burst type.
 
 Control and status page
 =======================
@@ -601,9 +603,9 @@ specification.
    hgeie 0; domaincfg 0x8000_0000 in a domain that can run in direct mode and 0x8000_0004 in one
    that cannot (DM read-only 1).
 #. (added) Burst type and holes. Decoding comes first: a hole of the aperture or an address
-   outside every configured APLIC domain answers DECERR whatever the burst type. SLVERR answers
-   WRAP and FIXED bursts (of any length, a single beat too) and the reserved burst encoding 3 to
-   addresses that map to registers. Each beat of a burst is decoded by its own address and the
+   outside every configured APLIC domain and the control and status page answers DECERR
+   whatever the burst type. SLVERR answers WRAP and FIXED bursts (of any length, a single beat
+   too) and the reserved burst encoding 3 to addresses that map to registers. Each beat of a burst is decoded by its own address and the
    write response is the most severe over the beats (DECERR over SLVERR over OKAY); beats that
    map to registers take effect. AXI keeps a burst inside one 4 KiB page, so in practice all
    beats agree; at the APLIC slave an INCR beat past the start address's 4 KiB page answers
