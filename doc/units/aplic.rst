@@ -101,7 +101,9 @@ tensor-array (IDC harts 0..3 in each), the root and S1 at bring-up (IDC hart 0).
 
 Sizes: tensor-array 512 sources (513 bit positions, 17 words of 32), 4 domains; bring-up 32
 sources (2 words), 2 domains. The target RAM is 512 x 32 bits at tensor-array and 32 x 32 at
-bring-up.
+bring-up. The direct-mode target view is 7 flops per source at tensor-array (2 hart bits, the
+"below NumIdcHarts" flag, 4 IPRIO bits) and 5 at bring-up (1, 1, 3); ``idc_pend`` is NumDomains
+flops per source, as ``msi_pend``.
 
 Ports
 =====
