@@ -662,7 +662,8 @@ specification.
 #. (added) IDC claims. A claim (a claimi read that returned source i) clears the pending bit of
    an edge or detached source i as in_clrip would; for a level source in direct mode it has no
    effect on the pending bit, which follows the input. A claim is applied in the cycle of the
-   claimi response, whatever the domain's DM is in that cycle.
+   claimi response, whatever the domain's DM is in that cycle: a claim in the cycle of a switch
+   to MSI mode clears a level source as in_clrip would.
 #. (added) Re-pend. When the MSI master records an error for an external message of source i
    (architecture specification, section "Notifier to APLIC: re-pend"), source i is set pending
    again by the rule of a setipnum write of its owner domain: edge and detached sources become
