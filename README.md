@@ -167,6 +167,11 @@ fail on it.
   specification replaced with the ratified ones: it keeps the SM of a D = 1 sourcecfg write in a
   leaf domain (the register is now left 0), stores and reads an 8-bit IPRIO (now IprioBits, 3
   at bring-up), and reads the root's smsiaddrcfg/h in a supervisor-level child (now zero).
+- test errors: the test expects DECERR from the APLIC slave at AplicBase + 0x2_0000 (its
+  "domain 4"), where the control and status page now lies; the slave answers the page OKAY.
+- test reset_traffic.bringup: the reference model reads a target in direct mode as stored with
+  an 8-bit IPRIO (register specification: direct-mode format, IprioBits bits); seeds 1 and 3
+  pass, seed 2 reads such targets.
 - test random.bringup: the reference model reads a target in direct mode as stored with an
   8-bit IPRIO, where the register specification now shows it in the direct-mode format (bits
   17:8 zero, IPRIO in IprioBits bits); seeds 1 and 2 pass, seed 3 reads such targets.
