@@ -320,6 +320,7 @@ module esk_aplic_axi #(
       half_q     <= 1'b0;
       wait_rsp_q <= 1'b0;
       crossed_q  <= 1'b0;
+      csp_q      <= 1'b0;
     end else begin
       state_q    <= state_d;
       prio_wr_q  <= prio_wr_d;
@@ -332,6 +333,7 @@ module esk_aplic_axi #(
       half_q     <= half_d;
       wait_rsp_q <= wait_rsp_d;
       crossed_q  <= crossed_d;
+      csp_q      <= csp_d;
     end
   end
 
@@ -353,7 +355,6 @@ module esk_aplic_axi #(
   always_ff @(posedge clk_i) begin : p_dom_reg
     if (dom_en) begin
       dom_q <= dom_d;
-      csp_q <= csp_d;
     end
   end
 
@@ -442,6 +443,7 @@ module esk_aplic_axi #(
         axi_rsp_o.ar_ready,
         axi_rsp_o.r_valid,
         acc_valid_o,
+        acc_csp_o,
         idle_o,
         state_q
       }
