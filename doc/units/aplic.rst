@@ -188,7 +188,7 @@ pulse comes in the cycle after the RAM write (so that no output depends combinat
 Timing contract with the IDCs: the same pulses. After a ``src_cfg_wr_valid_o`` or
 ``dom_cfg_wr_o`` pulse in cycle t, ``idc_pend_o``, ``idc_hart_o`` and ``idc_prio_o`` from cycle
 t + 1 on reflect the new configuration (the target view flops are written at the RAM write, one
-cycle before the pulse). An enable change (setie, clrie and their *num forms) changes
+cycle before the pulse). An enable change (setie, clrie, setienum and clrienum) changes
 ``idc_pend_o`` at the end of the operation's cycle without a pulse, as it changes ``msi_pend_o``.
 An ``idc_claim_valid_i`` in cycle t removes an edge or detached source from ``idc_pend_o`` from
 t + 1 on; a level source in direct mode stays while its rectified input is high.
