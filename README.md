@@ -62,7 +62,8 @@ What is built and runs at the top level, each part checked by the tests that `ma
 - APLIC (`aplic`): a root machine domain and the supervisor child domains of the configuration's
   domain tree, each with its AXI4 region; domaincfg, sourcecfg with delegation, the target array
   in RAM, setip/setipnum/in_clrip/clripnum/setie/setienum/clrie/clrienum, setipnum_le/_be,
-  mmsiaddrcfg/h and smsiaddrcfg/h with the lock, genmsi; MSI delivery mode.
+  mmsiaddrcfg/h and smsiaddrcfg/h with the lock, genmsi; MSI delivery mode; the APLIC side of
+  direct delivery mode (see the known issues); the decode of the control and status page.
 - MSI notifier (`msi_notifier`): a per-domain round-robin scan over a 64-bit word summary,
   address formation, a route check that masks a bad configuration instead of misrouting it, up to
   MsiInFlight messages in flight, the commit point and cancel rules of the architecture
@@ -158,18 +159,18 @@ fail on it.
   MSI for a hart that is off raises no wake request, and deep idle is never entered.
 - Deep idle to QACTIVE on a wired edge (target 3 always-on cycles): measured 3 always-on cycles
   by pwr_edge at bring-up only; the tensor-array run of the power tests has not been made.
-- Direct delivery mode not built (the IDCs): a domain with domaincfg.DM = 0 holds its sources'
-  pending bits but delivers nothing; the target registers store the direct-mode hart index and
-  IPRIO for later.
-- test pwr_deep: the AXI register slices that take the port hold are not in place (the hold is
-  tied at the top level), so an MSI that arrives while the block is in Q_STOPPED is handshaken at
-  the aperture (assertion a_no_req_stopped, seed 2) or, with the fabric clock stopped, taken by
-  the manager's handshake and never seen by the block (its B never comes; watchdog, seeds 1 and
-  3); in those runs both harts' CSR reads also stay unanswered, a cause not yet analysed.
-- test pwr_wake: the control and status page's bus port is tied off at the top level (the APLIC
-  slave answers DECERR at AplicBase + 0x2_0000), so clctrl.SLEEP cannot be written, no cluster
-  sleeps and no wake is raised; the MSI-to-wake figure is therefore not measured.
-- test pwr_random: its cluster sleep periods need the page (as pwr_wake): ASLEEP never rises.
+- Direct delivery mode not built (the IDCs): the APLIC's direct-mode side is built (DM
+  writable in the domains with IDC harts, the direct-mode pending and target rules, the
+  eligibility, hart and priority outputs, the IDC register port, the claim input), but no IDC
+  unit is instantiated: the top level answers the IDC register port with zeros, so the IDC area
+  reads zero and ignores writes, no claim is made, and a domain with domaincfg.DM = 0 holds its
+  sources' pending bits but delivers nothing.
+- The notifier's re-pend of an undelivered external message is not connected: the APLIC's
+  re-pend input is tied low at the top level.
+- test pwr_wake: the reference model in the tree does not hold the control and status page
+  yet (it expects DECERR there), so the page accesses of the sleep and wake sequence mismatch.
+- test pwr_random: as pwr_wake, its cluster sleep periods read and write the page, which the
+  reference model in the tree does not hold yet.
 - test pwr_claim_reset: the CSR channel's cluster quiesce (drain, claim rollback, reset of both
   halves) is not connected: a reset of a cluster's hart domain 6 to 8 hart cycles after a claim's
   request handshake, before its answer was taken, loses the claimed identity (topei reads 0).
@@ -178,6 +179,18 @@ fail on it.
   stage of a claim (both need the page). The light-idle clock gates never close while the units'
   clock requests are tied high, so no test reaches them; the reference model has no power states
   (the power checks are port-level oracles from the power controller unit page).
+- test aplic_regs.bringup: the reference model still holds the APLIC rules that the register
+  specification replaced with the ratified ones: it keeps the SM of a D = 1 sourcecfg write in a
+  leaf domain (the register is now left 0), stores and reads an 8-bit IPRIO (now IprioBits, 3
+  at bring-up), and reads the root's smsiaddrcfg/h in a supervisor-level child (now zero).
+- test errors: the test expects DECERR from the APLIC slave at AplicBase + 0x2_0000 (its
+  "domain 4"), where the control and status page now lies; the slave answers the page OKAY.
+- test reset_traffic.bringup: the reference model reads a target in direct mode as stored with
+  an 8-bit IPRIO (register specification: direct-mode format, IprioBits bits); seeds 1 and 3
+  pass, seed 2 reads such targets.
+- test random.bringup: the reference model reads a target in direct mode as stored with an
+  8-bit IPRIO, where the register specification now shows it in the direct-mode format (bits
+  17:8 zero, IPRIO in IprioBits bits); seeds 1 and 2 pass, seed 3 reads such targets.
 - The MSI manager port drops a message whose write answers SLVERR or DECERR (the AXI master's
   unit page); no status register records it, and the top-level responder never answers an error.
 - A claim takes effect at its Clear in the file bank, three fabric cycles after the answer at an
