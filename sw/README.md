@@ -1,0 +1,56 @@
+# Software for Esker-AIA
+
+Where software sees the block: a register header and a small bare-metal driver in C.
+
+| file                    | contents                                                          |
+|-------------------------|-------------------------------------------------------------------|
+| `include/esk_aia_regs.h` | register map: APLIC domain registers and IDC structures, IMSIC page offsets and page-address macros, indirect-register selects, the AIA CSR numbers, the control and status page |
+| `esk_aia_drv.h`, `esk_aia_drv.c` | the driver                                        |
+
+The header is typed by hand from the register specification (`doc/registers.rst`); the driver
+uses only `<stdint.h>`, `<stddef.h>` and `<stdbool.h>`, allocates nothing and keeps no state
+beyond its handle. `make lint` compiles both with the host C compiler (`$CC`, default `cc`)
+under `-std=c11 -Wall -Wextra -Werror -pedantic`, hosted and with `-ffreestanding`, and checks
+that the driver object needs no library symbol.
+
+## Using the driver
+
+The caller supplies the accessors and the configuration:
+
+```c
+static const esk_aia_ops_t ops = {my_read32, my_write32, my_csr};
+esk_aia_cfg_t cfg = { .aplic_base = 0x0C000000, .imsic_m_base = 0x20000000,
+                      .imsic_s_base = 0x24000000, /* counts and LHXW/HHXW/HHXS as in
+                      esk_pkg::esk_cfg_t; s_lhxs = bits for 0..NumGuests */ .poll_limit = 1000 };
+esk_aia_t aia;
+esk_aia_init(&aia, &ops, NULL, &cfg);
+```
+
+* `mmio_read32`/`mmio_write32`: 32-bit device loads and stores, complete on return.
+* `csr`: one access of the hart's AIA CSRs: with `ESK_CSR_IREG` write the select to
+  miselect/siselect/vsiselect (by privilege) and access mireg/sireg/vsireg; `ESK_CSR_TOPEI`
+  is mtopei/stopei/vstopei (a write claims); hgeip and hgeie. It returns the old value and
+  nonzero when the access trapped. The CSR numbers are `ESK_CSRNUM_*` in the header.
+
+Bring-up order in MSI mode (the order the top-level test `driver` runs on the RTL):
+
+1. `esk_aplic_msi_own`: the root's msiaddrcfg aimed at the block's own interrupt files.
+2. `esk_aplic_domain_init(dom, true, true)` for each domain (DM 1, IE 1).
+3. Per source: `esk_aplic_delegate` down to its domain, `esk_aplic_source_config` (mode and
+   `ESK_APLIC_TARGET_MSI(hart, guest, eiid)`), `esk_aplic_source_enable`.
+4. Per hart and file: `esk_imsic_file_init` (eidelivery, eithreshold, enables), and
+   `esk_imsic_hgeie_write` for the guest files.
+5. On meip, seip or a guest line: `esk_imsic_claim_loop` with a handler.
+
+Also: `esk_aplic_genmsi` (waits for Busy to clear before and after), `esk_imsic_send` (an MSI
+through the aperture, for example an inter-processor interrupt), `esk_aplic_set_pending`.
+
+## Not yet run on the design
+
+These functions are written from the register specification and compile, but the block in this
+repository cannot run them yet, so no test calls them:
+
+* `esk_aplic_direct_init` and `esk_idc_claim_loop` (direct delivery mode): the IDCs are not
+  built; the IDC area reads zero.
+* `esk_aia_read_hwcfg`, `esk_cluster_sleep` and `esk_cluster_wake`: the control and status page
+  exists, but the APLIC slave does not yet steer accesses to it.
