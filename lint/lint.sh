@@ -2,7 +2,11 @@
 # make lint. For each shipped configuration: Verilator --lint-only -Wall (waivers, each with its
 # reason, in lint/verilator.vlt) and slang, both over the whole-design list rtl/esk_aia.f with
 # esk_aia_top as the top; then Verible's format check over every .sv and .svh file under rtl/
-# and dv/. slang runs with -Werror and with its undriven-signal warnings enabled.
+# and dv/. slang runs with -Werror and with its undriven-signal warnings enabled. Last, the C
+# compile check of the software under sw/ (the register header and the driver) with the host C
+# compiler ($CC, default cc) under -std=c11 -Wall -Wextra -Werror -pedantic, hosted and
+# freestanding, and of the testbench's DPI-C bridge dv/sw/esk_drv_dpi.c (hosted: it needs
+# ucontext). Never with -march=native.
 # Usage: lint/lint.sh [tensor|bringup|all]. Logs go to $BUILD_DIR/lint (default build/lint).
 # Every check runs even when an earlier one fails; a check that cannot run (missing tool or
 # file) fails. The exit status is non-zero when any check failed.
@@ -90,6 +94,60 @@ else
     record FAIL "verible format: ${#unformatted[@]} of ${#files[@]} files unparsed or unformatted"
   else
     record PASS "verible format: ${#files[@]} files"
+  fi
+fi
+
+echo "== C compile check, sw/ and dv/sw/"
+c_flags=(-std=c11 -Wall -Wextra -Werror -pedantic -O2)
+cc_tool="${CC:-cc}"
+if ! esk_need_tool "$cc_tool"; then
+  record FAIL "C compile: no C compiler ($cc_tool)"
+else
+  c_ok=1
+  for f in sw/include/esk_aia_regs.h sw/esk_aia_drv.h sw/esk_aia_drv.c dv/sw/esk_drv_dpi.c; do
+    if [[ ! -f $f ]]; then
+      echo "error: missing $f" >&2
+      c_ok=0
+    fi
+  done
+  if ((c_ok)); then
+    # Each header alone (it includes what it needs), the driver hosted and freestanding, the
+    # bridge hosted; the driver object must need nothing from a C library.
+    : >"$out/cc.log"
+    for h in sw/include/esk_aia_regs.h sw/esk_aia_drv.h; do
+      if ! printf '#include "%s"\nint esk_lint_unit;\n' "$h" |
+        "$cc_tool" "${c_flags[@]}" -I. -x c -fsyntax-only - >>"$out/cc.log" 2>&1; then
+        c_ok=0
+      fi
+    done
+    for mode in hosted freestanding; do
+      extra=()
+      [[ $mode == freestanding ]] && extra=(-ffreestanding)
+      if ! "$cc_tool" "${c_flags[@]}" "${extra[@]}" -c sw/esk_aia_drv.c \
+        -o "$out/esk_aia_drv.$mode.o" >>"$out/cc.log" 2>&1; then
+        c_ok=0
+      fi
+    done
+    if ! "$cc_tool" "${c_flags[@]}" -c dv/sw/esk_drv_dpi.c -o "$out/esk_drv_dpi.o" \
+      >>"$out/cc.log" 2>&1; then
+      c_ok=0
+    fi
+    if ((c_ok)) && command -v nm >/dev/null 2>&1; then
+      undef=$(nm -u "$out/esk_aia_drv.freestanding.o")
+      if [[ -n $undef ]]; then
+        echo "the driver needs symbols from a library: $undef"
+        c_ok=0
+      fi
+    elif ((c_ok)); then
+      echo "error: nm not found: the driver's library use cannot be checked" >&2
+      c_ok=0
+    fi
+    cat "$out/cc.log" 2>/dev/null
+  fi
+  if ((c_ok)); then
+    record PASS "C compile: $cc_tool ${c_flags[*]} (sw/, dv/sw/)"
+  else
+    record FAIL "C compile (log: $out/cc.log)"
   fi
 fi
 
