@@ -25,3 +25,6 @@ dv/agents/reset/esk_rst_if.sv
 dv/env/esk_dv_pkg.sv
 dv/tests/esk_dv_test_pkg.sv
 dv/tb/tb_aia_top.sv
+// The bare-metal driver and its DPI-C bridge (the test driver); compiled as C++ by Verilator.
+sw/esk_aia_drv.c
+dv/sw/esk_drv_dpi.c

@@ -3,7 +3,8 @@
 // choice of a test by name (the testbench's +TEST=<name>).
 //
 // Tests: smoke, aplic_regs, errors, src_modes, delegation, random, and the corner cases
-// claim_race, level_drop and cfg_race, and reset_traffic (see each file's header).
+// claim_race, level_drop and cfg_race, reset_traffic, and driver (the sw/ driver through
+// DPI-C) (see each file's header).
 // Timing: each test runs in the testbench's main process until its verdict.
 package esk_dv_test_pkg;
 
@@ -20,6 +21,7 @@ package esk_dv_test_pkg;
   `include "esk_test_level_drop.svh"
   `include "esk_test_cfg_race.svh"
   `include "esk_test_reset_traffic.svh"
+  `include "esk_test_driver.svh"
 
   // The test named name, or null when there is none.
   function automatic esk_test_base make_test(string name, esk_env env);
@@ -33,6 +35,7 @@ package esk_dv_test_pkg;
     esk_test_level_drop    t_level_drop;
     esk_test_cfg_race      t_cfg_race;
     esk_test_reset_traffic t_reset_traffic;
+    esk_test_driver        t_driver;
     case (name)
       "smoke": begin
         t_smoke = new(env);
@@ -73,6 +76,10 @@ package esk_dv_test_pkg;
       "reset_traffic": begin
         t_reset_traffic = new(env);
         return t_reset_traffic;
+      end
+      "driver": begin
+        t_driver = new(env);
+        return t_driver;
       end
       default: return null;
     endcase
