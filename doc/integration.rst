@@ -127,6 +127,12 @@ Software sees the IMSIC interrupt files through the aperture (seteipnum) and thr
 CSRs (forwarded by the core over the CSR port), and the APLIC domains through their regions. The
 register layouts are in the register specification.
 
+``sw/`` holds a C register header (``sw/include/esk_aia_regs.h``) and a small bare-metal driver
+(``sw/esk_aia_drv.h``, ``sw/esk_aia_drv.c``) with caller-supplied MMIO and CSR accessors;
+``sw/README.md`` gives its bring-up order in MSI mode, which the top-level test ``driver`` runs
+on the RTL, and the functions not yet run on the design (direct mode, the control and status
+page).
+
 Not yet built
 =============
 

@@ -84,6 +84,11 @@ test               stimulus
 ``level_drop``     a level source falling at each cycle between the notifier's scan and its commit
 ``cfg_race``       re-delegation and domain disable written at each cycle around the issue of a
                    message in flight
+``driver``         the bare-metal driver of ``sw/`` run on the block through a DPI-C coroutine
+                   bridge, every access through the agents: MSI-mode bring-up, delegation,
+                   source and file setup, random edges serviced by the driver's claim loop on
+                   the lines, genmsi and aperture MSIs; each interrupt claimed exactly once with
+                   its identity, nothing pending at the end
 =================  ================================================================================
 
 Performance

@@ -92,10 +92,10 @@ The configuration is one struct parameter of `esk_aia_top`; the package `esk_pkg
 ## Build and test
 
 Tools: Verilator 5.052 or later, slang, Yosys with `read_slang`, Verible, SymbiYosys, Icarus
-Verilog, Python 3, make and a C++ compiler.
+Verilog, Python 3, make, a C compiler and a C++ compiler.
 
 ```
-make lint   [CONFIG=tensor|bringup|all]   # Verilator -Wall, slang, Verible format check
+make lint   [CONFIG=tensor|bringup|all]   # Verilator -Wall, slang, Verible format, C compile
 make elab   [CONFIG=tensor|bringup|all]   # Yosys: no latch, loop, undriven or multiple driver
 make test   [CONFIG=tensor|bringup|all] [TESTS=name1,name2]
 make formal                               # SymbiYosys proofs in dv/formal/
@@ -181,7 +181,9 @@ fail on it.
   internal message queued behind a stalled external one in the notifier's single message port
   waits for it (no deadlock, coupled latency); the notifier offers one candidate per domain every
   two cycles.
-- No register header or driver under `sw/`.
+- Driver functions not run on the design (`sw/README.md`): direct mode and the IDC claim loop
+  (no IDCs), and the hwcfg read and cluster sleep/wake (the APLIC slave does not yet steer
+  accesses to the control and status page); the test `driver` runs the MSI-mode functions only.
 
 ## Repository layout
 
@@ -194,5 +196,6 @@ fail on it.
 | `doc/`        | specification: architecture, units, registers, integration, test plan     |
 | `syn/`        | SDC and layout flow settings                                              |
 | `lint/`       | lint and elaboration scripts, Verilator waivers, Verible format flags     |
+| `sw/`         | C register header and bare-metal driver (`sw/README.md`)                  |
 | `Makefile`    | the targets above                                                         |
 | `.ci/run`     | the CI entry point                                                        |
