@@ -532,6 +532,12 @@ Notes:
 Software bring-up order
 =======================
 
+``sw/`` holds a C register header (``sw/include/esk_aia_regs.h``) and a small bare-metal driver
+(``sw/esk_aia_drv.h``, ``sw/esk_aia_drv.c``) with caller-supplied MMIO and CSR accessors;
+``sw/README.md`` gives its bring-up order in MSI mode, which the top-level test ``driver`` runs
+on the RTL, and the functions not yet run on the design (direct mode, the control and status
+page).
+
 #. Clocks and resets: start the fabric, always-on and hart clocks; release ``rst_aon_ni``,
    ``rst_fabric_ni`` and each ``rst_hart_ni[c]``. The file bank and the APLIC target array clear
    their RAMs after the fabric reset; AXI accesses during that time wait (ready low).

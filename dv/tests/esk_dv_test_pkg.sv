@@ -3,9 +3,9 @@
 // choice of a test by name (the testbench's +TEST=<name>).
 //
 // Tests: smoke, aplic_regs, errors, src_modes, delegation, random, and the corner cases
-// claim_race, level_drop and cfg_race, and reset_traffic; the power tests pwr_qch, pwr_deny,
-// pwr_edge, pwr_burst, pwr_deep (and pwr_deep_wired, the same without MSIs), pwr_wake,
-// pwr_claim_reset and pwr_random (see each file's header).
+// claim_race, level_drop and cfg_race, reset_traffic, driver (the sw/ driver through DPI-C);
+// the power tests pwr_qch, pwr_deny, pwr_edge, pwr_burst, pwr_deep (and pwr_deep_wired, the
+// same without MSIs), pwr_wake, pwr_claim_reset and pwr_random (see each file's header).
 // Timing: each test runs in the testbench's main process until its verdict.
 package esk_dv_test_pkg;
 
@@ -31,6 +31,7 @@ package esk_dv_test_pkg;
   `include "esk_test_pwr_wake.svh"
   `include "esk_test_pwr_claim_reset.svh"
   `include "esk_test_pwr_random.svh"
+  `include "esk_test_driver.svh"
 
   // The test named name, or null when there is none.
   function automatic esk_test_base make_test(string name, esk_env env);
@@ -52,6 +53,7 @@ package esk_dv_test_pkg;
     esk_test_pwr_wake        t_pwr_wake;
     esk_test_pwr_claim_reset t_pwr_claim_reset;
     esk_test_pwr_random      t_pwr_random;
+    esk_test_driver          t_driver;
     case (name)
       "smoke": begin
         t_smoke = new(env);
@@ -128,6 +130,10 @@ package esk_dv_test_pkg;
       "pwr_deep_wired": begin
         t_pwr_deep = new(env, "pwr_deep_wired");
         return t_pwr_deep;
+      end
+      "driver": begin
+        t_driver = new(env);
+        return t_driver;
       end
       default: return null;
     endcase

@@ -97,10 +97,10 @@ The configuration is one struct parameter of `esk_aia_top`; the package `esk_pkg
 ## Build and test
 
 Tools: Verilator 5.052 or later, slang, Yosys with `read_slang`, Verible, SymbiYosys, Icarus
-Verilog, Python 3, make and a C++ compiler.
+Verilog, Python 3, make, a C compiler and a C++ compiler.
 
 ```
-make lint   [CONFIG=tensor|bringup|all]   # Verilator -Wall, slang, Verible format check
+make lint   [CONFIG=tensor|bringup|all]   # Verilator -Wall, slang, Verible format, C compile
 make elab   [CONFIG=tensor|bringup|all]   # Yosys: no latch, loop, undriven or multiple driver
 make test   [CONFIG=tensor|bringup|all] [TESTS=name1,name2]
 make formal                               # SymbiYosys proofs in dv/formal/
@@ -219,9 +219,11 @@ fail on it.
   waits for it (no deadlock, coupled latency); the notifier offers one candidate per domain every
   two cycles.
 - The AXI4 register slice (`esk_axi_slice`) has no unit testbench or formal proof yet; it runs,
-  with its assertions, in every top-level and performance test at the three ports, but its hold
-  input is tied 0 at the top until the power controller exists, so no test exercises the hold.
-- No register header or driver under `sw/`.
+  with its assertions, in every top-level and performance test at the three ports, and its hold
+  in the power tests.
+- Driver functions not run on the design (`sw/README.md`): direct mode and the IDC claim loop
+  (no IDCs), and the hwcfg read and cluster sleep/wake (the APLIC slave does not yet steer
+  accesses to the control and status page); the test `driver` runs the MSI-mode functions only.
 
 ## Repository layout
 
@@ -234,5 +236,6 @@ fail on it.
 | `doc/`        | specification: architecture, units, registers, integration, test plan     |
 | `syn/`        | SDC and layout flow settings                                              |
 | `lint/`       | lint and elaboration scripts, Verilator waivers, Verible format flags     |
+| `sw/`         | C register header and bare-metal driver (`sw/README.md`)                  |
 | `Makefile`    | the targets above                                                         |
 | `.ci/run`     | the CI entry point                                                        |
