@@ -52,6 +52,23 @@ test                   what it checks
 ``tb_esk_csr_channel``  every CSR select at XLEN 32 and 64 against a register model, errors,
                        claims, line synchronizers, at several unrelated hart/fabric clock ratios
                        with random phase (``PERF claim_response``)
+``tb_esk_axi_slice``   the AXI4 register slice, ReadChannels 1 and 0, between a manager and a
+                       subordinate model with random IDs, bursts of 1 to 4 beats, valid gaps,
+                       backpressure and hold periods: per channel a scoreboard of the transfers
+                       held gives every cycle's output valid and payload (each transfer once, in
+                       order, unchanged), input ready (low only with two held or the hold in
+                       effect) and ``idle_o``; no AW or AR taken from the cycle after the hold
+                       rises, W beats of taken writes pass and none ahead of a held AW is taken,
+                       ``req_pending_o`` cycle-exact, every accepted access answered within 1,500
+                       cycles under any hold, the read-channel ties at ReadChannels 0, reset
+                       values, reset under traffic, a drain to idle; one transfer per cycle per
+                       channel over 1,000 stall-free cycles (``PERF axi_slice_throughput``,
+                       enforced). ``make formal`` proves the channel slice at its ports
+                       (``esk_axi_slice_chan.sby``, 1- and 4-bit payloads: fill level, order,
+                       stable output, ready rule, idle); ``tb_esk_axi_slice_chan`` runs that
+                       harness in simulation beside the same properties as concurrent SVA
+                       (``_fv_forms``: with the slice's own formal forms too). The hold, W and
+                       req_pending logic of ``esk_axi_slice`` is checked in simulation only
 common cells           FIFO, arbiter, credit counter, first-set finder, synchronizers, reset
                        synchronizer, clock gate, RAM model, and the request/response crossing at
                        six clock ratios; the formal forms of the proved properties also run here

@@ -218,9 +218,9 @@ fail on it.
   internal message queued behind a stalled external one in the notifier's single message port
   waits for it (no deadlock, coupled latency); the notifier offers one candidate per domain every
   two cycles.
-- The AXI4 register slice (`esk_axi_slice`) has no unit testbench or formal proof yet; it runs,
-  with its assertions, in every top-level and performance test at the three ports, and its hold
-  in the power tests.
+- The AXI4 register slice's formal proof (`make formal`) covers the channel slice
+  (`esk_axi_slice_chan`) only: the hold, the owed-W count and `req_pending_o` of `esk_axi_slice`
+  are checked in simulation only (`tb_esk_axi_slice`, and the power tests at the top level).
 - Driver functions not run on the design (`sw/README.md`): direct mode and the IDC claim loop
   (no IDCs), and the hwcfg read and cluster sleep/wake (the APLIC slave does not yet steer
   accesses to the control and status page); the test `driver` runs the MSI-mode functions only.
