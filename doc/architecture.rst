@@ -134,11 +134,23 @@ The identity is always 1..NumIds: the sender drops identity 0 and identities abo
 CSR row port (CSR engine to file bank)
 --------------------------------------
 
-``esk_bank_csr_req_t {hart, file, row, eie, func, data, mask}`` valid/ready,
-``esk_bank_csr_rsp_t {hart, rdata}`` valid only (the engine always accepts). ``rdata`` is the
-row before the operation, ``func`` one of Read, Write, Set, Clear applied under ``mask``. A claim
-is a Clear of one eip bit. Responses return in request order per bank; the engine has at most one
-operation outstanding per hart, so the ``hart`` field routes the response.
+One port per bank: ``esk_bank_csr_req_t {hart, file, row, eie, func, data, mask}`` valid/ready
+on port b carries only rows of bank b (the CSR channel routes by ``esk_pkg::row_bank``), so a
+busy bank holds only the harts that wait for it. ``esk_bank_csr_rsp_t {hart, rdata}`` valid only,
+one port for all banks (the engine always accepts). ``rdata`` is the row before the operation,
+``func`` one of Read, Write, Set, Clear applied under ``mask``. Responses return in request order
+per bank; the engine has at most one operation outstanding per hart, so the ``hart`` field
+routes the response.
+
+Claim port (CSR channel to file bank)
+-------------------------------------
+
+``esk_claim_req_t {hart, file, id}``: the read-and-clear of eip bit ``id`` of a file, one bank
+operation. At most one claim per cycle; ``claim_ready[b]`` (per bank, from registers) and the
+channel sends a claim only to a ready bank, so a valid claim is captured in its cycle. The
+capture fixes the claim's place among the sets of its row (no set issues in that bank between
+the capture and the claim). ``claim_done[h]`` (valid only, one bit per hart) rises in the cycle
+the claim's row is written. The claim's row event carries ``csr`` set.
 
 Row events (file bank to top-identity engine)
 ---------------------------------------------
@@ -161,10 +173,11 @@ clear or eip clear).
 Claim notice (CSR engine to top-identity engine)
 -----------------------------------------------
 
-``claim_valid, claim_hart, claim_file``: the Clear of a claim of file f of hart h is on the CSR
-row port this cycle, for the first cycle (the claim was answered two cycles earlier); the notice
-comes at least three cycles before that Clear's row event. The engine raises ``top_busy[h][f]`` from the next cycle until the claim's Clear has produced
-its row event (``csr`` set) and any rescan it starts has finished.
+``claim_valid, claim_hart, claim_file`` (registered): a claim of file f of hart h was captured by
+the file bank in the previous cycle (and answered then); at most one notice per cycle; the notice
+comes at least three cycles before that claim's row event. The engine raises ``top_busy[h][f]``
+from the next cycle until the claim has produced its row event (``csr`` set) and any rescan it
+starts has finished.
 
 Interrupt-register port (CSR engine to top-identity engine)
 -----------------------------------------------------------
@@ -410,11 +423,18 @@ Scheduling rule
 Each cycle, each bank issues at most one operation into S1, if the slot is not reserved for a
 write, chosen in this order:
 
-1. a rescan read (at most one per claim, eie clear or eip clear; it bounds the next-top latency);
-2. set traffic: the heads of the port-0 and port-1 queues of that bank, alternating round-robin
+1. a claim, from the cycle after its capture (the arming cycle, which lets the claim notice lead
+   the claim's row event by three cycles); while a claim is held no set issues in its bank;
+2. a CSR row operation that has waited 32 cycles (the CSR starvation guard);
+3. set traffic that has waited 8 cycles (the set starvation guard);
+4. a rescan read (at most one per claim, eie clear or eip clear; it bounds the next-top latency);
+5. set traffic: the heads of the port-0 and port-1 queues of that bank, alternating round-robin
    when both wait (neither starves the other);
-3. a CSR row operation, when neither of the above is waiting, or when it has waited 32 cycles
-   (the starvation guard: then it takes the next free slot once).
+6. a CSR row operation, when nothing above is waiting.
+
+While either guard is owed, the bank captures no new claim, so claims, which take the first
+free slot, cannot starve sets or CSR operations: a guarded operation waits at most for the one
+claim already held.
 
 The ingress decodes each beat into a per-bank queue (BankQueueDepth entries per bank and port),
 so a busy bank stalls the aperture only when its own queue is full.
@@ -431,6 +451,10 @@ Worst case and why nothing starves
   in which CSR traffic takes a slot a set could have used.
 * The direct channel and the aperture alternate per bank, so neither starves; rescan reads are
   bounded by the claims that cause them.
+* Claims: one per cycle for the whole block, each two slots of its bank. A claim is held in its
+  bank for at most four cycles; a stream of claims to one bank yields to set traffic after 8
+  cycles of set waiting (guard 3). With random files a claim rarely finds its bank's claim
+  register busy, and sets lose at most the two slots of each claim.
 
 Top identity
 ============
@@ -458,31 +482,85 @@ chosen by the summary bits.
 Hart CSR channel and claims
 ===========================
 
-Each hart has one ``esk_cdc_req_rsp`` crossing between its cluster clock and the fabric clock,
-one access outstanding, and a fabric-side engine that decodes the access:
+Each hart has one ``esk_cdc_req_rsp`` crossing between its cluster clock and the cluster's
+(gated) fabric clock, one access outstanding, and a fabric-side engine that decodes the access:
 
 * eidelivery and eithreshold go to the interrupt-register port;
-* eip and eie selects become CSR row operations (XLEN 32: select 0x80 + k covers identities
-  32k..32k+31, half of row k/2; XLEN 64: even k covers row k/2, odd k is illegal);
-* the engine registers the request, then its decode, and executes in the third fabric cycle;
-  a topei read answers from ``top_id`` there (waiting while ``top_busy``); a topei write (claim)
-  answers the same way and then offers the Clear of that identity's eip bit to the CSR row port,
-  where the claim notice is raised; the hart's next access is accepted only after the Clear and
-  any rescan are done, so no later access sees the old top;
+* eip and eie selects become CSR row operations on the port of the row's bank (XLEN 32: select
+  0x80 + k covers identities 32k..32k+31, half of row k/2; XLEN 64: even k covers row k/2, odd k
+  is illegal);
+* the engine registers the request, then its decode, and executes in the third fabric cycle; a
+  topei read answers from ``top_id`` there (waiting while ``top_busy``); a topei write with a
+  nonzero top is a claim (below);
 * hgeip reads the file lines of the hart's guests; hgeie is a flop in the engine;
 * a select that is reserved or not implemented, an odd eip/eie select at XLEN 64, a VS access
   with VGEIN 0 or above NumGuests, and a write to hgeip answer with ``error`` and change nothing.
 
-Atomicity of a claim: the claim answers with the top identity and then issues the Clear of that
-bit; the hart's next access waits for that operation and its rescan. A message that
-sets the same identity is serialized with the Clear in the bank pipeline: if the set is applied
-first it merges with the pending bit and the claim consumes both; if the Clear is applied first
-the set makes the identity pending again. Either way the identity is left pending at most once
-and no update is lost. The claim is linearized at its Clear in the bank, which the answer
-precedes by three fabric cycles at an idle bank (longer while the bank's CSR slot is busy,
-bounded by the starvation guard): a set of the claimed identity applied in that window is
-consumed by the claim. The hart cannot observe this through its CSR port; the hart CSR channel's
-unit page states the limit.
+Atomic claim
+------------
+
+A claim's read and clear are one operation of the file bank's read-modify-write pipeline. The
+engine reads the top identity i (not busy) in its execute cycle and offers the read-and-clear of
+i to the claim port; the file bank captures it in the bank of i's row, and from that cycle no
+set issues in that bank before the claim, so the capture fixes the claim's place among the sets
+of its row (the pipeline's forwarding applies them in that order). The answer i is released to
+the crossing in the capture cycle, not earlier. Between the read and the capture i stays pending
+and enabled (only this hart's CSR operations clear an eip or eie bit or change the threshold,
+and the hart has nothing else in flight); an assertion in the bank checks that the claimed bit
+is pending and enabled when the claim is applied. Port-level contract, for a claim that answers
+identity i and a set of identity i of the same file:
+
+* a set whose aperture write (AW and W) is accepted after the hart received the claim's answer
+  leaves i pending: it reaches the bank after the capture and is applied after the claim;
+* a set whose B was received before the claim request was issued is consumed by the claim: it was
+  applied before the request, and the claim clears i once;
+* a set in between is one or the other, never lost and never counted twice (the bank applies the
+  set and the claim once each, in one order).
+
+A set of another identity during a claim is never consumed by it; if it is lower than i it is
+the next top identity. After the claim's row write (``claim_done``) the engine waits for
+``top_busy`` of the file to fall before the hart's next access is accepted, so no later access
+sees the old top.
+
+Isolation
+---------
+
+No hart's traffic can hold another hart's claim or the top-identity engine's rescans for more
+than a bounded time:
+
+* CSR row operations go through one round-robin port per bank; a bank that is busy (for
+  example under saturating set traffic, where a CSR operation waits for the 32-cycle guard)
+  holds only the harts waiting for that bank.
+* Claims have their own port: round-robin over the harts, one capture per cycle. A claim waits
+  at most NumHarts - 1 captures of other harts' claims, and for each capture at most 10 cycles
+  for its bank's claim register (at most four cycles until the held claim issues, plus a guard
+  owed in the bank): at most ``(NumHarts - 1) * 11 + 10`` cycles (351 at tensor-array, 21 at
+  bring-up), asserted in the RTL. CSR row operations of other harts never delay a claim.
+* A rescan read waits in its bank behind at most an armed claim, a guarded CSR operation and a
+  guarded set, each at most two slots.
+
+Cluster quiesce, cluster reset and claim rollback
+-------------------------------------------------
+
+A claim's answer can be lost only in the crossing, when the cluster's crossings are reset before
+the hart takes it. The engine keeps such an answer as owed from the capture until the fabric has
+seen the hart take it (a toggle per response taken at the hart port, synchronized into the
+fabric clock and compared with a toggle per response sent, confirmed over two cycles). If the
+crossing is reset first (by ``rst_hart_ni[c]``, ``rst_fabric_ni`` or the cluster quiesce, at any
+moment), the engine rolls the claim back: one bank operation, a Set of the claimed eip bit on the
+bank's CSR row port, before it takes any new access. The claim and its rollback are thus each one
+bank operation, and the identity is pending again. Stated limit: an answer that the hart takes
+within the synchronizer delay (about three fabric cycles) before the crossing reset is rolled
+back too, so a hart reset while taking an answer may see the identity once more; it is never
+lost. An access not yet executed when the reset comes is abandoned without effect; one already
+sent to the bank or the interrupt-register port is completed there and its answer dropped, so no
+access has a half-applied effect.
+
+Cluster quiesce (``cluster_quiesce_req[c]``): the engines of the cluster take no new access from
+their crossings; when every engine is idle, both halves of the cluster's crossings are put in
+reset (a request still in a crossing is discarded without effect); owed claims are rolled back;
+then ``cluster_quiesce_ack[c]`` rises. When the request falls the reset is released and the
+acknowledge falls once both halves have left reset. hgeie is held in the engine and survives.
 
 Wired inputs and the gating transition
 ======================================
@@ -595,15 +673,20 @@ cycle       what happens
 H0          request at the hart port, captured by the crossing, request toggle flips
 2 to 3 F    toggle synchronized into the fabric; the engine accepts the request (A)
 A+1         engine: registered decode
-A+2         engine: execute, top_id read, response registered, response toggle flips
-A+4         the Clear of the eip bit on the CSR row port; claim notice; top_busy from A+5
+A+2         engine: execute, top_id read, claim request registered
+A+3         claim port: round robin, the bank captures the claim (X = A+3); the answer is
+            loaded into the crossing's response register, response toggle flips
+A+4         claim notice; top_busy from A+5
+A+5         claim at bank S1 (armed); A+7 its row event and claim done
 2 to 3 H    response toggle synchronized into the hart clock; response valid at the port
 ==========  ===============================================================================
 
-With 2.0 ns and 2.22 ns periods the response reaches the port 6 to 8 hart cycles after H0.
-After the answer in X = A+2: the Clear at bank S1 in X+3, its row event in X+5, and the next top
-with ``top_busy`` low in X+7 when the row is still nonempty or nothing is left; when the engine
-must read one row through the rescan port the next top is there in X+12, at the target of 12 F.
+With 2.0 ns and 2.22 ns periods the response reaches the port 7 to 8 hart cycles after H0, one
+fabric cycle later than an answer from the execute cycle. After the answer in X: the notice in
+X+1, the claim's row event in X+4, and the next top with ``top_busy`` low in X+6 when the row is
+still nonempty or nothing is left; when the engine must read one row through the rescan port the
+next top is there in X+10. Each reserved write slot that the claim or the rescan read meets in
+its bank adds one cycle.
 
 Deep idle to QACTIVE on a wired edge (target 3 always-on cycles)
 ----------------------------------------------------------------

@@ -39,18 +39,25 @@ Overview
 ====================== ===========================================================================
 module                 function
 ====================== ===========================================================================
-``esk_csr_channel``    top: per-cluster reset synchronizers and hart-port enable; per hart the
-                       crossing, the engine, the line synchronizers, the hart-idle flop and its
-                       synchronizer; the two shared ports, the claim notice, the response
-                       registers, ``cluster_idle_o``; interface assertions
+``esk_csr_channel``    top: per-cluster reset synchronizers, hart-port enable, crossing-up flag
+                       and quiesce sequence; per hart the crossing, the engine, the line
+                       synchronizers, the hart-idle flop, the answer-taken toggles and sgeip;
+                       one CSR row port per bank, the claim port, the interrupt-register port,
+                       the response registers, ``cluster_idle_o``, the cluster clock requests;
+                       interface assertions
 ``esk_csr_engine``     one hart's fabric-side engine: request register, decode register, state
                        machine, claim, row and interrupt-register operations, hgeie, sgeip,
                        response data
 ``esk_csr_decode``     combinational decode of one access: class, file, row operation with its
                        bank function, data and mask; the engine registers its result
 ``esk_csr_arb_port``   round-robin arbitration of the engines onto one registered valid/ready
-                       port with a "new request" flag (used for the bank row port and, with ready
-                       tied high, the interrupt-register port)
+                       port with a "new request" flag (used for each bank's row port and, with
+                       ready tied high, the interrupt-register port)
+``esk_csr_claim_port`` round-robin over the engines' claims, capture by the claim's bank when it
+                       is ready (one per cycle), the registered claim notice; the stated wait
+                       bound as an assertion
+``esk_csr_quiesce``    one cluster's quiesce sequence: hold, drain, crossing reset, rollbacks,
+                       acknowledge, release
 ====================== ===========================================================================
 
 Parameters
@@ -64,6 +71,7 @@ name                 type                   default                       set by
 ``csr_rsp_t``        type                   ``esk_pkg::csr_rsp_t``        ``esk_pkg::csr_rsp_t``
 ``bank_csr_req_t``   type                   ``logic``                     ``esk_bank_csr_req_t``
 ``bank_csr_rsp_t``   type                   ``logic``                     ``esk_bank_csr_rsp_t``
+``claim_req_t``      type                   ``logic``                     ``esk_claim_req_t``
 ``ireg_req_t``       type                   ``logic``                     ``esk_ireg_req_t``
 ``ireg_rsp_t``       type                   ``logic``                     ``esk_ireg_rsp_t``
 ==================== ====================== ============================= =========================
@@ -83,8 +91,13 @@ vectors.
 =========================== ===== ===================================== ===========================
 port                        dir   type                                  meaning
 =========================== ===== ===================================== ===========================
-``clk_i``, ``rst_ni``       in    ``logic``                             fabric clock, fabric reset
-                                                                        (released in clk_i)
+``clk_i``, ``rst_ni``       in    ``logic``                             free-running fabric clock,
+                                                                        fabric reset (released in
+                                                                        clk_i)
+``clk_cluster_i``           in    ``logic [NumClusters-1:0]``           gated fabric clock of the
+                                                                        cluster's engines
+``cluster_clk_req_o``       out   ``logic [NumClusters-1:0]``           the cluster needs that
+                                                                        clock (combinational)
 ``rst_fabric_ni``           in    ``logic``                             fabric reset input before
                                                                         its synchronizer
 ``clk_hart_i``              in    ``logic [NumClusters-1:0]``           hart clock per cluster
@@ -101,9 +114,14 @@ port                        dir   type                                  meaning
 ``hart_geip_o``             out   ``logic [NumGuests-1:0] [NumHarts]``  hgeip bits 1..NumGuests
                                   (unpacked)                            (bit g-1: guest g)
 ``hart_sgeip_o``            out   ``logic [NumHarts-1:0]``              ``|(hgeip & hgeie)``
-``bank_req_o``              out   ``bank_csr_req_t``                    CSR row operation,
-``bank_valid_o``            out   ``logic``                             valid/ready, registered
-``bank_ready_i``            in    ``logic``
+``bank_req_o``              out   ``bank_csr_req_t [NumBanks]``         CSR row operation per
+``bank_valid_o``            out   ``logic [NumBanks-1:0]``              bank, valid/ready,
+``bank_ready_i``            in    ``logic [NumBanks-1:0]``              registered
+``claim_req_o``             out   ``claim_req_t``                       claim ``{hart, file, id}``,
+``claim_req_valid_o``       out   ``logic``                             one per cycle, only to a
+``claim_ready_i``           in    ``logic [NumBanks-1:0]``              ready bank
+``claim_done_i``            in    ``logic [NumHarts-1:0]``              the hart's claim wrote its
+                                                                        row
 ``bank_rsp_i``              in    ``bank_csr_rsp_t``                    row before the operation,
 ``bank_rsp_valid_i``        in    ``logic``                             valid only, routed by hart
 ``ireg_req_o``              out   ``ireg_req_t``                        eidelivery/eithreshold,
@@ -111,8 +129,8 @@ port                        dir   type                                  meaning
 ``ireg_rsp_i``              in    ``ireg_rsp_t``                        old value, one cycle after
 ``ireg_rsp_valid_i``        in    ``logic``                             the request
 ``claim_valid_o``           out   ``logic``                             claim notice (registered),
-``claim_hart_o``            out   ``logic [HartW-1:0]``                 first cycle of the claim's
-``claim_file_o``            out   ``logic [FileW-1:0]``                 Clear on ``bank_req_o``
+``claim_hart_o``            out   ``logic [HartW-1:0]``                 the cycle after the claim's
+``claim_file_o``            out   ``logic [FileW-1:0]``                 capture
 ``top_id_i``                in    ``logic [FilesPerHart-1:0][IdW-1:0]`` threshold-filtered top
                                   ``[NumHarts]`` (unpacked)             (registered at source)
 ``top_busy_i``              in    ``logic [FilesPerHart-1:0]``          top_id not to be used
@@ -120,53 +138,80 @@ port                        dir   type                                  meaning
 ``meip_i``, ``seip_i``      in    ``logic [NumHarts-1:0]``              lines, fabric, registered
 ``geip_i``                  in    ``logic [NumGuests-1:0]``             guest lines, bit g-1:
                                   ``[NumHarts]`` (unpacked)             guest g
+``fab_sgeip_o``             out   ``logic [NumHarts-1:0]``              ``|(hgeip & hgeie)``, fabric
+                                                                        clock, registered
 ``cluster_idle_o``          out   ``logic [NumClusters-1:0]``           no access of the cluster
                                                                         in flight (registered)
+``cluster_quiesce_req_i``   in    ``logic [NumClusters-1:0]``           cluster quiesce, four-phase
+``cluster_quiesce_ack_o``   out   ``logic [NumClusters-1:0]``           (ack registered)
 =========================== ===== ===================================== ===========================
 
 Hart h belongs to cluster ``h / HartsPerCluster``; the RTL builds hart h as
 ``gen_cluster[c].gen_hart[j]`` with ``h = c * HartsPerCluster + j``, so no divide is needed.
 
-Clocks, resets and the power-down rule
---------------------------------------
+Clocks, resets, quiesce and rollback
+------------------------------------
 
-Per cluster c the asynchronous request ``rst_fabric_ni && rst_hart_ni[c]`` (the two reset inputs
-before synchronization) goes to two ``esk_rst_sync``:
-one in ``clk_hart_i[c]`` resets the hart halves of the cluster's crossings, the line
-synchronizers and the hart-port enable; one in ``clk_i`` resets the fabric halves and the
-synchronizers of the hart-idle levels. Both halves of a crossing are therefore asserted from one
-source and released each in its own clock, which is the reset rule of ``esk_cdc_req_rsp`` (a
-one-sided reset could present a request or a response that was never issued). The engines,
-hgeie, the shared ports and ``cluster_idle_o`` are reset by ``rst_ni`` only: hgeie keeps its value
-while a cluster is reset or powered down, as the architecture specification's interpretation of
-hgeie requires for wake decisions.
+Per cluster c the asynchronous request ``rst_fabric_ni && rst_hart_ni[c] && !quiesce_rst[c]``
+(the two reset inputs before synchronization and the quiesce sequence's flop) goes to two
+``esk_rst_sync``: one in ``clk_hart_i[c]`` resets the hart halves of the cluster's crossings, the
+line synchronizers, the hart-port enable and the answer-taken toggles; one in ``clk_i`` resets
+the fabric halves, the synchronizers of the hart-idle levels and of the taken toggles, the sent
+toggles and the crossing-up flag. Both halves of a crossing are therefore asserted from one source
+and released each in its own clock, which is the reset rule of ``esk_cdc_req_rsp``. The engines,
+hgeie, the owed-claim and rollback state, the shared ports and ``cluster_idle_o`` are reset by
+``rst_ni`` only: hgeie keeps its value while a cluster is reset or powered down, as the
+architecture specification's interpretation of hgeie requires for wake decisions.
 
 The hart-port enable is a flop in the hart clock that is low in reset and in the first cycle
 after it; ``hart_req_ready_o`` and the request into the crossing are gated with it, so a hart that
 keeps running during a fabric reset never sees a handshake that the reset would lose.
 
-Rule for the power controller when cluster c powers down:
+Clocks: the engines of cluster c run on ``clk_cluster_i[c]``. The fabric half of each crossing holds
+the request-toggle synchronizer, which must see a new request while the cluster's clock is gated, so
+the fabric halves stay on the free-running ``clk_i`` (the common cell has one clock per half); a
+request waiting there raises ``cluster_clk_req_o[c]``. Everything shared (the ports, the claim port,
+the quiesce sequences, the taken toggles, sgeip) runs on ``clk_i`` too. The engines and the logic on
+``clk_i`` share one clock root, so their signals need no crossing. ``cluster_clk_req_o[c]`` is high
+while a hart half holds a request, a fabric half is not idle, an engine is not idle or owes a
+claim's answer, the quiesce request or acknowledge is high, or the crossing is in reset. A cluster
+whose hart never takes a claim's answer keeps its clock request until the answer is taken or rolled
+back.
 
-#. Quiesce the cluster's harts first: the channel cannot stop a hart from issuing an access. A
-   hart-port handshake shows in ``cluster_idle_o[c]`` within one hart cycle plus four fabric
-   cycles (idle register, two or three synchronizer stages, output register).
-#. Drain: wait for ``cluster_idle_o[c]`` high. It is high when, for every hart of the cluster,
-   the hart half is idle (no access accepted whose answer the hart has not taken), the fabric half
-   is idle, and the engine is idle (no bank or interrupt-register operation outstanding, no claim
-   Clear outstanding, top_busy of the last written file low).
-#. Reset both halves: assert ``rst_hart_ni[c]`` (asynchronous; no clock needed to assert). Then
-   gate the hart clock and power the cluster down.
-#. Power-up: run the hart clock, then release ``rst_hart_ni[c]``. The hart half leaves reset two
-   hart edges later (the port is ready one edge after that), the fabric half two fabric edges
-   later; either order is safe, since both sides start with equal toggles.
+Owed answers and rollback (per hart). A claim's answer enters the crossing in the capture cycle;
+the engine marks it owed. The hart half flips a toggle at each response handshake at the hart
+port; the fabric synchronizes it (``esk_sync``) and compares it with a toggle flipped at each
+response the engine sends; equal in two consecutive cycles with the crossing up means the hart
+has taken every answer, and clears owed (so does the hart's next access). Both toggles, the
+synchronizer and the crossing-up flag are cleared by the crossing reset at once, and the
+two-cycle confirmation needs the flag in its second cycle, so the cycle in which a reset clears
+the toggles cannot confirm an answer that was not taken. The crossing reset also reaches the
+engines as a clean level through a synchronizer of the flag (``xing_down``); owed and
+``xing_down`` make the rollback due (one flop decides it, from clean inputs). A claim captured
+while the crossing was already reset (its answer could not be sent) makes the rollback due at
+once. The rollback, a Set of the claimed eip bit on the bank's CSR row port, goes before the
+engine takes any new access; it produces a row event like any CSR row operation and no answer.
+Stated limit: an answer taken within the confirmation delay (the synchronizer plus two cycles)
+before a crossing reset is rolled back as well; the identity is then pending again though the
+hart, which is being reset, took it.
 
-A reset without the drain loses only answers: an engine that had started an operation finishes
-it (a claim's Clear, a row operation, an interrupt-register access, including its wait for
-top_busy), sees that the fabric half no longer owes a response (``dst_rsp_ready_o`` low) and drops
-the answer; an access still in its decode or execute cycle is abandoned without effect. The
-file state stays consistent (no lost Clear, no stuck top_busy), but a claim answered and not yet
-delivered is lost to the hart, which is why the power controller drains first. No test in the
-project's test list exercises these resets yet.
+Cluster quiesce (``esk_csr_quiesce``): on ``cluster_quiesce_req_i[c]`` the engines of the
+cluster take no new access (requests waiting in the crossings stay there); when every engine of
+the cluster is idle (no access, no rollback), the crossing reset is asserted from the state
+register; when the reset is seen (``xing_down``) and every engine is idle again (owed claims
+rolled back), ``cluster_quiesce_ack_o[c]`` rises. A request still waiting in a crossing is
+discarded by the reset without effect. When the request falls, the reset is released, and the
+acknowledge falls when the fabric halves (crossing-up flag) and the hart halves (the hart-port
+enable, synchronized into ``clk_i``; this needs the hart clock) have left reset.
+
+A reset without the quiesce (``rst_hart_ni[c]`` at any moment): an engine that had started an
+operation finishes it (a claim's bank operation, a row operation, an interrupt-register access,
+including its wait for top_busy), sees that the fabric half no longer owes a response
+(``rsp_ready_i`` low) and drops the answer; an access still in its decode or execute cycle is
+abandoned without effect; an owed claim is rolled back. No claim is lost and no access is
+half-applied. The rule for the power controller is in the architecture specification, "Power and
+quiesce interfaces"; the directed tests of these resets belong to the power controller's tests
+and are not in the test list yet.
 
 The crossing and the claim latency
 ----------------------------------
@@ -191,17 +236,20 @@ A + 1       decode of ``req_q`` (``esk_csr_decode``): isel and vgein compares,  
 A + 2       execute: 1-of-FilesPerHart multiplexer of ``top_id_i`` and          crossing's
             ``top_busy_i`` by the registered file, nonzero test, answer         response
             multiplexer; errors, registers without identities, hgeip, hgeie     register and
-            and topei answer; a claim answers and loads the claimed identity;   toggle,
-            a row or interrupt-register access offers its request               ``claim_id_q``,
+            and topei reads answer; a claim loads the claimed identity          toggle,
+                                                                                ``claim_id_q``,
                                                                                 hgeie
-A + 3       the claim's Clear (or the row operation) offered to the bank port:  bank port
-            ``esk_rr_arb`` over the harts, one-hot AND-OR multiplexer           output register
-A + 4       ``bank_req_o`` valid; for a claim ``claim_valid_o`` in this cycle;  (bank)
-            the bank takes the request when ``bank_ready_i`` is high
+A + 3       claim port: ``esk_rr_arb`` over the harts, the granted claim's bank  bank's claim
+            ready (8:1 multiplexer of registers, in parallel), one-hot AND-OR    register,
+            multiplexer; captured by the bank; the answer (from ``claim_id_q``)  crossing's
+            is loaded into the crossing in the same cycle                        response
+                                                                                register
+A + 4       claim notice (registered)
+A + 5       the claim at bank S1 (armed); A + 7 its row event and claim done
 =========== =================================================================== ================
 
-A row access goes from the decode register straight to the bank port (offered in A + 2, on
-``bank_req_o`` from A + 3); an interrupt-register access likewise (``ireg_req_o`` in A + 3).
+A row access goes from the decode register to its bank's port (offered in A + 2, on
+``bank_req_o[b]`` from A + 3); an interrupt-register access likewise (``ireg_req_o`` in A + 3).
 
 Claim response, subsystem idle (H hart cycles, F fabric cycles):
 
@@ -211,26 +259,25 @@ cycle                what happens
 H0                   request valid at the hart port, handshake at the end of H0; request toggle
                      flips
 2 to 3 F             request toggle synchronized; request valid at the engine in cycle A
-A, A + 1, A + 2      accept, decode, execute (the answer is loaded into the crossing's response
-                     register at the end of A + 2 and the response toggle flips)
+A, A + 1, A + 2      accept, decode, execute
+A + 3                capture by the bank; the answer is loaded into the crossing's response
+                     register at the end of A + 3 and the response toggle flips
 2 to 3 H             response toggle synchronized; response valid at the hart port
 ==================== ============================================================================
 
-Designed count at the reference clocks (fabric 2.0 ns, hart 2.22 ns): 6 or 7 hart cycles from
-the request-valid cycle H0 to the first cycle with response valid; 8 when a synchronizer
-resolves late; the target is 8. No make target measures the figure yet. With a hart clock
-faster than the fabric clock the fabric part counts for more hart cycles.
+Designed count at the reference clocks (fabric 2.0 ns, hart 2.22 ns): 7 hart cycles from the
+request-valid cycle H0 to the first cycle with response valid, 8 when a synchronizer resolves
+late; the target is 8. The capture costs one fabric cycle against an answer from the execute
+cycle. With a hart clock faster than the fabric clock the fabric part counts for more hart
+cycles. The figure measured by ``make test`` (``PERF claim_response``) is in the README.
 
-Next top after a claim, counted from the execute cycle X = A + 2 (bank and top-identity engine
-idle): the claim notice and the Clear on ``bank_req_o`` in X + 2, bank S1 in X + 3, the Clear's
-row event in X + 5; the next top with ``top_busy`` low is there in X + 7 when the top's row is
-still nonempty or nothing is left, and in X + 12 when it needs one rescan read. These counts were
-seen in a simulation of the channel with the file bank and the top-identity engine at idle; the
-top-identity engine page counts one cycle less for the rescan case. The target is 12 fabric
-cycles, so the rescan case has no margin, and any wait of the Clear at the bank port or in the
-bank adds to it. No make target measures the figure yet.
+Next top after a claim, counted from the answer X = A + 3 (bank and top-identity engine idle):
+the notice in X + 1, the claim at S1 in X + 2, its row event in X + 4; the next top with
+``top_busy`` low is there in X + 6 when the top's row is still nonempty or nothing is left, and in
+X + 10 when it needs one rescan read (the top-identity engine page: notice to next top 5 or 9).
+Each reserved write slot that the claim or the rescan read meets adds one cycle.
 
-Other latencies: topei reads, hgeip, hgeie and errors answer in A + 2 as well. A row operation is
+Other latencies: topei reads, hgeip, hgeie and errors answer in A + 2. A row operation is
 on ``bank_req_o`` from A + 3 and answers in the cycle after its bank response (the response is
 registered): with the file bank's CSR response three cycles after acceptance, in A + 7 when the
 bank takes the request at once. An eidelivery or eithreshold access is on ``ireg_req_o`` in A + 3,
@@ -245,19 +292,25 @@ The per-hart engine
 ================ =================================================================================
 state            meaning and exit
 ================ =================================================================================
-``StIdle``       request ready; on a request: load the request register, go to ``StDecode``
+``StIdle``       a due rollback goes first (``StBankReq``); else, unless the cluster is quiesced,
+                 request ready; on a request: load the request register, go to ``StDecode``
 ``StDecode``     decode the request register into the decode register. A row access goes to
                  ``StBankReq``, an eidelivery or eithreshold access to ``StIregReq``, every other
                  class to ``StExec``. If the crossing was reset since the handshake
                  (``rsp_ready_i`` low), the access is abandoned (``StIdle``).
 ``StExec``       answer from the decode register: errors, registers without identities, hgeip,
                  hgeie, topei reads and claims with top 0 answer and go to ``StIdle``; a claim with
-                 top t not 0 answers, loads t and goes to ``StBankReq`` with the claim flag set. A
-                 topei access waits here while top_busy of its file is high. Abandoned, as above,
-                 when ``rsp_ready_i`` is low.
-``StBankReq``    row operation or Clear offered to the bank port until taken, then ``StBankRsp``
-``StBankRsp``    waiting for the bank response of this hart; a row access answers with it. Then
-                 ``StBankDone`` after a claim or a write, else ``StIdle``
+                 top t not 0 loads t and goes to ``StClaimReq``. A topei access waits here while
+                 top_busy of its file is high. Abandoned, as above, when ``rsp_ready_i`` is low.
+``StClaimReq``   the claim offered to the claim port; in the cycle its bank captures it the
+                 answer ``{t, 5'b0, t}`` is released and the answer marked owed; then
+                 ``StClaimRsp``
+``StClaimRsp``   waiting for the claim's done (its row written), then ``StBankDone``
+``StBankReq``    row operation or a rollback's Set offered to its bank's port until taken, then
+                 ``StBankRsp``
+``StBankRsp``    waiting for the bank response of this hart; a row access answers with it (a
+                 rollback does not). Then ``StBankDone`` after a rollback or a write, else
+                 ``StIdle``
 ``StBankDone``   waiting for top_busy of the file to be low, then ``StIdle``
 ``StIregReq``    interrupt-register access offered to the ireg port until taken, then
                  ``StIregRsp``
@@ -267,8 +320,9 @@ state            meaning and exit
                  response ends the access with the stored old value
 ================ =================================================================================
 
-Registers: state, the class bits of the decode register, claim flag, the phase of a Set/Clear
-interrupt-register access, hgeie and sgeip are control state with reset; the request register, the
+Registers: state, the class bits of the decode register, the rollback flag, the owed and
+rollback-due flags, the phase of a Set/Clear interrupt-register access and hgeie are control
+state with reset; the request register, the
 operands of the decode register (file, interrupt register, row, eie, half, identity-0 flag, bank
 function, mask), the claimed identity and the stored old value are datapath registers loaded by
 their enables only. The bank data is the decode's wiring of ``req_q.wdata``. The response data is
@@ -327,58 +381,53 @@ Claim sequence and atomicity
 A topei access with op Write, Set or Clear in ``StExec``:
 
 #. It waits while ``top_busy_i`` of the file is high. With top_id 0 it answers 0 and changes
-   nothing (no notice, no Clear).
-#. With top_id t not 0 it answers ``{t, 5'b0, t}`` (identity in bits 26:16, priority in bits
-   10:0) in that cycle, loads t and, from the next cycle, offers the Clear of eip bit t (row
-   ``t / 64``, data and mask the one-hot bit ``t % 64``) to the bank port, marked as a claim.
-#. In the first cycle the Clear is in the bank port's output register (``bank_req_o``), the
-   channel raises ``claim_valid_o`` with ``claim_hart_o`` and ``claim_file_o`` taken from that
-   request. The bank port carries one operation per cycle, so there is at most one notice per
-   cycle and no separate claim arbiter is needed; the notice comes at least three cycles before
-   the Clear's row event (the bank takes the request in that cycle at the earliest, S1 follows,
-   the event two cycles later).
-#. The top-identity engine raises top_busy of the file from the next cycle until the Clear's row
-   event and any rescan it starts are done.
-#. The engine waits for the Clear's bank response and then for top_busy low; only then is the
-   hart's next access accepted from the crossing.
+   nothing (no claim, no notice).
+#. With top_id t not 0 it loads t and, from the next cycle, offers the read-and-clear of t to the
+   claim port (``StClaimReq``).
+#. The claim port grants one hart per cycle (round robin) and sends its claim when the claim's
+   bank is ready; the bank captures it in that cycle, and the engine releases the answer
+   ``{t, 5'b0, t}`` (identity in bits 26:16, priority in bits 10:0) into the crossing in the same
+   cycle (``a_claim_answer_at_capture``).
+#. In the next cycle the channel raises ``claim_valid_o`` with the claim's hart and file (one per
+   cycle). The bank arms the claim one cycle after the capture, so the notice comes at least three
+   cycles before the claim's row event; the top-identity engine raises top_busy of the file from
+   the cycle after the notice until that event and any rescan it starts are done.
+#. The engine waits for the claim's done and then for top_busy low; only then is the hart's next
+   access accepted from the crossing.
 
-Atomicity, following the architecture specification's argument: the answer is computed from a
-registered ``top_id`` that is not busy, and the Clear names that identity. No other access can
-observe the file between the answer and the Clear: only this hart's engine accesses the file, and
-it accepts no access until the Clear has answered and top_busy has dropped, so its next topei
-access sees the next top. Nothing but this engine can clear the claimed bit or raise the file's
-threshold, so the bit is still pending when the Clear is applied, and top_busy cannot rise
-between the answer and the notice (a search starts only from a CSR operation of this hart), which
-is the top-identity engine's input requirement. A message setting the same identity is serialized
-with the Clear in the bank pipeline: applied before the Clear it merges with the pending bit and
-the claim consumes both; applied after it makes the identity pending again, exactly once.
+Atomicity: the claim is one bank operation. Its place among the sets of its row is fixed at the
+capture, since the bank issues no set between the capture and the claim, and the answer leaves
+only then. The identity t is still pending and enabled when the bank applies the claim: only this
+hart's engine clears eip or eie bits or changes the threshold, and it does nothing else meanwhile
+(checked by ``a_claim_bit_pending`` in the bank). A set of t applied before the capture merges
+with the pending bit and the claim consumes both; a set of t that reaches the bank after the
+capture, which includes every set whose aperture write is accepted after the hart received the
+answer, leaves t pending. The port-level contract is in the architecture specification, section
+"Hart CSR channel and claims".
 
-Stated limit: the claim is linearized at the Clear in the bank, but its answer leaves earlier
-(from the execute cycle to the bank's S1: three cycles at an idle bank, longer while the bank port
-or the bank's CSR slot is busy; the file bank's starvation guard bounds the wait). At an idle bank
-a set of the claimed identity that is valid at set port 0 up to three cycles after the execute
-cycle is applied before the Clear (the bank serves set traffic first); from four cycles on it is
-applied after it. A message for the claimed identity applied to the bank in that window is
-consumed by the claim, although the answer was already on its way to the hart. The hart cannot
-see this through the CSR port (its next access waits for the Clear); only a message that is
-caused by the hart's reaction to the answer and reaches the bank within that window could be
-merged. The alternative, answering after the bank has taken the Clear, costs about three fabric
-cycles more and would miss the claim-response target.
+The same wait for top_busy applies after a row write (op Write, Set or Clear on eip or eie): the
+bank's CSR response comes in the cycle of the operation's row event or later, and the
+top-identity engine shows a row event in top_busy two cycles after it; the registered response and
+``StBankDone`` check top_busy exactly then, so a search started by an eip or eie clear finishes
+before the next access.
 
-The same wait applies after a row write (op Write, Set or Clear on eip or eie): the bank's CSR
-response comes in the cycle of the operation's row event or later, and the top-identity engine
-shows a row event in top_busy two cycles after it; the registered response and ``StBankDone``
-check top_busy exactly then, so a search started by an eip or eie clear finishes before the next
-access.
+Isolation bound: a claim waits at the claim port for at most NumHarts - 1 captures of other
+harts' claims and, per capture, at most 10 cycles for its bank to be ready (the held claim
+issues within four cycles; a starvation guard owed in the bank lasts at most that claim, two
+reserved slots and the guarded slot): at most ``(NumHarts - 1) * 11 + 10`` cycles, 351 at
+tensor-array and 21 at bring-up (``a_claim_wait_bounded`` of ``esk_csr_claim_port``). Row
+operations of other harts never delay a claim, and a busy bank holds only the row operations
+addressed to it.
 
 hgeie and sgeip
 ---------------
 
-hgeie is a flop in each engine, bits 1..HgeW with HgeW = min(NumGuests, HartXlen - 1), reset 0
-by ``rst_ni``. Write stores ``wdata[HgeW:1]``, Set ORs it in, Clear clears those bits, Read leaves
-it; bit 0 and bits above HgeW read zero. hgeip reads ``{geip_i[h][HgeW-1:0], 1'b0}`` in the
-execute cycle. ``sgeip = |(geip & hgeie)`` is registered in the fabric clock and synchronized like
-the other lines. priv and vgein are not used for hgeip and hgeie.
+hgeie is a flop in each engine, bits 1..HgeW with HgeW = min(NumGuests, HartXlen - 1), reset 0 by
+``rst_ni`` only. Write stores ``wdata[HgeW:1]``, Set ORs it in, Clear clears those bits, Read leaves
+it; bit 0 and bits above HgeW read zero. hgeip reads ``{geip_i[h][HgeW-1:0], 1'b0}`` in the execute
+cycle. ``sgeip = |(geip & hgeie)`` is registered in the channel on the free-running ``clk_i`` (so
+the wake rule can read it, as ``fab_sgeip_o``, while the cluster's clock is gated) and synchronized
+like the other lines. priv and vgein are not used for hgeip and hgeie.
 
 Error cases
 -----------
@@ -389,11 +438,14 @@ claim notice, no change of hgeie; the answer in ``A + 2`` is ``error`` 1 and ``r
 Arbitration
 -----------
 
-* Bank row port: ``esk_csr_arb_port``, ``esk_rr_arb`` over the harts, one-hot AND-OR multiplexer
-  into the output register; the register is loaded when empty or when its request leaves. One
-  operation per cycle; a waiting engine is taken within NumHarts loads. Each entry carries the
-  claim flag beside the ``bank_csr_req_t`` payload; ``out_new_o`` marks the first cycle of each
-  entry, which gives the claim notice.
+* Bank row ports: one ``esk_csr_arb_port`` per bank, ``esk_rr_arb`` over the harts whose
+  operation names a row of that bank (the bank is an XOR of register bits), one-hot AND-OR
+  multiplexer into the output register; the register is loaded when empty or when its request
+  leaves. One operation per cycle and bank; a waiting engine is taken within NumHarts loads of its
+  bank's port.
+* Claim port: ``esk_csr_claim_port``, ``esk_rr_arb`` over the harts; the pointer moves only on a
+  capture, so a granted claim whose bank is not ready keeps the grant (no hart is passed over
+  while its bank is busy).
 * Interrupt-register port: the same module with ready tied high (the port is valid only). Its
   response, one cycle after ``ireg_valid_o``, is registered and routed by its hart field.
 * Bank responses are registered at the input and routed by their hart field; each engine has at
@@ -412,8 +464,13 @@ stage):
   crossing's response-register enable and toggle. Nothing here depends on other harts: the claim
   notice is no longer arbitrated in this cycle.
 * Bank and ireg ports: one ``esk_rr_arb`` (two ``esk_first_set`` trees over NumHarts) and one
-  AND-OR multiplexer per stage; the claimed bit's 6-to-64 decode runs beside the arbiter.
-* Claim notice: registered at the bank port output; the top-identity engine's decode of
+  AND-OR multiplexer per stage.
+* Claim port (A + 3): one ``esk_rr_arb`` over NumHarts, the OR of grant and bank-ready over the
+  harts, the AND-OR multiplexer of the claim's file and identity, then the bank's routing decode
+  into its claim register and, for the granted hart, the crossing's response-register enable.
+  This is the longest new path of the channel: arbiter, a 32-input OR, fan-out to the response
+  register; no synthesis of it has been run.
+* Claim notice: registered at the claim port; the top-identity engine's decode of
   ``claim_hart_o`` and ``claim_file_o`` starts from flops.
 
 These are structural counts; no layout or timing report of this unit is part of the project's
@@ -422,22 +479,31 @@ results yet (make synth).
 Assertions
 ----------
 
-``esk_csr_channel`` (fabric clock, ``disable iff (!rst_ni)``): bank request held until ready
-(valid and payload); bank response hart below NumHarts; ireg response only one cycle after a
-request and for its hart; one-hot bank and ireg takes; a claim notice only with a Clear of one eip
-bit on ``bank_req_o``, only while top_busy of the file is low and top_id is not 0; known outputs
-after reset. Per hart, in its cluster clock (disabled while the hart half is in reset): request
-held and stable until ready, response held and stable until ready, one access outstanding (no
-ready and no second request while one is outstanding, no response without one), known outputs
-after reset.
+``esk_csr_channel`` (fabric clock, ``disable iff (!rst_ni)``): bank response hart below NumHarts;
+ireg response only one cycle after a request and for its hart; one-hot claim and ireg takes; each
+hart's row operation offered to one bank port; a claim's done only for a claim in flight, one claim
+in flight per hart; a claim notice only while top_busy of the file is low and top_id is not 0; a
+quiesce acknowledge only with the crossings in reset, every engine idle and nothing owed; the
+cluster clock request high while an engine is busy; known outputs after reset. Per hart, in its
+cluster's hart clock (disabled while the hart half is in reset): request held and stable until
+ready, response held and stable until ready, one access outstanding (no ready and no second request
+while one is outstanding, no response without one), known outputs after reset.
 
-``esk_csr_engine``: bank and ireg requests held until taken; one bank and one ireg operation
-outstanding, no response without one, no request accepted while one is owed; takes only with
-requests; the decode names exactly one class and an existing file; a claim only while top_busy is
-low and top_id is not 0; the claim's Clear is one eip bit and names the identity answered; no
-operation can change the bit of identity 0; the answer only while the crossing expects it; an
-error answers zero data; at HartXlen 32 the upper 32 answer bits are zero; known outputs after
-reset.
+``esk_csr_engine``: bank, claim and ireg requests held until taken; one bank and one ireg
+operation outstanding, no response without one, no request accepted while one is owed; takes
+only with requests; the decode names exactly one class and an existing file; a claim only while
+top_busy is low and top_id is not 0, naming the identity read; a claim's answer only in its
+capture cycle; an owed answer and a crossing reset make the rollback due; no new access while a
+rollback is due; the rollback's Set is one eip bit; no operation can change the bit of identity
+0; the answer only while the crossing expects it; an error answers zero data; at HartXlen 32 the
+upper 32 answer bits are zero; known outputs after reset.
+
+``esk_csr_claim_port``: one-hot takes for requesters only; a claim sent only to a ready bank;
+each hart's wait within the stated bound; requests held; the notice the cycle after the
+capture; known outputs.
+
+``esk_csr_quiesce``: the request falls only after the acknowledge; the acknowledge only with
+the request; acknowledged only with the reset asserted and seen and every engine idle.
 
 ``esk_csr_arb_port``: output valid and payload held until ready; ``out_new_o`` only with valid
 and never in a cycle after a stalled one; taken signals one-hot and only for requesters; each
@@ -455,6 +521,10 @@ Verification
 
 The channel has a testbench of its own, ``dv/unit/csr_channel`` (the ``tb_esk_csr_channel_*``
 lines of the test list): every select at XLEN 32 and 64 against a register model, errors, claims
-and the line synchronizers at five unrelated hart/fabric clock ratios. It prints the claim
-response at the reference clocks (``PERF claim_response``, ``make test``); the other figures on
-this page are design counts.
+and the line synchronizers at five unrelated hart/fabric clock ratios. The testbench models one
+CSR row port on which a claim appears as a Clear with the notice; its hookup presents the
+design's per-bank ports and captured claims on that one port in turn and turns the response to a
+claim into the claim's done, and checks the design's own notice against the capture. It does not
+drive the quiesce request, so the quiesce sequence, the rollback and the owed-answer logic are
+not exercised by any test yet. It prints the claim response at the reference clocks (``PERF
+claim_response``, ``make test``); the other figures on this page are design counts.

@@ -8,13 +8,14 @@ rest of the block sends it, each as a read-modify-write of one 64-bit SRAM row:
 
 * set requests from two ports: port 0 from the MSI ingress (aperture writes), port 1 from the
   delivery router (the direct channel);
-* CSR row operations from the hart CSR channel;
+* claims from the hart CSR channel: the atomic read-and-clear of one eip bit, one per cycle;
+* CSR row operations from the hart CSR channel, one port per bank;
 * rescan reads from the top-identity engine.
 
-For each operation it reports the row's pending-and-enabled state to the top-identity engine.
-The interfaces are specified in the architecture specification, section "Interfaces" (set
-ports, CSR row port, row events, rescan port). The banking and the throughput argument are in
-its section "File bank and the throughput argument". This page describes what the RTL in
+For each operation it reports the row's pending-and-enabled state to the top-identity engine. The
+interfaces are specified in the architecture specification, section "Interfaces" (set ports, CSR row
+port, claim port, row events, rescan port, clock requests). The banking and the throughput argument
+are in its section "File bank and the throughput argument". This page describes what the RTL in
 ``rtl/file_bank/`` does.
 
 .. contents::
@@ -27,14 +28,15 @@ Overview
 module                      function
 ==========================  ======================================================================
 ``esk_file_bank``           top: post-reset clear sweep, request routing to banks, the direct
-                            FIFO, the banks, the per-port done masks, the CSR response arbiter,
-                            idle
+                            FIFO, the banks, the per-port done masks, the claim done mask, the
+                            CSR response arbiter, idle, the clock request
 ``esk_file_bank_direct``    direct-channel FIFO (DirectDepth entries) in front of the banks'
                             port-1 queues; one credit pulse per entry leaving it
-``esk_file_bank_bank``      one bank: port-0 and port-1 set queues, the CSR and rescan holding
-                            registers, the CSR response buffer, the scheduler and the pipeline
-``esk_file_bank_sched``     issue choice of one bank: starvation guard, rescan, set round-robin,
-                            CSR
+``esk_file_bank_bank``      one bank: port-0 and port-1 set queues, the claim, CSR and rescan
+                            holding registers, the CSR response buffer, the scheduler and the
+                            pipeline
+``esk_file_bank_sched``     issue choice of one bank: armed claim, the two starvation guards,
+                            rescan, set round-robin, CSR
 ``esk_file_bank_rmw``       S1 read, S2 forward and modify, S3 write back; the bank's eip and
                             eie RAMs
 ==========================  ======================================================================
@@ -52,6 +54,7 @@ parameter           default                 meaning
 ``set_req_t``       ``logic``               ``esk_set_req_t`` of ``ESK_TYPEDEF_ALL(Cfg)``
 ``bank_csr_req_t``  ``logic``               ``esk_bank_csr_req_t``
 ``bank_csr_rsp_t``  ``logic``               ``esk_bank_csr_rsp_t``
+``claim_req_t``     ``logic``               ``esk_claim_req_t``
 ``row_evt_t``       ``logic``               ``esk_row_evt_t``
 ``rescan_req_t``    ``logic``               ``esk_rescan_req_t``
 ==================  ======================  ====================================================
@@ -62,7 +65,8 @@ and the row widths of ``bank_csr_req_t`` and ``rescan_req_t`` match the configur
 
 Configuration fields used: ``NumBanks``, ``BankQueueDepth``, ``DirectDepth``, ``NumHarts``,
 ``NumGuests``, ``NumIds``, and through ``set_tags`` ``WriteBufDepth`` and ``MsiInFlight``. The
-CSR starvation limit (32 cycles) is a constant of ``esk_file_bank_bank``.
+CSR starvation limit (32 cycles) and the set starvation limit (8 cycles) are constants of
+``esk_file_bank_bank``.
 
 =====================================  ==============  ==============
 value                                  tensor-array    bring-up
@@ -93,10 +97,16 @@ port                    dir    meaning
 ``set1_valid_i``        in     port 1 push; credited, no ready
 ``set1_credit_o``       out    one pulse per entry leaving the direct FIFO
 ``set1_done_o``         out    ``[set_tags-1:0]``: as ``set0_done_o`` for port 1
-``csr_req_i``           in     CSR row operation ``{hart, file, row, eie, func, data, mask}``
-``csr_valid_i``         in     CSR valid; held with a stable payload until ready
-``csr_ready_o``         out    the target bank's CSR holding register is free (and the sweep is
-                               over)
+``claim_req_i``         in     claim ``{hart, file, id}``: read and clear eip bit ``id``
+``claim_valid_i``       in     claim valid, one per cycle, only while ``claim_ready_o`` of the
+                               claim's bank is high; captured in that cycle
+``claim_ready_o[b]``    out    bank b's claim holding register is free and no starvation guard
+                               is owed (and the sweep is over); registers only
+``claim_done_o[h]``     out    hart h's claim has written its row (S3 of the claim)
+``csr_req_i[b]``        in     CSR row operation ``{hart, file, row, eie, func, data, mask}`` of a
+                               row of bank b
+``csr_valid_i[b]``      in     CSR valid; held with a stable payload until ready
+``csr_ready_o[b]``      out    bank b's CSR holding register is free (and the sweep is over)
 ``csr_rsp_o``           out    ``{hart, rdata}``: the addressed array's row before the operation
 ``csr_rsp_valid_o``     out    response valid, one per CSR operation; no backpressure
 ``rescan_req_i``        in     rescan read ``{hart, file, row}``
@@ -107,11 +117,16 @@ port                    dir    meaning
 ``row_evt_valid_o[b]``  out    row event valid, one per operation in S3; no backpressure
 ``init_done_o``         out    the post-reset sweep is over; stays high until reset
 ``idle_o``              out    sweep over, direct FIFO empty, every bank idle (registers only)
+``clk_req_o``           out    the unit needs its clock: any input valid, or ``idle_o`` low
+                               (combinational); while low, every valid-only output is low
 ======================  =====  ==============================================================
 
-Every ready comes from registers through the bank multiplexer: the request's bank is computed
-from the request's own fields (an XOR of key bits, no adder), and it selects that bank's queue
-or holding-register state. No ready depends on a valid.
+``clk_i`` is the unit's clock as the power controller gates it (architecture specification,
+"Clock requests"); in the shipped top level it is still the free-running fabric clock.
+
+Every ready comes from registers: for set port 0 and the rescan port through the bank
+multiplexer (the request's bank is an XOR of key bits of the request, no adder); the claim and
+CSR readies are per bank. No ready depends on a valid.
 
 Banking
 =======
@@ -148,7 +163,8 @@ Pipeline
    port 0 ---------------------------------------> per-bank port-0 queue (2, fall-through) --+
    port 1 --> direct FIFO (DirectDepth, registered) --> per-bank port-1 queue (2, fall-thr.) -+
                   |  credit pulse per entry leaving                                          |
-   CSR    ---------------------------------------> per-bank CSR holding register ------------+
+   claim  ---------------------------------------> per-bank claim holding register ----------+
+   CSR[b] ---------------------------------------> bank b's CSR holding register ------------+
    rescan ---------------------------------------> per-bank rescan holding register ---------+
                                                                                              |
                                                      scheduler (slot free? priority, RR) <---+
@@ -158,13 +174,15 @@ Pipeline
     forward flag: S1 address == address of the operation now in S2 (registered into S2)
    ---------- S2 (t + 1) ------------------------------------------------------------------
     old rows = forward flag ? S3's new rows : RAM data
-    operand: set one bit | CSR Write, Set, Clear under mask | Read or rescan: no change
+    operand: set one bit | claim: clear one bit | CSR Write, Set, Clear under mask |
+             Read or rescan: no change
     new rows = (old & ~clear) | set, for the addressed array; bit 0 of row 0 kept clear
     pending-and-enabled = eip_new & eie_new -> esk_first_set (64) -> nonempty, first
    ---------- S3 (t + 2) ------------------------------------------------------------------
     RAM write of the addressed array (if the operation writes); the port is reserved
     row event {hart, file, row, rescan, csr, nonempty, first}
-    set: done bit of (port, tag); CSR: response {hart, row before} (or into the buffer)
+    set: done bit of (port, tag); claim: claim done of its hart;
+    CSR: response {hart, row before} (or into the buffer)
 
 Stage by stage:
 
@@ -173,7 +191,9 @@ Stage by stage:
   issue then. A port-1 request goes into the direct FIFO. The FIFO has registered outputs, so
   its head appears one cycle later and moves into its bank's port-1 queue (also fall-through)
   when that queue has room. One credit pulse goes out in that cycle. A CSR or rescan request is
-  captured in its bank's holding register and can issue from the next cycle.
+  captured in its bank's holding register and can issue from the next cycle. A claim is
+  captured in its bank's claim holding register and is armed one cycle later; from its capture
+  until it issues, no set issues in the bank.
 * S1 (``esk_file_bank_sched``, ``esk_file_bank_rmw``). When the bank's port is free, the
   scheduler grants at most one operation (see "Scheduling"). Its hart, file and row give the
   bank address, which drives both RAMs as a read. A granted set is popped from its queue in the
@@ -202,6 +222,9 @@ event                                             cycle
 port-0 set valid in t (empty queue)               S1 in t, row event and done in t + 2
 port-1 set valid in t (empty FIFO and queue)      S1 in t + 1, row event and done in t + 3,
                                                   credit pulse in t + 1
+claim captured in t                               S1 in t + 2 (armed), row event and claim
+                                                  done in t + 4; two reserved write slots add
+                                                  at most two cycles
 CSR or rescan request accepted in t               S1 in t + 1, row event in t + 3
 CSR response                                      t + 3, later only while other banks'
                                                   responses are taken first
@@ -223,13 +246,23 @@ Scheduling
 
 In each cycle with a free slot, ``esk_file_bank_sched`` grants one operation, in this order:
 
-1. a CSR operation that has waited ``CsrWaitLimit`` (32) cycles, the starvation guard. Its wait
-   counter counts every cycle the operation is pending without a grant and saturates at the
+1. an armed claim (held since the previous cycle or longer);
+2. a CSR operation that has waited ``CsrWaitLimit`` (32) cycles, the CSR starvation guard. Its
+   wait counter counts every cycle the operation is pending without a grant and saturates at the
    limit. The guard acts only while the bank's response buffer is empty;
-2. a rescan read;
-3. set traffic: the port-0 and port-1 queue heads, alternated by a two-requester ``esk_rr_arb``
+3. set traffic that has waited ``SetWaitLimit`` (8) cycles without a set issuing, the set
+   starvation guard;
+4. a rescan read;
+5. set traffic: the port-0 and port-1 queue heads, alternated by a two-requester ``esk_rr_arb``
    when both wait. The pointer moves only when a set issues;
-4. a CSR operation, when nothing above waits, and only while the response buffer is empty.
+6. a CSR operation, when nothing above waits, and only while the response buffer is empty.
+
+No set issues while a claim is held, armed or not (``a_no_set_while_claim_held``). While either
+guard is owed (``guard_owed``, from the counters only), ``claim_ready_o`` of the bank is low, so
+no new claim is captured until the guarded operation has issued: a guarded operation waits at
+most for the one claim already held (at most four cycles) and two reserved slots. A held claim
+issues within four cycles of its capture (``a_claim_issue_bounded``): the arming cycle and at
+most two reserved write slots, since it goes first.
 
 The scheduler is work-conserving: a free slot with anything eligible always issues
 (``a_work_conserving``). Set traffic therefore never waits for a CSR operation younger than the
@@ -257,9 +290,15 @@ Hazards and forwarding
 * Order: the requests of one port to one bank are applied in arrival order, through one FIFO
   queue. The direct FIFO is also in order. There is no order between the two ports, or between
   banks.
-* Claim against set: a claim is a CSR Clear of one eip bit. It and a set of the same identity
-  are serialized in the bank pipeline, each on the other's result through forwarding or the
-  RAM, so the identity is left pending at most once and no update is lost.
+* Claim against set (atomic claim): a claim is one bank operation that clears one eip bit. Its
+  place among the sets of its row is fixed at its capture: a set issued in or before the capture
+  cycle is applied before it, every later set after it (no set issues while the claim is held).
+  The two are serialized through forwarding or the RAM, so the identity is left pending at most
+  once and no update is lost. The CSR channel releases the claim's answer in the capture cycle.
+  ``a_claim_bit_pending`` checks in S2 that the claimed bit is pending and enabled: the channel
+  claims only the file's top identity, and only the claiming hart clears eip or eie bits.
+* Rollback of a claim whose answer was lost in a cluster reset: a CSR Set of the bit, one bank
+  operation on the bank's CSR port.
 * Completion: a set's done bit rises in its S3 cycle, the cycle its row is written. The masks
   ``set0_done_o`` and ``set1_done_o`` are the OR over the banks of each S3 stage's port and tag
   decode. They are combinational from the S3 registers. Tags are unique per port among
@@ -280,8 +319,10 @@ CSR engine has at most one operation outstanding per hart and routes each respon
 Assertions
 ==========
 
-* ``esk_file_bank``: valid-held rules of ports 0, CSR and rescan; identities 1..NumIds and tags
-  in range on both set ports; CSR and rescan rows in range; ports closed during the sweep,
+* ``esk_file_bank``: valid-held rules of ports 0, CSR (per bank) and rescan; a claim only to a
+  ready bank; each CSR port carries rows of its bank; identities 1..NumIds and tags in range on
+  both set ports; CSR and rescan rows in range; one source per claim done bit; the clock request
+  covers every valid-only output; ports closed during the sweep,
   ``init_done_o`` stays; one-hot bank routing of every port; one-hot response grant; per port and
   tag: no reuse before done, done only in flight, done within 256 cycles after the sweep, one
   source per done bit; known outputs.
@@ -289,15 +330,18 @@ Assertions
   credits plus entries equal DirectDepth, a credit pulse only with a pop, head stable, known
   outputs.
 * ``esk_file_bank_bank``: holding-register protocol (capture only when free, pending implies
-  busy, release after issue, grant only while pending, held stable), CSR wait bounded by
-  ``CsrWaitLimit + NumBanks + 2`` cycles, queue counts, response buffer never overwritten and
+  busy, release after issue, grant only while pending, held stable), a claim not issued in its
+  capture cycle and issued within four cycles, claim identities in range, CSR wait bounded by
+  ``CsrWaitLimit + NumBanks + 6`` cycles, queue counts, response buffer never overwritten and
   stable while waiting, known outputs.
 * ``esk_file_bank_sched``: one-hot grants, issue is their OR, grants only with a slot and a
-  request, work conservation, rescan before set, set before a young CSR operation, an urgent CSR
-  operation first, wait counter in range.
+  request, work conservation, an armed claim first, no set while a claim is held, an urgent CSR
+  operation next, rescan before young set traffic, set before a young CSR operation, an owed
+  set is queued, wait counters in range.
 * ``esk_file_bank_rmw``: one RAM access per cycle, no read of the row being written, the
   reservation kept, the forwarding flag equals "S3 holds the S2 address", a read frees its S3
-  slot, identity 0 never set, known RAM control and payloads.
+  slot, a claim writes eip, the claimed bit pending and enabled before the claim, identity 0
+  never set, known RAM control and payloads.
 
 Places where the RTL and the architecture specification differ
 ===============================================================
@@ -316,11 +360,9 @@ where the text is ambiguous:
   its own bank's port-1 queue, and a full port-1 queue in one bank holds the direct messages to
   every other bank behind it. The specification speaks of the direct channel's own queues and
   credits and does not state this head-of-line effect.
-* Guard priority. The specification's numbered scheduling order puts a rescan read first and the
-  starvation guard in point 3 ("then it takes the next free slot once"). The RTL gives a CSR
-  operation that has waited the limit priority over rescan reads as well. The guard also needs
-  the bank's response buffer to be empty, and the 32 cycles count every cycle the operation
-  waits, including cycles in which the buffer makes it ineligible.
+* Guard condition. The CSR guard also needs the bank's response buffer to be empty, and the 32
+  cycles count every cycle the operation waits, including cycles in which the buffer makes it
+  ineligible.
 * Row events. The specification says that every read-modify-write and every rescan read "of an
   eip row" produces an event, and lists the event fields without ``csr``. The RTL produces an
   event for every operation, including CSR operations on eie rows and CSR Reads. The event
@@ -334,10 +376,21 @@ No difference was found in the slot reservation, the set round-robin, the latenc
 (port-0 set S1 in the cycle it arrives, port-1 set S1 one cycle after the push, CSR and rescan
 S1 one cycle after capture), the banking functions, the sweep or the completion rule.
 
+First-set stage
+===============
+
+The S2 path (RAM output, forwarding multiplexer, AND-OR, the 64-bit first-set tree, register) is
+unchanged by the claim; the claim's clear mask is a decode of a registered bit index that settles
+while the RAMs are read. It has not been split into a stage of its own: ``make synth`` was not run
+on this version, so no timing report names it as long. Splitting it would add one cycle to the
+MSI budget (4 F + 2 H today against 6 F + 3 H) and one to the next-top figure.
+
 Verification status
 ===================
 
-``dv/unit/file_bank/tb_esk_file_bank.sv`` is a unit testbench written from the specification. It
-is not listed in ``dv/tests.list`` at present, and its results are not reported on this page.
-This page was written from the RTL and the architecture specification. The timing statements
-come from the logic's structure. The unit has not been synthesized or timed yet.
+``dv/unit/file_bank/tb_esk_file_bank.sv`` (test list lines ``tb_esk_file_bank`` and
+``tb_esk_file_bank_tensor``) is a unit testbench written from the specification. It drives one
+CSR stream, which its hookup routes to the per-bank CSR ports; it does not drive the claim port
+(claims are CSR Clears of one bit there), so the claim port, the arming and the set guard are
+exercised only by the top-level tests. The timing statements on this page come from the
+logic's structure.
