@@ -229,15 +229,40 @@ module tb_aia_top;
   assign i_probe_if.set1_hart        = 8'(i_dut.direct_set_req.hart);
   assign i_probe_if.set1_file        = 8'(i_dut.direct_set_req.file);
   assign i_probe_if.set1_id          = 12'(i_dut.direct_set_req.id);
-  assign i_probe_if.bank_csr_valid   = i_dut.bank_csr_valid;
-  assign i_probe_if.bank_csr_ready   = i_dut.bank_csr_ready;
-  assign i_probe_if.bank_csr_hart    = 8'(i_dut.bank_csr_req.hart);
-  assign i_probe_if.bank_csr_file    = 8'(i_dut.bank_csr_req.file);
-  assign i_probe_if.bank_csr_row     = 8'(i_dut.bank_csr_req.row);
-  assign i_probe_if.bank_csr_func    = 2'(i_dut.bank_csr_req.func);
-  assign i_probe_if.claim_valid      = i_dut.claim_valid;
-  assign i_probe_if.claim_hart       = 8'(i_dut.claim_hart);
-  assign i_probe_if.claim_file       = 8'(i_dut.claim_file);
+  // The CSR row port as the probe sees it. The design has one CSR row port per bank and a claim
+  // port; a claim is one bank operation whose place among the sets of its row is fixed when the
+  // bank captures it. The probe shows a claim's capture as the Clear of its bit, with the claim
+  // notice in the same cycle (the design's notice follows one cycle later), and otherwise the
+  // handshake of the lowest-numbered bank's CSR row port.
+  always_comb begin : p_probe_csr
+    i_probe_if.bank_csr_valid = 1'b0;
+    i_probe_if.bank_csr_ready = 1'b0;
+    i_probe_if.bank_csr_hart  = '0;
+    i_probe_if.bank_csr_file  = '0;
+    i_probe_if.bank_csr_row   = '0;
+    i_probe_if.bank_csr_func  = '0;
+    for (int b = Cfg.NumBanks - 1; b >= 0; b--) begin
+      if (i_dut.bank_csr_valid[b]) begin
+        i_probe_if.bank_csr_valid = 1'b1;
+        i_probe_if.bank_csr_ready = i_dut.bank_csr_ready[b];
+        i_probe_if.bank_csr_hart  = 8'(i_dut.bank_csr_req[b].hart);
+        i_probe_if.bank_csr_file  = 8'(i_dut.bank_csr_req[b].file);
+        i_probe_if.bank_csr_row   = 8'(i_dut.bank_csr_req[b].row);
+        i_probe_if.bank_csr_func  = 2'(i_dut.bank_csr_req[b].func);
+      end
+    end
+    if (i_dut.bank_claim_valid) begin
+      i_probe_if.bank_csr_valid = 1'b1;
+      i_probe_if.bank_csr_ready = 1'b1;
+      i_probe_if.bank_csr_hart  = 8'(i_dut.bank_claim_req.hart);
+      i_probe_if.bank_csr_file  = 8'(i_dut.bank_claim_req.file);
+      i_probe_if.bank_csr_row   = 8'(32'(i_dut.bank_claim_req.id) / 64);
+      i_probe_if.bank_csr_func  = 2'(esk_pkg::BankFuncClear);
+    end
+  end
+  assign i_probe_if.claim_valid = i_dut.bank_claim_valid;
+  assign i_probe_if.claim_hart  = 8'(i_dut.bank_claim_req.hart);
+  assign i_probe_if.claim_file  = 8'(i_dut.bank_claim_req.file);
 
   for (genvar b = 0; b < i_probe_if.MaxBanks; b++) begin : gen_probe_bank
     if (b < Cfg.NumBanks) begin : gen_bank

@@ -1,67 +1,75 @@
 `default_nettype none
 // esk_csr_channel: the hart CSR channel (architecture specification, section "Hart CSR channel
 // and claims").
-//
-// Function: per hart an esk_cdc_req_rsp crossing from the cluster's hart clock to the fabric
-// clock and an esk_csr_engine that performs the access; the engines share the file bank's CSR row
-// port and the interrupt-register port (round-robin, esk_csr_arb_port). The claim notice is given
-// in the first cycle a claim's Clear is on bank_req_o: at most one per cycle, always before the
-// Clear's row event. meip, seip, the guest lines and sgeip pass esk_sync in the cluster clock.
-// rst_fabric_ni and rst_hart_ni[c], both before synchronization, together reset both halves of
-// cluster c's crossings (released by esk_rst_sync in each clock); engines and hgeie are reset by
-// rst_ni only.
-// Latency: claim response, idle: request toggle 2 to 3 fabric cycles, engine 3 (accept, decode,
-// execute), response toggle 2 to 3 hart cycles: 6 to 7 hart cycles from request valid to response
-// valid at 2.0 ns / 2.22 ns. Claim notice 2 cycles after the answer (idle port). Lines: 2 to 3
-// hart cycles (sgeip one fabric cycle more). Bank and ireg requests and responses registered.
-// Handshakes: hart ports valid/ready, one access outstanding; bank port valid/ready; ireg port
-// valid only, response one cycle after the request; bank response valid only, routed by its hart
-// field; claim_valid_o registered. cluster_idle_o (registered): every crossing of the cluster idle
-// on both sides as seen in the fabric clock (a handshake shows within 1 hart + 4 fabric cycles)
-// and no engine of the cluster busy.
+// Function: per hart an esk_cdc_req_rsp crossing (hart clock to the free-running fabric clock,
+// whose half holds the request-toggle synchronizer), an esk_csr_engine on the cluster's gated
+// fabric clock and the answer-taken toggles; one round-robin CSR row port per bank
+// (esk_csr_arb_port), so a busy bank holds only the harts waiting for it; the claim port
+// (esk_csr_claim_port: one capture per cycle, registered notice); the interrupt-register port;
+// per cluster the quiesce sequence (esk_csr_quiesce) and the reset of both crossing halves from
+// rst_fabric_ni, rst_hart_ni[c] or the quiesce. Lines pass esk_sync in the hart clock; sgeip is
+// registered here on clk_i.
+// Latency: claim response, idle: request toggle 2 to 3 fabric cycles, engine 3, claim capture
+// 1, response toggle 2 to 3 hart cycles: 7 to 8 hart cycles at 2.0 ns / 2.22 ns; notice 1 cycle
+// after the capture. Lines 2 to 3 hart cycles (sgeip one fabric cycle more).
+// Handshakes: hart ports valid/ready, one access outstanding; bank ports valid/ready; a claim
+// is sent only to a bank with claim_ready_i high; ireg valid only, response one cycle later;
+// bank responses and claim dones valid only. cluster_quiesce_ack_o[c] rises with the cluster's
+// crossings drained, rolled back and held in reset, and falls after the request has fallen and
+// both halves have left reset. cluster_clk_req_o[c] is combinational.
 module esk_csr_channel #(
     parameter  esk_pkg::esk_cfg_t Cfg            = esk_pkg::EskCfgTensorArray,
     parameter  type               csr_req_t      = esk_pkg::csr_req_t,
     parameter  type               csr_rsp_t      = esk_pkg::csr_rsp_t,
     parameter  type               bank_csr_req_t = logic,
     parameter  type               bank_csr_rsp_t = logic,
+    parameter  type               claim_req_t    = logic,
     parameter  type               ireg_req_t     = logic,
     parameter  type               ireg_rsp_t     = logic,
     // Derived, do not override.
     localparam int unsigned       NumHarts       = Cfg.NumHarts,
     localparam int unsigned       NumClusters    = Cfg.NumClusters,
+    localparam int unsigned       NumBanks       = Cfg.NumBanks,
     localparam int unsigned       NumGuests      = Cfg.NumGuests,
     localparam int unsigned       FilesPerHart   = esk_pkg::files_per_hart(Cfg),
     localparam int unsigned       HartW          = esk_pkg::hart_w(Cfg),
     localparam int unsigned       FileW          = esk_pkg::file_w(Cfg),
     localparam int unsigned       IdW            = esk_pkg::id_w(Cfg)
 ) (
-    // Fabric clock and reset (reset released in the fabric clock)
+    // Fabric clock (free running) and reset (released in the fabric clock)
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
+    // Gated fabric clock of each cluster's engines, and its request
+    input  logic          [ NumClusters-1:0]          clk_cluster_i,
+    output logic          [ NumClusters-1:0]          cluster_clk_req_o,
     // The fabric reset input before its synchronizer, asynchronous: asserts the crossings' reset
     input  logic                                      rst_fabric_ni,
     // Hart clock and asynchronous reset of each cluster
     input  logic          [ NumClusters-1:0]          clk_hart_i,
     input  logic          [ NumClusters-1:0]          rst_hart_ni,
     // Hart CSR ports, each in its cluster's hart clock
-    input  csr_req_t                                  hart_req_i      [NumHarts],
+    input  csr_req_t                                  hart_req_i           [NumHarts],
     input  logic          [    NumHarts-1:0]          hart_req_valid_i,
     output logic          [    NumHarts-1:0]          hart_req_ready_o,
-    output csr_rsp_t                                  hart_rsp_o      [NumHarts],
+    output csr_rsp_t                                  hart_rsp_o           [NumHarts],
     output logic          [    NumHarts-1:0]          hart_rsp_valid_o,
     input  logic          [    NumHarts-1:0]          hart_rsp_ready_i,
     // Interrupt lines, each in its cluster's hart clock; hart_geip_o bit g-1 is guest g
     output logic          [    NumHarts-1:0]          hart_meip_o,
     output logic          [    NumHarts-1:0]          hart_seip_o,
-    output logic          [   NumGuests-1:0]          hart_geip_o     [NumHarts],
+    output logic          [   NumGuests-1:0]          hart_geip_o          [NumHarts],
     output logic          [    NumHarts-1:0]          hart_sgeip_o,
-    // CSR row port to the file bank
-    output bank_csr_req_t                             bank_req_o,
-    output logic                                      bank_valid_o,
-    input  logic                                      bank_ready_i,
+    // CSR row ports to the file bank, one per bank
+    output bank_csr_req_t                             bank_req_o           [NumBanks],
+    output logic          [    NumBanks-1:0]          bank_valid_o,
+    input  logic          [    NumBanks-1:0]          bank_ready_i,
     input  bank_csr_rsp_t                             bank_rsp_i,
     input  logic                                      bank_rsp_valid_i,
+    // Claim port to the file bank: sent only to a bank whose claim_ready_i is high
+    output claim_req_t                                claim_req_o,
+    output logic                                      claim_req_valid_o,
+    input  logic          [    NumBanks-1:0]          claim_ready_i,
+    input  logic          [    NumHarts-1:0]          claim_done_i,
     // Interrupt-register port to the top-identity engine
     output ireg_req_t                                 ireg_req_o,
     output logic                                      ireg_valid_o,
@@ -73,33 +81,53 @@ module esk_csr_channel #(
     output logic          [       FileW-1:0]          claim_file_o,
     // Top identities, busy and lines from the top-identity engine (registered there); geip_i
     // bit g-1 is guest g
-    input  logic          [FilesPerHart-1:0][IdW-1:0] top_id_i        [NumHarts],
-    input  logic          [FilesPerHart-1:0]          top_busy_i      [NumHarts],
+    input  logic          [FilesPerHart-1:0][IdW-1:0] top_id_i             [NumHarts],
+    input  logic          [FilesPerHart-1:0]          top_busy_i           [NumHarts],
     input  logic          [    NumHarts-1:0]          meip_i,
     input  logic          [    NumHarts-1:0]          seip_i,
-    input  logic          [   NumGuests-1:0]          geip_i          [NumHarts],
-    // Power controller: no access of the cluster's harts in flight (registered)
-    output logic          [ NumClusters-1:0]          cluster_idle_o
+    input  logic          [   NumGuests-1:0]          geip_i               [NumHarts],
+    // |(hgeip & hgeie) per hart, fabric clock, registered (the wake rule)
+    output logic          [    NumHarts-1:0]          fab_sgeip_o,
+    // Power controller: no access of the cluster's harts in flight (registered); cluster quiesce
+    output logic          [ NumClusters-1:0]          cluster_idle_o,
+    input  logic          [ NumClusters-1:0]          cluster_quiesce_req_i,
+    output logic          [ NumClusters-1:0]          cluster_quiesce_ack_o
 );
 
   localparam int unsigned HartsPerCluster = Cfg.HartsPerCluster;
   localparam int unsigned SyncStages = 2;
   localparam int unsigned LineW = NumGuests + 3;  // {sgeip, geip, seip, meip}
+  localparam int unsigned HgeW = (NumGuests < Cfg.HartXlen) ? NumGuests : Cfg.HartXlen - 1;
+  localparam int unsigned BankW = $clog2(NumBanks);
+  localparam int unsigned RowW = esk_pkg::row_w(Cfg);
+  localparam int unsigned RowPadW = esk_pkg::row_pad_w(Cfg);
+  localparam int unsigned KeyW = esk_pkg::row_key_w(Cfg);
+  localparam int unsigned RowIdW = 6;  // identity bits within a row
 
-  // Bank port entry: the row operation and whether it is a claim's Clear (for the notice).
-  typedef struct packed {
-    logic          claim;
-    bank_csr_req_t req;
-  } bank_port_req_t;
+  // Bank of a row of hart h's file f (the file bank's mapping, esk_pkg::row_bank).
+  function automatic logic [BankW-1:0] bank_of(int unsigned hart, logic [FileW-1:0] file,
+                                               logic [RowW-1:0] row);
+    int unsigned key;
+    key = esk_pkg::row_key(Cfg, hart, 32'(file), (RowPadW == 0) ? 32'd0 : 32'(row));
+    return BankW'(esk_pkg::row_bank(Cfg, key & ((32'd1 << KeyW) - 32'd1)));
+  endfunction
 
   // ---------------------------------------------------------------------------------------------
   // Per cluster: resets of the crossings, hart-port enable
   // ---------------------------------------------------------------------------------------------
-  // Asserted by the fabric or the cluster's reset input, both asynchronous and unsynchronized (an
-  // AND of two reset inputs, so it falls whenever either does); released in the hart clock (hart halves, line
+  // Asserted by the fabric or the cluster's reset input, both asynchronous and unsynchronized, or
+  // by the cluster's quiesce (a fabric flop): an AND of reset inputs and a flop, so it falls
+  // whenever one does and never glitches. Released in the hart clock (hart halves, line
   // synchronizers) and in the fabric clock (fabric halves): both halves are reset together, as
   // the crossing's reset rule requires.
   logic [NumClusters-1:0] rst_cluster_n;
+  logic [NumClusters-1:0] quiesce_rst;
+  logic [NumClusters-1:0] quiesce_hold;
+  // Fabric clock: the crossing halves are out of reset (cleared by their reset at once) and its
+  // clean delayed inverse; the hart half's port enable as seen in the fabric clock.
+  logic [NumClusters-1:0] xing_up_q;
+  logic [NumClusters-1:0] xing_down;
+  logic [NumClusters-1:0] port_up;
   // Also read by the assertions' disable iff (here and in the crossing), which Verilator counts as
   // a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
@@ -125,18 +153,35 @@ module esk_csr_channel #(
   logic [NumHarts-1:0] eng_rsp_ready;
   logic [NumHarts-1:0] xing_dst_idle;
   logic [NumHarts-1:0] eng_idle;
+  logic [NumHarts-1:0] eng_owed;
   logic [NumHarts-1:0] hart_idle;  // fabric clock: nothing of this hart in flight
   bank_csr_req_t eng_bank_req[NumHarts];
-  logic [NumHarts-1:0] eng_bank_claim;
-  bank_port_req_t eng_bank_entry[NumHarts];
+  logic [NumHarts-1:0][BankW-1:0] eng_bank_bank;
   logic [NumHarts-1:0] eng_bank_valid;
   logic [NumHarts-1:0] eng_bank_taken;
+  logic [NumBanks-1:0][NumHarts-1:0] bank_port_valid;
+  logic [NumBanks-1:0][NumHarts-1:0] bank_port_taken;
+  logic [NumHarts-1:0] eng_claim_valid;
+  logic [NumHarts-1:0][IdW-1:0] eng_claim_id;
+  logic [NumHarts-1:0][FileW-1:0] eng_claim_file;
+  logic [NumHarts-1:0][BankW-1:0] eng_claim_bank;
+  logic [NumHarts-1:0] eng_claim_taken;
+  logic [NumHarts-1:0] claim_done_q;
+  logic [NumHarts-1:0][HgeW-1:0] eng_hgeie;
+  logic [NumHarts-1:0] sgeip_q;
+  // Answer taken: hart-clock toggle per response taken at the hart port, its fabric-clock copy,
+  // the fabric-clock toggle per response sent, and the two-cycle confirmation.
+  logic [NumHarts-1:0] take_tgl_q;
+  logic [NumHarts-1:0] take_tgl_sync;
+  logic [NumHarts-1:0] send_tgl_q;
+  logic [NumHarts-1:0] taken_now;
+  logic [NumHarts-1:0] taken_q;
+  logic [NumHarts-1:0] rsp_taken;
   logic [NumHarts-1:0] eng_bank_rsp_valid;
   ireg_req_t eng_ireg_req[NumHarts];
   logic [NumHarts-1:0] eng_ireg_valid;
   logic [NumHarts-1:0] eng_ireg_taken;
   logic [NumHarts-1:0] eng_ireg_rsp_valid;
-  logic [NumHarts-1:0] eng_sgeip;
 
   // ---------------------------------------------------------------------------------------------
   // Shared fabric ports
@@ -146,13 +191,11 @@ module esk_csr_channel #(
   bank_csr_rsp_t bank_rsp_q;
   logic ireg_rsp_valid_q;
   ireg_rsp_t ireg_rsp_q;
-  bank_port_req_t bank_entry;
-  logic bank_entry_new;
   logic [NumClusters-1:0] cluster_idle_d;
   logic [NumClusters-1:0] cluster_idle_q;
 
   for (genvar c = 0; c < NumClusters; c++) begin : gen_cluster
-    assign rst_cluster_n[c] = rst_fabric_ni && rst_hart_ni[c];
+    assign rst_cluster_n[c] = rst_fabric_ni && rst_hart_ni[c] && !quiesce_rst[c];
 
     esk_rst_sync #(
         .Stages(SyncStages)
@@ -177,6 +220,43 @@ module esk_csr_channel #(
         port_en_q[c] <= 1'b1;
       end
     end
+
+    // Cleared by the crossing reset at once (with the fabric halves and the toggles below), so
+    // that no answer can be seen as taken from toggles that the reset has just cleared.
+    logic xing_up_flop_q;
+    always_ff @(posedge clk_i or negedge rst_xing_n[c]) begin : p_xing_up_reg
+      if (!rst_xing_n[c]) begin
+        xing_up_flop_q <= 1'b0;
+      end else begin
+        xing_up_flop_q <= 1'b1;
+      end
+    end
+    assign xing_up_q[c] = xing_up_flop_q;
+
+    // The crossing reset as a clean fabric-clock level for the engines' rollback decision: its
+    // assertion is asynchronous to clk_i, so it passes a synchronizer.
+    esk_sync #(
+        .Width     (1),
+        .Stages    (SyncStages),
+        .ResetValue(1'b1)
+    ) i_sync_xing_down (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .d_i   (~xing_up_q[c]),
+        .q_o   (xing_down[c])
+    );
+
+    // The hart half has left reset (its port enable), as seen in the fabric clock.
+    esk_sync #(
+        .Width     (1),
+        .Stages    (SyncStages),
+        .ResetValue(1'b0)
+    ) i_sync_port_up (
+        .clk_i (clk_i),
+        .rst_ni(rst_xing_n[c]),
+        .d_i   (port_en_q[c]),
+        .q_o   (port_up[c])
+    );
 
     for (genvar j = 0; j < HartsPerCluster; j++) begin : gen_hart
       // Hart h of cluster c: h = c * HartsPerCluster + j (generate indexing, no divide).
@@ -231,6 +311,54 @@ module esk_csr_channel #(
           .q_o   (src_idle_sync[H])
       );
 
+      // Answer taken: the hart half's toggle flips at each response handshake at the hart port
+      // and crosses as a level; the fabric toggle flips at each response the engine sends. Both
+      // and the synchronizer are cleared by the cluster's crossing reset, together with
+      // xing_up_q, which masks the comparison from that instant on.
+      always_ff @(posedge clk_hart_i[c] or negedge rst_hart_n[c]) begin : p_take_tgl_reg
+        if (!rst_hart_n[c]) begin
+          take_tgl_q[H] <= 1'b0;
+        end else if (hart_rsp_valid_o[H] && hart_rsp_ready_i[H]) begin
+          take_tgl_q[H] <= ~take_tgl_q[H];
+        end
+      end
+
+      esk_sync #(
+          .Width     (1),
+          .Stages    (SyncStages),
+          .ResetValue(1'b0)
+      ) i_sync_take (
+          .clk_i (clk_i),
+          .rst_ni(rst_xing_n[c]),
+          .d_i   (take_tgl_q[H]),
+          .q_o   (take_tgl_sync[H])
+      );
+
+      logic send_tgl_flop_q;
+      always_ff @(posedge clk_i or negedge rst_xing_n[c]) begin : p_send_tgl_reg
+        if (!rst_xing_n[c]) begin
+          send_tgl_flop_q <= 1'b0;
+        end else if (eng_rsp_valid[H] && eng_rsp_ready[H]) begin
+          send_tgl_flop_q <= ~send_tgl_flop_q;
+        end
+      end
+      assign send_tgl_q[H] = send_tgl_flop_q;
+
+      // Confirmed over two cycles, so that the cycle in which the crossing reset clears the
+      // toggles (asynchronously) can never confirm an answer that was not taken.
+      assign taken_now[H]  = (send_tgl_q[H] == take_tgl_sync[H]) && xing_up_q[c];
+      assign rsp_taken[H]  = taken_q[H] && taken_now[H];
+
+      // sgeip = |(hgeip & hgeie), on the free-running clock: the wake rule reads it while the
+      // cluster's clock is gated (hgeie is then stable).
+      always_ff @(posedge clk_i or negedge rst_ni) begin : p_sgeip_reg
+        if (!rst_ni) begin
+          sgeip_q[H] <= 1'b0;
+        end else begin
+          sgeip_q[H] <= |(geip_i[H][HgeW-1:0] & eng_hgeie[H]);
+        end
+      end
+
       // Interrupt lines: each a registered fabric signal, synchronized bit by bit.
       esk_sync #(
           .Width     (LineW),
@@ -239,7 +367,7 @@ module esk_csr_channel #(
       ) i_sync_lines (
           .clk_i (clk_hart_i[c]),
           .rst_ni(rst_hart_n[c]),
-          .d_i   ({eng_sgeip[H], geip_i[H], seip_i[H], meip_i[H]}),
+          .d_i   ({sgeip_q[H], geip_i[H], seip_i[H], meip_i[H]}),
           .q_o   ({hart_sgeip_o[H], hart_geip_o[H], hart_seip_o[H], hart_meip_o[H]})
       );
 
@@ -256,7 +384,7 @@ module esk_csr_channel #(
           .ireg_req_t    (ireg_req_t),
           .HartIdx       (H)
       ) i_engine (
-          .clk_i           (clk_i),
+          .clk_i           (clk_cluster_i[c]),
           .rst_ni          (rst_ni),
           .req_i           (eng_req[H]),
           .req_valid_i     (eng_req_valid[H]),
@@ -265,7 +393,6 @@ module esk_csr_channel #(
           .rsp_valid_o     (eng_rsp_valid[H]),
           .rsp_ready_i     (eng_rsp_ready[H]),
           .bank_req_o      (eng_bank_req[H]),
-          .bank_claim_o    (eng_bank_claim[H]),
           .bank_valid_o    (eng_bank_valid[H]),
           .bank_taken_i    (eng_bank_taken[H]),
           .bank_rsp_valid_i(eng_bank_rsp_valid[H]),
@@ -275,38 +402,142 @@ module esk_csr_channel #(
           .ireg_taken_i    (eng_ireg_taken[H]),
           .ireg_rsp_valid_i(eng_ireg_rsp_valid[H]),
           .ireg_rsp_rdata_i(ireg_rsp_q.rdata),
+          .claim_valid_o   (eng_claim_valid[H]),
+          .claim_id_o      (eng_claim_id[H]),
+          .claim_file_o    (eng_claim_file[H]),
+          .claim_taken_i   (eng_claim_taken[H]),
+          .claim_done_i    (claim_done_q[H]),
+          .rsp_taken_i     (rsp_taken[H]),
+          .xing_down_i     (xing_down[c]),
+          .hold_i          (quiesce_hold[c]),
           .top_id_i        (top_id_i[H]),
           .top_busy_i      (top_busy_i[H]),
           .geip_i          (geip_i[H]),
-          .sgeip_o         (eng_sgeip[H]),
-          .idle_o          (eng_idle[H])
+          .hgeie_o         (eng_hgeie[H]),
+          .idle_o          (eng_idle[H]),
+          .claim_owed_o    (eng_owed[H])
       );
 
-      assign eng_bank_entry[H] = '{claim: eng_bank_claim[H], req: eng_bank_req[H]};
+      // Bank of the engine's row operation and of its claim: XORs of register bits.
+      assign eng_bank_bank[H] = bank_of(H, eng_bank_req[H].file, eng_bank_req[H].row);
+      if (IdW > RowIdW) begin : gen_claim_row
+        assign eng_claim_bank[H] = bank_of(
+            H, eng_claim_file[H], RowW'(eng_claim_id[H][IdW-1:RowIdW])
+        );
+      end else begin : gen_claim_row_zero
+        assign eng_claim_bank[H] = bank_of(H, eng_claim_file[H], '0);
+      end
     end
 
     assign cluster_idle_d[c] = &hart_idle[c*HartsPerCluster+:HartsPerCluster];
+
+    // Quiesce of the cluster: hold the engines, drain, reset both crossing halves, roll back
+    // the owed claims, acknowledge; release on the request's fall.
+    esk_csr_quiesce #(
+        .NumEngines(HartsPerCluster)
+    ) i_quiesce (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .req_i      (cluster_quiesce_req_i[c]),
+        .ack_o      (cluster_quiesce_ack_o[c]),
+        .eng_idle_i (eng_idle[c*HartsPerCluster+:HartsPerCluster]),
+        .eng_owed_i (eng_owed[c*HartsPerCluster+:HartsPerCluster]),
+        .xing_down_i(xing_down[c]),
+        .xing_up_i  (xing_up_q[c]),
+        .port_up_i  (port_up[c]),
+        .hold_o     (quiesce_hold[c]),
+        .xing_rst_o (quiesce_rst[c])
+    );
+
+    // The cluster's gated clock: any access, answer, rollback or quiesce step in progress, a
+    // request waiting in a hart half (seen on the free-running clock), or the crossing in reset.
+    assign cluster_clk_req_o[c] =
+        (|(~src_idle_sync[c*HartsPerCluster+:HartsPerCluster])) |
+        (|(~xing_dst_idle[c*HartsPerCluster+:HartsPerCluster])) |
+        (|(~eng_idle[c*HartsPerCluster+:HartsPerCluster])) |
+        (|eng_owed[c*HartsPerCluster+:HartsPerCluster]) |
+        cluster_quiesce_req_i[c] | cluster_quiesce_ack_o[c] | ~xing_up_q[c];
+  end
+
+  // Answer-taken confirmation register (fabric reset only: it must see the crossing reset).
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_taken_reg
+    if (!rst_ni) begin
+      taken_q <= '1;
+    end else begin
+      taken_q <= taken_now;
+    end
+  end
+
+  assign fab_sgeip_o = sgeip_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Bank row ports, one per bank: round-robin over the harts whose operation names a row of that
+  // bank, registered outputs. A bank that is busy holds only its own requesters.
+  // ---------------------------------------------------------------------------------------------
+  for (genvar b = 0; b < NumBanks; b++) begin : gen_bank_port
+    for (genvar h = 0; h < NumHarts; h++) begin : gen_valid
+      assign bank_port_valid[b][h] = eng_bank_valid[h] && (eng_bank_bank[h] == BankW'(b));
+    end
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    esk_csr_arb_port #(
+        .N    (NumHarts),
+        .req_t(bank_csr_req_t)
+    ) i_bank_port (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .req_valid_i(bank_port_valid[b]),
+        .req_i      (eng_bank_req),
+        .req_taken_o(bank_port_taken[b]),
+        .out_req_o  (bank_req_o[b]),
+        .out_valid_o(bank_valid_o[b]),
+        .out_new_o  (),
+        .out_ready_i(bank_ready_i[b])
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+  end
+
+  // An engine requests one bank at a time, so at most one bank takes it.
+  always_comb begin : p_bank_taken
+    eng_bank_taken = '0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      eng_bank_taken = eng_bank_taken | bank_port_taken[b];
+    end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Bank row port and interrupt-register port: round-robin over the harts, registered outputs
+  // Claim port: round-robin over the harts, one capture per cycle, registered claim notice
   // ---------------------------------------------------------------------------------------------
-  esk_csr_arb_port #(
-      .N    (NumHarts),
-      .req_t(bank_port_req_t)
-  ) i_bank_port (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_valid_i(eng_bank_valid),
-      .req_i      (eng_bank_entry),
-      .req_taken_o(eng_bank_taken),
-      .out_req_o  (bank_entry),
-      .out_valid_o(bank_valid_o),
-      .out_new_o  (bank_entry_new),
-      .out_ready_i(bank_ready_i)
+  esk_csr_claim_port #(
+      .Cfg        (Cfg),
+      .claim_req_t(claim_req_t)
+  ) i_claim_port (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .req_valid_i   (eng_claim_valid),
+      .req_id_i      (eng_claim_id),
+      .req_file_i    (eng_claim_file),
+      .req_bank_i    (eng_claim_bank),
+      .req_taken_o   (eng_claim_taken),
+      .claim_req_o   (claim_req_o),
+      .claim_valid_o (claim_req_valid_o),
+      .claim_ready_i (claim_ready_i),
+      .notice_valid_o(claim_valid_o),
+      .notice_hart_o (claim_hart_o),
+      .notice_file_o (claim_file_o)
   );
 
-  assign bank_req_o = bank_entry.req;
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_claim_done_reg
+    if (!rst_ni) begin
+      claim_done_q <= '0;
+    end else begin
+      claim_done_q <= claim_done_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Interrupt-register port: round-robin over the harts, registered output
+  // ---------------------------------------------------------------------------------------------
 
   // The interrupt-register port is valid only: every request leaves after one cycle.
   /* verilator lint_off PINCONNECTEMPTY */
@@ -349,17 +580,6 @@ module esk_csr_channel #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Claim notice: in the first cycle a claim's Clear is on bank_req_o. The bank port carries one
-  // operation per cycle, so there is at most one notice per cycle, and the Clear's row event
-  // (at least three cycles after the bank takes it) always comes after its notice, which is what
-  // the top-identity engine needs to hold top_busy until that event. The engine that answered
-  // the claim is waiting for the Clear, so nothing else of that file reaches the bank meanwhile.
-  // ---------------------------------------------------------------------------------------------
-  assign claim_valid_o = bank_entry_new && bank_entry.claim;
-  assign claim_hart_o  = bank_entry.req.hart;
-  assign claim_file_o  = bank_entry.req.file;
-
-  // ---------------------------------------------------------------------------------------------
   // Cluster idle, for the power controller
   // ---------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_cluster_idle_reg
@@ -379,6 +599,9 @@ module esk_csr_channel #(
     if ($bits(bank_csr_req_t) != HartW + FileW + esk_pkg::row_w(Cfg) + 1 + 2 + 64 + 64) begin
       $fatal(1, "esk_csr_channel %m: bank_csr_req_t is not esk_bank_csr_req_t of Cfg");
     end
+    if ($bits(claim_req_t) != HartW + FileW + IdW) begin
+      $fatal(1, "esk_csr_channel %m: claim_req_t is not esk_claim_req_t of Cfg");
+    end
     if ($bits(bank_csr_rsp_t) != HartW + 64) begin
       $fatal(1, "esk_csr_channel %m: bank_csr_rsp_t is not esk_bank_csr_rsp_t of Cfg");
     end
@@ -396,35 +619,72 @@ module esk_csr_channel #(
   default disable iff (!rst_ni);
 
   // Fabric ports
-  a_bank_valid_held :
-  assert property (bank_valid_o && !bank_ready_i |=> bank_valid_o);
-  a_bank_req_held :
-  assert property (bank_valid_o && !bank_ready_i |=> $stable(bank_req_o));
   a_bank_rsp_hart :
   assert property (bank_rsp_valid_i |-> 32'(bank_rsp_i.hart) < NumHarts);
   a_ireg_rsp_after_req :
   assert property (ireg_rsp_valid_i |-> $past(ireg_valid_o));
   a_ireg_rsp_hart :
   assert property (ireg_rsp_valid_i |-> ireg_rsp_i.hart == $past(ireg_req_o.hart));
-  // One-hot grants
-  a_bank_taken_onehot0 :
-  assert property ($onehot0(eng_bank_taken));
+  // One-hot takes
   a_ireg_taken_onehot0 :
   assert property ($onehot0(eng_ireg_taken));
+  a_claim_taken_onehot0 :
+  assert property ($onehot0(eng_claim_taken));
   // The notice names a file that is not busy and still has a top identity (the claimed bit is
-  // pending until the Clear: only the claiming engine can clear it or change the threshold).
+  // pending until the claim's bank operation: only the claiming engine can clear it or change
+  // the threshold).
   a_claim_not_busy :
   assert property (claim_valid_o |-> !top_busy_i[claim_hart_o][claim_file_o]);
   a_claim_nonzero :
   assert property (claim_valid_o |-> top_id_i[claim_hart_o][claim_file_o] != 0);
-  a_claim_is_clear :
-  assert property (claim_valid_o |-> bank_valid_o && !bank_req_o.eie
-                   && bank_req_o.func == esk_pkg::BankFuncClear && $onehot(
-      bank_req_o.mask
-  ));
+  // A claim's done comes only for a claim in flight (the file bank checks that the claim issues
+  // no earlier than two cycles after its capture, so its row event follows the notice by three);
+  // each hart's row operation is offered to one bank port only.
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_assert_hart_fab
+    logic                inflight_q;
+    logic [NumBanks-1:0] offered;
+    always_ff @(posedge clk_i or negedge rst_ni) begin : p_claim_chk
+      if (!rst_ni) begin
+        inflight_q <= 1'b0;
+      end else if (eng_claim_taken[h]) begin
+        inflight_q <= 1'b1;
+      end else if (claim_done_i[h]) begin
+        inflight_q <= 1'b0;
+      end
+    end
+    for (genvar b = 0; b < NumBanks; b++) begin : gen_offered
+      assign offered[b] = bank_port_valid[b][h];
+    end
+    a_claim_done_in_flight :
+    assert property (claim_done_i[h] |-> inflight_q);
+    a_one_claim_in_flight :
+    assert property (eng_claim_taken[h] |-> !inflight_q);
+    a_one_bank_port :
+    assert property ($onehot0(offered));
+  end
+  // The quiesce acknowledge: the cluster's crossings are held in reset and nothing is owed.
+  for (genvar c = 0; c < NumClusters; c++) begin : gen_assert_quiesce
+    a_ack_quiet :
+    assert property (cluster_quiesce_ack_o[c] && cluster_quiesce_req_i[c]
+                     |-> !xing_up_q[c] && (&eng_idle[c*HartsPerCluster+:HartsPerCluster])
+                     && !(|eng_owed[c*HartsPerCluster+:HartsPerCluster]));
+    a_clk_req_when_busy :
+    assert property (!(&eng_idle[c*HartsPerCluster+:HartsPerCluster]) |-> cluster_clk_req_o[c]);
+  end
   a_known_after_reset :
   assert property (!$isunknown(
-      {bank_valid_o, ireg_valid_o, claim_valid_o, claim_hart_o, claim_file_o, cluster_idle_o}
+      {
+        bank_valid_o,
+        claim_req_valid_o,
+        ireg_valid_o,
+        claim_valid_o,
+        claim_hart_o,
+        claim_file_o,
+        cluster_idle_o,
+        cluster_quiesce_ack_o,
+        cluster_clk_req_o,
+        fab_sgeip_o
+      }
   ));
 
   // Hart ports and one access outstanding per hart, in each cluster's hart clock.

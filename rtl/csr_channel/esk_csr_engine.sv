@@ -1,35 +1,37 @@
 `default_nettype none
 // esk_csr_engine: fabric-side CSR engine of one hart.
-//
 // Function: takes one access from the fabric half of the hart's crossing into a request register
-// (cycle A), decodes it (esk_csr_decode) into the decode register (A + 1) and performs it from
-// there: errors, registers without identities, hgeip, hgeie (a flop here) and topei answer in the
-// execute cycle A + 2; eip/eie become one CSR row operation on the bank port, offered from A + 2;
-// eidelivery/eithreshold one access (Read, Write) or a read then a write (Set, Clear) on the
-// interrupt-register port, offered from A + 2. A claim (topei write with top_id != 0) answers in
-// the execute cycle and offers the Clear of the identity's eip bit, marked as a claim, from the
-// next cycle; the channel gives the claim notice when the bank port takes that Clear. The next
-// access is accepted only after the row operation has answered and, after a claim or a row
-// write, top_busy of the file is low.
-// Latency: topei, hgeip, hgeie and errors answer in A + 2 (topei waits while top_busy); a row
-// operation in the cycle its (registered) bank response arrives, an interrupt-register access in
-// the cycle its (registered) response arrives.
-// Handshakes: req valid/ready; rsp_valid_o only while rsp_ready_i is high (the crossing's
-// responder side is ready from the request handshake to the response). rsp_ready_i low while an
-// access is in progress means the crossing was reset: the answer is dropped (an access not yet
-// executed is abandoned without effect). bank/ireg valid and payload held until taken.
+// (cycle A), decodes it (esk_csr_decode) into the decode register (A + 1) and performs it:
+// errors, registers without identities, hgeip, hgeie (a flop here) and topei reads answer in the
+// execute cycle A + 2; eip/eie become one CSR row operation, eidelivery/eithreshold one or two
+// interrupt-register accesses, offered from A + 2. A claim (topei write, top_id != 0) offers the
+// read-and-clear of that identity to the claim port from A + 3; its answer leaves in the cycle
+// the file bank captures it (claim_taken_i) and stays owed until the hart has taken it
+// (rsp_taken_i). A crossing reset first (xing_down_i), or at the capture, makes the rollback due:
+// a Set of the claimed eip bit on the bank port, sent before anything else. The next access is
+// taken after the operation or claim has completed in the bank and, after a claim or a write,
+// top_busy of the file is low; hold_i (cluster quiesce) stops new accesses.
+// Latency: topei reads, hgeip, hgeie and errors in A + 2 (topei waits while top_busy); a claim
+// at its capture, A + 3 at the earliest; row and interrupt-register accesses in the cycle their
+// (registered) response arrives.
+// Handshakes: req valid/ready; rsp_valid_o only while rsp_ready_i is high. rsp_ready_i low
+// during an access means the crossing was reset: the answer is dropped (an access not yet
+// executed is abandoned without effect). bank, ireg and claim requests held until taken.
 module esk_csr_engine #(
-    parameter  esk_pkg::esk_cfg_t Cfg            = esk_pkg::EskCfgTensorArray,
-    parameter  type               csr_req_t      = esk_pkg::csr_req_t,
-    parameter  type               csr_rsp_t      = esk_pkg::csr_rsp_t,
-    parameter  type               bank_csr_req_t = logic,
-    parameter  type               ireg_req_t     = logic,
+    parameter esk_pkg::esk_cfg_t Cfg = esk_pkg::EskCfgTensorArray,
+    parameter type csr_req_t = esk_pkg::csr_req_t,
+    parameter type csr_rsp_t = esk_pkg::csr_rsp_t,
+    parameter type bank_csr_req_t = logic,
+    parameter type ireg_req_t = logic,
     // Index of the hart this engine serves
-    parameter  int unsigned       HartIdx        = 0,
+    parameter int unsigned HartIdx = 0,
     // Derived, do not override.
-    localparam int unsigned       FilesPerHart   = esk_pkg::files_per_hart(Cfg),
-    localparam int unsigned       IdW            = esk_pkg::id_w(Cfg),
-    localparam int unsigned       NumGuests      = Cfg.NumGuests
+    localparam int unsigned FilesPerHart = esk_pkg::files_per_hart(Cfg),
+    localparam int unsigned IdW = esk_pkg::id_w(Cfg),
+    localparam int unsigned NumGuests = Cfg.NumGuests,
+    localparam int unsigned FileW = esk_pkg::file_w(Cfg),
+    // Guests visible in hgeip and hgeie: bits 1..HgeW of an XLEN-bit register.
+    localparam int unsigned HgeW = (NumGuests < Cfg.HartXlen) ? NumGuests : Cfg.HartXlen - 1
 ) (
     input  logic                                      clk_i,
     // Also read by the assertions' disable iff, which Verilator counts as a synchronous use.
@@ -43,9 +45,8 @@ module esk_csr_engine #(
     output csr_rsp_t                                  rsp_o,
     output logic                                      rsp_valid_o,
     input  logic                                      rsp_ready_i,
-    // CSR row operation, to the bank port arbiter; bank_claim_o marks a claim's Clear
+    // CSR row operation (or a rollback's Set), to the bank port arbiters
     output bank_csr_req_t                             bank_req_o,
-    output logic                                      bank_claim_o,
     output logic                                      bank_valid_o,
     input  logic                                      bank_taken_i,
     // Bank response routed to this hart (registered)
@@ -58,30 +59,43 @@ module esk_csr_engine #(
     // Interrupt-register response routed to this hart (registered)
     input  logic                                      ireg_rsp_valid_i,
     input  logic          [            31:0]          ireg_rsp_rdata_i,
+    // Claim: the identity and file to read and clear, to the claim arbiter
+    output logic                                      claim_valid_o,
+    output logic          [         IdW-1:0]          claim_id_o,
+    output logic          [       FileW-1:0]          claim_file_o,
+    input  logic                                      claim_taken_i,
+    // The claim's row was written in the bank (registered)
+    input  logic                                      claim_done_i,
+    // The hart has taken every answer sent (confirmed over two cycles); the crossing was reset
+    input  logic                                      rsp_taken_i,
+    input  logic                                      xing_down_i,
+    // Cluster quiesce: take no new access
+    input  logic                                      hold_i,
     // Top identities and guest lines of this hart (registered in the top-identity engine)
     input  logic          [FilesPerHart-1:0][IdW-1:0] top_id_i,
     input  logic          [FilesPerHart-1:0]          top_busy_i,
     input  logic          [   NumGuests-1:0]          geip_i,
-    // |(hgeip & hgeie), registered
-    output logic                                      sgeip_o,
-    // No access in progress
-    output logic                                      idle_o
+    // hgeie bits 1..HgeW, for sgeip
+    output logic          [        HgeW-1:0]          hgeie_o,
+    // No access in progress and no rollback pending
+    output logic                                      idle_o,
+    // An answer of a claim is owed to the hart (not yet taken)
+    output logic                                      claim_owed_o
 );
 
   localparam int unsigned HartW = esk_pkg::hart_w(Cfg);
   localparam int unsigned RowW = esk_pkg::row_w(Cfg);
-  localparam int unsigned FileW = esk_pkg::file_w(Cfg);
   localparam bit Xlen64 = Cfg.HartXlen == 64;
-  // Guests visible in hgeip and hgeie: bits 1..HgeW of an XLEN-bit register.
-  localparam int unsigned HgeW = (NumGuests < Cfg.HartXlen) ? NumGuests : Cfg.HartXlen - 1;
   localparam int unsigned RowIdW = 6;  // identity bits within a row
   localparam int unsigned TopeiIdW = 11;  // identity field of a topei value (bits 26:16, 10:0)
 
-  typedef enum logic [2:0] {
-    StIdle,      // waiting for an access
+  typedef enum logic [3:0] {
+    StIdle,      // waiting for an access (or sending a pending rollback)
     StDecode,    // access in the request register: decode into the decode register
     StExec,      // answer from the decode register (errors, flops, topei, claim)
-    StBankReq,   // row operation (or a claim's Clear) waiting for the bank port
+    StClaimReq,  // claim offered to the claim arbiter; answers when the bank captures it
+    StClaimRsp,  // claim captured and answered, waiting for its row write in the bank
+    StBankReq,   // row operation (or a rollback's Set) waiting for the bank port
     StBankRsp,   // row operation issued, waiting for its response
     StBankDone,  // after a claim or a row write: waiting for top_busy of the file to drop
     StIregReq,   // interrupt-register access waiting for the ireg port
@@ -129,9 +143,15 @@ module esk_csr_engine #(
   esk_pkg::esk_bank_func_e             bank_func_q;
   logic                    [     63:0] bank_mask_q;
 
-  // The current row operation is a claim's Clear (its answer was already given).
-  logic                                claim_d;
-  logic                                claim_q;
+  // The current row operation is a rollback's Set (nothing is answered).
+  logic                                roll_d;
+  logic                                roll_q;
+  // The claim's answer is in the crossing and the hart has not taken it; a rollback is due.
+  logic                                owed_d;
+  logic                                owed_q;
+  logic                                roll_pend_d;
+  logic                                roll_pend_q;
+  logic                                claim_capture;
   // Identity claimed (datapath, loaded with the claim).
   logic                    [  IdW-1:0] claim_id_q;
   logic                    [ RowW-1:0] claim_row;
@@ -144,8 +164,6 @@ module esk_csr_engine #(
   // hgeie bits 1..HgeW (architectural state, kept across resets of the crossing)
   logic                    [ HgeW-1:0] hgeie_d;
   logic                    [ HgeW-1:0] hgeie_q;
-  logic                                sgeip_d;
-  logic                                sgeip_q;
 
   // Conditions
   logic                                req_accept;
@@ -188,27 +206,32 @@ module esk_csr_engine #(
       .bank_mask_o(dec_bank_mask)
   );
 
-  assign req_ready_o   = state_q == StIdle;
-  assign req_accept    = req_valid_i && req_ready_o;
-  assign in_decode     = state_q == StDecode;
-  assign in_exec       = state_q == StExec;
-  assign idle_o        = state_q == StIdle;
+  // No new access while a rollback is due (it goes first) or while the cluster is quiesced.
+  assign req_ready_o = (state_q == StIdle) && !roll_pend_q && !hold_i;
+  assign req_accept = req_valid_i && req_ready_o;
+  assign in_decode = state_q == StDecode;
+  assign in_exec = state_q == StExec;
+  assign idle_o = (state_q == StIdle) && !roll_pend_q;
+  assign claim_owed_o = owed_q;
 
   // top_id_i and top_busy_i are registered at their source and file_q is a register: one
   // 1-of-FilesPerHart multiplexer level here.
-  assign top_busy      = top_busy_i[file_q];
-  assign top_id        = top_id_i[file_q];
-  assign ireg_rmw      = (req_q.op == esk_pkg::CsrOpSet) || (req_q.op == esk_pkg::CsrOpClear);
+  assign top_busy = top_busy_i[file_q];
+  assign top_id = top_id_i[file_q];
+  assign ireg_rmw = (req_q.op == esk_pkg::CsrOpSet) || (req_q.op == esk_pkg::CsrOpClear);
 
   // Execute cycle. A topei access waits while the file's top is being recomputed. Without
   // rsp_ready_i the crossing was reset since the handshake: nothing is done.
-  assign exec_fire     = in_exec && rsp_ready_i && !(cls_topei_q && top_busy);
-  assign claim_win     = exec_fire && cls_topei_q && cls_write_q && (top_id != '0);
+  assign exec_fire = in_exec && rsp_ready_i && !(cls_topei_q && top_busy);
+  assign claim_win = exec_fire && cls_topei_q && cls_write_q && (top_id != '0);
 
-  assign bank_rsp_fire = (state_q == StBankRsp) && bank_rsp_valid_i && !claim_q;
+  assign bank_rsp_fire = (state_q == StBankRsp) && bank_rsp_valid_i && !roll_q;
+  // The answer of a claim leaves in the cycle its bank captures it, never before.
+  assign claim_capture = (state_q == StClaimReq) && claim_taken_i;
   assign ireg_rsp_fire = (state_q == StIregRsp) && ireg_rsp_valid_i && !(ireg_rmw && !ireg_wr_q);
   assign ireg_old_load = (state_q == StIregRsp) && ireg_rsp_valid_i && ireg_rmw && !ireg_wr_q;
-  assign rsp_valid_o   = (exec_fire || bank_rsp_fire || ireg_rsp_fire) && rsp_ready_i;
+  assign rsp_valid_o   = ((exec_fire && !claim_win) || claim_capture || bank_rsp_fire ||
+                          ireg_rsp_fire) && rsp_ready_i;
 
   // ---------------------------------------------------------------------------------------------
   // State
@@ -217,7 +240,9 @@ module esk_csr_engine #(
     state_d = state_q;
     unique case (state_q)
       StIdle: begin
-        if (req_valid_i) begin
+        if (roll_pend_q) begin
+          state_d = StBankReq;
+        end else if (req_valid_i && !hold_i) begin
           state_d = StDecode;
         end
       end
@@ -238,9 +263,19 @@ module esk_csr_engine #(
         if (!rsp_ready_i) begin
           state_d = StIdle;
         end else if (claim_win) begin
-          state_d = StBankReq;
+          state_d = StClaimReq;
         end else if (exec_fire) begin
           state_d = StIdle;
+        end
+      end
+      StClaimReq: begin
+        if (claim_taken_i) begin
+          state_d = StClaimRsp;
+        end
+      end
+      StClaimRsp: begin
+        if (claim_done_i) begin
+          state_d = StBankDone;
         end
       end
       StBankReq: begin
@@ -250,7 +285,7 @@ module esk_csr_engine #(
       end
       StBankRsp: begin
         if (bank_rsp_valid_i) begin
-          state_d = (claim_q || cls_write_q) ? StBankDone : StIdle;
+          state_d = (roll_q || cls_write_q) ? StBankDone : StIdle;
         end
       end
       StBankDone: begin
@@ -274,12 +309,37 @@ module esk_csr_engine #(
     endcase
   end
 
-  always_comb begin : p_claim_next
-    claim_d = claim_q;
+  // The rollback flag marks the bank operation started from StIdle for a pending rollback.
+  always_comb begin : p_roll_next
+    roll_d = roll_q;
     if (in_decode) begin
-      claim_d = 1'b0;
-    end else if (claim_win) begin
-      claim_d = 1'b1;
+      roll_d = 1'b0;
+    end else if ((state_q == StIdle) && roll_pend_q) begin
+      roll_d = 1'b1;
+    end else if ((state_q == StBankRsp) && bank_rsp_valid_i) begin
+      roll_d = 1'b0;
+    end
+  end
+
+  // Owed answer: from the claim's capture (answer sent into the crossing) until the hart has
+  // taken it (or has sent its next access, which proves it). If the crossing is reset first,
+  // or was already reset at the capture (the answer could not be sent), a rollback is due.
+  // rsp_taken_i and xing_down_i are clean fabric-clock levels from the channel.
+  always_comb begin : p_owed_next
+    owed_d      = owed_q;
+    roll_pend_d = roll_pend_q;
+    if (claim_capture) begin
+      owed_d      = rsp_ready_i;
+      roll_pend_d = roll_pend_q || !rsp_ready_i;
+    end else if (owed_q && xing_down_i) begin
+      owed_d      = 1'b0;
+      roll_pend_d = 1'b1;
+    end else if (owed_q && (rsp_taken_i || req_accept)) begin
+      owed_d = 1'b0;
+    end
+    // The rollback's Set has been applied in the bank.
+    if (roll_q && (state_q == StBankRsp) && bank_rsp_valid_i) begin
+      roll_pend_d = 1'b0;
     end
   end
 
@@ -307,21 +367,23 @@ module esk_csr_engine #(
     end
   end
 
-  assign sgeip_d = |(geip_i[HgeW-1:0] & hgeie_q);
+  assign hgeie_o = hgeie_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_ctrl_regs
     if (!rst_ni) begin
-      state_q   <= StIdle;
-      claim_q   <= 1'b0;
-      ireg_wr_q <= 1'b0;
-      hgeie_q   <= '0;
-      sgeip_q   <= 1'b0;
+      state_q     <= StIdle;
+      roll_q      <= 1'b0;
+      owed_q      <= 1'b0;
+      roll_pend_q <= 1'b0;
+      ireg_wr_q   <= 1'b0;
+      hgeie_q     <= '0;
     end else begin
-      state_q   <= state_d;
-      claim_q   <= claim_d;
-      ireg_wr_q <= ireg_wr_d;
-      hgeie_q   <= hgeie_d;
-      sgeip_q   <= sgeip_d;
+      state_q     <= state_d;
+      roll_q      <= roll_d;
+      owed_q      <= owed_d;
+      roll_pend_q <= roll_pend_d;
+      ireg_wr_q   <= ireg_wr_d;
+      hgeie_q     <= hgeie_d;
     end
   end
 
@@ -374,13 +436,17 @@ module esk_csr_engine #(
     end
   end
 
-  assign sgeip_o      = sgeip_q;
+  // ---------------------------------------------------------------------------------------------
+  // Claim request: the identity read from top_id in the execute cycle, and its file
+  // ---------------------------------------------------------------------------------------------
+  assign claim_valid_o = state_q == StClaimReq;
+  assign claim_id_o    = claim_id_q;
+  assign claim_file_o  = file_q;
 
   // ---------------------------------------------------------------------------------------------
-  // Bank row operation: the decoded eip/eie operation, or the Clear of the claimed identity
+  // Bank row operation: the decoded eip/eie operation, or the rollback's Set of the claimed bit
   // ---------------------------------------------------------------------------------------------
-  assign bank_valid_o = state_q == StBankReq;
-  assign bank_claim_o = claim_q;
+  assign bank_valid_o  = state_q == StBankReq;
 
   // Row of the claimed identity: its bits above the 6 bits within a row (none with one row).
   if (IdW > RowIdW) begin : gen_claim_row
@@ -395,10 +461,10 @@ module esk_csr_engine #(
     bank_req_o      = '0;
     bank_req_o.hart = HartW'(HartIdx);
     bank_req_o.file = file_q;
-    if (claim_q) begin
+    if (roll_q) begin
       bank_req_o.row  = claim_row;
       bank_req_o.eie  = 1'b0;
-      bank_req_o.func = esk_pkg::BankFuncClear;
+      bank_req_o.func = esk_pkg::BankFuncSet;
       bank_req_o.data = claim_bit;
       bank_req_o.mask = claim_bit;
     end else begin
@@ -449,6 +515,10 @@ module esk_csr_engine #(
       end
       StIregRsp: begin
         rsp_rdata = {32'h0, ireg_wr_q ? ireg_old_q : ireg_rsp_rdata_i};
+      end
+      StClaimReq: begin
+        // {identity, 5'b0, identity}: the identity in bits 26:16, its priority in bits 10:0.
+        rsp_rdata = {37'h0, TopeiIdW'(claim_id_q), 5'h0, TopeiIdW'(claim_id_q)};
       end
       default: begin
         // Execute cycle. Errors and registers without identities read zero.
@@ -547,13 +617,32 @@ module esk_csr_engine #(
   // A claim reads a settled top identity, claims a real one and clears exactly its bit.
   a_claim_not_busy :
   assert property (claim_win |-> !top_busy && top_id != '0);
-  a_claim_clear_onehot :
-  assert property (bank_valid_o && bank_claim_o |-> bank_req_o.func == esk_pkg::BankFuncClear
+  a_rollback_set_onehot :
+  assert property (bank_valid_o && roll_q |-> bank_req_o.func == esk_pkg::BankFuncSet
                    && !bank_req_o.eie && $onehot(
       bank_req_o.mask
   ) && bank_req_o.data == bank_req_o.mask);
   a_claim_clears_answer :
   assert property (claim_win |=> claim_id_q == $past(top_id));
+  // Atomic claim: the answer of a claim leaves only in the cycle its bank captures the claim.
+  a_claim_answer_at_capture :
+  assert property (rsp_valid_o && (state_q == StClaimReq) |-> claim_taken_i);
+  a_claim_taken_needs_valid :
+  assert property (claim_taken_i |-> claim_valid_o);
+  a_claim_held :
+  assert property (claim_valid_o && !claim_taken_i |=> claim_valid_o && $stable(
+      claim_id_o
+  ) && $stable(
+      claim_file_o
+  ));
+  // A claim whose answer the hart never took is rolled back: a crossing reset with an owed
+  // answer makes the rollback due, and it is sent before any new access.
+  a_rollback_after_reset :
+  assert property (owed_q && xing_down_i && !claim_capture |=> roll_pend_q);
+  a_rollback_first :
+  assert property (roll_pend_q |-> !req_accept);
+  a_owed_one_claim :
+  assert property (claim_capture |-> !owed_q);
   a_no_identity_zero :
   assert property (bank_valid_o && bank_req_o.row == '0 |-> !bank_req_o.mask[0]);
   a_rsp_needs_ready :
@@ -564,7 +653,17 @@ module esk_csr_engine #(
   assert property (rsp_valid_o && !Xlen64 |-> rsp_o.rdata[63:32] == '0);
   a_known_after_reset :
   assert property (!$isunknown(
-      {req_ready_o, rsp_valid_o, bank_valid_o, ireg_valid_o, sgeip_o, idle_o, state_q}
+      {
+        req_ready_o,
+        rsp_valid_o,
+        bank_valid_o,
+        ireg_valid_o,
+        claim_valid_o,
+        idle_o,
+        state_q,
+        claim_owed_o,
+        hgeie_o
+      }
   ));
 `endif
 

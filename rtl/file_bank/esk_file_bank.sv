@@ -1,65 +1,75 @@
 `default_nettype none
 // esk_file_bank: the interrupt file bank: eip and eie of every interrupt file in NumBanks
 // single-port SRAM banks, each with its own read-modify-write pipeline (esk_file_bank_bank).
-//
 // Function: after reset a sweep writes zero to every row of both arrays of all banks in
 // parallel (bank_depth cycles); then init_done_o rises and the ports become ready. Each request
 // goes to the bank of its row (esk_pkg::row_bank of esk_pkg::row_key). Port 0 pushes into the
 // bank's port-0 queue; port 1 is credited and goes through the direct FIFO
-// (esk_file_bank_direct) into the bank's port-1 queue. CSR and rescan requests are captured in
-// the bank's holding register. CSR responses of several banks are arbitrated round-robin.
-// Latency (idle bank): set at port 0 in cycle t: S1 read in t, row event and done in t + 2.
-// Set at port 1 in t: S1 in t + 1, event and done in t + 3, credit in t + 1. CSR or rescan
-// request accepted in t: S1 in t + 1, event in t + 3, CSR response in t + 3 (later only while
-// other banks' responses go first).
-// Handshakes: set0, csr and rescan are valid/ready; their ready depends on the request's bank
-// (its queue or holding register has room), is low until init_done_o, and comes from registers
-// through the bank multiplexer. Port 1 has no ready: one credit pulse per entry leaving the
-// direct FIFO. set*_done_o, row events and CSR responses are valid-only (no backpressure).
+// (esk_file_bank_direct) into the bank's port-1 queue. A claim (one per cycle) and a rescan are
+// captured in their bank's holding register; CSR row operations come on one port per bank. CSR
+// responses of several banks are arbitrated round-robin.
+// Latency (idle bank): set at port 0 in t: S1 in t, row event and done in t + 2; port 1: S1 in
+// t + 1, event and done in t + 3, credit in t + 1. Claim captured in t: S1 in t + 2, event and
+// claim done in t + 4. CSR or rescan accepted in t: S1 in t + 1, event and CSR response in t + 3.
+// Handshakes: set0 and rescan valid/ready, ready of the request's bank (registers through the
+// bank multiplexer), low until init_done_o. A claim is sent only while claim_ready_o of its bank
+// is high (registers), so it is captured in its cycle. csr[b] valid/ready per bank. Port 1 is
+// credited: one credit pulse per entry leaving the direct FIFO. Dones, row events and CSR
+// responses are valid-only. clk_req_o (combinational): an input valid, or anything queued, held
+// or in flight.
 module esk_file_bank #(
     parameter  esk_pkg::esk_cfg_t Cfg            = esk_pkg::EskCfgTensorArray,
     parameter  type               set_req_t      = logic,
     parameter  type               bank_csr_req_t = logic,
     parameter  type               bank_csr_rsp_t = logic,
+    parameter  type               claim_req_t    = logic,
     parameter  type               row_evt_t      = logic,
     parameter  type               rescan_req_t   = logic,
     // Derived, do not override.
-    localparam int unsigned       NumTags        = esk_pkg::set_tags(Cfg)
+    localparam int unsigned       NumTags        = esk_pkg::set_tags(Cfg),
+    localparam int unsigned       NumBanks       = Cfg.NumBanks,
+    localparam int unsigned       NumHarts       = Cfg.NumHarts
 ) (
-    input  logic                        clk_i,
+    input  logic                         clk_i,
     // Also read by the assertions' disable iff, which Verilator counts as a synchronous use.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                        rst_ni,
+    input  logic                         rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // Set port 0 (aperture ingress): valid/ready, ready depends on the request's bank
-    input  set_req_t                    set0_req_i,
-    input  logic                        set0_valid_i,
-    output logic                        set0_ready_o,
-    output logic          [NumTags-1:0] set0_done_o,
+    input  set_req_t                     set0_req_i,
+    input  logic                         set0_valid_i,
+    output logic                         set0_ready_o,
+    output logic          [ NumTags-1:0] set0_done_o,
     // Set port 1 (direct channel): credited, no ready
-    input  set_req_t                    set1_req_i,
-    input  logic                        set1_valid_i,
-    output logic                        set1_credit_o,
-    output logic          [NumTags-1:0] set1_done_o,
-    // CSR row port
-    input  bank_csr_req_t               csr_req_i,
-    input  logic                        csr_valid_i,
-    output logic                        csr_ready_o,
-    output bank_csr_rsp_t               csr_rsp_o,
-    output logic                        csr_rsp_valid_o,
+    input  set_req_t                     set1_req_i,
+    input  logic                         set1_valid_i,
+    output logic                         set1_credit_o,
+    output logic          [ NumTags-1:0] set1_done_o,
+    // Claim port: one claim per cycle, sent only while its bank's claim_ready_o is high
+    input  claim_req_t                   claim_req_i,
+    input  logic                         claim_valid_i,
+    output logic          [NumBanks-1:0] claim_ready_o,
+    output logic          [NumHarts-1:0] claim_done_o,
+    // CSR row ports, one per bank (the request names a row of that bank)
+    input  bank_csr_req_t                csr_req_i      [    NumBanks],
+    input  logic          [NumBanks-1:0] csr_valid_i,
+    output logic          [NumBanks-1:0] csr_ready_o,
+    output bank_csr_rsp_t                csr_rsp_o,
+    output logic                         csr_rsp_valid_o,
     // Rescan port
-    input  rescan_req_t                 rescan_req_i,
-    input  logic                        rescan_valid_i,
-    output logic                        rescan_ready_o,
+    input  rescan_req_t                  rescan_req_i,
+    input  logic                         rescan_valid_i,
+    output logic                         rescan_ready_o,
     // Row events, one per bank
-    output row_evt_t                    row_evt_o      [Cfg.NumBanks],
-    output logic                        row_evt_valid_o[Cfg.NumBanks],
+    output row_evt_t                     row_evt_o      [Cfg.NumBanks],
+    output logic                         row_evt_valid_o[Cfg.NumBanks],
     // Status
-    output logic                        init_done_o,
-    output logic                        idle_o
+    output logic                         init_done_o,
+    output logic                         idle_o,
+    // Clock request (combinational) for the unit's clock gate
+    output logic                         clk_req_o
 );
 
-  localparam int unsigned NumBanks = Cfg.NumBanks;
   localparam int unsigned BankW = $clog2(NumBanks);
   localparam int unsigned Depth = esk_pkg::bank_depth(Cfg);
   localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1;
@@ -113,7 +123,7 @@ module esk_file_bank #(
   // ---------------------------------------------------------------------------------------------
   logic     [   BankW-1:0] set0_bank;
   logic     [   BankW-1:0] head_bank;
-  logic     [   BankW-1:0] csr_bank;
+  logic     [   BankW-1:0] claim_bank;
   logic     [   BankW-1:0] rescan_bank;
   logic                    head_valid;
   logic                    head_ready;
@@ -122,16 +132,17 @@ module esk_file_bank #(
 
   logic     [NumBanks-1:0] bank_set0_ready;
   logic     [NumBanks-1:0] bank_set1_ready;
-  logic     [NumBanks-1:0] bank_csr_ready;
+  logic     [NumBanks-1:0] bank_claim_ready;
   logic     [NumBanks-1:0] bank_rescan_ready;
   logic     [NumBanks-1:0] bank_set0_valid;
   logic     [NumBanks-1:0] bank_set1_valid;
+  logic     [NumBanks-1:0] bank_claim_valid;
   logic     [NumBanks-1:0] bank_csr_valid;
   logic     [NumBanks-1:0] bank_rescan_valid;
 
   assign set0_bank   = bank_of(set0_req_i.hart, set0_req_i.file, set_row(set0_req_i.id));
   assign head_bank   = bank_of(head_req.hart, head_req.file, set_row(head_req.id));
-  assign csr_bank    = bank_of(csr_req_i.hart, csr_req_i.file, csr_req_i.row);
+  assign claim_bank  = bank_of(claim_req_i.hart, claim_req_i.file, set_row(claim_req_i.id));
   assign rescan_bank = bank_of(rescan_req_i.hart, rescan_req_i.file, rescan_req_i.row);
 
   esk_file_bank_direct #(
@@ -152,15 +163,17 @@ module esk_file_bank #(
   // Ready is the target bank's queue or holding register state: a multiplexer of registers.
   assign set0_ready_o   = init_done_o & bank_set0_ready[set0_bank];
   assign head_ready     = init_done_o & bank_set1_ready[head_bank];
-  assign csr_ready_o    = init_done_o & bank_csr_ready[csr_bank];
   assign rescan_ready_o = init_done_o & bank_rescan_ready[rescan_bank];
+  // Per bank, from registers: the sender picks the claims it may send with these.
+  assign claim_ready_o  = {NumBanks{init_done_o}} & bank_claim_ready;
 
   // A push is offered to the target bank only; the bank's ready completes the handshake.
   always_comb begin : p_bank_valid
     for (int unsigned b = 0; b < NumBanks; b++) begin
       bank_set0_valid[b]   = init_done_o & set0_valid_i & (set0_bank == BankW'(b));
       bank_set1_valid[b]   = init_done_o & head_valid & (head_bank == BankW'(b));
-      bank_csr_valid[b]    = init_done_o & csr_valid_i & (csr_bank == BankW'(b));
+      bank_claim_valid[b]  = init_done_o & claim_valid_i & (claim_bank == BankW'(b));
+      bank_csr_valid[b]    = init_done_o & csr_valid_i[b];
       bank_rescan_valid[b] = init_done_o & rescan_valid_i & (rescan_bank == BankW'(b));
     end
   end
@@ -168,13 +181,16 @@ module esk_file_bank #(
   // ---------------------------------------------------------------------------------------------
   // Banks
   // ---------------------------------------------------------------------------------------------
-  logic          [NumBanks-1:0]           bank_rsp_valid;
-  logic          [NumBanks-1:0]           bank_rsp_gnt;
-  bank_csr_rsp_t                          bank_rsp        [NumBanks];
-  logic          [NumBanks-1:0]           bank_done_valid;
-  logic          [NumBanks-1:0]           bank_done_port;
-  logic          [NumBanks-1:0][TagW-1:0] bank_done_tag;
-  logic          [NumBanks-1:0]           bank_idle;
+  logic          [NumBanks-1:0]            bank_rsp_valid;
+  logic          [NumBanks-1:0]            bank_rsp_gnt;
+  bank_csr_rsp_t                           bank_rsp             [NumBanks];
+  logic          [NumBanks-1:0]            bank_done_valid;
+  logic          [NumBanks-1:0]            bank_done_port;
+  logic          [NumBanks-1:0][ TagW-1:0] bank_done_tag;
+  logic          [NumBanks-1:0]            bank_idle;
+  logic          [NumBanks-1:0]            bank_claim_done;
+  logic          [NumBanks-1:0][HartW-1:0] bank_claim_done_hart;
+  logic          [NumBanks-1:0]            bank_csr_ready;
 
   for (genvar b = 0; b < NumBanks; b++) begin : gen_bank
     esk_file_bank_bank #(
@@ -182,36 +198,44 @@ module esk_file_bank #(
         .set_req_t     (set_req_t),
         .bank_csr_req_t(bank_csr_req_t),
         .bank_csr_rsp_t(bank_csr_rsp_t),
+        .claim_req_t   (claim_req_t),
         .row_evt_t     (row_evt_t),
         .rescan_req_t  (rescan_req_t)
     ) i_bank (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .init_i         (init_active_q),
-        .init_addr_i    (init_addr_q),
-        .set0_valid_i   (bank_set0_valid[b]),
-        .set0_ready_o   (bank_set0_ready[b]),
-        .set0_req_i     (set0_req_i),
-        .set1_valid_i   (bank_set1_valid[b]),
-        .set1_ready_o   (bank_set1_ready[b]),
-        .set1_req_i     (head_req),
-        .csr_valid_i    (bank_csr_valid[b]),
-        .csr_ready_o    (bank_csr_ready[b]),
-        .csr_req_i      (csr_req_i),
-        .csr_rsp_valid_o(bank_rsp_valid[b]),
-        .csr_rsp_o      (bank_rsp[b]),
-        .csr_rsp_gnt_i  (bank_rsp_gnt[b]),
-        .rescan_valid_i (bank_rescan_valid[b]),
-        .rescan_ready_o (bank_rescan_ready[b]),
-        .rescan_req_i   (rescan_req_i),
-        .row_evt_o      (row_evt_o[b]),
-        .row_evt_valid_o(row_evt_valid_o[b]),
-        .done_valid_o   (bank_done_valid[b]),
-        .done_port_o    (bank_done_port[b]),
-        .done_tag_o     (bank_done_tag[b]),
-        .idle_o         (bank_idle[b])
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .init_i           (init_active_q),
+        .init_addr_i      (init_addr_q),
+        .set0_valid_i     (bank_set0_valid[b]),
+        .set0_ready_o     (bank_set0_ready[b]),
+        .set0_req_i       (set0_req_i),
+        .set1_valid_i     (bank_set1_valid[b]),
+        .set1_ready_o     (bank_set1_ready[b]),
+        .set1_req_i       (head_req),
+        .claim_valid_i    (bank_claim_valid[b]),
+        .claim_ready_o    (bank_claim_ready[b]),
+        .claim_req_i      (claim_req_i),
+        .csr_valid_i      (bank_csr_valid[b]),
+        .csr_ready_o      (bank_csr_ready[b]),
+        .csr_req_i        (csr_req_i[b]),
+        .csr_rsp_valid_o  (bank_rsp_valid[b]),
+        .csr_rsp_o        (bank_rsp[b]),
+        .csr_rsp_gnt_i    (bank_rsp_gnt[b]),
+        .rescan_valid_i   (bank_rescan_valid[b]),
+        .rescan_ready_o   (bank_rescan_ready[b]),
+        .rescan_req_i     (rescan_req_i),
+        .row_evt_o        (row_evt_o[b]),
+        .row_evt_valid_o  (row_evt_valid_o[b]),
+        .done_valid_o     (bank_done_valid[b]),
+        .done_port_o      (bank_done_port[b]),
+        .done_tag_o       (bank_done_tag[b]),
+        .claim_done_o     (bank_claim_done[b]),
+        .claim_done_hart_o(bank_claim_done_hart[b]),
+        .idle_o           (bank_idle[b])
     );
   end
+
+  assign csr_ready_o = {NumBanks{init_done_o}} & bank_csr_ready;
 
   // ---------------------------------------------------------------------------------------------
   // Completion masks, CSR responses, status
@@ -225,6 +249,18 @@ module esk_file_bank #(
         if (bank_done_valid[b] && (bank_done_tag[b] == TagW'(t))) begin
           set0_done_o[t] = set0_done_o[t] | ~bank_done_port[b];
           set1_done_o[t] = set1_done_o[t] | bank_done_port[b];
+        end
+      end
+    end
+  end
+
+  // A hart has at most one claim in flight, so each bit has at most one source.
+  always_comb begin : p_claim_done_mask
+    claim_done_o = '0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      for (int unsigned h = 0; h < NumHarts; h++) begin
+        if (bank_claim_done[b] && (bank_claim_done_hart[b] == HartW'(h))) begin
+          claim_done_o[h] = 1'b1;
         end
       end
     end
@@ -247,10 +283,15 @@ module esk_file_bank #(
   );
 
   assign csr_rsp_valid_o = rsp_any;
-  assign csr_rsp_o       = bank_rsp[rsp_idx];
+  assign csr_rsp_o = bank_rsp[rsp_idx];
 
   // Registers only: a request accepted in this cycle shows in idle_o from the next cycle.
-  assign idle_o          = init_done_o & direct_empty & (&bank_idle);
+  assign idle_o = init_done_o & direct_empty & (&bank_idle);
+
+  // The unit needs its clock for any input valid, and while anything is queued, held or in
+  // flight (the sweep, the direct FIFO, a bank). While it is low every valid-only output is low.
+  assign clk_req_o = set0_valid_i | set1_valid_i | claim_valid_i | (|csr_valid_i) |
+      rescan_valid_i | ~idle_o;
 
   // ---------------------------------------------------------------------------------------------
   // Registers
@@ -272,7 +313,10 @@ module esk_file_bank #(
     if ($bits(set0_req_i.id) != IdW || $bits(set0_req_i.tag) != TagW) begin
       $fatal(1, "esk_file_bank %m: set_req_t does not match the configuration");
     end
-    if ($bits(csr_req_i.row) != RowW || $bits(rescan_req_i.row) != RowW) begin
+    if ($bits(claim_req_i.id) != IdW || $bits(claim_req_i.hart) != HartW) begin
+      $fatal(1, "esk_file_bank %m: claim_req_t does not match the configuration");
+    end
+    if ($bits(csr_req_i[0].row) != RowW || $bits(rescan_req_i.row) != RowW) begin
       $fatal(1, "esk_file_bank %m: bank_csr_req_t or rescan_req_t does not match the config");
     end
   end
@@ -331,6 +375,20 @@ module esk_file_bank #(
     end
   end
 
+  // Checker state: the largest number of banks that finish a claim of one hart in this cycle.
+  int unsigned claim_done_sources;
+  always_comb begin : p_claim_done_sources
+    claim_done_sources = 0;
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      int unsigned n;
+      n = 0;
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        if (bank_claim_done[b] && bank_claim_done_hart[b] == HartW'(h)) n++;
+      end
+      if (n > claim_done_sources) claim_done_sources = n;
+    end
+  end
+
   default clocking cb_assert @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni);
@@ -338,8 +396,9 @@ module esk_file_bank #(
   // Handshakes: valid waits for ready with a stable payload (the senders' rule).
   a_set0_stable :
   assert property (set0_valid_i && !set0_ready_o |=> set0_valid_i && $stable(set0_req_i));
-  a_csr_stable :
-  assert property (csr_valid_i && !csr_ready_o |=> csr_valid_i && $stable(csr_req_i));
+  // A claim is sent only to a bank that is ready for it: it is always captured.
+  a_claim_to_ready_bank :
+  assert property (claim_valid_i |-> claim_ready_o[claim_bank]);
   a_rescan_stable :
   assert property (rescan_valid_i && !rescan_ready_o |=> rescan_valid_i && $stable(rescan_req_i));
   // Requests in range: identities 1..NumIds, rows of a file, tags of the tag space.
@@ -359,14 +418,37 @@ module esk_file_bank #(
     a_set1_tag_range :
     assert property (set1_valid_i |-> 32'(set1_req_i.tag) < NumTags);
   end
-  a_csr_row_range :
-  assert property (csr_valid_i |-> 32'(csr_req_i.row) < esk_pkg::rows_per_file(Cfg));
+  for (genvar b = 0; b < NumBanks; b++) begin : gen_csr_check
+    // The previous payload as an explicit register: Verilator 5.052 evaluates $stable wrongly
+    // inside generate loops after the first iteration.
+    bank_csr_req_t csr_req_prev_q;
+    always_ff @(posedge clk_i) begin : p_csr_prev_reg
+      csr_req_prev_q <= csr_req_i[b];
+    end
+    a_csr_stable :
+    assert property (csr_valid_i[b] && !csr_ready_o[b] |=> csr_valid_i[b]
+                     && csr_req_i[b] == csr_req_prev_q);
+    a_csr_row_range :
+    assert property (csr_valid_i[b] |-> 32'(csr_req_i[b].row) < esk_pkg::rows_per_file(Cfg));
+    // Each bank's CSR port carries rows of that bank only.
+    a_csr_in_bank :
+    assert property (csr_valid_i[b] |-> bank_of(
+        csr_req_i[b].hart, csr_req_i[b].file, csr_req_i[b].row
+    ) == BankW'(b));
+  end
+  // A hart has one claim in flight: at most one bank finishes a claim of a hart in a cycle.
+  a_claim_done_one_source :
+  assert property (claim_done_sources <= 1);
   a_rescan_row_range :
   assert property (rescan_valid_i |-> 32'(rescan_req_i.row) < esk_pkg::rows_per_file(Cfg));
   // Ports closed during the sweep.
   a_closed_in_sweep :
-  assert property (!init_done_o |-> !set0_ready_o && !csr_ready_o && !rescan_ready_o
-                   && !head_ready && !set1_credit_o);
+  assert property (!init_done_o |-> !set0_ready_o && csr_ready_o == '0 && claim_ready_o == '0
+                   && !rescan_ready_o && !head_ready && !set1_credit_o);
+  // The clock request covers every valid-only output.
+  a_clk_req_covers :
+  assert property (!clk_req_o |-> !csr_rsp_valid_o && set0_done_o == '0 && set1_done_o == '0
+                   && claim_done_o == '0 && !set1_credit_o);
   a_init_done_stays :
   assert property (init_done_o |=> init_done_o);
   // One-hot routing.
@@ -376,7 +458,7 @@ module esk_file_bank #(
   ) && $onehot0(
       bank_set1_valid
   ) && $onehot0(
-      bank_csr_valid
+      bank_claim_valid
   ) && $onehot0(
       bank_rescan_valid
   ));
@@ -405,9 +487,12 @@ module esk_file_bank #(
         set1_done_o,
         csr_ready_o,
         csr_rsp_valid_o,
+        claim_ready_o,
+        claim_done_o,
         rescan_ready_o,
         init_done_o,
-        idle_o
+        idle_o,
+        clk_req_o
       }
   ));
   a_known_rsp :

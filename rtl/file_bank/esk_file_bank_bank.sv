@@ -3,29 +3,35 @@
 // scheduler and the read-modify-write pipeline (esk_file_bank_rmw) with the bank's RAMs.
 //
 // Function: a port-0 and a port-1 set queue (BankQueueDepth entries each, bypassed when empty),
-// a one-entry CSR holding register and a one-entry rescan holding register feed the scheduler
-// (esk_file_bank_sched), which issues at most one operation per cycle into S1 while the bank's
-// port is free. The CSR holding register stays occupied until its operation leaves S2 (S2 reads
-// its data, mask and function). A CSR response that the top's arbiter does not take in its S3
-// cycle waits in a one-entry buffer; the bank issues no CSR operation while the buffer is full.
+// one-entry claim, CSR and rescan holding registers feed the scheduler (esk_file_bank_sched),
+// which issues at most one operation per cycle into S1 while the bank's port is free. A claim
+// is armed in the cycle after its capture and issues first; no set issues while a claim is
+// held, so every set issued after the capture cycle is applied after the claim. The CSR holding
+// register stays occupied until its operation leaves S2 (S2 reads its data, mask and function).
+// A CSR response that the top's arbiter does not take in its S3 cycle waits in a one-entry
+// buffer; the bank issues no CSR operation while the buffer is full.
 // Latency: a set pushed into an empty queue is read in the same cycle (S1); its row event and
-// done leave two cycles later (S3). A CSR or rescan operation captured in cycle t is read at
-// t + 1 at the earliest; its row event, and its CSR response unless another bank's response is
-// taken first, leave at t + 3.
+// done leave two cycles later (S3). A claim captured in cycle t is read at t + 2 (at most two
+// reserved write slots later); its row event and claim done leave at t + 4. A CSR or rescan
+// operation captured in t is read at t + 1 at the earliest; its row event, and its CSR response
+// unless another bank's response is taken first, leave at t + 3.
 // Handshakes: pushes and captures are valid/ready with ready from registers only (queue not
-// full, holding register free); the row event, done and the CSR response are valid-only;
-// csr_rsp_gnt_i takes the offered response in that cycle.
+// full, holding register free; claim_ready_o also low while a starvation guard is owed); the
+// row event, the dones and the CSR response are valid-only; csr_rsp_gnt_i takes the offered
+// response in that cycle.
 module esk_file_bank_bank #(
     parameter  esk_pkg::esk_cfg_t Cfg            = esk_pkg::EskCfgTensorArray,
     parameter  type               set_req_t      = logic,
     parameter  type               bank_csr_req_t = logic,
     parameter  type               bank_csr_rsp_t = logic,
+    parameter  type               claim_req_t    = logic,
     parameter  type               row_evt_t      = logic,
     parameter  type               rescan_req_t   = logic,
     // Derived, do not override.
     localparam int unsigned       Depth          = esk_pkg::bank_depth(Cfg),
     localparam int unsigned       AddrW          = (Depth > 1) ? $clog2(Depth) : 1,
-    localparam int unsigned       TagW           = esk_pkg::set_tag_w(Cfg)
+    localparam int unsigned       TagW           = esk_pkg::set_tag_w(Cfg),
+    localparam int unsigned       HartW          = esk_pkg::hart_w(Cfg)
 ) (
     input  logic                      clk_i,
     // Also read by the assertions' disable iff, which Verilator counts as a synchronous use.
@@ -43,6 +49,10 @@ module esk_file_bank_bank #(
     input  logic                      set1_valid_i,
     output logic                      set1_ready_o,
     input  set_req_t                  set1_req_i,
+    // Claim capture
+    input  logic                      claim_valid_i,
+    output logic                      claim_ready_o,
+    input  claim_req_t                claim_req_i,
     // CSR row operation capture
     input  logic                      csr_valid_i,
     output logic                      csr_ready_o,
@@ -62,19 +72,23 @@ module esk_file_bank_bank #(
     output logic                      done_valid_o,
     output logic                      done_port_o,
     output logic          [ TagW-1:0] done_tag_o,
+    // Claim completion in S3: the claim's row was written; the hart that claimed
+    output logic                      claim_done_o,
+    output logic          [HartW-1:0] claim_done_hart_o,
     // Nothing queued, held or in flight in this bank
     output logic                      idle_o
 );
 
   localparam int unsigned RowBits = esk_pkg::RowBits;
-  localparam int unsigned HartW = esk_pkg::hart_w(Cfg);
   localparam int unsigned FileW = esk_pkg::file_w(Cfg);
   localparam int unsigned RowW = esk_pkg::row_w(Cfg);
   localparam int unsigned BitW = $clog2(RowBits);
   localparam int unsigned QueueDepth = Cfg.BankQueueDepth;
   localparam int unsigned QueueCntW = $clog2(QueueDepth + 1);
-  // The starvation guard of the CSR path (architecture specification, "Scheduling rule").
+  // The starvation guards of the CSR path and of set traffic (architecture specification,
+  // "Scheduling rule").
   localparam int unsigned CsrWaitLimit = 32;
+  localparam int unsigned SetWaitLimit = 8;
 
   // ---------------------------------------------------------------------------------------------
   // Input queues
@@ -126,6 +140,16 @@ module esk_file_bank_bank #(
   // ---------------------------------------------------------------------------------------------
   // Holding registers and the response buffer
   // ---------------------------------------------------------------------------------------------
+  // Claim: held from capture until issued, armed from the cycle after the capture (the claim
+  // notice leaves in that cycle, at least three cycles before the claim's row event).
+  claim_req_t    claim_hold_d;
+  claim_req_t    claim_hold_q;
+  logic          claim_busy_d;
+  logic          claim_busy_q;
+  logic          claim_armed_d;
+  logic          claim_armed_q;
+  logic          claim_capture;
+  logic          guard_owed;
   // CSR: busy from capture until the operation leaves S2, pending from capture until issued.
   bank_csr_req_t csr_hold_d;
   bank_csr_req_t csr_hold_q;
@@ -150,12 +174,15 @@ module esk_file_bank_bank #(
   logic          s3_rsp_valid;
   // Scheduler
   logic          slot_free;
+  logic          gnt_claim;
   logic          gnt_rescan;
   logic          gnt_set0;
   logic          gnt_set1;
   logic          gnt_csr;
   logic          s1_issue;
 
+  assign claim_ready_o  = ~claim_busy_q & ~guard_owed;
+  assign claim_capture  = claim_valid_i & claim_ready_o;
   assign csr_ready_o    = ~csr_busy_q;
   assign rescan_ready_o = ~rescan_busy_q;
   assign csr_capture    = csr_valid_i & ~csr_busy_q;
@@ -176,6 +203,22 @@ module esk_file_bank_bank #(
       if (csr_release) begin
         csr_busy_d = 1'b0;
       end
+    end
+  end
+
+  always_comb begin : p_claim_hold_next
+    claim_hold_d  = claim_hold_q;
+    claim_busy_d  = claim_busy_q;
+    claim_armed_d = claim_armed_q;
+    if (claim_capture) begin
+      claim_hold_d  = claim_req_i;
+      claim_busy_d  = 1'b1;
+      claim_armed_d = 1'b0;
+    end else if (gnt_claim) begin
+      claim_busy_d  = 1'b0;
+      claim_armed_d = 1'b0;
+    end else if (claim_busy_q) begin
+      claim_armed_d = 1'b1;
     end
   end
 
@@ -211,21 +254,26 @@ module esk_file_bank_bank #(
   // S1: scheduler and the granted operation
   // ---------------------------------------------------------------------------------------------
   esk_file_bank_sched #(
-      .CsrWaitLimit(CsrWaitLimit)
+      .CsrWaitLimit(CsrWaitLimit),
+      .SetWaitLimit(SetWaitLimit)
   ) i_sched (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .slot_free_i   (slot_free),
+      .claim_valid_i (claim_busy_q & claim_armed_q),
+      .claim_held_i  (claim_busy_q),
       .rescan_valid_i(rescan_busy_q),
       .set0_valid_i  (q0_valid),
       .set1_valid_i  (q1_valid),
       .csr_valid_i   (csr_pend_q),
       .csr_allowed_i (~rsp_buf_valid_q),
+      .gnt_claim_o   (gnt_claim),
       .gnt_rescan_o  (gnt_rescan),
       .gnt_set0_o    (gnt_set0),
       .gnt_set1_o    (gnt_set1),
       .gnt_csr_o     (gnt_csr),
-      .issue_o       (s1_issue)
+      .issue_o       (s1_issue),
+      .guard_owed_o  (guard_owed)
   );
 
   assign q0_pop = gnt_set0;
@@ -236,16 +284,24 @@ module esk_file_bank_bank #(
   logic     [HartW-1:0] s1_hart;
   logic     [FileW-1:0] s1_file;
   logic     [ RowW-1:0] s1_row;
+  logic     [ BitW-1:0] s1_bit;
 
   assign s1_set = gnt_set1 ? q1_head : q0_head;
 
-  // Row of the granted operation; a set's row is its identity without the bit field.
+  // Row of the granted operation; a set's or a claim's row is its identity without the bit
+  // field.
   always_comb begin : p_s1_select
     s1_we   = 1'b1;
     s1_hart = s1_set.hart;
     s1_file = s1_set.file;
     s1_row  = RowW'(32'(s1_set.id) >> BitW);
-    if (gnt_rescan) begin
+    s1_bit  = s1_set.id[BitW-1:0];
+    if (gnt_claim) begin
+      s1_hart = claim_hold_q.hart;
+      s1_file = claim_hold_q.file;
+      s1_row  = RowW'(32'(claim_hold_q.id) >> BitW);
+      s1_bit  = claim_hold_q.id[BitW-1:0];
+    end else if (gnt_rescan) begin
       s1_we   = 1'b0;
       s1_hart = rescan_hold_q.hart;
       s1_file = rescan_hold_q.file;
@@ -275,6 +331,7 @@ module esk_file_bank_bank #(
       .init_addr_i    (init_addr_i),
       .issue_i        (s1_issue),
       .issue_csr_i    (gnt_csr),
+      .issue_claim_i  (gnt_claim),
       .issue_rescan_i (gnt_rescan),
       .issue_we_i     (s1_we),
       .issue_eie_i    (gnt_csr & csr_hold_q.eie),
@@ -282,7 +339,7 @@ module esk_file_bank_bank #(
       .issue_hart_i   (s1_hart),
       .issue_file_i   (s1_file),
       .issue_row_i    (s1_row),
-      .issue_bit_i    (s1_set.id[BitW-1:0]),
+      .issue_bit_i    (s1_bit),
       .issue_tag_i    (s1_set.tag),
       .slot_free_o    (slot_free),
       .csr_in_s2_o    (csr_release),
@@ -294,11 +351,14 @@ module esk_file_bank_bank #(
       .done_valid_o   (done_valid_o),
       .done_port_o    (done_port_o),
       .done_tag_o     (done_tag_o),
+      .claim_done_o   (claim_done_o),
       .rsp_valid_o    (s3_rsp_valid),
       .rsp_hart_o     (s3_rsp_hart),
       .rsp_rdata_o    (s3_rsp_rdata),
       .busy_o         (rmw_busy)
   );
+
+  assign claim_done_hart_o = s3_rsp_hart;
 
   always_comb begin : p_s3_rsp
     s3_rsp       = '0;
@@ -306,19 +366,23 @@ module esk_file_bank_bank #(
     s3_rsp.rdata = s3_rsp_rdata;
   end
 
-  assign idle_o = (q0_count == '0) & (q1_count == '0) & ~csr_busy_q & ~rescan_busy_q &
-      ~rmw_busy & ~rsp_buf_valid_q;
+  assign idle_o = (q0_count == '0) & (q1_count == '0) & ~claim_busy_q & ~csr_busy_q &
+      ~rescan_busy_q & ~rmw_busy & ~rsp_buf_valid_q;
 
   // ---------------------------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_ctrl_regs
     if (!rst_ni) begin
+      claim_busy_q    <= 1'b0;
+      claim_armed_q   <= 1'b0;
       csr_busy_q      <= 1'b0;
       csr_pend_q      <= 1'b0;
       rescan_busy_q   <= 1'b0;
       rsp_buf_valid_q <= 1'b0;
     end else begin
+      claim_busy_q    <= claim_busy_d;
+      claim_armed_q   <= claim_armed_d;
       csr_busy_q      <= csr_busy_d;
       csr_pend_q      <= csr_pend_d;
       rescan_busy_q   <= rescan_busy_d;
@@ -328,6 +392,7 @@ module esk_file_bank_bank #(
 
   // Datapath registers: no reset; each holds unless captured (see the _d blocks).
   always_ff @(posedge clk_i) begin : p_data_regs
+    claim_hold_q  <= claim_hold_d;
     csr_hold_q    <= csr_hold_d;
     rescan_hold_q <= rescan_hold_d;
     rsp_buf_q     <= rsp_buf_d;
@@ -359,6 +424,36 @@ module esk_file_bank_bank #(
   endclocking
   default disable iff (!rst_ni);
 
+  // Checker state: cycles the held claim has waited for its grant.
+  logic [3:0] claim_age_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_claim_age
+    if (!rst_ni) begin
+      claim_age_q <= '0;
+    end else if (!claim_busy_q || gnt_claim) begin
+      claim_age_q <= '0;
+    end else if (claim_age_q != '1) begin
+      claim_age_q <= claim_age_q + 4'd1;
+    end
+  end
+
+  // Claims: captured only when free, armed one cycle after capture, issued within four cycles
+  // of the capture (the arming cycle and at most two reserved write slots), stable while held.
+  a_claim_capture_free :
+  assert property (claim_capture |-> !claim_busy_q);
+  a_claim_not_at_capture :
+  assert property (claim_capture |=> !gnt_claim);
+  a_claim_grant_held :
+  assert property (gnt_claim |-> claim_busy_q && claim_armed_q);
+  a_claim_issue_bounded :
+  assert property (32'(claim_age_q) <= 3);
+  a_claim_hold_stable :
+  assert property (claim_busy_q && !gnt_claim |=> $stable(claim_hold_q));
+  a_claim_id_nonzero :
+  assert property (claim_valid_i |-> claim_req_i.id != '0);
+  if (Cfg.NumIds + 1 < (1 << $bits(claim_req_i.id))) begin : gen_claim_id_range
+    a_claim_id_range :
+    assert property (claim_valid_i |-> 32'(claim_req_i.id) <= Cfg.NumIds);
+  end
   // Holding registers
   a_csr_capture_free :
   assert property (csr_capture |-> !csr_busy_q && !csr_pend_q);
@@ -371,9 +466,10 @@ module esk_file_bank_bank #(
   a_csr_hold_stable :
   assert property (csr_busy_q && !csr_release |=> $stable(csr_hold_q));
   // The guard makes the operation urgent after CsrWaitLimit cycles; then it waits at most for
-  // the response buffer (the top's round-robin over NumBanks banks) and one reserved slot.
+  // the response buffer (the top's round-robin over NumBanks banks), a claim already held (no
+  // new one is captured while the guard is owed) and two reserved slots.
   a_csr_wait_bounded :
-  assert property (32'(csr_age_q) <= CsrWaitLimit + Cfg.NumBanks + 2);
+  assert property (32'(csr_age_q) <= CsrWaitLimit + Cfg.NumBanks + 6);
   a_rescan_grant_pending :
   assert property (gnt_rescan |-> rescan_busy_q);
   a_rescan_hold_stable :
@@ -396,10 +492,12 @@ module esk_file_bank_bank #(
       {
         set0_ready_o,
         set1_ready_o,
+        claim_ready_o,
         csr_ready_o,
         rescan_ready_o,
         row_evt_valid_o,
         done_valid_o,
+        claim_done_o,
         csr_rsp_valid_o,
         idle_o
       }

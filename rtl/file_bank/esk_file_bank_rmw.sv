@@ -4,9 +4,10 @@
 //
 // Function: S1 (issue_i) reads the eip and eie rows of the operation. S2 takes the read data, or
 // the rows held in S3 when S3 holds the same address (forwarding), applies the operation (a set
-// of one eip bit, a CSR Read, Write, Set or Clear under mask on eip or eie, or a rescan read
-// that changes nothing) and finds the lowest pending-and-enabled bit. S3 writes the changed
-// array back and drives the row event, the set's done and the CSR response. An operation that
+// of one eip bit, a claim that clears one eip bit, a CSR Read, Write, Set or Clear under mask on
+// eip or eie, or a rescan read that changes nothing) and finds the lowest pending-and-enabled
+// bit. S3 writes the changed array back and drives the row event, the set's done, the claim's
+// done and the CSR response. An operation that
 // writes and was read in cycle t owns the port in cycle t + 2; slot_free_o is low then (and
 // during the sweep), and the issuer must not issue. Reads leave their S3 cycle free.
 // Latency: issue in cycle t, S2 in t + 1, S3 outputs in t + 2. No stall: every stage moves each
@@ -37,6 +38,7 @@ module esk_file_bank_rmw #(
     // S1: the operation issued this cycle
     input logic issue_i,
     input logic issue_csr_i,  // CSR row operation
+    input logic issue_claim_i,  // claim: clear eip bit issue_bit_i
     input logic issue_rescan_i,  // rescan read (else a set)
     input logic issue_we_i,  // writes back (set, CSR but Read)
     input logic issue_eie_i,  // CSR operation on eie
@@ -44,7 +46,7 @@ module esk_file_bank_rmw #(
     input logic [HartW-1:0] issue_hart_i,
     input logic [FileW-1:0] issue_file_i,
     input logic [RowW-1:0] issue_row_i,
-    input logic [BitW-1:0] issue_bit_i,  // set: bit in the row
+    input logic [BitW-1:0] issue_bit_i,  // set or claim: bit in the row
     input logic [TagW-1:0] issue_tag_i,  // set: tag
     output logic slot_free_o,
     // S2: operand of a CSR operation
@@ -59,6 +61,8 @@ module esk_file_bank_rmw #(
     output logic done_valid_o,
     output logic done_port_o,
     output logic [TagW-1:0] done_tag_o,
+    // S3: claim completion (the hart is rsp_hart_o)
+    output logic claim_done_o,
     // S3: CSR response
     output logic rsp_valid_o,
     output logic [HartW-1:0] rsp_hart_o,
@@ -74,7 +78,8 @@ module esk_file_bank_rmw #(
   typedef enum logic [1:0] {
     OpSet    = 2'd0,
     OpCsr    = 2'd1,
-    OpRescan = 2'd2
+    OpRescan = 2'd2,
+    OpClaim  = 2'd3
   } op_kind_e;
 
   // Bank address of a row: the row key without its bank bits.
@@ -94,8 +99,17 @@ module esk_file_bank_rmw #(
   logic                 s3_valid_q;
   logic                 s3_we_q;
 
-  assign s1_addr     = addr_of(issue_hart_i, issue_file_i, issue_row_i);
-  assign s1_kind     = issue_csr_i ? OpCsr : (issue_rescan_i ? OpRescan : OpSet);
+  assign s1_addr = addr_of(issue_hart_i, issue_file_i, issue_row_i);
+  always_comb begin : p_s1_kind
+    s1_kind = OpSet;
+    if (issue_csr_i) begin
+      s1_kind = OpCsr;
+    end else if (issue_claim_i) begin
+      s1_kind = OpClaim;
+    end else if (issue_rescan_i) begin
+      s1_kind = OpRescan;
+    end
+  end
   // The port is free unless the sweep runs or the operation in S3 writes (its reserved slot).
   assign slot_free_o = ~init_i & ~(s3_valid_q & s3_we_q);
 
@@ -204,6 +218,9 @@ module esk_file_bank_rmw #(
     unique case (s2_kind_q)
       OpSet: begin
         s2_set = RowBits'(1) << s2_bit_q;
+      end
+      OpClaim: begin
+        s2_clr = RowBits'(1) << s2_bit_q;
       end
       OpCsr: begin
         unique case (csr_func_i)
@@ -389,7 +406,9 @@ module esk_file_bank_rmw #(
     row_evt_o.file     = s3_file_q;
     row_evt_o.row      = s3_row_q;
     row_evt_o.rescan   = s3_kind_q == OpRescan;
-    row_evt_o.csr      = s3_kind_q == OpCsr;
+    // A claim is an operation of the hart's CSR path: its event carries csr, which ends the
+    // top-identity engine's claim wait.
+    row_evt_o.csr      = (s3_kind_q == OpCsr) || (s3_kind_q == OpClaim);
     row_evt_o.nonempty = s3_nonempty_q;
     row_evt_o.first    = s3_first_q;
   end
@@ -398,6 +417,7 @@ module esk_file_bank_rmw #(
   assign done_valid_o    = s3_valid_q & (s3_kind_q == OpSet);
   assign done_port_o     = s3_port_q;
   assign done_tag_o      = s3_tag_q;
+  assign claim_done_o    = s3_valid_q & (s3_kind_q == OpClaim);
   assign rsp_valid_o     = s3_valid_q & (s3_kind_q == OpCsr);
   assign rsp_hart_o      = s3_hart_q;
   assign rsp_rdata_o     = s3_rdata_q;
@@ -479,7 +499,14 @@ module esk_file_bank_rmw #(
   a_read_frees_slot :
   assert property (issue_i && !issue_we_i |-> ##2 !s3_we_q);
   a_issue_kind_onehot0 :
-  assert property (issue_i |-> !(issue_csr_i && issue_rescan_i));
+  assert property (issue_i |-> $onehot0({issue_csr_i, issue_claim_i, issue_rescan_i}));
+  a_claim_writes :
+  assert property (issue_i && issue_claim_i |-> issue_we_i && !issue_eie_i);
+  // Atomic claim: the bit a claim clears is pending and enabled in the row it reads (after
+  // forwarding). Only the claiming hart's CSR path clears an eip bit or an eie bit, and it has
+  // nothing else in flight, so the identity read from the top identity is still there.
+  a_claim_bit_pending :
+  assert property (s2_valid_q && s2_kind_q == OpClaim |-> eip_old[s2_bit_q] && eie_old[s2_bit_q]);
   a_issue_write_kind :
   assert property (issue_i && issue_rescan_i |-> !issue_we_i);
   a_nothing_in_sweep :
@@ -491,7 +518,7 @@ module esk_file_bank_rmw #(
   // Known outputs after reset, known payloads with their valid.
   a_known_after_reset :
   assert property (!$isunknown(
-      {slot_free_o, csr_in_s2_o, row_evt_valid_o, done_valid_o, rsp_valid_o, busy_o}
+      {slot_free_o, csr_in_s2_o, row_evt_valid_o, done_valid_o, claim_done_o, rsp_valid_o, busy_o}
   ));
   a_known_ram_ctrl :
   assert property (!$isunknown({eip_req, eie_req}));

@@ -28,6 +28,12 @@
     logic [esk_pkg::hart_w(CFG)-1:0] hart; \
     logic [63:0]                     rdata; \
   } esk_bank_csr_rsp_t; \
+  /* A claim: the read-and-clear of identity id of one file, one bank operation. */ \
+  typedef struct packed { \
+    logic [esk_pkg::hart_w(CFG)-1:0] hart; \
+    logic [esk_pkg::file_w(CFG)-1:0] file; \
+    logic [esk_pkg::id_w(CFG)-1:0]   id; \
+  } esk_claim_req_t; \
   /* A row's pending-and-enabled state after an update or a rescan read. */ \
   typedef struct packed { \
     logic [esk_pkg::hart_w(CFG)-1:0] hart; \

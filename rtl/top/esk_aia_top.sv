@@ -122,9 +122,13 @@ module esk_aia_top #(
   logic [SetTags-1:0] direct_set_done;
 
   // CSR channel to file bank and top-identity engine
-  esk_bank_csr_req_t bank_csr_req;
-  logic bank_csr_valid;
-  logic bank_csr_ready;
+  esk_bank_csr_req_t bank_csr_req[NumBanks];
+  logic [NumBanks-1:0] bank_csr_valid;
+  logic [NumBanks-1:0] bank_csr_ready;
+  esk_claim_req_t bank_claim_req;
+  logic bank_claim_valid;
+  logic [NumBanks-1:0] bank_claim_ready;
+  logic [NumHarts-1:0] bank_claim_done;
   esk_bank_csr_rsp_t bank_csr_rsp;
   logic bank_csr_rsp_valid;
   esk_ireg_req_t ireg_req;
@@ -135,6 +139,15 @@ module esk_aia_top #(
   logic [esk_pkg::hart_w(Cfg)-1:0] claim_hart;
   logic [esk_pkg::file_w(Cfg)-1:0] claim_file;
   logic [Cfg.NumClusters-1:0] cluster_idle;
+  // Power hooks of the file bank and the CSR channel. The clocks they request are the free-running
+  // fabric clock until the power controller feeds its gated clocks; the quiesce requests are
+  // low until then.
+  logic bank_clk_req;
+  logic [Cfg.NumClusters-1:0] clk_cluster;
+  logic [Cfg.NumClusters-1:0] cluster_clk_req;
+  logic [Cfg.NumClusters-1:0] cluster_quiesce_req;
+  logic [Cfg.NumClusters-1:0] cluster_quiesce_ack;
+  logic [NumHarts-1:0] fab_sgeip;
 
   // File bank and top-identity engine
   esk_row_evt_t row_evt[NumBanks];
@@ -234,6 +247,7 @@ module esk_aia_top #(
       .set_req_t     (esk_set_req_t),
       .bank_csr_req_t(esk_bank_csr_req_t),
       .bank_csr_rsp_t(esk_bank_csr_rsp_t),
+      .claim_req_t   (esk_claim_req_t),
       .row_evt_t     (esk_row_evt_t),
       .rescan_req_t  (esk_rescan_req_t)
   ) i_file_bank (
@@ -247,6 +261,10 @@ module esk_aia_top #(
       .set1_valid_i   (direct_set_valid),
       .set1_credit_o  (direct_set_credit),
       .set1_done_o    (direct_set_done),
+      .claim_req_i    (bank_claim_req),
+      .claim_valid_i  (bank_claim_valid),
+      .claim_ready_o  (bank_claim_ready),
+      .claim_done_o   (bank_claim_done),
       .csr_req_i      (bank_csr_req),
       .csr_valid_i    (bank_csr_valid),
       .csr_ready_o    (bank_csr_ready),
@@ -258,7 +276,8 @@ module esk_aia_top #(
       .row_evt_o      (row_evt),
       .row_evt_valid_o(row_evt_valid),
       .init_done_o    (bank_init_done),
-      .idle_o         (bank_idle)
+      .idle_o         (bank_idle),
+      .clk_req_o      (bank_clk_req)
   );
 
   for (genvar b = 0; b < NumBanks; b++) begin : gen_row_evt
@@ -313,43 +332,58 @@ module esk_aia_top #(
       .csr_rsp_t     (csr_rsp_t),
       .bank_csr_req_t(esk_bank_csr_req_t),
       .bank_csr_rsp_t(esk_bank_csr_rsp_t),
+      .claim_req_t   (esk_claim_req_t),
       .ireg_req_t    (esk_ireg_req_t),
       .ireg_rsp_t    (esk_ireg_rsp_t)
   ) i_csr_channel (
-      .clk_i           (clk_fabric_i),
-      .rst_ni          (rst_fabric_n),
-      .rst_fabric_ni   (rst_fabric_ni),
-      .clk_hart_i      (clk_hart_i),
-      .rst_hart_ni     (rst_hart_ni),
-      .hart_req_i      (hart_csr_req_i),
-      .hart_req_valid_i(hart_csr_req_valid_i),
-      .hart_req_ready_o(hart_csr_req_ready_o),
-      .hart_rsp_o      (hart_csr_rsp_o),
-      .hart_rsp_valid_o(hart_csr_rsp_valid_o),
-      .hart_rsp_ready_i(hart_csr_rsp_ready_i),
-      .hart_meip_o     (hart_meip_o),
-      .hart_seip_o     (hart_seip_o),
-      .hart_geip_o     (hart_geip_o),
-      .hart_sgeip_o    (hart_sgeip_o),
-      .bank_req_o      (bank_csr_req),
-      .bank_valid_o    (bank_csr_valid),
-      .bank_ready_i    (bank_csr_ready),
-      .bank_rsp_i      (bank_csr_rsp),
-      .bank_rsp_valid_i(bank_csr_rsp_valid),
-      .ireg_req_o      (ireg_req),
-      .ireg_valid_o    (ireg_valid),
-      .ireg_rsp_i      (ireg_rsp),
-      .ireg_rsp_valid_i(ireg_rsp_valid),
-      .claim_valid_o   (claim_valid),
-      .claim_hart_o    (claim_hart),
-      .claim_file_o    (claim_file),
-      .top_id_i        (top_id_per_hart),
-      .top_busy_i      (top_busy_per_hart),
-      .meip_i          (fab_meip),
-      .seip_i          (fab_seip),
-      .geip_i          (fab_geip_per_hart),
-      .cluster_idle_o  (cluster_idle)
+      .clk_i                (clk_fabric_i),
+      .rst_ni               (rst_fabric_n),
+      .clk_cluster_i        (clk_cluster),
+      .cluster_clk_req_o    (cluster_clk_req),
+      .rst_fabric_ni        (rst_fabric_ni),
+      .clk_hart_i           (clk_hart_i),
+      .rst_hart_ni          (rst_hart_ni),
+      .hart_req_i           (hart_csr_req_i),
+      .hart_req_valid_i     (hart_csr_req_valid_i),
+      .hart_req_ready_o     (hart_csr_req_ready_o),
+      .hart_rsp_o           (hart_csr_rsp_o),
+      .hart_rsp_valid_o     (hart_csr_rsp_valid_o),
+      .hart_rsp_ready_i     (hart_csr_rsp_ready_i),
+      .hart_meip_o          (hart_meip_o),
+      .hart_seip_o          (hart_seip_o),
+      .hart_geip_o          (hart_geip_o),
+      .hart_sgeip_o         (hart_sgeip_o),
+      .bank_req_o           (bank_csr_req),
+      .bank_valid_o         (bank_csr_valid),
+      .bank_ready_i         (bank_csr_ready),
+      .bank_rsp_i           (bank_csr_rsp),
+      .bank_rsp_valid_i     (bank_csr_rsp_valid),
+      .claim_req_o          (bank_claim_req),
+      .claim_req_valid_o    (bank_claim_valid),
+      .claim_ready_i        (bank_claim_ready),
+      .claim_done_i         (bank_claim_done),
+      .ireg_req_o           (ireg_req),
+      .ireg_valid_o         (ireg_valid),
+      .ireg_rsp_i           (ireg_rsp),
+      .ireg_rsp_valid_i     (ireg_rsp_valid),
+      .claim_valid_o        (claim_valid),
+      .claim_hart_o         (claim_hart),
+      .claim_file_o         (claim_file),
+      .top_id_i             (top_id_per_hart),
+      .top_busy_i           (top_busy_per_hart),
+      .meip_i               (fab_meip),
+      .seip_i               (fab_seip),
+      .geip_i               (fab_geip_per_hart),
+      .fab_sgeip_o          (fab_sgeip),
+      .cluster_idle_o       (cluster_idle),
+      .cluster_quiesce_req_i(cluster_quiesce_req),
+      .cluster_quiesce_ack_o(cluster_quiesce_ack)
   );
+
+  // Until the power controller gates them, each cluster's engines run on the fabric clock and
+  // no cluster is quiesced.
+  assign clk_cluster         = {Cfg.NumClusters{clk_fabric_i}};
+  assign cluster_quiesce_req = '0;
 
   // ---------------------------------------------------------------------------------------------
   // Wired-source gateway
@@ -527,7 +561,8 @@ module esk_aia_top #(
   assign unused_status = ^{ingress_idle, bank_init_done, bank_idle, top_idle, cluster_idle,
                            aon_activity, aplic_init_done, aplic_idle, notifier_idle,
                            router_idle, msi_master_idle, gateway_resume_done,
-                           wake_ack_i, test_en_i};
+                           wake_ack_i, test_en_i, bank_clk_req, cluster_clk_req,
+                           cluster_quiesce_ack, fab_sgeip};
 
   // A write error on the MSI manager port drops that message (AXI MSI master unit page); no
   // status register records it yet.

@@ -111,48 +111,164 @@ module tb_esk_csr_channel;
       .rst_no(rst_fab_sync_n)
   );
 
+  // ---------------------------------------------------------------------------------------------
+  // Hookup of the design's ports to the testbench's single CSR row port model
+  // ---------------------------------------------------------------------------------------------
+  // The design has one CSR row port per bank and a claim port (a claim is one bank operation; its
+  // answer leaves when the bank captures it) with a claim done per hart. The testbench models one
+  // row port on which a claim appears as the Clear of its bit with the claim notice in its first
+  // cycle, answered by a response. This hookup presents, in turn, each captured claim (as that
+  // Clear, with the notice) and each bank port's request on that one port, holding the presented
+  // request until it is taken; the response to a presented claim becomes the claim's done and is
+  // not passed to the design. The claim port is always ready. The design's own claim notice
+  // (claim_valid_o, the cycle after the capture) is checked here against the capture.
+  localparam int NumBanks = int'(Cfg.NumBanks);
+  localparam int RowW = int'(esk_pkg::row_w(Cfg));
+  esk_bank_csr_req_t dut_bank_req[NumBanks];
+  logic [NumBanks-1:0] dut_bank_valid;
+  logic [NumBanks-1:0] dut_bank_ready;
+  logic dut_bank_rsp_valid;
+  esk_claim_req_t dut_claim_req;
+  logic dut_claim_valid;
+  logic [NumHarts-1:0] dut_claim_done;
+  logic dut_notice_valid;
+  logic [HartW-1:0] dut_notice_hart;
+  logic [FileW-1:0] dut_notice_file;
+  logic [NumClusters-1:0] dut_cluster_clk_req;
+  logic [NumClusters-1:0] dut_quiesce_ack;
+  logic [NumHarts-1:0] dut_fab_sgeip;
+  esk_claim_req_t hk_claim_q[$];  // captured claims not yet presented
+  int hk_sel;  // presented: -1 none, NumBanks a claim, else that bank's port
+  bit hk_first;  // first cycle of the presented request
+  esk_claim_req_t hk_claim;  // the claim presented
+  logic [NumHarts-1:0] hk_claim_mark;  // the hart's outstanding operation is a claim
+  bit hk_notice_due;
+  esk_claim_req_t hk_notice_exp;
+
+  always_comb begin : p_hk_present
+    bank_valid     = 1'b0;
+    bank_req       = '0;
+    claim_valid    = 1'b0;
+    claim_hart     = '0;
+    claim_file     = '0;
+    dut_bank_ready = '0;
+    if (hk_sel == NumBanks) begin
+      bank_valid    = 1'b1;
+      bank_req.hart = hk_claim.hart;
+      bank_req.file = hk_claim.file;
+      bank_req.row  = RowW'(32'(hk_claim.id) / 64);
+      bank_req.eie  = 1'b0;
+      bank_req.func = esk_pkg::BankFuncClear;
+      bank_req.data = 64'd1 << (32'(hk_claim.id) % 64);
+      bank_req.mask = 64'd1 << (32'(hk_claim.id) % 64);
+      claim_valid   = hk_first;
+      claim_hart    = hk_claim.hart;
+      claim_file    = hk_claim.file;
+    end else if (hk_sel >= 0) begin
+      bank_valid             = dut_bank_valid[hk_sel];
+      bank_req               = dut_bank_req[hk_sel];
+      dut_bank_ready[hk_sel] = bank_ready;
+    end
+    dut_bank_rsp_valid = bank_rsp_valid && !hk_claim_mark[bank_rsp.hart];
+    dut_claim_done     = '0;
+    if (bank_rsp_valid && hk_claim_mark[bank_rsp.hart]) dut_claim_done[bank_rsp.hart] = 1'b1;
+  end
+
+  always @(posedge clk_fab or negedge rst_fab_sync_n) begin : p_hk_seq
+    if (!rst_fab_sync_n) begin
+      hk_claim_q.delete();
+      hk_sel        <= -1;
+      hk_first      <= 1'b0;
+      hk_claim_mark <= '0;
+      hk_notice_due <= 1'b0;
+    end else begin
+      int nxt;
+      bit taken;
+      if (dut_notice_valid !== hk_notice_due)
+        fail("design's claim notice not in the cycle after the claim's capture");
+      if (hk_notice_due && (dut_notice_hart != hk_notice_exp.hart ||
+                            dut_notice_file != hk_notice_exp.file))
+        fail("design's claim notice names another file than the captured claim");
+      hk_notice_due <= dut_claim_valid;
+      if (dut_claim_valid) begin
+        hk_notice_exp <= dut_claim_req;
+        hk_claim_q.push_back(dut_claim_req);
+      end
+      for (int hh = 0; hh < NumHarts; hh++) if (dut_claim_done[hh]) hk_claim_mark[hh] <= 1'b0;
+      taken = bank_valid && bank_ready;
+      if (taken && hk_sel == NumBanks) hk_claim_mark[hk_claim.hart] <= 1'b1;
+      nxt = hk_sel;
+      if (hk_sel < 0 || taken || (hk_sel < NumBanks && !dut_bank_valid[hk_sel])) nxt = -1;
+      hk_first <= 1'b0;
+      if (nxt < 0) begin
+        if (hk_claim_q.size() > 0) begin
+          hk_claim <= hk_claim_q.pop_front();
+          nxt = NumBanks;
+          hk_first <= 1'b1;
+        end else begin
+          for (int b = NumBanks - 1; b >= 0; b--) begin
+            // A bank whose request is taken in this cycle shows its next one a cycle later.
+            if (dut_bank_valid[b] && !(taken && hk_sel == b)) nxt = b;
+          end
+          if (nxt >= 0) hk_first <= 1'b1;
+        end
+      end
+      hk_sel <= nxt;
+    end
+  end
+
   esk_csr_channel #(
       .Cfg           (Cfg),
       .csr_req_t     (csr_req_t),
       .csr_rsp_t     (csr_rsp_t),
       .bank_csr_req_t(esk_bank_csr_req_t),
       .bank_csr_rsp_t(esk_bank_csr_rsp_t),
+      .claim_req_t   (esk_claim_req_t),
       .ireg_req_t    (esk_ireg_req_t),
       .ireg_rsp_t    (esk_ireg_rsp_t)
   ) i_dut (
-      .clk_i           (clk_fab),
-      .rst_ni          (rst_fab_sync_n),
-      .rst_fabric_ni   (rst_fab_n),
-      .clk_hart_i      (clk_hart),
-      .rst_hart_ni     (rst_hart_n),
-      .hart_req_i      (hart_req),
-      .hart_req_valid_i(hart_req_valid),
-      .hart_req_ready_o(hart_req_ready),
-      .hart_rsp_o      (hart_rsp),
-      .hart_rsp_valid_o(hart_rsp_valid),
-      .hart_rsp_ready_i(hart_rsp_ready),
-      .hart_meip_o     (hart_meip),
-      .hart_seip_o     (hart_seip),
-      .hart_geip_o     (hart_geip),
-      .hart_sgeip_o    (hart_sgeip),
-      .bank_req_o      (bank_req),
-      .bank_valid_o    (bank_valid),
-      .bank_ready_i    (bank_ready),
-      .bank_rsp_i      (bank_rsp),
-      .bank_rsp_valid_i(bank_rsp_valid),
-      .ireg_req_o      (ireg_req),
-      .ireg_valid_o    (ireg_valid),
-      .ireg_rsp_i      (ireg_rsp),
-      .ireg_rsp_valid_i(ireg_rsp_valid),
-      .claim_valid_o   (claim_valid),
-      .claim_hart_o    (claim_hart),
-      .claim_file_o    (claim_file),
-      .top_id_i        (top_id),
-      .top_busy_i      (top_busy),
-      .meip_i          (meip),
-      .seip_i          (seip),
-      .geip_i          (geip),
-      .cluster_idle_o  (cluster_idle)
+      .clk_i                (clk_fab),
+      .rst_ni               (rst_fab_sync_n),
+      .clk_cluster_i        ({NumClusters{clk_fab}}),
+      .cluster_clk_req_o    (dut_cluster_clk_req),
+      .rst_fabric_ni        (rst_fab_n),
+      .clk_hart_i           (clk_hart),
+      .rst_hart_ni          (rst_hart_n),
+      .hart_req_i           (hart_req),
+      .hart_req_valid_i     (hart_req_valid),
+      .hart_req_ready_o     (hart_req_ready),
+      .hart_rsp_o           (hart_rsp),
+      .hart_rsp_valid_o     (hart_rsp_valid),
+      .hart_rsp_ready_i     (hart_rsp_ready),
+      .hart_meip_o          (hart_meip),
+      .hart_seip_o          (hart_seip),
+      .hart_geip_o          (hart_geip),
+      .hart_sgeip_o         (hart_sgeip),
+      .bank_req_o           (dut_bank_req),
+      .bank_valid_o         (dut_bank_valid),
+      .bank_ready_i         (dut_bank_ready),
+      .bank_rsp_i           (bank_rsp),
+      .bank_rsp_valid_i     (dut_bank_rsp_valid),
+      .claim_req_o          (dut_claim_req),
+      .claim_req_valid_o    (dut_claim_valid),
+      .claim_ready_i        ({NumBanks{1'b1}}),
+      .claim_done_i         (dut_claim_done),
+      .ireg_req_o           (ireg_req),
+      .ireg_valid_o         (ireg_valid),
+      .ireg_rsp_i           (ireg_rsp),
+      .ireg_rsp_valid_i     (ireg_rsp_valid),
+      .claim_valid_o        (dut_notice_valid),
+      .claim_hart_o         (dut_notice_hart),
+      .claim_file_o         (dut_notice_file),
+      .top_id_i             (top_id),
+      .top_busy_i           (top_busy),
+      .meip_i               (meip),
+      .seip_i               (seip),
+      .geip_i               (geip),
+      .fab_sgeip_o          (dut_fab_sgeip),
+      .cluster_idle_o       (cluster_idle),
+      .cluster_quiesce_req_i('0),
+      .cluster_quiesce_ack_o(dut_quiesce_ack)
   );
 
   // ---------------------------------------------------------------------------------------------

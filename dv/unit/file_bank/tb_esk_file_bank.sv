@@ -88,37 +88,63 @@ module tb_esk_file_bank;
     logic [31:0]             cyc;   // directed: earliest offer cycle; queued: handshake cycle
   } op_t;
 
-  logic                            clk;
-  logic                            rst_n;
-  int unsigned                     cycle;
+  logic                             clk;
+  logic                             rst_n;
+  int unsigned                      cycle;
 
   // Ports of the design
-  esk_set_req_t                    set0_req;
-  logic                            set0_valid;
-  logic                            set0_ready;
-  logic              [NumTags-1:0] set0_done;
-  esk_set_req_t                    set1_req;
-  logic                            set1_valid;
-  logic                            set1_credit;
-  logic              [NumTags-1:0] set1_done;
-  esk_bank_csr_req_t               csr_req;
-  logic                            csr_valid;
-  logic                            csr_ready;
-  esk_bank_csr_rsp_t               csr_rsp;
-  logic                            csr_rsp_valid;
-  esk_rescan_req_t                 rs_req;
-  logic                            rs_valid;
-  logic                            rs_ready;
-  esk_row_evt_t                    row_evt       [NumBanks];
-  logic                            row_evt_valid [NumBanks];
-  logic                            init_done;
-  logic                            idle;
+  esk_set_req_t                     set0_req;
+  logic                             set0_valid;
+  logic                             set0_ready;
+  logic              [ NumTags-1:0] set0_done;
+  esk_set_req_t                     set1_req;
+  logic                             set1_valid;
+  logic                             set1_credit;
+  logic              [ NumTags-1:0] set1_done;
+  esk_bank_csr_req_t                csr_req;
+  logic                             csr_valid;
+  logic                             csr_ready;
+  esk_bank_csr_rsp_t                csr_rsp;
+  logic                             csr_rsp_valid;
+  esk_rescan_req_t                  rs_req;
+  logic                             rs_valid;
+  logic                             rs_ready;
+  esk_row_evt_t                     row_evt          [NumBanks];
+  logic                             row_evt_valid    [NumBanks];
+  logic                             init_done;
+  logic                             idle;
+  // The design's per-bank CSR ports and its claim port. The testbench drives one CSR stream;
+  // the hookup routes it to the port of the request's bank. The claim port is not driven here
+  // (claims are CSR Clears of one eip bit in this testbench).
+  esk_bank_csr_req_t                csr_req_bank     [NumBanks];
+  logic              [NumBanks-1:0] csr_valid_bank;
+  logic              [NumBanks-1:0] csr_ready_bank;
+  esk_claim_req_t                   claim_req;
+  logic              [NumBanks-1:0] claim_ready;
+  logic              [NumHarts-1:0] claim_done;
+  logic                             clk_req;
+  int unsigned                      csr_req_bank_idx;
+
+  assign claim_req = '0;
+  always_comb begin : p_csr_route
+    csr_req_bank_idx = esk_pkg::row_bank(
+      Cfg,
+      esk_pkg::row_key(
+        Cfg, 32'(csr_req.hart), 32'(csr_req.file), (RowsPerFile > 1) ? 32'(csr_req.row) : 0)
+    );
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      csr_req_bank[b]   = csr_req;
+      csr_valid_bank[b] = csr_valid && (csr_req_bank_idx == b);
+    end
+    csr_ready = csr_ready_bank[csr_req_bank_idx];
+  end
 
   esk_file_bank #(
       .Cfg           (Cfg),
       .set_req_t     (esk_set_req_t),
       .bank_csr_req_t(esk_bank_csr_req_t),
       .bank_csr_rsp_t(esk_bank_csr_rsp_t),
+      .claim_req_t   (esk_claim_req_t),
       .row_evt_t     (esk_row_evt_t),
       .rescan_req_t  (esk_rescan_req_t)
   ) i_dut (
@@ -132,9 +158,13 @@ module tb_esk_file_bank;
       .set1_valid_i   (set1_valid),
       .set1_credit_o  (set1_credit),
       .set1_done_o    (set1_done),
-      .csr_req_i      (csr_req),
-      .csr_valid_i    (csr_valid),
-      .csr_ready_o    (csr_ready),
+      .claim_req_i    (claim_req),
+      .claim_valid_i  (1'b0),
+      .claim_ready_o  (claim_ready),
+      .claim_done_o   (claim_done),
+      .csr_req_i      (csr_req_bank),
+      .csr_valid_i    (csr_valid_bank),
+      .csr_ready_o    (csr_ready_bank),
       .csr_rsp_o      (csr_rsp),
       .csr_rsp_valid_o(csr_rsp_valid),
       .rescan_req_i   (rs_req),
@@ -143,7 +173,8 @@ module tb_esk_file_bank;
       .row_evt_o      (row_evt),
       .row_evt_valid_o(row_evt_valid),
       .init_done_o    (init_done),
-      .idle_o         (idle)
+      .idle_o         (idle),
+      .clk_req_o      (clk_req)
   );
 
   task automatic fail(input string msg);
