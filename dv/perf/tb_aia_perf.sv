@@ -14,6 +14,9 @@
 // claim_response: request handshake edge of a topei write to the edge of response valid, H.
 // next_top: claim notice cycle to the first cycle of top_busy low with top_id the next identity
 //   (same row, or another row through a rescan), F. Every claimed identity is checked.
+// aperture_util_claim, claim_response_loaded, next_top_loaded: the aperture_util_csr stream and
+//   CSR traffic on every hart but one, which claims a file preloaded with ascending identities
+//   (kept out of the stream) back to back during the stream; the claim figures as above.
 // Latencies: worst case over +reps=<n> (8) repetitions at random hart/fabric phase, each printed.
 // Bounds are enforced (FAIL) at tensor-array only; elsewhere printed, not enforced.
 // Watchdog: +watchdog_cycles=<n> fabric cycles (400,000). Result: PASS, or FAIL lines and $fatal.
@@ -534,6 +537,13 @@ module tb_aia_perf;
   int unsigned n_wired;
   int unsigned n_claim;
   int unsigned n_next_top;
+  bit          loaded_phase;  // claims count into the loaded figures
+  int unsigned worst_claim_loaded;
+  int unsigned worst_next_top_loaded;
+  int unsigned n_claim_loaded;
+  int unsigned n_next_top_loaded;
+  real         util_claim;
+  bit          util_claim_done;
   real         util;
   real         util_csr;
   bit          util_done;
@@ -591,8 +601,13 @@ module tb_aia_perf;
     end
     eip_m[h][f][id] = 1'b0;
     resp_h          = int'((ports[h].t_rsp - ports[h].t_req) / longint'(hart_ps));
-    worst_claim     = max_u(worst_claim, resp_h);
-    n_claim++;
+    if (loaded_phase) begin
+      worst_claim_loaded = max_u(worst_claim_loaded, resp_h);
+      n_claim_loaded++;
+    end else begin
+      worst_claim = max_u(worst_claim, resp_h);
+      n_claim++;
+    end
     $display("perf: %s: claim_response %0d hart cycles (hart %0d file %s identity %0d)", label,
              resp_h, h, file_name(f), id);
     if (!notice_seen) begin
@@ -604,9 +619,14 @@ module tb_aia_perf;
       end else begin
         int unsigned nt;
         string       where;
-        nt             = int'((t_next - t_notice) / FabricPsL);
-        worst_next_top = max_u(worst_next_top, nt);
-        n_next_top++;
+        nt = int'((t_next - t_notice) / FabricPsL);
+        if (loaded_phase) begin
+          worst_next_top_loaded = max_u(worst_next_top_loaded, nt);
+          n_next_top_loaded++;
+        end else begin
+          worst_next_top = max_u(worst_next_top, nt);
+          n_next_top++;
+        end
         where = (next_id / 64 == id / 64) ? "same row" : "other row";
         $display("perf: %s: next_top %0d fabric cycles (identity %0d after %0d, %s)", label, nt,
                  next_id, id, where);
@@ -829,11 +849,26 @@ module tb_aia_perf;
     wait fork;
   endtask
 
-  task automatic run_util(bit with_csr, string name, output real result, output bit done);
+  // The claiming hart of the loaded run: claims its M file, preloaded with ascending identities,
+  // back to back with a short random gap, checking each answer and the next top.
+  localparam int unsigned LoadedClaims = 24;
+  int unsigned claim_ids[LoadedClaims];
+
+  task automatic claim_load(int unsigned h);
+    fabric_cycles(200);  // the stream running
+    for (int unsigned j = 0; j < LoadedClaims && !csr_traffic_stop; j++) begin
+      claim(h, 0, claim_ids[j], (j + 1 < LoadedClaims) ? claim_ids[j+1] : 0, "loaded");
+      repeat ($urandom_range(0, 8)) @(posedge clk_hart[h/HartsPerCluster]);
+    end
+  endtask
+
+  task automatic run_util(bit with_csr, bit with_claims, string name, output real result,
+                          output bit done);
     int unsigned        num;
-    esk_pkg::axi_addr_t addr [];
-    esk_pkg::axi_data_t data [];
-    esk_pkg::axi_id_t   id   [];
+    int unsigned        claimer;
+    esk_pkg::axi_addr_t addr    [];
+    esk_pkg::axi_data_t data    [];
+    esk_pkg::axi_id_t   id      [];
     longint unsigned    span;
     int unsigned        lo;
     int unsigned        hi;
@@ -841,15 +876,67 @@ module tb_aia_perf;
     result = 0.0;
     if (!$value$plusargs("writes=%d", num)) num = 10000;
     if (num < 256) num = 256;
-    addr = new[num];
-    data = new[num];
-    id   = new[num];
+    addr    = new[num];
+    data    = new[num];
+    id      = new[num];
+    claimer = with_claims ? $urandom_range(NumHarts - 1) : NumHarts;
+    if (with_claims) begin
+      // Ascending identities in the claimer's M file, which the stream does not write.
+      logic        [NumIds:0] pick;
+      int unsigned            n_pick;
+      pick   = '0;
+      n_pick = 0;
+      while (n_pick < LoadedClaims) begin
+        // An identity 1..NumIds; the upper bits of the 32-bit draw are always zero.
+        /* verilator lint_off UNUSEDSIGNAL */
+        int unsigned r;
+        /* verilator lint_on UNUSEDSIGNAL */
+        r = 1 + $urandom_range(NumIds - 1);
+        if (!pick[r]) begin
+          pick[r] = 1'b1;
+          n_pick++;
+        end
+      end
+      n_pick = 0;
+      for (int unsigned i = 1; i <= NumIds; i++) begin
+        if (pick[i]) begin
+          claim_ids[n_pick] = i;
+          n_pick++;
+        end
+      end
+      // The earlier streams and CSR traffic left pending and enabled bits in the file: clear it.
+      for (int unsigned k = 0; k < RegsPerArray; k++) begin
+        reg_access(1'b0, 1'b1, claimer, 0, k, 64'h0);
+        reg_access(1'b1, 1'b1, claimer, 0, k, 64'h0);
+      end
+      eidelivery_on(claimer, 0);
+      for (int unsigned j = 0; j < LoadedClaims; j++) begin
+        // The handshake time of these writes is not needed.
+        /* verilator lint_off UNUSEDSIGNAL */
+        longint unsigned t_dummy;
+        /* verilator lint_on UNUSEDSIGNAL */
+        eie_set(claimer, 0, claim_ids[j]);
+        msi_write(claimer, 0, claim_ids[j], t_dummy);
+      end
+      fabric_cycles(40);
+      if (probe_top_id(claimer, 0) != claim_ids[0]) begin
+        fail($sformatf(
+             "%s: top identity %0d of the claimer, expected %0d",
+             name,
+             probe_top_id(
+                 claimer, 0
+             ),
+             claim_ids[0]
+             ));
+      end
+    end
     for (int unsigned i = 0; i < num; i++) begin
       int unsigned h;
       int unsigned f;
       int unsigned ident;
-      h                  = $urandom_range(NumHarts - 1);
-      f                  = $urandom_range(FilesPerHart - 1);
+      h = $urandom_range(NumHarts - 1);
+      f = $urandom_range(FilesPerHart - 1);
+      if (h == claimer && f == 0) f = 1;
       ident              = 1 + $urandom_range(NumIds - 1);
       addr[i]            = file_addr(h, f);
       data[i]            = 64'(ident);
@@ -861,11 +948,20 @@ module tb_aia_perf;
     if (with_csr) begin
       for (int unsigned h = 0; h < NumHarts; h++) begin
         automatic int unsigned hh = h;
-        fork
-          csr_traffic(hh);
-        join_none
+        if (h != claimer) begin
+          fork
+            csr_traffic(hh);
+          join_none
+        end
       end
       fabric_cycles(100);  // CSR traffic running on every hart before the first write
+    end
+    if (with_claims) begin
+      automatic int unsigned hc = claimer;
+      loaded_phase = 1'b1;
+      fork
+        claim_load(hc);
+      join_none
     end
     imsic.stream(addr, data, id, 8'h0F, 3'd2, Limit);
     csr_traffic_stop = 1'b1;
@@ -887,9 +983,15 @@ module tb_aia_perf;
     result = 100.0 * real'(num) / real'(span);
     done   = 1'b1;
     $display("perf: %s: %0d writes in %0d fabric cycles", name, num, span);
+    loaded_phase = 1'b0;
+    if (with_claims && n_claim_loaded < LoadedClaims) begin
+      fail($sformatf(
+           "%s: %0d claims during the stream, expected %0d", name, n_claim_loaded, LoadedClaims));
+    end
     if (with_csr) begin
       for (int unsigned h = 0; h < NumHarts; h++) begin
-        if (csr_traffic_count[h] == 0) fail($sformatf("%s: no CSR access on hart %0d", name, h));
+        if (h != claimer && csr_traffic_count[h] == 0)
+          fail($sformatf("%s: no CSR access on hart %0d", name, h));
       end
       begin
         int unsigned total;
@@ -979,21 +1081,28 @@ module tb_aia_perf;
     int unsigned reps;
     int unsigned n;
     string       bounds;
-    irq              = '0;
-    worst_msi_fabric = 0;
-    worst_msi_hart   = 0;
-    worst_wired      = 0;
-    worst_claim      = 0;
-    worst_next_top   = 0;
-    n_msi            = 0;
-    n_wired          = 0;
-    n_claim          = 0;
-    n_next_top       = 0;
-    util             = 0.0;
-    util_csr         = 0.0;
-    util_done        = 1'b0;
-    util_csr_done    = 1'b0;
-    csr_traffic_stop = 1'b0;
+    irq                   = '0;
+    worst_msi_fabric      = 0;
+    worst_msi_hart        = 0;
+    worst_wired           = 0;
+    worst_claim           = 0;
+    worst_next_top        = 0;
+    n_msi                 = 0;
+    n_wired               = 0;
+    n_claim               = 0;
+    n_next_top            = 0;
+    util                  = 0.0;
+    util_csr              = 0.0;
+    util_done             = 1'b0;
+    util_csr_done         = 1'b0;
+    util_claim            = 0.0;
+    util_claim_done       = 1'b0;
+    loaded_phase          = 1'b0;
+    worst_claim_loaded    = 0;
+    worst_next_top_loaded = 0;
+    n_claim_loaded        = 0;
+    n_next_top_loaded     = 0;
+    csr_traffic_stop      = 1'b0;
     for (int unsigned h = 0; h < NumHarts; h++) begin
       csr_traffic_count[h] = 0;
       for (int unsigned f = 0; f < FilesPerHart; f++) begin
@@ -1032,17 +1141,21 @@ module tb_aia_perf;
     for (int unsigned r = 0; r < reps; r++) run_msi_rep(r);
     aplic_setup();
     for (int unsigned r = 0; r < reps; r++) run_wired_rep(r);
-    run_util(1'b0, "aperture_util", util, util_done);
-    run_util(1'b1, "aperture_util_csr", util_csr, util_csr_done);
+    run_util(1'b0, 1'b0, "aperture_util", util, util_done);
+    run_util(1'b1, 1'b0, "aperture_util_csr", util_csr, util_csr_done);
+    run_util(1'b1, 1'b1, "aperture_util_claim", util_claim, util_claim_done);
     if (msi_master_used) fail("a message went out of the MSI master port");
 
     report_util("aperture_util", util_done, util);
     report_util("aperture_util_csr", util_csr_done, util_csr);
+    report_util("aperture_util_claim", util_claim_done, util_claim);
     report_latency("msi_to_meip_fabric", n_msi, worst_msi_fabric, BoundMsiFabric);
     report_latency("msi_to_meip_hart", n_msi, worst_msi_hart, BoundMsiHart);
     report_latency("wired_to_pending", n_wired, worst_wired, BoundWired);
     report_latency("claim_response", n_claim, worst_claim, BoundClaim);
     report_latency("next_top", n_next_top, worst_next_top, BoundNextTop);
+    report_latency("claim_response_loaded", n_claim_loaded, worst_claim_loaded, BoundClaim);
+    report_latency("next_top_loaded", n_next_top_loaded, worst_next_top_loaded, BoundNextTop);
     if (num_fail != 0) begin
       $display("FAIL: %0d checks failed", num_fail);
       $fatal(1, "FAIL");
