@@ -86,17 +86,24 @@ module esk_csr_quiesce #(
     endcase
   end
 
+  // The crossing reset drives asynchronous resets: it comes from a flop of its own, never from
+  // a decode of the state bits, which could glitch while the state changes.
+  logic xing_rst_d;
+  logic xing_rst_q;
+  assign xing_rst_d = (state_d == QsReset) || (state_d == QsAck);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_state_reg
     if (!rst_ni) begin
-      state_q <= QsRun;
+      state_q    <= QsRun;
+      xing_rst_q <= 1'b0;
     end else begin
-      state_q <= state_d;
+      state_q    <= state_d;
+      xing_rst_q <= xing_rst_d;
     end
   end
 
-  // From the state register: the crossing reset is a clean flop output (no glitch).
   assign hold_o     = state_q != QsRun;
-  assign xing_rst_o = (state_q == QsReset) || (state_q == QsAck);
+  assign xing_rst_o = xing_rst_q;
   assign ack_o      = (state_q == QsAck) || (state_q == QsRelease);
 
 `ifndef SYNTHESIS
