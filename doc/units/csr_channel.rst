@@ -152,15 +152,16 @@ Hart h belongs to cluster ``h / HartsPerCluster``; the RTL builds hart h as
 Clocks, resets, quiesce and rollback
 ------------------------------------
 
-Per cluster c the asynchronous request ``rst_fabric_ni && rst_hart_ni[c] && !quiesce_rst[c]``
-(the two reset inputs before synchronization and the quiesce sequence's flop) goes to two
-``esk_rst_sync``: one in ``clk_hart_i[c]`` resets the hart halves of the cluster's crossings, the
-line synchronizers, the hart-port enable and the answer-taken toggles; one in ``clk_i`` resets
-the fabric halves, the synchronizers of the hart-idle levels and of the taken toggles, the sent
-toggles and the crossing-up flag. Both halves of a crossing are therefore asserted from one source
-and released each in its own clock, which is the reset rule of ``esk_cdc_req_rsp``. The engines,
-hgeie, the owed-claim and rollback state, the shared ports and ``cluster_idle_o`` are reset by
-``rst_ni`` only: hgeie keeps its value while a cluster is reset or powered down, as the
+Per cluster c the asynchronous request ``rst_fabric_ni && rst_hart_ni[c]`` (the two reset inputs
+before synchronization) goes to two ``esk_rst_sync``, one in ``clk_hart_i[c]`` and one in ``clk_i``;
+the quiesce sequence's reset flop goes to two more, one in each clock. Each half's reset is the AND
+of its clock's two synchronizer outputs. The hart reset resets the hart halves of the cluster's
+crossings, the line synchronizers, the hart-port enable and the answer-taken toggles; the fabric one
+resets the fabric halves, the synchronizers of the hart-idle levels and of the taken toggles, the
+sent toggles and the crossing-up flag. Both halves of a crossing are therefore asserted from one
+source and released each in its own clock, which is the reset rule of ``esk_cdc_req_rsp``. The
+engines, hgeie, the owed-claim and rollback state, the shared ports and ``cluster_idle_o`` are reset
+by ``rst_ni`` only: hgeie keeps its value while a cluster is reset or powered down, as the
 architecture specification's interpretation of hgeie requires for wake decisions.
 
 The hart-port enable is a flop in the hart clock that is low in reset and in the first cycle

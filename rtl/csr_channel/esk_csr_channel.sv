@@ -115,13 +115,18 @@ module esk_csr_channel #(
   // ---------------------------------------------------------------------------------------------
   // Per cluster: resets of the crossings, hart-port enable
   // ---------------------------------------------------------------------------------------------
-  // Asserted by the fabric or the cluster's reset input, both asynchronous and unsynchronized, or
-  // by the cluster's quiesce (a fabric flop): an AND of reset inputs and a flop, so it falls
-  // whenever one does and never glitches. Released in the hart clock (hart halves, line
-  // synchronizers) and in the fabric clock (fabric halves): both halves are reset together, as
-  // the crossing's reset rule requires.
+  // Asserted by the fabric or the cluster's reset input, both asynchronous and unsynchronized (an
+  // AND of two reset inputs, so it falls whenever either does), and separately by the cluster's
+  // quiesce (a fabric flop). Each is released in the hart clock (hart halves, line synchronizers)
+  // and in the fabric clock (fabric halves): both halves are reset together, as the crossing's
+  // reset rule requires.
   logic [NumClusters-1:0] rst_cluster_n;
   logic [NumClusters-1:0] quiesce_rst;
+  logic [NumClusters-1:0] quiesce_rst_n;
+  logic [NumClusters-1:0] rst_hart_in_n;
+  logic [NumClusters-1:0] rst_xing_in_n;
+  logic [NumClusters-1:0] rst_hart_qs_n;
+  logic [NumClusters-1:0] rst_xing_qs_n;
   logic [NumClusters-1:0] quiesce_hold;
   // Fabric clock: the crossing halves are out of reset (cleared by their reset at once) and its
   // clean delayed inverse; the hart half's port enable as seen in the fabric clock.
@@ -195,14 +200,15 @@ module esk_csr_channel #(
   logic [NumClusters-1:0] cluster_idle_q;
 
   for (genvar c = 0; c < NumClusters; c++) begin : gen_cluster
-    assign rst_cluster_n[c] = rst_fabric_ni && rst_hart_ni[c] && !quiesce_rst[c];
+    assign rst_cluster_n[c] = rst_fabric_ni && rst_hart_ni[c];
+    assign quiesce_rst_n[c] = !quiesce_rst[c];
 
     esk_rst_sync #(
         .Stages(SyncStages)
     ) i_rst_sync_hart (
         .clk_i (clk_hart_i[c]),
         .rst_ni(rst_cluster_n[c]),
-        .rst_no(rst_hart_n[c])
+        .rst_no(rst_hart_in_n[c])
     );
 
     esk_rst_sync #(
@@ -210,8 +216,30 @@ module esk_csr_channel #(
     ) i_rst_sync_xing (
         .clk_i (clk_i),
         .rst_ni(rst_cluster_n[c]),
-        .rst_no(rst_xing_n[c])
+        .rst_no(rst_xing_in_n[c])
     );
+
+    // The quiesce reset of both halves, from one flop, asserted at once and released in each
+    // half's clock like the reset inputs.
+    esk_rst_sync #(
+        .Stages(SyncStages)
+    ) i_rst_sync_quiesce_hart (
+        .clk_i (clk_hart_i[c]),
+        .rst_ni(quiesce_rst_n[c]),
+        .rst_no(rst_hart_qs_n[c])
+    );
+
+    esk_rst_sync #(
+        .Stages(SyncStages)
+    ) i_rst_sync_quiesce_xing (
+        .clk_i (clk_i),
+        .rst_ni(quiesce_rst_n[c]),
+        .rst_no(rst_xing_qs_n[c])
+    );
+
+    // Each half's reset: the AND of two synchronizer outputs (flops) of its own clock.
+    assign rst_hart_n[c] = rst_hart_in_n[c] && rst_hart_qs_n[c];
+    assign rst_xing_n[c] = rst_xing_in_n[c] && rst_xing_qs_n[c];
 
     always_ff @(posedge clk_hart_i[c] or negedge rst_hart_n[c]) begin : p_port_en_reg
       if (!rst_hart_n[c]) begin
