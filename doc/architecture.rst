@@ -482,8 +482,9 @@ chosen by the summary bits.
 Hart CSR channel and claims
 ===========================
 
-Each hart has one ``esk_cdc_req_rsp`` crossing between its cluster clock and the cluster's
-(gated) fabric clock, one access outstanding, and a fabric-side engine that decodes the access:
+Each hart has one ``esk_cdc_req_rsp`` crossing between its cluster clock and the fabric clock,
+one access outstanding, and a fabric-side engine on the cluster's gated fabric clock that decodes
+the access:
 
 * eidelivery and eithreshold go to the interrupt-register port;
 * eip and eie selects become CSR row operations on the port of the row's bank (XLEN 32: select
@@ -542,25 +543,26 @@ than a bounded time:
 Cluster quiesce, cluster reset and claim rollback
 -------------------------------------------------
 
-A claim's answer can be lost only in the crossing, when the cluster's crossings are reset before
-the hart takes it. The engine keeps such an answer as owed from the capture until the fabric has
-seen the hart take it (a toggle per response taken at the hart port, synchronized into the
-fabric clock and compared with a toggle per response sent, confirmed over two cycles). If the
-crossing is reset first (by ``rst_hart_ni[c]``, ``rst_fabric_ni`` or the cluster quiesce, at any
-moment), the engine rolls the claim back: one bank operation, a Set of the claimed eip bit on the
-bank's CSR row port, before it takes any new access. The claim and its rollback are thus each one
-bank operation, and the identity is pending again. Stated limit: an answer that the hart takes
-within the synchronizer delay (about three fabric cycles) before the crossing reset is rolled
-back too, so a hart reset while taking an answer may see the identity once more; it is never
-lost. An access not yet executed when the reset comes is abandoned without effect; one already
-sent to the bank or the interrupt-register port is completed there and its answer dropped, so no
-access has a half-applied effect.
+A claim's answer can be lost only in the crossing, when the cluster's crossings are reset before the
+hart takes it. The engine keeps such an answer as owed from the capture until the fabric has seen
+the hart take it (a toggle per response taken at the hart port, synchronized into the fabric clock
+and compared with a toggle per response sent, confirmed over two cycles). If the crossing is reset
+first (by ``rst_hart_ni[c]`` or the cluster quiesce, at any moment; a fabric reset clears the
+interrupt files as well), the engine rolls the claim back: one bank operation, a Set of the claimed
+eip bit on the bank's CSR row port, before it takes any new access. The claim and its rollback are
+thus each one bank operation, and the identity is pending again. Stated limit: an answer that the
+hart takes within the synchronizer delay (about three fabric cycles) before the crossing reset is
+rolled back too, so a hart reset while taking an answer may see the identity once more; it is never
+lost. An access not yet executed when the reset comes is abandoned without effect; one already sent
+to the bank or the interrupt-register port is completed there and its answer dropped, so no access
+has a half-applied effect.
 
 Cluster quiesce (``cluster_quiesce_req[c]``): the engines of the cluster take no new access from
 their crossings; when every engine is idle, both halves of the cluster's crossings are put in
 reset (a request still in a crossing is discarded without effect); owed claims are rolled back;
 then ``cluster_quiesce_ack[c]`` rises. When the request falls the reset is released and the
 acknowledge falls once both halves have left reset. hgeie is held in the engine and survives.
+No test in the project's test list drives the cluster quiesce or resets one cluster alone yet.
 
 Wired inputs and the gating transition
 ======================================
