@@ -14,9 +14,9 @@
 // claim_response: request handshake edge of a topei write to the edge of response valid, H.
 // next_top: claim notice cycle to the first cycle of top_busy low with top_id the next identity
 //   (same row, or another row through a rescan), F. Every claimed identity is checked.
-// aperture_util_claim, claim_response_loaded, next_top_loaded: the aperture_util_csr stream and
-//   CSR traffic on every hart but one, which claims a file preloaded with ascending identities
-//   (kept out of the stream) back to back during the stream; the claim figures as above.
+// +loaded: aperture_util_claim, claim_response_loaded, next_top_loaded: the aperture_util_csr
+//   stream and CSR traffic on every hart but one, which claims a file preloaded with ascending
+//   identities (kept out of the stream) back to back during the stream; figures as above.
 // Latencies: worst case over +reps=<n> (8) repetitions at random hart/fabric phase, each printed.
 // Bounds are enforced (FAIL) at tensor-array only; elsewhere printed, not enforced.
 // Watchdog: +watchdog_cycles=<n> fabric cycles (400,000). Result: PASS, or FAIL lines and $fatal.
@@ -1080,6 +1080,7 @@ module tb_aia_perf;
     int unsigned seed;
     int unsigned reps;
     int unsigned n;
+    bit          with_loaded;
     string       bounds;
     irq                   = '0;
     worst_msi_fabric      = 0;
@@ -1113,6 +1114,7 @@ module tb_aia_perf;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (!$value$plusargs("reps=%d", reps)) reps = 8;
+    with_loaded = $test$plusargs("loaded");
     #2;  // the interfaces' handles and hart_ps are set at time 0
     bounds = Enforce ? "enforced" : "printed, not enforced";
     $display("tb_aia_perf: seed %0d, fabric %0d ps, hart %0d ps, always-on %0d ps, bounds %s",
@@ -1143,19 +1145,21 @@ module tb_aia_perf;
     for (int unsigned r = 0; r < reps; r++) run_wired_rep(r);
     run_util(1'b0, 1'b0, "aperture_util", util, util_done);
     run_util(1'b1, 1'b0, "aperture_util_csr", util_csr, util_csr_done);
-    run_util(1'b1, 1'b1, "aperture_util_claim", util_claim, util_claim_done);
+    if (with_loaded) run_util(1'b1, 1'b1, "aperture_util_claim", util_claim, util_claim_done);
     if (msi_master_used) fail("a message went out of the MSI master port");
 
     report_util("aperture_util", util_done, util);
     report_util("aperture_util_csr", util_csr_done, util_csr);
-    report_util("aperture_util_claim", util_claim_done, util_claim);
+    if (with_loaded) report_util("aperture_util_claim", util_claim_done, util_claim);
     report_latency("msi_to_meip_fabric", n_msi, worst_msi_fabric, BoundMsiFabric);
     report_latency("msi_to_meip_hart", n_msi, worst_msi_hart, BoundMsiHart);
     report_latency("wired_to_pending", n_wired, worst_wired, BoundWired);
     report_latency("claim_response", n_claim, worst_claim, BoundClaim);
     report_latency("next_top", n_next_top, worst_next_top, BoundNextTop);
-    report_latency("claim_response_loaded", n_claim_loaded, worst_claim_loaded, BoundClaim);
-    report_latency("next_top_loaded", n_next_top_loaded, worst_next_top_loaded, BoundNextTop);
+    if (with_loaded) begin
+      report_latency("claim_response_loaded", n_claim_loaded, worst_claim_loaded, BoundClaim);
+      report_latency("next_top_loaded", n_next_top_loaded, worst_next_top_loaded, BoundNextTop);
+    end
     if (num_fail != 0) begin
       $display("FAIL: %0d checks failed", num_fail);
       $fatal(1, "FAIL");

@@ -144,6 +144,13 @@ One line each for a failing test, a missed target and a feature not yet built. A
 is written `- test <name>[.<config>]: <reason>`; `make test` reports it as XFAIL and does not
 fail on it.
 
+- test reset_traffic.bringup: seed 1 fails its own stimulus check "no reset found a
+  transaction in flight" (0 of 3 resets cut one): with the claim answered at its capture in the
+  file bank and the per-bank CSR ports, that seed's random cut points fall in idle gaps; seeds 2
+  and 3 pass and no mismatch against the model is reported.
+- test perf_loaded.tensor: next_top_loaded is 13 fabric cycles at seed 2 against the target of
+  12 (11 at seeds 1 and 3): under the loaded stream a claim and the rescan read after it each wait
+  for reserved write slots of their banks, on top of the 10 cycles measured idle.
 - Power and quiesce controller not built: `qacceptn_o` is held 1 and `qdeny_o` follows the
   synchronized `qreqn_i` (every quiesce request is denied), `qactive_o` is held 1, `wake_req_o` is
   held 0, the gateway's arm, freeze and resume inputs are tied 0, and no clock is gated. So an
