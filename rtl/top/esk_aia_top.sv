@@ -198,9 +198,13 @@ module esk_aia_top #(
   logic [SetTags-1:0] direct_set_done;
 
   // CSR channel to file bank and top-identity engine
-  esk_bank_csr_req_t bank_csr_req;
-  logic bank_csr_valid;
-  logic bank_csr_ready;
+  esk_bank_csr_req_t bank_csr_req[NumBanks];
+  logic [NumBanks-1:0] bank_csr_valid;
+  logic [NumBanks-1:0] bank_csr_ready;
+  esk_claim_req_t bank_claim_req;
+  logic bank_claim_valid;
+  logic [NumBanks-1:0] bank_claim_ready;
+  logic [NumHarts-1:0] bank_claim_done;
   esk_bank_csr_rsp_t bank_csr_rsp;
   logic bank_csr_rsp_valid;
   esk_ireg_req_t ireg_req;
@@ -211,6 +215,15 @@ module esk_aia_top #(
   logic [esk_pkg::hart_w(Cfg)-1:0] claim_hart;
   logic [esk_pkg::file_w(Cfg)-1:0] claim_file;
   logic [Cfg.NumClusters-1:0] cluster_idle;
+  // Power hooks of the file bank and the CSR channel: clock requests, gated clocks, the cluster
+  // quiesce handshake and the fabric-domain SGEIP of each hart for the wake rule.
+  logic bank_clk_req;
+  logic [Cfg.NumClusters-1:0] clk_cluster;
+  logic [Cfg.NumClusters-1:0] cluster_clk;  // the power controller's gated cluster clocks
+  logic [Cfg.NumClusters-1:0] cluster_clk_req;
+  logic [Cfg.NumClusters-1:0] cluster_quiesce_req;
+  logic [Cfg.NumClusters-1:0] cluster_quiesce_ack;
+  logic [NumHarts-1:0] fab_sgeip;
 
   // File bank and top-identity engine
   esk_row_evt_t row_evt[NumBanks];
@@ -316,6 +329,7 @@ module esk_aia_top #(
       .set_req_t     (esk_set_req_t),
       .bank_csr_req_t(esk_bank_csr_req_t),
       .bank_csr_rsp_t(esk_bank_csr_rsp_t),
+      .claim_req_t   (esk_claim_req_t),
       .row_evt_t     (esk_row_evt_t),
       .rescan_req_t  (esk_rescan_req_t)
   ) i_file_bank (
@@ -329,6 +343,10 @@ module esk_aia_top #(
       .set1_valid_i   (direct_set_valid),
       .set1_credit_o  (direct_set_credit),
       .set1_done_o    (direct_set_done),
+      .claim_req_i    (bank_claim_req),
+      .claim_valid_i  (bank_claim_valid),
+      .claim_ready_o  (bank_claim_ready),
+      .claim_done_o   (bank_claim_done),
       .csr_req_i      (bank_csr_req),
       .csr_valid_i    (bank_csr_valid),
       .csr_ready_o    (bank_csr_ready),
@@ -340,7 +358,8 @@ module esk_aia_top #(
       .row_evt_o      (row_evt),
       .row_evt_valid_o(row_evt_valid),
       .init_done_o    (bank_init_done),
-      .idle_o         (bank_idle)
+      .idle_o         (bank_idle),
+      .clk_req_o      (bank_clk_req)
   );
 
   for (genvar b = 0; b < NumBanks; b++) begin : gen_row_evt
@@ -395,43 +414,57 @@ module esk_aia_top #(
       .csr_rsp_t     (csr_rsp_t),
       .bank_csr_req_t(esk_bank_csr_req_t),
       .bank_csr_rsp_t(esk_bank_csr_rsp_t),
+      .claim_req_t   (esk_claim_req_t),
       .ireg_req_t    (esk_ireg_req_t),
       .ireg_rsp_t    (esk_ireg_rsp_t)
   ) i_csr_channel (
-      .clk_i           (clk_fabric_i),
-      .rst_ni          (rst_fabric_n),
-      .rst_fabric_ni   (rst_fabric_ni),
-      .clk_hart_i      (clk_hart_i),
-      .rst_hart_ni     (rst_hart_ni),
-      .hart_req_i      (hart_csr_req_i),
-      .hart_req_valid_i(hart_csr_req_valid_i),
-      .hart_req_ready_o(hart_csr_req_ready_o),
-      .hart_rsp_o      (hart_csr_rsp_o),
-      .hart_rsp_valid_o(hart_csr_rsp_valid_o),
-      .hart_rsp_ready_i(hart_csr_rsp_ready_i),
-      .hart_meip_o     (hart_meip_o),
-      .hart_seip_o     (hart_seip_o),
-      .hart_geip_o     (hart_geip_o),
-      .hart_sgeip_o    (hart_sgeip_o),
-      .bank_req_o      (bank_csr_req),
-      .bank_valid_o    (bank_csr_valid),
-      .bank_ready_i    (bank_csr_ready),
-      .bank_rsp_i      (bank_csr_rsp),
-      .bank_rsp_valid_i(bank_csr_rsp_valid),
-      .ireg_req_o      (ireg_req),
-      .ireg_valid_o    (ireg_valid),
-      .ireg_rsp_i      (ireg_rsp),
-      .ireg_rsp_valid_i(ireg_rsp_valid),
-      .claim_valid_o   (claim_valid),
-      .claim_hart_o    (claim_hart),
-      .claim_file_o    (claim_file),
-      .top_id_i        (top_id_per_hart),
-      .top_busy_i      (top_busy_per_hart),
-      .meip_i          (fab_meip),
-      .seip_i          (fab_seip),
-      .geip_i          (fab_geip_per_hart),
-      .cluster_idle_o  (cluster_idle)
+      .clk_i                (clk_fabric_i),
+      .rst_ni               (rst_fabric_n),
+      .clk_cluster_i        (clk_cluster),
+      .cluster_clk_req_o    (cluster_clk_req),
+      .rst_fabric_ni        (rst_fabric_ni),
+      .clk_hart_i           (clk_hart_i),
+      .rst_hart_ni          (rst_hart_ni),
+      .hart_req_i           (hart_csr_req_i),
+      .hart_req_valid_i     (hart_csr_req_valid_i),
+      .hart_req_ready_o     (hart_csr_req_ready_o),
+      .hart_rsp_o           (hart_csr_rsp_o),
+      .hart_rsp_valid_o     (hart_csr_rsp_valid_o),
+      .hart_rsp_ready_i     (hart_csr_rsp_ready_i),
+      .hart_meip_o          (hart_meip_o),
+      .hart_seip_o          (hart_seip_o),
+      .hart_geip_o          (hart_geip_o),
+      .hart_sgeip_o         (hart_sgeip_o),
+      .bank_req_o           (bank_csr_req),
+      .bank_valid_o         (bank_csr_valid),
+      .bank_ready_i         (bank_csr_ready),
+      .bank_rsp_i           (bank_csr_rsp),
+      .bank_rsp_valid_i     (bank_csr_rsp_valid),
+      .claim_req_o          (bank_claim_req),
+      .claim_req_valid_o    (bank_claim_valid),
+      .claim_ready_i        (bank_claim_ready),
+      .claim_done_i         (bank_claim_done),
+      .ireg_req_o           (ireg_req),
+      .ireg_valid_o         (ireg_valid),
+      .ireg_rsp_i           (ireg_rsp),
+      .ireg_rsp_valid_i     (ireg_rsp_valid),
+      .claim_valid_o        (claim_valid),
+      .claim_hart_o         (claim_hart),
+      .claim_file_o         (claim_file),
+      .top_id_i             (top_id_per_hart),
+      .top_busy_i           (top_busy_per_hart),
+      .meip_i               (fab_meip),
+      .seip_i               (fab_seip),
+      .geip_i               (fab_geip_per_hart),
+      .fab_sgeip_o          (fab_sgeip),
+      .cluster_idle_o       (cluster_idle),
+      .cluster_quiesce_req_i(cluster_quiesce_req),
+      .cluster_quiesce_ack_o(cluster_quiesce_ack)
   );
+
+  // Each cluster's engines run on the power controller's gated clock of the cluster; the
+  // cluster quiesce handshake is the power controller's (below).
+  assign clk_cluster = cluster_clk;
 
   // ---------------------------------------------------------------------------------------------
   // Wired-source gateway
@@ -661,13 +694,9 @@ module esk_aia_top #(
 
   logic                                   light_idle_en;
   logic                 [NumClusters-1:0] cluster_sleep;
-  logic                 [NumClusters-1:0] cluster_quiesce_req;
-  logic                 [NumClusters-1:0] cluster_quiesce_ack;
-  logic                 [NumClusters-1:0] cluster_clk;
   logic                 [NumClusters-1:0] cluster_asleep;
   logic                 [NumClusters-1:0] cluster_wake;
   logic                 [NumClusters-1:0] cluster_pending;
-  logic                 [   NumHarts-1:0] fab_sgeip;
   esk_pkg::esk_qstate_e                   pwr_qstate;
   logic                                   pwr_light_idle;
   logic                                   pwr_denied;
@@ -683,13 +712,6 @@ module esk_aia_top #(
   logic                 [            2:0] csp_msi_awprot;
   logic                 [            3:0] csp_msi_awcache;
   logic                 [            3:0] csp_msi_awqos;
-
-  // Tie: the CSR channel does not export the cluster quiesce handshake and SGEIP in the fabric
-  // domain yet. Until it does, the acknowledge follows the request once the cluster's crossings
-  // are idle (no drain of a taken claim, no reset of the halves), and the guest lines take no
-  // part in the wake rule.
-  assign cluster_quiesce_ack = cluster_quiesce_req & cluster_idle;
-  assign fab_sgeip           = '0;
 
   // The page's bus port is the APLIC slave's page port.
   assign csp_req             = aplic_csp_req;
@@ -739,11 +761,10 @@ module esk_aia_top #(
       .hold_o               (port_hold),
       .imsic_req_pending_i  (imsic_req_pending),
       .aplic_req_pending_i  (aplic_req_pending),
-      // Tie: the file bank, the notifier and the CSR channel do not drive clk_req yet; their
-      // gates stay open.
-      .bank_clk_req_i       (1'b1),
+      .bank_clk_req_i       (bank_clk_req),
+      // Tie: the notifier does not drive clk_req yet; its gate stays open.
       .notifier_clk_req_i   (1'b1),
-      .cluster_clk_req_i    ({NumClusters{1'b1}}),
+      .cluster_clk_req_i    (cluster_clk_req),
       .clk_bank_o           (clk_bank),
       .clk_notifier_o       (clk_notifier),
       .clk_cluster_o        (cluster_clk),
@@ -796,13 +817,11 @@ module esk_aia_top #(
       .msi_axattr_qos_o  (csp_msi_awqos)
   );
 
-  // Unused until their consumers exist: the clusters' gated
-  // clocks (CSR channel), the page's MSI write attributes and
+  // Unused until their consumers exist: the page's MSI write attributes and
   // timeout (AXI master), the gateway's registered activity (its own testbench reads it), the
   // reset-sweep flags (status only).
   logic unused_power;
-  assign unused_power = ^{cluster_clk,
-                          csp_msi_timeout, csp_msi_awprot, csp_msi_awcache, csp_msi_awqos,
+  assign unused_power = ^{csp_msi_timeout, csp_msi_awprot, csp_msi_awcache, csp_msi_awqos,
                           gw_activity, bank_init_done, aplic_init_done};
 
   // A write error on the MSI manager port drops that message (AXI MSI master unit page); no
