@@ -439,7 +439,9 @@ For each file the engine keeps a summary bit per row (the row has a pending-and-
 and the cached top identity: the lowest pending-and-enabled identity, independent of eithreshold.
 The threshold is applied after the cache: ``topei = top`` if ``eithreshold = 0`` or
 ``top < eithreshold``, else 0; so a threshold change needs no rescan, only the compare, and takes
-effect within two cycles. The interrupt line of a file is ``eidelivery = 1 and topei != 0``.
+effect within two cycles. The interrupt line of a file is ``eidelivery = 1 and topei != 0``, held
+stable across rescans (below); with eidelivery 0x40000000 (the M and S files of IDC harts) meip
+or seip is the IDC unit's line instead.
 
 On each row event the engine updates the summary bit of that row and the cache:
 
@@ -450,10 +452,22 @@ On each row event the engine updates the summary bit of that row and the cache:
   takes its ``first`` (or 0 if no summary bit is set);
 * otherwise the cache is unchanged.
 
-While a rescan runs, ``top_busy`` is high, the file's line is low, and sets of the file update the
-summary and a pending minimum that merges with the rescan result. Events of one file from several
-banks in one cycle are combined by a minimum. No loop searches the RAM: a rescan reads one row,
-chosen by the summary bits.
+While a rescan runs, ``top_busy`` is high and sets of the file update the summary and a pending
+minimum that merges with the rescan result. Events of one file from several banks in one cycle
+are combined by a minimum. No loop searches the RAM: a rescan reads one row, chosen by the summary
+bits.
+
+Stable lines. A line stays asserted across a claim, an eip or eie write and a rescan while any
+identity that is still pending, enabled and passes eithreshold exists, and falls only when none
+does. During a rescan or a claim (from the claim notice to the Clear's row event) the engine
+knows the summary rows whose first is not yet known: such a row lies wholly below eithreshold
+(it passes for certain), holds it (it may pass) or lies above it (it cannot pass). The line is
+high when a passing identity is certain (the cache, or an unknown row wholly below the
+threshold), keeps its value while one is only possible, and is low when none can exist. It never
+falls while a deliverable identity exists and never rises without one; it may fall late, at the
+latest when ``top_busy`` falls (5 cycles after a claim notice at an idle bank, 9 with one rescan
+read). The line is one flop per file, so it cannot glitch. The top-identity unit page gives the
+rule in full and the assertions that check it against an exact shadow of the rows.
 
 Hart CSR channel and claims
 ===========================
@@ -618,8 +632,11 @@ The AIA specification leaves these to the implementation, or they are details th
 decided; each is binding on the RTL, the reference model and the tests.
 
 #. topei is the lowest pending-and-enabled identity that passes eithreshold, regardless of
-   eidelivery; eidelivery gates only the interrupt line. eidelivery implements values 0 and 1;
-   other values read back as the low bit (the APLIC-direct value 0x40000000 is not implemented).
+   eidelivery; eidelivery gates only the interrupt line. eidelivery implements values 0 and 1 in
+   every file, and 0x40000000 (delivery from the APLIC's direct-mode domains through the IDC
+   unit) in the M and S files of harts 0..NumIdcHarts-1; a write of exactly 0x40000000 there
+   selects it, every other written value is stored as its low bit (so 0x40000000 reads back 0 in
+   guest files and in files of harts without an IDC).
 #. eithreshold holds id_w bits (0..511 at tensor-array, 0..63 at bring-up); higher written bits are
    dropped.
 #. hgeie is held in the block, in the CSR engine, so that the block can decide on wake-ups while

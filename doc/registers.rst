@@ -144,7 +144,9 @@ Indirect registers (csr = Ireg)
 ==========  ==============  =====  =============================================================
 isel        register        reset  rules
 ==========  ==============  =====  =============================================================
-0x70        eidelivery      0      values 0 and 1; any written value is stored as its bit 0
+0x70        eidelivery      0      values 0 and 1; 0x40000000 in the M and S files of harts
+                                   0..NumIdcHarts-1 (line from the IDC); any other written
+                                   value is stored as its bit 0
 0x72        eithreshold     0      ``id_w`` bits (tensor-array 9: 0..511, bring-up 6: 0..63);
                                    higher written bits are dropped
 0x80+k      eip k, k=0..63  0      pending bits, see below
@@ -187,7 +189,10 @@ hgeip and hgeie
 Interrupt outputs
 -----------------
 
-* The line of an interrupt file is ``eidelivery == 1 && topei != 0``.
+* The line of an interrupt file is ``eidelivery == 1 && topei != 0``; it stays asserted across
+  the engine's rescans while a deliverable identity remains (architecture specification, section
+  "Top identity"). With eidelivery 0x40000000, meip (M file) or seip (S file) of an IDC hart is
+  the OR of the IDC lines of that hart's machine-level or supervisor-level direct-mode domains.
 * ``meip[h]`` is the line of hart h's machine file, ``seip[h]`` the line of its supervisor file,
   ``geip[h][g-1]`` the line of its guest file g (hgeip bit g), and
   ``sgeip[h] = |(hgeip & hgeie)`` of hart h.

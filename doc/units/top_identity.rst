@@ -3,7 +3,8 @@ Top-identity engine
 
 The top-identity engine keeps, for every interrupt file, the lowest pending-and-enabled identity
 (the top), applies eidelivery and eithreshold, and drives the interrupt lines meip, seip and the
-guest lines in the fabric domain. It follows the file bank's row events incrementally and reads a
+guest lines in the fabric domain; meip and seip of an IDC hart come from the IDC unit while the
+file's eidelivery is 0x40000000. It follows the file bank's row events incrementally and reads a
 row back through the rescan port only when the top's row empties. The architecture specification,
 sections "Interfaces", "Top identity", "Hart CSR channel and claims" and "Latency budgets", defines
 its boundary; this page is its microarchitecture.
@@ -104,6 +105,10 @@ port                         dir   type                                   meanin
                                                                           ``{hart, file, row}``
 ``rescan_valid_o``           out   ``logic``                              valid/ready
 ``rescan_ready_i``           in    ``logic``
+``idc_meip_i``               in    ``logic [NumIdcHarts-1:0]``            line of the machine-level
+                                                                          direct-mode domains
+``idc_seip_i``               in    ``logic [NumIdcHarts-1:0]``            supervisor-level, both
+                                                                          registered in the IDC
 ``claim_valid_i``            in    ``logic``                              claim notice: a claim of
 ``claim_hart_i``             in    ``logic [HartW-1:0]``                  this file was answered
 ``claim_file_i``             in    ``logic [FileW-1:0]``                  this cycle
@@ -123,7 +128,8 @@ port                         dir   type                                   meanin
 ============================ ===== ====================================== =========================
 
 File index f within a hart: 0 machine, 1 supervisor, 1 + g guest g (``esk_pkg::FileM``,
-``FileS``).
+``FileS``). ``idc_meip_i`` and ``idc_seip_i`` have one bit per IDC hart (one bit, unused, when
+the configuration has no IDC hart); bit h is used by the M and S files of hart h.
 
 Input requirements (checked by assertions where the engine can see them):
 
@@ -160,14 +166,21 @@ register            width        reset  meaning
 ``rescan_out_q``    1            0      this file's rescan read is in the issue register or in the
                                         bank; its answer not yet seen
 ``claim_pend_q``    1            0      claim noticed, its Clear's event not yet seen
-``del_q``           1            0      eidelivery (bit 0 implemented)
+``del_q``           1            0      eidelivery is 1 (the file's own line)
+``apl_q``           1            0      eidelivery is 0x40000000 (line from the IDC unit); only
+                                        in the M and S files of IDC harts (``AplicDirect``),
+                                        constant 0 elsewhere
 ``thr_q``           ``IdW``      0      eithreshold (low ``IdW`` bits)
 ``top_id_q``        ``IdW``      0      output: threshold-filtered top
 ``busy_q``          1            0      output: ``top_busy``
-``line_q``          1            0      output: interrupt line
+``own_line_q``      1            0      the file's own line (stable rule below), also the hold
+                                        state of that rule
+``line_q``          1            0      output: interrupt line, ``own_line`` or the IDC line
 =================== ============ ====== ===========================================================
 
-That is ``NumRows + 3 * IdW + 7`` flops per file (42 at tensor-array, 26 at bring-up). All are
+That is ``NumRows + 3 * IdW + 9`` flops per file (44 at tensor-array, 28 at bring-up); in a file
+without ``AplicDirect``, ``apl_q`` is constant and ``line_q`` equals ``own_line_q`` (synthesis
+merges them). All are
 control state or architectural registers and are reset. The shared parts hold the issue register
 (``rescan_req_t``, no reset, loaded with an issue), its valid (reset), two levels of round-robin
 pointers, the interrupt-register response (no reset, loaded with a request) with its valid and
@@ -195,10 +208,10 @@ Pipeline
 
    cycle E+1    output stage (per file)                       register
    ───────────  ────────────────────────────────────────────  ──────────────────────────────
-                threshold compare top_q < thr_q (or thr 0),    top_id_q, busy_q, line_q
-                busy = claim | claim_pend | read out |         (top_id_o, top_busy_o, lines)
-                  (search & !exact), line = del & top != 0 &
-                  pass & !busy
+                threshold compare top_q < thr_q (or thr 0),    top_id_q, busy_q, own_line_q,
+                busy = claim | claim_pend | read out |         line_q
+                  (search & !exact); stable line rule;         (top_id_o, top_busy_o, lines)
+                  own line | (apl & idc line)
                 in parallel, rescan issue stage (shared):      rescan_req_q, rescan_valid_q
                 per hart rr over req_q of its files and the    (rescan_req_o, rescan_valid_o)
                 lowest summary row of each (esk_first_set);
@@ -218,7 +231,9 @@ stage):
   decoded from the register in parallel with the event decode. This is the one stage that cannot
   be split without breaking the MSI budget (event at F3, line at F5).
 * Output stage: one ``IdW``-bit magnitude comparator and its multiplexer (the threshold), and in
-  parallel the exactness check (an ``NumRows``-bit AND-OR), then the line AND.
+  parallel the exactness check (an ``NumRows``-bit AND-OR) and the line rule's row masks (a
+  ``RowW``-bit compare of each row index with the threshold's row, decoded from registers, then
+  two ``NumRows``-bit AND-ORs), then the line's AND-OR.
 * Rescan issue stage: the round robin over the files of a hart (six) and over the harts (32),
   each an ``esk_rr_arb`` (two ``esk_first_set`` trees), and a 32-input AND-OR select; the rows
   of the candidates are ready earlier (lowest summary bit of registered ``sum_q``, then a six-input
@@ -310,7 +325,8 @@ Claim handling
 * ``top_busy_o`` falls in the cycle after the registers show no pending claim, no outstanding
   read and an exact cache; ``top_id_o`` is computed from the same registers, so the cycle
   ``top_busy_o`` is low ``top_id_o`` is the next top.
-* While ``top_busy_o`` is high the file's line is low.
+* While ``top_busy_o`` is high the file's line follows the stable rule of section "Threshold,
+  delivery and the stable line": it does not fall while a deliverable identity remains.
 
 ``top_busy`` is also high during a search started by an eip or eie clear without a claim (the
 architecture's "a claim or rescan is in progress").
@@ -336,18 +352,63 @@ the bank emits each event one cycle later (a pipelined first-set), the rescan ca
 (F+12). The requirement is 12 fabric cycles.
 
 
-Threshold and delivery
-----------------------
+Threshold, delivery and the stable line
+---------------------------------------
 
-``topei = top_q`` when ``thr_q = 0`` or ``top_q < thr_q``, else 0; ``line = del_q && topei != 0
-&& !top_busy``. The cache does not depend on eithreshold, so a threshold or eidelivery write needs
-no rescan: written at the end of cycle W, the output stage computes with it in W+1, and line and
-``top_id_o`` change in W+2.
+``topei = top_q`` when ``thr_q = 0`` or ``top_q < thr_q``, else 0. The cache does not depend on
+eithreshold, so a threshold or eidelivery write needs no rescan: written at the end of cycle W,
+the output stage computes with it in W+1, and line and ``top_id_o`` change in W+2.
 
-Interrupt-register port: ``sel = IregEidelivery`` reads and writes bit 0 (wdata bit 0; other bits
-read back 0); ``sel = IregEithreshold`` the low ``IdW`` bits (higher written bits dropped,
-architecture "Interpretations"). Reads and writes answer one cycle later with ``{hart, old value}``
-(zero-extended). The write takes effect at the end of the request cycle.
+Line rule. Let *deliverable* mean: an identity of the file is pending and enabled (as of the
+registers' view of the bank: every row event up to the previous cycle) and passes eithreshold
+(``thr = 0`` or identity ``< thr``). The file's own line ``own_line`` is
+
+* high whenever eidelivery is 1 and the engine knows a deliverable identity exists;
+* held at its previous value while eidelivery is 1 and one may exist but the engine does not know
+  it (a search or a claim window is in progress, see below);
+* low when eidelivery is not 1, or when no deliverable identity can exist.
+
+So the line never falls while a deliverable identity exists, rises only when one exists, and
+never glitches (it is a flop). It may fall late, by at most the time the file's cache is not
+exact: it is exact in every cycle in which ``top_busy_o`` is low, so it falls at the latest in
+the cycle ``top_busy_o`` falls. At an idle bank that is 5 cycles after a claim notice, 9 when the
+claim needs one rescan read, and after an eip or eie clear that empties the top's row the
+emptying event plus one rescan read (about 7 cycles); under load a search is bounded as in
+section "Rescan sequence" (one read per clearing operation, each granted within ``NumHarts *
+FilesPerHart`` issued reads). The rule holds in every cycle, also while ``top_busy_o`` is high;
+``top_busy`` and ``topei`` for the CSR engine are unchanged (the engine waits while
+``top_busy`` is high).
+
+What the engine knows, from registers only:
+
+* the cache ``top_q`` is the exact first of its row, so a cache that passes the threshold is a
+  known deliverable identity, except in a claim window (from the claim notice to the claim's
+  Clear event: the claimed identity may be the cache);
+* rows whose first is not known: during a search, the summary rows below the cache's row (every
+  summary row when the cache is empty); in a claim window, every summary row. Rows above a known
+  cache hold only identities above it and cannot change the answer;
+* of an unknown row r, with ``thr_row = thr[IdW-1:6]`` and ``thr_low = thr[5:0]``: it passes for
+  certain when ``thr = 0`` or ``r < thr_row`` (every identity of the row is below the threshold);
+  it may pass when ``r = thr_row`` and ``thr_low != 0``; otherwise it cannot pass.
+
+Then ``certain = (cache passes and no claim window) or some unknown row passes for certain``,
+``possible = certain or the row at thr_row is unknown and may pass``, and
+``own_line_d = del && (certain || (possible && own_line_q))``. Outside a search and a claim
+window there is no unknown row and this is ``del && topei != 0``.
+
+Delivery to the hart line. ``line_d = own_line_d || (apl_q && idc_line)``: eidelivery 1 gives
+the file's own line, 0x40000000 (M and S files of IDC harts only) gives the IDC unit's
+``idc_meip_i[h]`` (M file) or ``idc_seip_i[h]`` (S file), 0 gives a low line. ``line_q`` is one
+flop, so switching eidelivery cannot glitch the output; the IDC's lines are flops in the IDC unit
+and reach ``meip_o``/``seip_o`` one cycle later.
+
+Interrupt-register port: ``sel = IregEidelivery`` reads 1 when ``del_q``, 0x40000000 when
+``apl_q``, else 0; a write of exactly 0x40000000 sets ``apl_q`` in an ``AplicDirect`` file (and
+clears ``del_q``), any other written value is stored as its bit 0 (so 0x40000000 written to a
+guest file, or to a file of a hart without an IDC, reads back 0). ``sel = IregEithreshold`` reads
+and writes the low ``IdW`` bits (higher written bits dropped, architecture "Interpretations").
+Reads and writes answer one cycle later with ``{hart, old value}`` (zero-extended). The write
+takes effect at the end of the request cycle.
 
 
 Latency
@@ -367,6 +428,8 @@ emptying event to ``rescan_valid_o``            2
 rescan handshake to answer event                2 at an idle bank (the bank's S1 to S3)
 answer event to ``top_busy_o`` low              2
 eithreshold or eidelivery write to line         2
+IDC line input to ``meip_o``/``seip_o``         1
+line fall after the last deliverable identity   at most until ``top_busy_o`` falls (above)
 interrupt-register request to response          1
 =============================================== ==========================================
 
@@ -398,7 +461,13 @@ SYNTHESIS``.
    ``a_req_in_search``, ``a_req_not_outstanding``, ``a_issue_needs_req``,
    ``a_answer_needs_read``, ``a_one_answer`` (busy and rescan consistency of the file),
    ``a_claim_raises_busy``, ``a_busy_while_claim``, ``a_busy_while_read``, ``a_not_busy_exact``,
-   ``a_busy_line_low``, ``a_no_identity_zero``, ``a_known_after_reset``.
+   ``a_no_identity_zero``, ``a_known_after_reset``; ``a_del_exclusive`` and ``a_apl_implemented``
+   (eidelivery 1 and 0x40000000 exclusive, the latter only where implemented). The line rule
+   against a shadow of every row's ``nonempty`` and ``first`` built from the same events (so it
+   knows the exact deliverable state): ``a_line_no_drop`` (the line does not fall while a
+   deliverable identity exists), ``a_line_rise_real`` (it rises only when one exists) and
+   ``a_line_exact_not_busy`` (in a cycle whose ``top_busy`` will be low, the line is exactly
+   ``eidelivery = 1 and deliverable``).
 
 ``esk_top_identity_rescan``
    ``a_rescan_stable``, ``a_issue_onehot0``, ``a_issue_to_requester``, ``a_issue_is_load``,
@@ -414,3 +483,8 @@ Interpretations
 #. A search that ends with no summary bit set gives top 0 without a read; one whose read row
    emptied before the read reads the next lowest summary row.
 #. ``idle_o`` is conservative by one cycle after a row event with ``nonempty`` clear.
+#. A claimed identity counts as deliverable until the claim's Clear has produced its row event
+   (the bank's view); the line may therefore stay high from the claim answer to that event, or
+   to the end of the search it starts, and falls then if nothing else is deliverable.
+#. eidelivery: exactly 0x40000000 selects the IDC line in the M and S files of harts
+   0..NumIdcHarts-1; every other written value is stored as its bit 0.

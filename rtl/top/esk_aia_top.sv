@@ -290,6 +290,10 @@ module esk_aia_top #(
       .ireg_valid_i    (ireg_valid),
       .ireg_rsp_o      (ireg_rsp),
       .ireg_rsp_valid_o(ireg_rsp_valid),
+      // The IDC lines: tied low until the IDC unit is wired to the APLIC's direct-mode ports
+      // (known issue); eidelivery 0x40000000 then gives a line that stays low.
+      .idc_meip_i      ('0),
+      .idc_seip_i      ('0),
       .top_id_o        (top_id),
       .top_busy_o      (top_busy),
       .meip_o          (fab_meip),

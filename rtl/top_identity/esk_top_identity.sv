@@ -3,18 +3,19 @@
 //
 // Function: decodes the file bank's row events (one per bank per cycle) to the row slots of each
 // file, the claim notice and the eidelivery/eithreshold accesses to their file; holds one
-// esk_top_identity_file per file (summary bits, cached top, interrupt registers, busy, line) and
-// the shared rescan issue path esk_top_identity_rescan; maps the file lines to meip, seip, geip.
+// esk_top_identity_file per file (summary, cached top, interrupt registers, busy, stable line)
+// and the shared rescan issue path esk_top_identity_rescan; maps the file lines to meip, seip,
+// geip. meip/seip of an IDC hart follow idc_meip_i/idc_seip_i while the file's eidelivery is
+// 0x40000000. Lines never fall while a deliverable identity exists (file unit page).
 // Latency: row event to cache 1 cycle, cache to top_id_o and lines 1 cycle (an MSI's event at F3
-// raises its line at F5); claim notice to top_busy_o 1 cycle; eithreshold or eidelivery write to
-// the line 2 cycles; interrupt-register response 1 cycle after the request (old value); a search
-// start to rescan_valid_o 2 cycles after the emptying event. At an idle bank the next top after
-// a claim is out 5 cycles after the notice, or 9 when it needs one rescan read.
+// raises its line at F5); idc_meip_i/idc_seip_i to meip_o/seip_o 1 cycle; claim notice to
+// top_busy_o 1 cycle; eithreshold or eidelivery write to the line 2 cycles; interrupt-register
+// response 1 cycle after the request (old value). At an idle bank the next top after a claim is
+// out 5 cycles after the notice, or 9 when it needs one rescan read.
 // Handshakes: row events, claim notice and interrupt-register requests are valid only (always
 // accepted); the rescan port is valid/ready with valid and payload held until ready. The row
 // events must come from registers: the update stage uses them in the cycle they arrive.
-// idle_o: registered; high only when no rescan is pending or in flight (low the cycle after any
-// row event with nonempty clear, which is the only kind that can start one).
+// idle_o: registered; high only when no rescan is pending or in flight.
 module esk_top_identity #(
     parameter  esk_pkg::esk_cfg_t Cfg          = esk_pkg::EskCfgTensorArray,
     parameter  type               row_evt_t    = logic,
@@ -28,38 +29,43 @@ module esk_top_identity #(
     localparam int unsigned       FilesPerHart = esk_pkg::files_per_hart(Cfg),
     localparam int unsigned       HartW        = esk_pkg::hart_w(Cfg),
     localparam int unsigned       FileW        = esk_pkg::file_w(Cfg),
-    localparam int unsigned       IdW          = esk_pkg::id_w(Cfg)
+    localparam int unsigned       IdW          = esk_pkg::id_w(Cfg),
+    // Harts with an IDC (at least one port bit when the configuration has none).
+    localparam int unsigned       NumIdcPorts  = (Cfg.NumIdcHarts > 0) ? Cfg.NumIdcHarts : 1
 ) (
-    input  logic                                                  clk_i,
+    input  logic                                                     clk_i,
     // Also read by the assertions' disable iff, which Verilator counts as a synchronous use.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                                  rst_ni,
+    input  logic                                                     rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // Row events from the file bank, one per bank per cycle
-    input  row_evt_t    [NumBanks-1:0]                            row_evt_i,
-    input  logic        [NumBanks-1:0]                            row_evt_valid_i,
+    input  row_evt_t    [   NumBanks-1:0]                            row_evt_i,
+    input  logic        [   NumBanks-1:0]                            row_evt_valid_i,
     // Rescan reads to the file bank
-    output rescan_req_t                                           rescan_req_o,
-    output logic                                                  rescan_valid_o,
-    input  logic                                                  rescan_ready_i,
+    output rescan_req_t                                              rescan_req_o,
+    output logic                                                     rescan_valid_o,
+    input  logic                                                     rescan_ready_i,
     // Claim notice from the CSR engine: the claim's Clear is on the CSR row port this cycle
-    input  logic                                                  claim_valid_i,
-    input  logic        [   HartW-1:0]                            claim_hart_i,
-    input  logic        [   FileW-1:0]                            claim_file_i,
+    input  logic                                                     claim_valid_i,
+    input  logic        [      HartW-1:0]                            claim_hart_i,
+    input  logic        [      FileW-1:0]                            claim_file_i,
     // eidelivery and eithreshold accesses from the CSR engine
-    input  ireg_req_t                                             ireg_req_i,
-    input  logic                                                  ireg_valid_i,
-    output ireg_rsp_t                                             ireg_rsp_o,
-    output logic                                                  ireg_rsp_valid_o,
+    input  ireg_req_t                                                ireg_req_i,
+    input  logic                                                     ireg_valid_i,
+    output ireg_rsp_t                                                ireg_rsp_o,
+    output logic                                                     ireg_rsp_valid_o,
+    // Lines of the APLIC's direct-mode domains per IDC hart (registered in the IDC)
+    input  logic        [NumIdcPorts-1:0]                            idc_meip_i,
+    input  logic        [NumIdcPorts-1:0]                            idc_seip_i,
     // Threshold-filtered top identity and busy of each file (registered)
-    output logic        [NumHarts-1:0][FilesPerHart-1:0][IdW-1:0] top_id_o,
-    output logic        [NumHarts-1:0][FilesPerHart-1:0]          top_busy_o,
+    output logic        [   NumHarts-1:0][FilesPerHart-1:0][IdW-1:0] top_id_o,
+    output logic        [   NumHarts-1:0][FilesPerHart-1:0]          top_busy_o,
     // Interrupt lines (registered): machine, supervisor, guest g at index g - 1
-    output logic        [NumHarts-1:0]                            meip_o,
-    output logic        [NumHarts-1:0]                            seip_o,
-    output logic        [NumHarts-1:0][   NumGuests-1:0]          geip_o,
+    output logic        [   NumHarts-1:0]                            meip_o,
+    output logic        [   NumHarts-1:0]                            seip_o,
+    output logic        [   NumHarts-1:0][   NumGuests-1:0]          geip_o,
     // No rescan pending or in flight (registered)
-    output logic                                                  idle_o
+    output logic                                                     idle_o
 );
 
   localparam int unsigned NumRows = esk_pkg::rows_per_file(Cfg);
@@ -124,6 +130,7 @@ module esk_top_identity #(
   // Files
   // ---------------------------------------------------------------------------------------------
   logic [NumHarts-1:0][FilesPerHart-1:0]           file_del;
+  logic [NumHarts-1:0][FilesPerHart-1:0]           file_apl;
   logic [NumHarts-1:0][FilesPerHart-1:0][ IdW-1:0] file_thr;
   logic [NumHarts-1:0][FilesPerHart-1:0]           file_rescan_req;
   logic [NumHarts-1:0][FilesPerHart-1:0][RowW-1:0] file_rescan_row;
@@ -140,6 +147,20 @@ module esk_top_identity #(
       logic [NumRows-1:0]             slot_rescan;
       logic [NumRows-1:0]             slot_csr;
 
+      // The M and S files of an IDC hart take eidelivery 0x40000000: their line then comes from
+      // the APLIC's machine-level or supervisor-level direct-mode domains.
+      localparam bit AplicDirect = (h < Cfg.NumIdcHarts)
+          && ((f == esk_pkg::FileM) || (f == esk_pkg::FileS));
+      logic idc_line;
+
+      if (AplicDirect && f == esk_pkg::FileM) begin : gen_idc_m
+        assign idc_line = idc_meip_i[h];
+      end else if (AplicDirect) begin : gen_idc_s
+        assign idc_line = idc_seip_i[h];
+      end else begin : gen_idc_none
+        assign idc_line = 1'b0;
+      end
+
       for (genvar r = 0; r < NumRows; r++) begin : gen_row
         localparam int unsigned Bank = esk_pkg::row_bank(Cfg, esk_pkg::row_key(Cfg, h, f, r));
         assign slot_hit[r] = evt_hart_oh[Bank][h] && evt_file_oh[Bank][f] && evt_row_oh[Bank][r];
@@ -150,7 +171,8 @@ module esk_top_identity #(
       end
 
       esk_top_identity_file #(
-          .Cfg(Cfg)
+          .Cfg        (Cfg),
+          .AplicDirect(AplicDirect)
       ) i_file (
           .clk_i          (clk_i),
           .rst_ni         (rst_ni),
@@ -161,15 +183,17 @@ module esk_top_identity #(
           .evt_csr_i      (slot_csr),
           .claim_i        (claim_hart_oh[h] && claim_file_oh[f]),
           .del_we_i       (ireg_del_we && ireg_hart_oh[h] && ireg_file_oh[f]),
-          .del_wdata_i    (ireg_req_i.wdata[0]),
+          .del_wdata_i    (ireg_req_i.wdata),
           .thr_we_i       (ireg_thr_we && ireg_hart_oh[h] && ireg_file_oh[f]),
           .thr_wdata_i    (ireg_req_i.wdata[IdW-1:0]),
           .del_o          (file_del[h][f]),
+          .apl_o          (file_apl[h][f]),
           .thr_o          (file_thr[h][f]),
           .rescan_req_o   (file_rescan_req[h][f]),
           .rescan_row_o   (file_rescan_row[h][f]),
           .rescan_issue_i (file_rescan_issue[h][f]),
           .rescan_active_o(file_rescan_active[h][f]),
+          .idc_line_i     (idc_line),
           .top_id_o       (top_id_o[h][f]),
           .top_busy_o     (top_busy_o[h][f]),
           .line_o         (file_line[h][f])
@@ -214,7 +238,12 @@ module esk_top_identity #(
     ireg_rsp_d       = ireg_rsp_q;
     ireg_rsp_d.hart  = ireg_req_i.hart;
     if (ireg_req_i.sel == esk_pkg::IregEidelivery) begin
-      ireg_rsp_d.rdata = IregDataW'(file_del[ireg_req_i.hart][ireg_req_i.file]);
+      ireg_rsp_d.rdata = {
+        1'b0,
+        file_apl[ireg_req_i.hart][ireg_req_i.file],
+        29'd0,
+        file_del[ireg_req_i.hart][ireg_req_i.file]
+      };
     end else begin
       ireg_rsp_d.rdata = IregDataW'(file_thr[ireg_req_i.hart][ireg_req_i.file]);
     end
@@ -265,6 +294,9 @@ module esk_top_identity #(
     end
     if ($bits(ireg_rsp_t) != HartW + IregDataW) begin
       $fatal(1, "esk_top_identity %m: ireg_rsp_t must be esk_ireg_rsp_t of Cfg");
+    end
+    if (IregDataW != 32) begin
+      $fatal(1, "esk_top_identity %m: eidelivery 0x40000000 needs 32-bit register data");
     end
     if (IdW > IregDataW) begin
       $fatal(1, "esk_top_identity %m: eithreshold wider than the interrupt-register data");

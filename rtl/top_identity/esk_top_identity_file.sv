@@ -3,26 +3,28 @@
 //
 // Function: a summary bit per row (the row holds a pending-and-enabled identity), the cached top
 // (lowest pending-and-enabled identity of the rows whose first is known, 0 when none), eidelivery
-// and eithreshold. Row events arrive on one slot per row: a row lives in one bank, so one cycle
-// carries at most one event per row. The lowest nonempty event row at or below the cache's row
-// (any row when the cache is empty) becomes the top; an event that empties the cache's row with
-// no such replacement clears the cache and, when summary bits remain, starts a search: rescan
-// reads of the lowest summary row until no summary bit lies below the cache's row.
-// A claim notice holds top_busy_o until the claim's Clear has produced its row event (the first
-// event of this file with csr set after the notice) and no search or rescan read is left.
-// Latency: row event to cache 1 cycle (update stage); cache, eithreshold or eidelivery to
-// top_id_o, top_busy_o and line_o 1 cycle (output stage, the threshold compare); claim notice to
-// top_busy_o 1 cycle; search start to rescan_req_o 1 cycle.
+// and eithreshold. The lowest nonempty event row at or below the cache's row becomes the top; an
+// event that empties the cache's row with no replacement clears the cache and, when summary bits
+// remain, starts a search (rescan reads of the lowest summary row until the cache is exact).
+// A claim notice holds top_busy_o until the claim's Clear has produced its row event and no
+// search or read is left. The line is stable: while the cache is not exact (search, claim) it
+// is high when a passing identity is certain, held when one may exist, low only when none can.
+// Latency: row event to cache 1 cycle; cache, eithreshold, eidelivery or idc_line_i to top_id_o,
+// top_busy_o and line_o 1 cycle; claim notice to top_busy_o 1 cycle; search start to
+// rescan_req_o 1 cycle. The line is exact whenever top_busy_o is low.
 // Handshakes: rescan_req_o is registered and asks for a read of rescan_row_o; rescan_issue_i is
-// high in the cycle the shared issue register takes it (only while rescan_req_o is high). The
-// answer is this file's row event with rescan set.
+// high in the cycle the shared issue register takes it. The answer is this file's row event with
+// rescan set. AplicDirect files (M and S files of IDC harts) take eidelivery 0x40000000, which
+// selects idc_line_i as the line.
 module esk_top_identity_file #(
-    parameter  esk_pkg::esk_cfg_t Cfg     = esk_pkg::EskCfgTensorArray,
+    parameter  esk_pkg::esk_cfg_t Cfg         = esk_pkg::EskCfgTensorArray,
+    // The file takes eidelivery 0x40000000 (line from the APLIC's direct-mode domains).
+    parameter  bit                AplicDirect = 1'b0,
     // Derived, do not override: rows per file, row index, identity and first-bit widths.
-    localparam int unsigned       NumRows = esk_pkg::rows_per_file(Cfg),
-    localparam int unsigned       RowW    = esk_pkg::row_w(Cfg),
-    localparam int unsigned       IdW     = esk_pkg::id_w(Cfg),
-    localparam int unsigned       FirstW  = $clog2(esk_pkg::RowBits)
+    localparam int unsigned       NumRows     = esk_pkg::rows_per_file(Cfg),
+    localparam int unsigned       RowW        = esk_pkg::row_w(Cfg),
+    localparam int unsigned       IdW         = esk_pkg::id_w(Cfg),
+    localparam int unsigned       FirstW      = $clog2(esk_pkg::RowBits)
 ) (
     input  logic                           clk_i,
     // Also read by the assertions' disable iff, which Verilator counts as a synchronous use.
@@ -39,16 +41,19 @@ module esk_top_identity_file #(
     input  logic                           claim_i,
     // eidelivery and eithreshold: writes (applied at the end of the cycle) and current values
     input  logic                           del_we_i,
-    input  logic                           del_wdata_i,
+    input  logic [       31:0]             del_wdata_i,
     input  logic                           thr_we_i,
     input  logic [    IdW-1:0]             thr_wdata_i,
     output logic                           del_o,
+    output logic                           apl_o,
     output logic [    IdW-1:0]             thr_o,
     // Rescan issue: request, row to read, taken this cycle; search or read outstanding
     output logic                           rescan_req_o,
     output logic [   RowW-1:0]             rescan_row_o,
     input  logic                           rescan_issue_i,
     output logic                           rescan_active_o,
+    // Line of the APLIC's direct-mode domains for this file's level (registered in the IDC)
+    input  logic                           idc_line_i,
     // Threshold-filtered top identity, busy and interrupt line (registered)
     output logic [    IdW-1:0]             top_id_o,
     output logic                           top_busy_o,
@@ -57,6 +62,8 @@ module esk_top_identity_file #(
 
   // Row bits of an identity: 0 when a file has one row. An identity is {row, first}.
   localparam int unsigned RowPadW = esk_pkg::row_pad_w(Cfg);
+  // eidelivery value that hands the line to the APLIC's direct-mode domains.
+  localparam logic [31:0] EidelAplic = 32'h4000_0000;
 
   // ---------------------------------------------------------------------------------------------
   // State
@@ -79,14 +86,21 @@ module esk_top_identity_file #(
   // A claim was noticed and its Clear has not yet produced its row event.
   logic               claim_pend_d;
   logic               claim_pend_q;
+  // eidelivery: del_q is the value 1 (the file's own line), apl_q the value 0x40000000.
   logic               del_d;
   logic               del_q;
+  logic               apl_d;
+  logic               apl_q;
   logic [    IdW-1:0] thr_d;
   logic [    IdW-1:0] thr_q;
   logic [    IdW-1:0] top_id_d;
   logic [    IdW-1:0] top_id_q;
   logic               busy_d;
   logic               busy_q;
+  // The file's own line (eidelivery 1), kept apart from the output so that the hold rule
+  // never holds a value that came from the APLIC line.
+  logic               own_line_d;
+  logic               own_line_q;
   logic               line_d;
   logic               line_q;
 
@@ -236,13 +250,20 @@ module esk_top_identity_file #(
     claim_pend_d = claim_i || (claim_pend_q && !csr_evt);
   end
 
+  // eidelivery: exactly 0x40000000 selects the APLIC line where implemented; any other value is
+  // stored as its bit 0 (so 0x40000000 reads back 0 in a file without it).
   always_comb begin : p_ireg_next
-    del_d = del_we_i ? del_wdata_i : del_q;
+    del_d = del_q;
+    apl_d = apl_q;
+    if (del_we_i) begin
+      del_d = del_wdata_i[0];
+      apl_d = AplicDirect && (del_wdata_i == EidelAplic);
+    end
     thr_d = thr_we_i ? thr_wdata_i : thr_q;
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Output stage: threshold compare, busy, line
+  // Output stage: threshold compare, busy
   // ---------------------------------------------------------------------------------------------
   logic thr_pass;
 
@@ -250,7 +271,52 @@ module esk_top_identity_file #(
     thr_pass = (thr_q == '0) || (top_q < thr_q);
     top_id_d = thr_pass ? top_q : '0;
     busy_d   = claim_i || claim_pend_q || rescan_out_q || (search_q && !cache_exact);
-    line_d   = del_q && top_valid && thr_pass && !busy_d;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Output stage: the stable line
+  // ---------------------------------------------------------------------------------------------
+  // Rows whose first is not known: during a search the summary rows below the cache's row; in a
+  // claim window (notice to the Clear's event) every summary row, since the claimed identity may
+  // be the cache and its row's other bits are unknown until the Clear's event. A row wholly below
+  // eithreshold passes for certain; the row that holds eithreshold may pass. The line rises or
+  // stays high when a passing identity is certain, holds while one may exist and falls only when
+  // none can: it never falls while a deliverable identity exists and falls at the latest when
+  // the cache is exact again (top_busy_o low).
+  logic               claim_window;
+  logic [NumRows-1:0] unknown_rows;
+  logic [NumRows-1:0] row_full_pass;
+  logic [NumRows-1:0] row_part_pass;
+  logic               pass_certain;
+  logic               pass_possible;
+
+  assign claim_window = claim_i || claim_pend_q;
+  assign unknown_rows = claim_window ? sum_q : (sum_q & row_below_top);
+
+  if (RowPadW > 0) begin : gen_thr_rows
+    logic [  RowW-1:0] thr_row;
+    logic [FirstW-1:0] thr_low;
+    assign thr_row = thr_q[IdW-1:FirstW];
+    assign thr_low = thr_q[FirstW-1:0];
+
+    always_comb begin : p_thr_rows
+      for (int unsigned r = 0; r < NumRows; r++) begin
+        row_full_pass[r] = (thr_q == '0) || (RowW'(r) < thr_row);
+        row_part_pass[r] = (thr_q != '0) && (RowW'(r) == thr_row) && (thr_low != '0);
+      end
+    end
+  end else begin : gen_thr_rows_single
+    // One row: it passes wholly without a threshold and partly with one.
+    assign row_full_pass = thr_q == '0;
+    assign row_part_pass = thr_q != '0;
+  end
+
+  always_comb begin : p_line_next
+    pass_certain  = (top_valid && thr_pass && !claim_window)
+                    || ((unknown_rows & row_full_pass) != '0);
+    pass_possible = pass_certain || ((unknown_rows & row_part_pass) != '0);
+    own_line_d = del_q && (pass_certain || (pass_possible && own_line_q));
+    line_d = own_line_d || (apl_q && idc_line_i);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_regs
@@ -262,9 +328,11 @@ module esk_top_identity_file #(
       rescan_out_q <= 1'b0;
       claim_pend_q <= 1'b0;
       del_q        <= 1'b0;
+      apl_q        <= 1'b0;
       thr_q        <= '0;
       top_id_q     <= '0;
       busy_q       <= 1'b0;
+      own_line_q   <= 1'b0;
       line_q       <= 1'b0;
     end else begin
       sum_q        <= sum_d;
@@ -274,14 +342,17 @@ module esk_top_identity_file #(
       rescan_out_q <= rescan_out_d;
       claim_pend_q <= claim_pend_d;
       del_q        <= del_d;
+      apl_q        <= apl_d;
       thr_q        <= thr_d;
       top_id_q     <= top_id_d;
       busy_q       <= busy_d;
+      own_line_q   <= own_line_d;
       line_q       <= line_d;
     end
   end
 
   assign del_o           = del_q;
+  assign apl_o           = apl_q;
   assign thr_o           = thr_q;
   assign rescan_req_o    = req_q;
   assign rescan_active_o = search_q || req_q || rescan_out_q;
@@ -332,15 +403,69 @@ module esk_top_identity_file #(
   assert property (rescan_out_q |=> top_busy_o);
   a_not_busy_exact :
   assert property (!claim_i && !claim_pend_q && !rescan_out_q && cache_exact |=> !top_busy_o);
-  a_busy_line_low :
-  assert property (top_busy_o |-> !line_o);
+  // eidelivery: the two line sources are exclusive; 0x40000000 only where implemented.
+  a_del_exclusive :
+  assert property (!(del_q && apl_q));
+  if (!AplicDirect) begin : gen_chk_no_apl
+    a_apl_implemented :
+    assert property (!apl_q);
+  end
   // Identity 0 is never pending: the file bank keeps bit 0 of row 0 clear.
   a_no_identity_zero :
   assert property (!(evt_hit_i[0] && evt_nonempty_i[0] && evt_first_i[0] == '0));
   a_known_after_reset :
   assert property (!$isunknown(
-      {top_id_o, top_busy_o, line_o, rescan_req_o, rescan_row_o, rescan_active_o, del_o, thr_o}
+      {
+        top_id_o,
+        top_busy_o,
+        line_o,
+        rescan_req_o,
+        rescan_row_o,
+        rescan_active_o,
+        del_o,
+        apl_o,
+        thr_o
+      }
   ));
+
+  // Line rule, checked against a shadow of every row's state built from the same events (each
+  // event carries its row's nonempty and first): shd_pass is "an identity that is pending,
+  // enabled and passes eithreshold exists" as of the registers' cycle. The line never falls while
+  // one exists, rises only when one exists, and is exact whenever top_busy_o will be low.
+  logic [NumRows-1:0]             shd_sum_q;
+  logic [NumRows-1:0][FirstW-1:0] shd_first_q;
+  logic                           shd_pass;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_shadow_reg
+    if (!rst_ni) begin
+      shd_sum_q   <= '0;
+      shd_first_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NumRows; r++) begin
+        if (evt_hit_i[r]) begin
+          shd_sum_q[r]   <= evt_nonempty_i[r];
+          shd_first_q[r] <= evt_first_i[r];
+        end
+      end
+    end
+  end
+
+  always_comb begin : p_shadow_pass
+    shd_pass = 1'b0;
+    for (int unsigned r = 0; r < NumRows; r++) begin
+      if (shd_sum_q[r] && ((thr_q == '0) || ((r * esk_pkg::RowBits + 32'(shd_first_q[r]))
+                                             < 32'(thr_q)))) begin
+        shd_pass = 1'b1;
+      end
+    end
+  end
+
+  a_line_no_drop :
+  assert property (own_line_q && del_q && shd_pass |-> own_line_d);
+  a_line_rise_real :
+  assert property (!own_line_q && own_line_d |-> shd_pass);
+  a_line_exact_not_busy :
+  assert property (!busy_d |-> own_line_d == (del_q && shd_pass));
 `endif
 
 endmodule

@@ -98,6 +98,8 @@ module tb_esk_top_identity;
       .ireg_valid_i    (ireg_valid),
       .ireg_rsp_o      (ireg_rsp),
       .ireg_rsp_valid_o(ireg_rsp_valid),
+      .idc_meip_i      ('0),
+      .idc_seip_i      ('0),
       .top_id_o        (top_id),
       .top_busy_o      (top_busy),
       .meip_o          (meip),
