@@ -619,6 +619,36 @@ After the answer in X = A+2: the Clear at bank S1 in X+3, its row event in X+5, 
 with ``top_busy`` low in X+7 when the row is still nonempty or nothing is left; when the engine
 must read one row through the rescan port the next top is there in X+12, at the target of 12 F.
 
+Wired edge to the hart line in direct mode (no requirement figure)
+------------------------------------------------------------------
+
+Design values of the IDC unit page, with the APLIC registering ``idc_pend`` in the cycle it
+registers ``msi_pend`` (F3); not measured yet, since the top level does not instantiate the IDC
+unit. The hart's file has eidelivery 0x40000000.
+
+==========  ===============================================================================
+cycle       what happens
+==========  ===============================================================================
+F1-F3       as above: synchronizer, rectified edge, pending bit, eligibility register
+F4          IDC: rise detected against the previous ``idc_pend``; the word is dirty
+F5          issue: the dirty word is read (round robin over dirty words), leaves per IDC
+F6          min-tree stage 1: eight groups of eight
+F7          min-tree stage 2: the word's minimum per IDC
+F8          merge into the IDC's cached top
+F9          topi and the line from the cache; ``idc_meip``/``idc_seip`` register
+F10         top-identity engine: line register of the M or S file (eidelivery 0x40000000)
+H1-H3       two-flop synchronizer in the hart clock; the port changes within 3 H
+==========  ===============================================================================
+
+claimi to the next topi (no requirement figure)
+-----------------------------------------------
+
+A claimi read accepted in cycle A is answered in A+1 together with the claim pulse; the claimed
+source leaves ``idc_pend`` in A+2, when the IDC's rescan walks the NumWords source words (one per
+cycle) through the three-stage min-tree. The next topi is valid, and a topi or claimi read of
+that IDC is accepted again, in A+1+NumWords+4: A+14 at tensor-array (9 words), A+6 at bring-up
+(1 word). These are design values of the IDC unit page; no make target measures them yet.
+
 Deep idle to QACTIVE on a wired edge (target 3 always-on cycles)
 ----------------------------------------------------------------
 

@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
 # make lint. For each shipped configuration: Verilator --lint-only -Wall (waivers, each with its
 # reason, in lint/verilator.vlt) and slang, both over the whole-design list rtl/esk_aia.f with
-# esk_aia_top as the top; then Verible's format check over every .sv and .svh file under rtl/
-# and dv/. slang runs with -Werror and with its undriven-signal warnings enabled.
+# esk_aia_top as the top; the same two over units that the top does not instantiate yet, each
+# through its lint top in lint/ (IDC: lint/esk_idc_lint_top.sv over rtl/esk_aia.f); then Verible's
+# format check over every .sv and .svh file under rtl/ and dv/. slang runs with -Werror and with its undriven-signal warnings enabled.
 # Usage: lint/lint.sh [tensor|bringup|all]. Logs go to $BUILD_DIR/lint (default build/lint).
 # Every check runs even when an earlier one fails; a check that cannot run (missing tool or
 # file) fails. The exit status is non-zero when any check failed.
@@ -52,6 +53,33 @@ for cfg in $configs; do
   else
     record FAIL "slang $cfg (log: $out/slang.$cfg.log)"
   fi
+
+  # Units not yet instantiated by the top level, each elaborated through its lint top.
+  for unit_top in esk_idc_lint_top; do
+    echo "== verilator --lint-only -Wall, $unit_top, CONFIG=$cfg"
+    if [[ ! -f lint/$unit_top.sv ]] || ((!design_ok)); then
+      record FAIL "verilator $unit_top $cfg: lint/$unit_top.sv or the design is missing"
+    elif ! esk_need_verilator; then
+      record FAIL "verilator $unit_top $cfg: no Verilator 5.052 or later"
+    elif verilator --lint-only -Wall --top-module "$unit_top" lint/verilator.vlt \
+      -f rtl/esk_aia.f "lint/$unit_top.sv" "+define+ESK_DEFAULT_CFG=$def" 2>&1 \
+      | tee "$out/verilator.$unit_top.$cfg.log"; then
+      record PASS "verilator $unit_top $cfg"
+    else
+      record FAIL "verilator $unit_top $cfg (log: $out/verilator.$unit_top.$cfg.log)"
+    fi
+    echo "== slang, $unit_top, CONFIG=$cfg"
+    if [[ ! -f lint/$unit_top.sv ]] || ((!design_ok)); then
+      record FAIL "slang $unit_top $cfg: lint/$unit_top.sv or the design is missing"
+    elif ! esk_need_tool slang; then
+      record FAIL "slang $unit_top $cfg: slang not found"
+    elif slang "${slang_flags[@]}" --top "$unit_top" -f rtl/esk_aia.f "lint/$unit_top.sv" \
+      -D "ESK_DEFAULT_CFG=$def" 2>&1 | tee "$out/slang.$unit_top.$cfg.log"; then
+      record PASS "slang $unit_top $cfg"
+    else
+      record FAIL "slang $unit_top $cfg (log: $out/slang.$unit_top.$cfg.log)"
+    fi
+  done
 done
 
 echo "== verible-verilog-format, format check"

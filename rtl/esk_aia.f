@@ -11,4 +11,5 @@
 -f rtl/msi_notifier/msi_notifier.f
 -f rtl/delivery_router/delivery_router.f
 -f rtl/axi_master/axi_master.f
+-f rtl/idc/idc.f
 -f rtl/top/top.f

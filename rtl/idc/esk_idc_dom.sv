@@ -1,0 +1,603 @@
+`default_nettype none
+// esk_idc_dom: the interrupt delivery controllers of one direct-mode domain.
+//
+// Function: for each IDC hart k of the domain a cached top, the (IPRIO, source) minimum over the
+// sources eligible for k (idc_pend set and idc_hart = k), independent of ithreshold; the IDC
+// registers idelivery, iforce, ithreshold; topi and the next value of the line. A word engine
+// feeds the caches, one 64-bit source word per cycle through a three-stage min-tree: words with
+// a rising eligibility bit are merged into every cache by a minimum (incremental update); a
+// rescan (claim, loss of a cached top, configuration pulse) clears the caches of the IDCs it
+// serves and walks words 0..NumWords-1 through the same pipeline. No loop searches a RAM.
+// Latency: eligibility rise to the cache 5 cycles at an idle engine (dirty word, issue, three
+// stages); a rescan started by a trigger in cycle T has its cache exact at T + NumWords + 4;
+// cache, ithreshold or register write to topi and line_o (combinational, registered in the top)
+// 0 cycles. busy_o and merge_wait_o are combinational (they gate the register port's ready).
+// Handshakes: none; every input is a level or a one-cycle pulse, always taken. Pulses of
+// rescan_all_i and claim_i may come in any cycle; a trigger during a rescan restarts it.
+module esk_idc_dom #(
+    parameter  esk_pkg::esk_cfg_t Cfg      = esk_pkg::EskCfgTensorArray,
+    // The domain these IDCs serve (its hart set selects which IDCs exist).
+    parameter  int unsigned       Dom      = 0,
+    // Derived, do not override.
+    localparam int unsigned       NumSrc   = Cfg.NumSources,
+    localparam int unsigned       NumIdc   = Cfg.NumIdcHarts,
+    localparam int unsigned       PrioW    = Cfg.IprioBits,
+    localparam int unsigned       IdcW     = esk_pkg::idc_hart_w(Cfg),
+    localparam int unsigned       SrcW     = esk_pkg::src_w(Cfg),
+    localparam int unsigned       NumWords = esk_pkg::src_words(Cfg)
+) (
+    input  logic                         clk_i,
+    // Also read by the assertions' disable iff, which Verilator counts as a synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                         rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // Eligibility, target hart and IPRIO of every source (registered in the APLIC)
+    input  logic [  NumSrc:0]            pend_i,
+    input  logic [  NumSrc:0][ IdcW-1:0] hart_i,
+    input  logic [  NumSrc:0][PrioW-1:0] prio_i,
+    // domaincfg.IE of the domain
+    input  logic                         ie_i,
+    // Rescan of every IDC: a source's configuration or the domain's configuration changed
+    input  logic                         rescan_all_i,
+    // A claimi read of IDC k was answered this cycle (its source leaves pend_i next cycle)
+    input  logic [NumIdc-1:0]            claim_i,
+    // IDC register writes (bit 0, or the IPRIO bits for ithreshold); a claimi read of 0 clears
+    // iforce
+    input  logic [NumIdc-1:0]            idel_we_i,
+    input  logic [NumIdc-1:0]            iforce_we_i,
+    input  logic [NumIdc-1:0]            ithr_we_i,
+    input  logic [NumIdc-1:0]            iforce_clr_i,
+    input  logic [ PrioW-1:0]            wdata_i,
+    // IDC register values
+    output logic [NumIdc-1:0]            idel_o,
+    output logic [NumIdc-1:0]            iforce_o,
+    output logic [NumIdc-1:0][PrioW-1:0] ithr_o,
+    // topi of each IDC (0 when topi_valid_o is low), from the cache and ithreshold
+    output logic [NumIdc-1:0]            topi_valid_o,
+    output logic [NumIdc-1:0][ SrcW-1:0] topi_src_o,
+    output logic [NumIdc-1:0][PrioW-1:0] topi_prio_o,
+    // The IDC's cache is being rebuilt or is about to be (topi not to be answered)
+    output logic [NumIdc-1:0]            busy_o,
+    // Register-port snapshot: load in the first cycle a topi/claimi read waits; merge_wait_o
+    // stays high until the merge work outstanding at that cycle is done
+    input  logic                         snap_load_i,
+    output logic                         merge_wait_o,
+    // Next value of each IDC's line (registered in the top)
+    output logic [NumIdc-1:0]            line_d_o,
+    // No rescan, merge or trigger outstanding
+    output logic                         idle_o
+);
+
+  localparam int unsigned WordBits = esk_pkg::RowBits;
+  localparam int unsigned PosW = $clog2(WordBits);
+  localparam int unsigned WordW = esk_pkg::src_word_w(Cfg);
+  localparam int unsigned PadW = NumWords * WordBits;
+  // Source number inside the padded word space: {word, position}.
+  localparam int unsigned SrcIdxW = WordW + PosW;
+  localparam int unsigned PadIdxW = $clog2(PadW);
+  localparam int unsigned Groups = WordBits / 8;
+  // The IDC harts of the domain; the others are never eligible and never accessed.
+  localparam logic [NumIdc-1:0] InDom = NumIdc'(Cfg.DomainHarts[Dom]);
+
+  // ---------------------------------------------------------------------------------------------
+  // Source words: padded with never-eligible sources above NumSources
+  // ---------------------------------------------------------------------------------------------
+  logic [NumWords-1:0][WordBits-1:0]            pend_w;
+  logic [NumWords-1:0][WordBits-1:0][ IdcW-1:0] hart_w;
+  logic [NumWords-1:0][WordBits-1:0][PrioW-1:0] prio_w;
+  logic [    PadW-1:0]                          pend_pad;
+
+  assign pend_pad = PadW'(pend_i);
+
+  always_comb begin : p_words
+    for (int unsigned w = 0; w < NumWords; w++) begin
+      for (int unsigned i = 0; i < WordBits; i++) begin
+        if (w * WordBits + i <= NumSrc) begin
+          pend_w[w][i] = pend_i[w*WordBits+i];
+          hart_w[w][i] = hart_i[w*WordBits+i];
+          prio_w[w][i] = prio_i[w*WordBits+i];
+        end else begin
+          pend_w[w][i] = 1'b0;
+          hart_w[w][i] = '0;
+          prio_w[w][i] = '0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Rises and dirty words
+  // ---------------------------------------------------------------------------------------------
+  // Control state, reset: the eligibility of the previous cycle and the words with an unmerged
+  // rise. A word is clean again when issued: its issue reads the live pending bits.
+  logic [    NumSrc:0] prev_q;
+  logic [NumWords-1:0] rise_word;
+  logic [NumWords-1:0] dirty_d;
+  logic [NumWords-1:0] dirty_q;
+  logic [NumWords-1:0] dirty_all;
+
+  logic [    NumSrc:0] rise_src;
+  logic [    PadW-1:0] rise;
+  assign rise_src = pend_i & ~prev_q;
+  assign rise     = PadW'(rise_src);
+
+  always_comb begin : p_rise
+    for (int unsigned w = 0; w < NumWords; w++) begin
+      rise_word[w] = rise[w*WordBits+:WordBits] != '0;
+    end
+  end
+
+  assign dirty_all = dirty_q | rise_word;
+
+  // ---------------------------------------------------------------------------------------------
+  // Triggers and the rescan walk
+  // ---------------------------------------------------------------------------------------------
+  // Cached top of each IDC: control state, reset.
+  logic [NumIdc-1:0]              cache_v_d;
+  logic [NumIdc-1:0]              cache_v_q;
+  logic [NumIdc-1:0][  PrioW-1:0] cache_prio_d;
+  logic [NumIdc-1:0][  PrioW-1:0] cache_prio_q;
+  logic [NumIdc-1:0][SrcIdxW-1:0] cache_src_d;
+  logic [NumIdc-1:0][SrcIdxW-1:0] cache_src_q;
+  // IDCs whose cache a rescan is rebuilding.
+  logic [NumIdc-1:0]              scan_set_d;
+  logic [NumIdc-1:0]              scan_set_q;
+  logic                           scan_active_d;
+  logic                           scan_active_q;
+  logic [ WordW-1:0]              scan_ptr_d;
+  logic [ WordW-1:0]              scan_ptr_q;
+  // The cached top is no longer eligible (a 1-of-PadW multiplexer on the live pending bits).
+  logic [NumIdc-1:0]              lost;
+  logic [NumIdc-1:0]              trig;
+  logic                           any_trig;
+
+  always_comb begin : p_trig
+    for (int unsigned k = 0; k < NumIdc; k++) begin
+      lost[k] = cache_v_q[k] && !pend_pad[PadIdxW'(cache_src_q[k])];
+      trig[k] = InDom[k] && (rescan_all_i || claim_i[k] || lost[k]);
+    end
+    any_trig = trig != '0;
+  end
+
+  // Issue: the rescan walk has the slot; otherwise the dirty words in round-robin order.
+  logic [NumWords-1:0] rr_gnt;
+  logic [   WordW-1:0] rr_idx;
+  logic                rr_valid;
+  logic                issue_valid;
+  logic [   WordW-1:0] issue_word;
+  logic [NumWords-1:0] issue_onehot;
+  logic                issue_last;
+
+  esk_rr_arb #(
+      .N(NumWords)
+  ) i_dirty_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (dirty_q),
+      .ack_i      (rr_valid && !scan_active_q),
+      .gnt_o      (rr_gnt),
+      .gnt_idx_o  (rr_idx),
+      .gnt_valid_o(rr_valid)
+  );
+
+  always_comb begin : p_issue
+    issue_valid = scan_active_q || rr_valid;
+    issue_word  = scan_active_q ? scan_ptr_q : rr_idx;
+    issue_last  = scan_active_q && (scan_ptr_q == WordW'(NumWords - 1));
+    for (int unsigned w = 0; w < NumWords; w++) begin
+      issue_onehot[w] = issue_valid && (issue_word == WordW'(w));
+    end
+  end
+
+  // A trigger restarts the walk at word 0 in the next cycle (a claimed source has left pend_i
+  // by then); the walk ends after issuing the last word.
+  always_comb begin : p_scan_next
+    scan_active_d = scan_active_q;
+    scan_ptr_d    = scan_ptr_q;
+    if (any_trig) begin
+      scan_active_d = 1'b1;
+      scan_ptr_d    = '0;
+    end else if (scan_active_q) begin
+      scan_active_d = !issue_last;
+      scan_ptr_d    = issue_last ? '0 : scan_ptr_q + WordW'(1);
+    end
+  end
+
+  always_comb begin : p_dirty_next
+    dirty_d = dirty_all & ~issue_onehot;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Pipeline. Every entry carries accept bits: a trigger of IDC k clears k's bit in every entry
+  // in flight (those read before the trigger), so only reads after it reach k's cleared cache.
+  // It also clears the last-word flag, since the walk restarts.
+  // ---------------------------------------------------------------------------------------------
+  // Stage 1 register: the issued word's eligible leaves per IDC and their IPRIO.
+  logic                                         s1_v_q;
+  logic [  NumIdc-1:0]                          s1_acc_q;
+  logic                                         s1_last_q;
+  logic [   WordW-1:0]                          s1_word_q;
+  logic [  NumIdc-1:0][WordBits-1:0]            s1_leaf_d;
+  logic [  NumIdc-1:0][WordBits-1:0]            s1_leaf_q;
+  logic [WordBits-1:0][   PrioW-1:0]            s1_prio_q;
+  // Stage 2 register: per IDC and group of eight, the group's minimum.
+  logic                                         s2_v_q;
+  logic [  NumIdc-1:0]                          s2_acc_q;
+  logic                                         s2_last_q;
+  logic [   WordW-1:0]                          s2_word_q;
+  logic [  NumIdc-1:0][  Groups-1:0]            s2_gv_d;
+  logic [  NumIdc-1:0][  Groups-1:0]            s2_gv_q;
+  logic [  NumIdc-1:0][  Groups-1:0][PrioW-1:0] s2_gprio_d;
+  logic [  NumIdc-1:0][  Groups-1:0][PrioW-1:0] s2_gprio_q;
+  logic [  NumIdc-1:0][  Groups-1:0][      2:0] s2_gpos_d;
+  logic [  NumIdc-1:0][  Groups-1:0][      2:0] s2_gpos_q;
+  // Stage 3 register: per IDC the word's minimum.
+  logic                                         s3_v_q;
+  logic [  NumIdc-1:0]                          s3_acc_q;
+  logic                                         s3_last_q;
+  logic [   WordW-1:0]                          s3_word_q;
+  logic [  NumIdc-1:0]                          s3_rv_d;
+  logic [  NumIdc-1:0]                          s3_rv_q;
+  logic [  NumIdc-1:0][   PrioW-1:0]            s3_rprio_d;
+  logic [  NumIdc-1:0][   PrioW-1:0]            s3_rprio_q;
+  logic [  NumIdc-1:0][    PosW-1:0]            s3_rpos_d;
+  logic [  NumIdc-1:0][    PosW-1:0]            s3_rpos_q;
+
+  // Issue stage: word multiplexer and the hart compare of every leaf.
+  always_comb begin : p_leaves
+    for (int unsigned k = 0; k < NumIdc; k++) begin
+      for (int unsigned i = 0; i < WordBits; i++) begin
+        s1_leaf_d[k][i] = pend_w[issue_word][i] && (hart_w[issue_word][i] == IdcW'(k)) && InDom[k];
+      end
+    end
+  end
+
+  // Stage 1: eight groups of eight leaves per IDC.
+  for (genvar k = 0; k < NumIdc; k++) begin : gen_s1_idc
+    for (genvar g = 0; g < Groups; g++) begin : gen_group
+      logic unused_pay;
+
+      esk_idc_min8 #(
+          .PrioW(PrioW),
+          .PayW (1)
+      ) i_min (
+          .valid_i(s1_leaf_q[k][g*8+:8]),
+          .prio_i (s1_prio_q[g*8+:8]),
+          .pay_i  ('0),
+          .valid_o(s2_gv_d[k][g]),
+          .prio_o (s2_gprio_d[k][g]),
+          .pos_o  (s2_gpos_d[k][g]),
+          .pay_o  (unused_pay)
+      );
+    end
+  end
+
+  // Stage 2: the eight group minima per IDC; the group is the high part of the position.
+  for (genvar k = 0; k < NumIdc; k++) begin : gen_s2_idc
+    logic [2:0] grp;
+    logic [2:0] low;
+
+    esk_idc_min8 #(
+        .PrioW(PrioW),
+        .PayW (3)
+    ) i_min (
+        .valid_i(s2_gv_q[k]),
+        .prio_i (s2_gprio_q[k]),
+        .pay_i  (s2_gpos_q[k]),
+        .valid_o(s3_rv_d[k]),
+        .prio_o (s3_rprio_d[k]),
+        .pos_o  (grp),
+        .pay_o  (low)
+    );
+
+    assign s3_rpos_d[k] = {grp, low};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_pipe_ctrl_regs
+    if (!rst_ni) begin
+      s1_v_q    <= 1'b0;
+      s1_acc_q  <= '0;
+      s1_last_q <= 1'b0;
+      s2_v_q    <= 1'b0;
+      s2_acc_q  <= '0;
+      s2_last_q <= 1'b0;
+      s3_v_q    <= 1'b0;
+      s3_acc_q  <= '0;
+      s3_last_q <= 1'b0;
+    end else begin
+      s1_v_q    <= issue_valid;
+      s1_acc_q  <= ~trig;
+      s1_last_q <= issue_last && !any_trig;
+      s2_v_q    <= s1_v_q;
+      s2_acc_q  <= s1_acc_q & ~trig;
+      s2_last_q <= s1_last_q && !any_trig;
+      s3_v_q    <= s2_v_q;
+      s3_acc_q  <= s2_acc_q & ~trig;
+      s3_last_q <= s2_last_q && !any_trig;
+    end
+  end
+
+  // Datapath: loaded only with a valid entry.
+  always_ff @(posedge clk_i) begin : p_pipe_data_regs
+    if (issue_valid) begin
+      s1_word_q <= issue_word;
+      s1_leaf_q <= s1_leaf_d;
+      s1_prio_q <= prio_w[issue_word];
+    end
+    if (s1_v_q) begin
+      s2_word_q  <= s1_word_q;
+      s2_gv_q    <= s2_gv_d;
+      s2_gprio_q <= s2_gprio_d;
+      s2_gpos_q  <= s2_gpos_d;
+    end
+    if (s2_v_q) begin
+      s3_word_q  <= s2_word_q;
+      s3_rv_q    <= s3_rv_d;
+      s3_rprio_q <= s3_rprio_d;
+      s3_rpos_q  <= s3_rpos_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Stage 3: merge into the caches
+  // ---------------------------------------------------------------------------------------------
+  // The word's minimum replaces the cache when it is strictly better: a lower IPRIO, or the
+  // same IPRIO and a lower source number. A trigger empties the cache (the rescan refills it).
+  always_comb begin : p_cache_next
+    for (int unsigned k = 0; k < NumIdc; k++) begin
+      logic [SrcIdxW-1:0] new_src;
+      logic               better;
+      new_src = {s3_word_q, s3_rpos_q[k]};
+      better = s3_v_q && s3_acc_q[k] && s3_rv_q[k]
+          && (!cache_v_q[k] || (s3_rprio_q[k] < cache_prio_q[k])
+              || ((s3_rprio_q[k] == cache_prio_q[k]) && (new_src < cache_src_q[k])));
+      cache_v_d[k] = cache_v_q[k];
+      cache_prio_d[k] = cache_prio_q[k];
+      cache_src_d[k] = cache_src_q[k];
+      if (trig[k]) begin
+        cache_v_d[k] = 1'b0;
+      end else if (better) begin
+        cache_v_d[k]    = 1'b1;
+        cache_prio_d[k] = s3_rprio_q[k];
+        cache_src_d[k]  = new_src;
+      end
+    end
+  end
+
+  // A rescan's IDCs are exact once its last word has merged with no new trigger; a trigger adds
+  // its IDC (and the walk restarts for all of them).
+  logic scan_done;
+  assign scan_done = s3_v_q && s3_last_q && !any_trig;
+
+  always_comb begin : p_scan_set_next
+    scan_set_d = scan_done ? '0 : (scan_set_q | trig);
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // IDC registers, topi, line
+  // ---------------------------------------------------------------------------------------------
+  logic [NumIdc-1:0]            idel_d;
+  logic [NumIdc-1:0]            idel_q;
+  logic [NumIdc-1:0]            iforce_d;
+  logic [NumIdc-1:0]            iforce_q;
+  logic [NumIdc-1:0][PrioW-1:0] ithr_d;
+  logic [NumIdc-1:0][PrioW-1:0] ithr_q;
+
+  always_comb begin : p_regs_next
+    for (int unsigned k = 0; k < NumIdc; k++) begin
+      idel_d[k]   = idel_we_i[k] ? wdata_i[0] : idel_q[k];
+      iforce_d[k] = iforce_we_i[k] ? wdata_i[0] : (iforce_q[k] && !iforce_clr_i[k]);
+      ithr_d[k]   = ithr_we_i[k] ? wdata_i[PrioW-1:0] : ithr_q[k];
+    end
+  end
+
+  // topi: the cache when ithreshold is 0 or its IPRIO is below it. The cache is the minimum, so
+  // when it fails the threshold every eligible source does: a threshold write needs no rescan.
+  logic [NumIdc-1:0] thr_pass;
+
+  always_comb begin : p_topi
+    for (int unsigned k = 0; k < NumIdc; k++) begin
+      thr_pass[k]     = (ithr_q[k] == '0) || (cache_prio_q[k] < ithr_q[k]);
+      topi_valid_o[k] = cache_v_q[k] && thr_pass[k];
+      topi_src_o[k]   = topi_valid_o[k] ? SrcW'(cache_src_q[k]) : '0;
+      topi_prio_o[k]  = topi_valid_o[k] ? cache_prio_q[k] : '0;
+      busy_o[k]       = scan_set_q[k] || trig[k];
+    end
+  end
+
+  // Stable "topi != 0" term of the line (deliv). It rises only from a cache that passes and is
+  // still eligible and current (no trigger); while the IDC is rescanned it holds; when the cache
+  // stops passing outside a rescan it falls only after the merge work outstanding at that cycle
+  // has drained (a drain snapshot), so a source that was eligible then is never missed.
+  logic [NumIdc-1:0] deliv_d;
+  logic [NumIdc-1:0] deliv_q;
+  logic [NumIdc-1:0] want_fall;
+  logic [NumIdc-1:0] fall_wait_d;
+  logic [NumIdc-1:0] fall_wait_q;
+  logic [NumIdc-1:0] fall_busy;
+  logic [       2:0] ent_valid;
+
+  assign ent_valid = {s3_v_q, s2_v_q, s1_v_q};
+
+  for (genvar k = 0; k < NumIdc; k++) begin : gen_fall
+    esk_idc_snap #(
+        .NumWords(NumWords)
+    ) i_fall_snap (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .load_i        (want_fall[k] && !fall_wait_q[k]),
+        .issue_valid_i (issue_valid),
+        .issue_onehot_i(issue_onehot),
+        .dirty_i       (dirty_all),
+        .ent_valid_i   (ent_valid),
+        .busy_o        (fall_busy[k])
+    );
+  end
+
+  logic [NumIdc-1:0] pass_now;
+
+  always_comb begin : p_want_fall
+    for (int unsigned k = 0; k < NumIdc; k++) begin
+      pass_now[k]  = topi_valid_o[k] && !trig[k];
+      want_fall[k] = deliv_q[k] && !pass_now[k] && !scan_set_q[k] && !trig[k];
+    end
+  end
+
+  always_comb begin : p_deliv_next
+    for (int unsigned k = 0; k < NumIdc; k++) begin
+      fall_wait_d[k] = want_fall[k] && fall_busy[k];
+      deliv_d[k]     = pass_now[k] || (deliv_q[k] && (scan_set_q[k] || trig[k] || fall_busy[k]));
+      line_d_o[k]    = InDom[k] && ie_i && idel_q[k] && (iforce_q[k] || deliv_d[k]);
+    end
+  end
+
+  // Register-port snapshot.
+  esk_idc_snap #(
+      .NumWords(NumWords)
+  ) i_req_snap (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .load_i        (snap_load_i),
+      .issue_valid_i (issue_valid),
+      .issue_onehot_i(issue_onehot),
+      .dirty_i       (dirty_all),
+      .ent_valid_i   (ent_valid),
+      .busy_o        (merge_wait_o)
+  );
+
+  assign idle_o = !scan_active_q && (scan_set_q == '0) && (dirty_all == '0) && (ent_valid == '0)
+                  && !any_trig;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_regs
+    if (!rst_ni) begin
+      prev_q        <= '0;
+      dirty_q       <= '0;
+      scan_active_q <= 1'b0;
+      scan_ptr_q    <= '0;
+      scan_set_q    <= '0;
+      cache_v_q     <= '0;
+      cache_prio_q  <= '0;
+      cache_src_q   <= '0;
+      idel_q        <= '0;
+      iforce_q      <= '0;
+      ithr_q        <= '0;
+      deliv_q       <= '0;
+      fall_wait_q   <= '0;
+    end else begin
+      prev_q        <= pend_i;
+      dirty_q       <= dirty_d;
+      scan_active_q <= scan_active_d;
+      scan_ptr_q    <= scan_ptr_d;
+      scan_set_q    <= scan_set_d;
+      cache_v_q     <= cache_v_d;
+      cache_prio_q  <= cache_prio_d;
+      cache_src_q   <= cache_src_d;
+      idel_q        <= idel_d;
+      iforce_q      <= iforce_d;
+      ithr_q        <= ithr_d;
+      deliv_q       <= deliv_d;
+      fall_wait_q   <= fall_wait_d;
+    end
+  end
+
+  assign idel_o   = idel_q;
+  assign iforce_o = iforce_q;
+  assign ithr_o   = ithr_q;
+
+  initial begin : p_param_check
+    if (esk_pkg::cfg_error(Cfg) != "") begin
+      $fatal(1, "esk_idc_dom %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    end
+    if (NumIdc < 1 || Dom >= Cfg.NumDomains || InDom == '0) begin
+      $fatal(1, "esk_idc_dom %m: the domain must exist and have at least one IDC hart");
+    end
+    if (SrcIdxW < SrcW || (1 << WordW) < NumWords) begin
+      $fatal(1, "esk_idc_dom %m: source index wider than the padded word space");
+    end
+    if (WordBits != 64) begin
+      $fatal(1, "esk_idc_dom %m: the min-tree is built for 64-bit words (8 groups of 8)");
+    end
+  end
+
+`ifndef SYNTHESIS
+  default clocking cb_assert @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // Issue and rescan walk: one word at a time, in range; a rescan set is always served by an
+  // active walk or by its last word in flight (no rescan is left without its walk).
+  a_issue_onehot0 :
+  assert property ($onehot0(issue_onehot));
+  a_issue_in_range :
+  assert property (issue_valid |-> 32'(issue_word) < NumWords);
+  a_rr_onehot0 :
+  assert property ($onehot0(rr_gnt));
+  a_scan_walk :
+  assert property (scan_active_q && !any_trig && !issue_last |=> scan_active_q
+                   && (scan_ptr_q == $past(
+      scan_ptr_q
+  ) + WordW'(1)));
+  a_scan_restart :
+  assert property (any_trig |=> scan_active_q && (scan_ptr_q == '0));
+  a_scan_set_served :
+  assert property (scan_set_q != '0 |-> scan_active_q || (s1_v_q && s1_last_q)
+                   || (s2_v_q && s2_last_q) || (s3_v_q && s3_last_q));
+  a_one_last_in_flight :
+  assert property ($onehot0({s1_v_q && s1_last_q, s2_v_q && s2_last_q, s3_v_q && s3_last_q}));
+  // Caches: a cached source is a real source; IDCs outside the hart set stay empty and idle.
+  a_cache_in_range :
+  assert property ((cache_v_q & ~InDom) == '0);
+  for (genvar k = 0; k < NumIdc; k++) begin : gen_chk_idc
+    a_cache_src :
+    assert property (cache_v_q[k] |-> (cache_src_q[k] != '0) && (32'(cache_src_q[k]) <= NumSrc));
+  end
+  a_known_after_reset :
+  assert property (!$isunknown(
+      {topi_valid_o, busy_o, merge_wait_o, line_d_o, idle_o, idel_o, iforce_o, ithr_o}
+  ));
+
+  // Reference: the exact (IPRIO, source) minimum per IDC over the live inputs, by a loop that
+  // exists only in simulation. In a cycle with no rescan, trigger or merge work outstanding, the
+  // cache must equal it; deliv never falls while a passing source exists then, never rises
+  // without one, and is exact whenever the IDC has no rescan and no drain in progress.
+  logic [NumIdc-1:0]              shd_v;
+  logic [NumIdc-1:0][  PrioW-1:0] shd_prio;
+  logic [NumIdc-1:0][SrcIdxW-1:0] shd_src;
+  logic [NumIdc-1:0]              shd_pass;
+
+  always_comb begin : p_shadow
+    for (int unsigned k = 0; k < NumIdc; k++) begin
+      shd_v[k]    = 1'b0;
+      shd_prio[k] = '0;
+      shd_src[k]  = '0;
+      for (int unsigned s = 1; s <= NumSrc; s++) begin
+        if (InDom[k] && pend_i[s] && (32'(hart_i[s]) == k)
+            && (!shd_v[k] || (prio_i[s] < shd_prio[k]))) begin
+          shd_v[k]    = 1'b1;
+          shd_prio[k] = prio_i[s];
+          shd_src[k]  = SrcIdxW'(s);
+        end
+      end
+      shd_pass[k] = shd_v[k] && ((ithr_q[k] == '0) || (shd_prio[k] < ithr_q[k]));
+    end
+  end
+
+  logic quiet;
+  assign quiet = (dirty_all == '0) && (ent_valid == '0) && !scan_active_q;
+
+  for (genvar k = 0; k < NumIdc; k++) begin : gen_chk_shadow
+    a_cache_exact :
+    assert property (quiet && !scan_set_q[k] && !trig[k] |-> (cache_v_q[k] == shd_v[k])
+                     && (!shd_v[k] || ((cache_prio_q[k] == shd_prio[k])
+                                       && (cache_src_q[k] == shd_src[k]))));
+    a_deliv_rise_real :
+    assert property (!deliv_q[k] && deliv_d[k] |-> shd_pass[k]);
+    a_deliv_no_drop_quiet :
+    assert property (quiet && deliv_q[k] && shd_pass[k] |-> deliv_d[k]);
+    a_deliv_exact_quiet :
+    assert property (quiet && !scan_set_q[k] && !trig[k] |-> deliv_d[k] == shd_pass[k]);
+  end
+`endif
+
+endmodule
+`default_nettype wire
