@@ -392,7 +392,8 @@ offset    register     reset  rule
 0x04      iforce       0      bit 0: 1 forces the interrupt line (a spurious interrupt, topi
                               0) while idelivery is 1 and IE is 1
 0x08      ithreshold   0      bits 7:0: 0 = no threshold; else only priorities p < ithreshold
-                              are delivered
+                              are delivered; the low IprioBits bits are implemented (WARL),
+                              the others read zero
 0x18      topi         -      read only: bits 25:16 the source number and bits 7:0 the IPRIO
                               of the highest-priority (lowest IPRIO, then lowest source
                               number) pending, enabled, active source targeting this hart
