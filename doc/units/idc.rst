@@ -303,12 +303,15 @@ State and size
 
 Per direct-mode domain: ``prev_q`` (NumSources + 1 flops), dirty words, the walk (active, pointer)
 and rescan set, the round-robin pointer, the pipeline (valid, accept, last per stage; datapath:
-64 leaves per IDC and 64 IPRIOs in S1, eight group minima per IDC in S2, one per IDC in S3), and
-per IDC the cache, idelivery, iforce, ithreshold, ``deliv`` and two drain snapshots' worth of
-NumWords + 3 bits (the request snapshot is per domain). At tensor-array that is about 1,500 flops
-per domain, 3,000 in all. All control state and the IDC registers are reset; the pipeline's
-datapath registers are loaded only with a valid entry. Comparators: per IDC 63 nodes of the
-min-tree (4-bit compares at tensor-array) and the merge compare.
+64 leaves per IDC and 64 IPRIOs in S1, eight group minima per IDC in S2, one per IDC in S3), the
+register-port drain snapshot (NumWords + 3 bits), and per IDC the cache, idelivery, iforce,
+ithreshold, ``deliv`` and its fall snapshot (NumWords + 4 bits). At tensor-array that is about
+1,300 flops per domain, 2,600 in all (structural count). All control state and the IDC
+registers are reset; the pipeline's datapath registers are loaded only with a valid entry.
+Comparators: per IDC 63 nodes of the min-tree (4-bit compares at tensor-array) and the merge
+compare. The widest multiplexers are the issue stage's word select (NumWords:1 over 64 x (1 +
+idc_hart_w + IprioBits) bits per domain) and the per-IDC check of the cached source's
+eligibility (a (NumWords x 64):1 multiplexer).
 
 
 Assertions
