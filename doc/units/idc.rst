@@ -244,6 +244,12 @@ A trigger for the addressed IDC while it waits (a configuration pulse, or the lo
 source) extends the wait by one rescan; the wait has no bound only if such triggers never stop
 (a listed weakness).
 
+Timing of ready. ``req_ready_o`` is combinational from the unit's registers and inputs: the
+check of the cached source against the live ``idc_pend`` (a (NumWords x 64):1 multiplexer), the
+rise detection of the request's domain (a 64-bit OR per word, then an OR over the words), the
+configuration pulses and the select of the addressed IDC, about a dozen logic levels. The APLIC's
+register pipeline should present the request from a register.
+
 claimi. An accepted claimi read returns topi. If topi is not 0, ``claim_valid_o`` rises in the
 response cycle with that source, the APLIC clears its pending bit by the direct-mode rules, and
 the claim is a trigger for the IDC (its next topi comes from a rescan). If topi is 0, the read
