@@ -329,7 +329,7 @@ SYNTHESIS``.
 ``esk_idc``
    ``a_req_stable`` (valid and payload held until ready), ``a_rsp_one_cycle`` (response exactly
    one cycle after acceptance), ``a_req_dom_onehot`` (one-hot domain and IDC selects),
-   ``a_req_to_idc`` (only existing IDCs addressed), ``a_top_read_not_busy``, ``a_claim_nonzero``,
+   ``a_req_to_idc`` (only existing IDCs addressed), ``a_claim_nonzero``,
    ``a_claim_onehot``, ``a_claim_is_answer`` (the claim pulse names the answered source),
    ``a_known_after_reset``, ``a_rsp_known``, ``a_claim_known``.
 ``esk_idc_dom``

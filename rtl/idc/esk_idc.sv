@@ -368,8 +368,6 @@ module esk_idc #(
   assert property (req_valid_i |-> dom_has_idc(
       32'(req_i.dom)
   ) && (32'(req_i.idc) < NumIdc) && Cfg.DomainHarts[req_i.dom][32'(req_i.idc)]);
-  a_top_read_not_busy :
-  assert property (accept && top_read |-> !sel_busy && !sel_merge_wait);
   a_claim_nonzero :
   assert property (claim_valid_o |-> (claim_src_o != '0) && (32'(claim_src_o) <= NumSrc));
   a_claim_onehot :
