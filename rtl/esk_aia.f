@@ -13,4 +13,5 @@
 -f rtl/axi_master/axi_master.f
 -f rtl/power/power.f
 -f rtl/csp/csp.f
+-f rtl/idc/idc.f
 -f rtl/top/top.f

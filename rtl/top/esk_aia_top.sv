@@ -225,6 +225,11 @@ module esk_aia_top #(
   logic [Cfg.NumClusters-1:0] cluster_quiesce_ack;
   logic [NumHarts-1:0] fab_sgeip;
 
+  localparam int unsigned NumIdcPorts = (Cfg.NumIdcHarts > 0) ? Cfg.NumIdcHarts : 1;
+  // IDC lines of the IDC harts, for the top-identity engine's eidelivery hand-off
+  logic [NumIdcPorts-1:0] idc_meip;
+  logic [NumIdcPorts-1:0] idc_seip;
+
   // File bank and top-identity engine
   esk_row_evt_t row_evt[NumBanks];
   logic row_evt_valid[NumBanks];
@@ -391,6 +396,10 @@ module esk_aia_top #(
       .ireg_valid_i    (ireg_valid),
       .ireg_rsp_o      (ireg_rsp),
       .ireg_rsp_valid_o(ireg_rsp_valid),
+      // The IDC lines: tied low until the IDC unit is wired to the APLIC's direct-mode ports
+      // (known issue); eidelivery 0x40000000 then gives a line that stays low.
+      .idc_meip_i      (idc_meip),
+      .idc_seip_i      (idc_seip),
       .top_id_o        (top_id),
       .top_busy_o      (top_busy),
       .meip_o          (fab_meip),
@@ -584,23 +593,48 @@ module esk_aia_top #(
   assign aplic_msi_repend_valid = 1'b0;
   assign aplic_msi_repend_src   = '0;
 
-  // The IDCs connect here: until then every IDC register reads zero and ignores writes, and no
-  // claim is made. The responder answers one cycle after each access, as an IDC does.
-  logic aplic_idc_rsp_valid_q;
+  // ---------------------------------------------------------------------------------------------
+  // Interrupt delivery controllers of the direct-mode domains
+  // ---------------------------------------------------------------------------------------------
 
-  always_ff @(posedge clk_fabric_i or negedge rst_fabric_n) begin : p_aplic_idc_rsp
-    if (!rst_fabric_n) begin
-      aplic_idc_rsp_valid_q <= 1'b0;
-    end else begin
-      aplic_idc_rsp_valid_q <= aplic_idc_valid & aplic_idc_ready;
-    end
+  logic [NumDomains-1:0][                NumSources:0] idc_pend;
+  logic [  NumSources:0][esk_pkg::idc_hart_w(Cfg)-1:0] idc_hart;
+  logic [  NumSources:0][           Cfg.IprioBits-1:0] idc_prio;
+  logic                                                idc_idle;
+
+  for (genvar d = 0; d < NumDomains; d++) begin : gen_idc_pend
+    assign idc_pend[d] = aplic_idc_pend[d];
+  end
+  for (genvar i = 0; i <= NumSources; i++) begin : gen_idc_src
+    assign idc_hart[i] = aplic_idc_hart[i];
+    assign idc_prio[i] = aplic_idc_prio[i];
   end
 
-  assign aplic_idc_ready       = 1'b1;
-  assign aplic_idc_rsp         = '0;
-  assign aplic_idc_rsp_valid   = aplic_idc_rsp_valid_q;
-  assign aplic_idc_claim_valid = 1'b0;
-  assign aplic_idc_claim_src   = '0;
+  esk_idc #(
+      .Cfg      (Cfg),
+      .idc_req_t(esk_idc_req_t),
+      .idc_rsp_t(esk_idc_rsp_t)
+  ) i_idc (
+      .clk_i             (clk_fabric_i),
+      .rst_ni            (rst_fabric_n),
+      .idc_pend_i        (idc_pend),
+      .idc_hart_i        (idc_hart),
+      .idc_prio_i        (idc_prio),
+      .dom_ie_i          (dom_ie),
+      .src_cfg_wr_valid_i(src_cfg_wr_valid),
+      .src_cfg_wr_src_i  (src_cfg_wr_src),
+      .dom_cfg_wr_i      (dom_cfg_wr),
+      .req_i             (aplic_idc_req),
+      .req_valid_i       (aplic_idc_valid),
+      .req_ready_o       (aplic_idc_ready),
+      .rsp_o             (aplic_idc_rsp),
+      .rsp_valid_o       (aplic_idc_rsp_valid),
+      .claim_valid_o     (aplic_idc_claim_valid),
+      .claim_src_o       (aplic_idc_claim_src),
+      .idc_meip_o        (idc_meip),
+      .idc_seip_o        (idc_seip),
+      .idle_o            (idc_idle)
+  );
 
   // The APLIC slave's control and status page port goes to the page (esk_csp, below).
 
@@ -755,8 +789,7 @@ module esk_aia_top #(
       .msi_master_idle_i    (msi_master_idle && msi_port_idle),
       .bank_idle_i          (bank_idle),
       .top_idle_i           (top_idle),
-      // Tie: the IDCs are not built; nothing of theirs can be busy.
-      .idc_idle_i           (1'b1),
+      .idc_idle_i           (idc_idle),
       .cluster_idle_i       (cluster_idle),
       .hold_o               (port_hold),
       .imsic_req_pending_i  (imsic_req_pending),
