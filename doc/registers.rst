@@ -296,12 +296,24 @@ one of the root's four registers lifts the route-check mask of every source of e
 MSI address
 -----------
 
-The address of an MSI of domain d to hart index h and guest index g is
-``esk_pkg::msi_address(cfg, supervisor, h, g)`` over the root's fields: with
-``hh = h[LHXW-1:0]`` and ``gg = (h >> LHXW)[HHXW-1:0]``, a machine-level domain sends to
-``(mPPN | gg << (HHXS + 12) | hh << mLHXS) << 12`` and a supervisor-level domain to
-``(sPPN | gg << (HHXS + 12) | hh << sLHXS | g) << 12``. HHXS, HHXW and LHXW always come from
-mmsiaddrcfgh. The data of the MSI is the EIID.
+The address of an MSI of domain d to hart index h and guest index g is formed by the AIA formula
+over the root's fields: with ``hh = h[LHXW-1:0]`` and ``gg = (h >> LHXW)[HHXW-1:0]``, a
+machine-level domain sends to ``(mPPN | gg << (HHXS + 12) | hh << mLHXS) << 12`` and a
+supervisor-level domain to ``(sPPN | gg << (HHXS + 12) | hh << sLHXS | g) << 12``, the PPN taken
+modulo 2^44. HHXS, HHXW and LHXW always come from mmsiaddrcfgh. The data of the MSI is the EIID.
+The MSI notifier forms the address itself from a registered copy of the fields (its unit page).
+
+The formula is applied only to a target that fits it (section "Interpretations", item 9): every
+set bit of the hart index lies in its low LHXW + HHXW bits, and, for a supervisor-level domain,
+the guest index is below 2^sLHXS. A target that does not fit is refused like a route-check
+failure (item 10), for external addresses too, since its address would name another hart or
+another guest's file.
+
+Shipped configurations with the msiaddrcfg values of section "IMSIC aperture": at bring-up
+(LHXW 1, HHXW 0, sLHXS 1) hart indices 0 and 1 and, in the supervisor domain, guest indices 0
+and 1 fit; hart index 2 or guest index 2 is refused. At tensor-array (LHXW 3, HHXW 2, sLHXS 3)
+hart indices 0..31 and guest indices 0..7 fit; guest indices 5..7 fit the formula but name holes
+of the aperture, so the route check refuses them.
 
 setip, setipnum, in_clrip, clripnum
 -----------------------------------
@@ -522,16 +534,27 @@ specification.
    (mmsiaddrcfgh bit 31) is set, all four are read-only until reset. In supervisor-level child
    domains, mmsiaddrcfg and mmsiaddrcfgh read zero and smsiaddrcfg and smsiaddrcfgh read the
    root's values; all four ignore writes.
-#. MSI address: ``esk_pkg::msi_address`` (the AIA formula) with the root's fields; a
+#. MSI address: the AIA formula (section "MSI address") with the root's fields; a
    machine-level domain uses the machine PPN and LHXS, a supervisor-level domain the supervisor
-   PPN and LHXS with the guest index; HHXS, HHXW and LHXW always come from mmsiaddrcfgh.
-#. Route check and masking. An MSI whose address falls in the block's IMSIC aperture is sent
-   only if it names a file the domain may reach: a hart in the domain's hart set
-   (``DomainHarts``), a machine file for a machine-level domain, a supervisor or guest file for a
-   supervisor-level domain, not a hole, and EIID 1..NumIds. Otherwise the source stays pending
-   and is masked from delivery until its sourcecfg or target, or its domain's domaincfg or
-   msiaddrcfg, is written. Addresses outside the aperture go to the AXI MSI master (external),
-   with data = EIID.
+   PPN and LHXS with the guest index; HHXS, HHXW and LHXW always come from mmsiaddrcfgh. The
+   target register's Hart Index and Guest Index are WARL and stored as written (items 7 and 18);
+   the restriction to the values the formula can carry is applied when the MSI is formed, not
+   when the register is written: a hart index with a set bit at or above LHXW + HHXW, or, in a
+   supervisor-level domain, a guest index not below 2^sLHXS, is refused (item 10), never masked.
+   Masking would turn guest 5 into guest 1 or hart 2 into hart 0, a misroute. Fields that overlap
+   one another or the base PPN (for example sLHXS smaller than the guest field the platform
+   needs) are software's configuration: the address is the OR of the formula, decoded as any
+   address, so the route check still confines it to files the domain may reach.
+#. Route check and masking. An MSI is sent only if its target fits the address formula (item 9)
+   and, when its address falls in the block's IMSIC aperture (either region, holes included),
+   it names a file the domain may reach: a hart in the domain's hart set (``DomainHarts``), a
+   machine file for a machine-level domain, a supervisor or guest file for a supervisor-level
+   domain, not a hole, and EIID 1..NumIds. An aperture address is never sent to another file
+   and never leaves through the AXI MSI master. Otherwise the source stays pending and is masked
+   from delivery until its sourcecfg or target, or its domain's domaincfg or msiaddrcfg, is
+   written. Addresses outside the aperture go to the AXI MSI master (external),
+   with data = EIID, whatever the hart index and guest index (they may name harts and guests
+   beyond the block's own files).
 #. Commit point, in-flight rules and genmsi: as the architecture specification's section
    "APLIC-to-file message path" says. genmsi: writes are ignored while Busy is set or when
    DM = 0; a write sets Busy and sends one MSI with the written hart index and EIID (guest index
@@ -561,8 +584,9 @@ specification.
    and SM read zero.
 #. (added) Target Hart Index: all 14 bits are stored as written; the register does not restrict
    it to the domain's harts. The route check rejects a hart outside the domain's hart set.
-#. (added) genmsi and the route check: a genmsi MSI that fails the route check is dropped (it has
-   no pending bit to hold); Busy then clears as for a sent MSI. genmsi does not depend on IE.
+#. (added) genmsi and the route check: a genmsi MSI that fails the route check (or does not fit
+   the formula) is dropped (it has no pending bit to hold); Busy then
+   clears as for a sent MSI. genmsi does not depend on IE.
    External MSIs (address outside the aperture) are sent whatever their EIID, with the data
    equal to the EIID zero-extended to 32 bits. In the untimed reference model Busy reads zero,
    since every MSI is committed at once; tests write genmsi only after reading Busy = 0.

@@ -1,21 +1,22 @@
 `default_nettype none
 // esk_msi_notifier_form: MSI address formation and route check of the MSI notifier.
 //
-// Function: stage F (address) forms the MSI address of a launched message with
-// esk_pkg::msi_address from the root's msiaddrcfg fields: machine PPN and LHXS for a
-// machine-level domain, supervisor PPN and LHXS with the guest index for a supervisor-level
-// domain (Cfg.DomainIsMachine), and registers it. Stage C (check) decodes the address against
-// the block's aperture (esk_msi_notifier_addr_dec) and applies the route check of the register
-// specification: an address outside the aperture is an external message (sent whatever its
-// EIID); an aperture address passes only if it maps to a file, the hart is in the domain's hart
-// set, the file level matches the domain's level (machine file for a machine-level domain,
-// supervisor or guest file otherwise) and the EIID is 1..NumIds. Stage C registers the finished
-// message (msg_t: internal with hart, file, identity; external with address and data = EIID)
-// and route_ok; its register is the notifier's issue stage. Stage C also registers the source
-// and the domain one-hot, so that the issue stage's re-check of the source's eligibility is an
-// AND-OR over registered selects, not a NumSources-wide multiplexer with a decoded select.
-// Timing: stage F is the formula's masks and variable shifts (about ten 2:1 multiplexer levels
-// and one OR level); stage C is constant-mask compares, one table lookup and one AND level.
+// Function: stage F (address) forms the MSI address of a launched message by the AIA formula
+// from a registered copy of the root's msiaddrcfg fields and of the masks and shift amounts
+// derived from them (machine PPN and LHXS for a machine-level domain, supervisor PPN and LHXS
+// with the guest index for a supervisor-level one), and checks that the target fits the
+// formula: every set bit of the hart index inside the LHXW + HHXW bits, and for a
+// supervisor-level domain the guest index below 2^LHXS, so that it never carries into the hart
+// bits. Stage C (check) decodes the address against the block's aperture
+// (esk_msi_notifier_addr_dec) and applies the route check: a target that does not fit is
+// refused; an address outside the aperture is external (sent whatever its EIID); an aperture
+// address passes only if it maps to a file, the hart is in the domain's hart set, the file
+// level matches the domain and the EIID is 1..NumIds. Stage C registers the message (internal:
+// hart, file, identity; external: address, data = EIID), route_ok, and the source and domain
+// one-hot, so that the issue stage's re-check is an AND-OR over registered selects.
+// Timing: the configuration copy takes every mask, adder and variable shift amount off the
+// target path; after the RAM read stage F is one AND level, one 6-bit and one 3-bit barrel
+// shifter and an OR level. The copy lags msi_addr_cfg_i by one cycle.
 // Latency: a message accepted in cycle t is at out_* in t + 2.
 // Handshakes: in valid/ready and out valid/ready; each stage holds while the next is full and
 // not taking; in_ready_o = stage F empty or moving.
@@ -90,33 +91,111 @@ module esk_msi_notifier_form #(
   localparam logic [DomPad-1:0][HartPad-1:0] DomainHarts = hart_table();
 
   // ---------------------------------------------------------------------------------------------
-  // Stage F: address formation
+  // Address configuration copy: the fields and the values derived from them, registered. The
+  // copy follows msi_addr_cfg_i one cycle later; a message formed in the cycle after a change
+  // is stale (dom_cfg_wr) unless it is a genmsi, which the specification forms from the
+  // registered fields.
   // ---------------------------------------------------------------------------------------------
-  logic                           f_valid_d;
-  logic                           f_valid_q;
-  logic                           f_load;
-  logic                           f_move;
-  logic                           supervisor;
-  esk_pkg::axi_addr_t             f_addr_d;
-  esk_pkg::axi_addr_t             f_addr_q;
-  logic                           f_gm_q;
-  logic               [ DomW-1:0] f_dom_q;
-  logic               [ SrcW-1:0] f_src_q;
-  logic               [ TagW-1:0] f_tag_q;
-  logic               [EiidW-1:0] f_eiid_q;
-  logic                           c_valid_d;
-  logic                           c_valid_q;
-  logic                           c_load;
+  localparam int unsigned HartIndexW = esk_pkg::HartIndexW;
+  localparam int unsigned GuestIndexW = esk_pkg::GuestIndexW;
+  localparam int unsigned PpnW = esk_pkg::PpnW;
+  localparam int unsigned AddrW = esk_pkg::AxiAddrW;
+  localparam int unsigned GgAmtW = 6;  // HHXS + 15 - LHXW: 0..46
+  localparam int unsigned GgBias = 3;  // keeps the shift amount positive for LHXW up to 15
+  localparam int unsigned WideW = GgBias + PpnW;  // the group shifter's result
+
+  typedef struct packed {
+    logic [PpnW-1:0]        m_ppn;
+    logic [PpnW-1:0]        s_ppn;
+    logic [2:0]             m_lhxs;
+    logic [2:0]             s_lhxs;
+    logic [HartIndexW-1:0]  fit_mask;    // hart index bits inside LHXW + HHXW
+    logic [HartIndexW-1:0]  hh_mask;     // hart-within-group bits (LHXW)
+    logic [HartIndexW-1:0]  gg_mask;     // group bits (HHXW above LHXW), in place
+    logic [GgAmtW-1:0]      gg_amt;      // HHXS + 12 - LHXW + GgBias
+    logic [GuestIndexW-1:0] guest_mask;  // guest indices below 2^LHXS (supervisor)
+  } acfg_t;
+
+  acfg_t acfg_d;
+  acfg_t acfg_q;
+
+  function automatic logic [HartIndexW-1:0] low_mask(int unsigned n);
+    return (n >= HartIndexW) ? '1 : HartIndexW'((32'd1 << n) - 1);
+  endfunction
+
+  always_comb begin : p_acfg_next
+    int unsigned lhxw;
+    int unsigned hhxw;
+    lhxw = 32'(msi_addr_cfg_i.lhxw);
+    hhxw = 32'(msi_addr_cfg_i.hhxw);
+    acfg_d = '0;
+    acfg_d.m_ppn = msi_addr_cfg_i.m_ppn;
+    acfg_d.s_ppn = msi_addr_cfg_i.s_ppn;
+    acfg_d.m_lhxs = msi_addr_cfg_i.m_lhxs;
+    acfg_d.s_lhxs = msi_addr_cfg_i.s_lhxs;
+    acfg_d.fit_mask = low_mask(lhxw + hhxw);
+    acfg_d.hh_mask = low_mask(lhxw);
+    acfg_d.gg_mask = low_mask(lhxw + hhxw) & ~low_mask(lhxw);
+    acfg_d.gg_amt = GgAmtW'(32'(msi_addr_cfg_i.hhxs) + 12 + GgBias - lhxw);
+    acfg_d.guest_mask = (msi_addr_cfg_i.s_lhxs >= 3'(GuestIndexW)) ? '1 :
+        GuestIndexW'((32'd1 << msi_addr_cfg_i.s_lhxs) - 1);
+  end
+
+  // A pipeline copy of a configuration input: loaded every cycle, so that it never misses a
+  // change; it has no reset because nothing reads it before the first message, which comes many
+  // cycles after reset.
+  always_ff @(posedge clk_i) begin : p_acfg_reg
+    acfg_q <= acfg_d;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Stage F: address formation and the fit check
+  // ---------------------------------------------------------------------------------------------
+  logic                                 f_valid_d;
+  logic                                 f_valid_q;
+  logic                                 f_load;
+  logic                                 f_move;
+  logic                                 supervisor;
+  logic               [GuestIndexW-1:0] guest;
+  logic               [ HartIndexW-1:0] hh;
+  logic               [ HartIndexW-1:0] gg;
+  logic               [      WideW-1:0] gg_wide;
+  logic                                 unused_gg_low;
+  logic               [       PpnW-1:0] ppn;
+  logic                                 fit_d;
+  esk_pkg::axi_addr_t                   f_addr_d;
+  esk_pkg::axi_addr_t                   f_addr_q;
+  logic                                 f_fit_q;
+  logic                                 f_gm_q;
+  logic               [       DomW-1:0] f_dom_q;
+  logic               [       SrcW-1:0] f_src_q;
+  logic               [       TagW-1:0] f_tag_q;
+  logic               [      EiidW-1:0] f_eiid_q;
+  logic                                 c_valid_d;
+  logic                                 c_valid_q;
+  logic                                 c_load;
 
   assign supervisor = ~DomainIsMachine[in_dom_i];
-  assign f_addr_d = esk_pkg::msi_address(
-      msi_addr_cfg_i, supervisor, in_hart_index_i, supervisor ? in_guest_i : '0
-  );
 
-  assign f_move = f_valid_q & (~c_valid_q | out_ready_i);
+  // PPN = base | group << (HHXS + 12) | hart-within-group << LHXS | guest. The group field
+  // sits at bit LHXW of the hart index; one left shift by HHXS + 12 - LHXW + GgBias and a fixed
+  // select of GgBias bits up place it.
+  always_comb begin : p_form
+    guest = supervisor ? in_guest_i : '0;
+    hh = in_hart_index_i & acfg_q.hh_mask;
+    gg = in_hart_index_i & acfg_q.gg_mask;
+    gg_wide = WideW'(gg) << acfg_q.gg_amt;
+    ppn     = (supervisor ? acfg_q.s_ppn : acfg_q.m_ppn) | gg_wide[GgBias+:PpnW] |
+        (PpnW'(hh) << (supervisor ? acfg_q.s_lhxs : acfg_q.m_lhxs)) | PpnW'(guest);
+    f_addr_d = AddrW'({ppn, 12'h000});
+    unused_gg_low = ^gg_wide[GgBias-1:0];  // below the PPN: dropped by the formula
+    fit_d = ((in_hart_index_i & ~acfg_q.fit_mask) == '0) && ((guest & ~acfg_q.guest_mask) == '0);
+  end
+
+  assign f_move     = f_valid_q & (~c_valid_q | out_ready_i);
   assign in_ready_o = ~f_valid_q | f_move;
-  assign f_load = in_valid_i & in_ready_o;
-  assign c_load = f_move;
+  assign f_load     = in_valid_i & in_ready_o;
+  assign c_load     = f_move;
 
   always_comb begin : p_valid_next
     f_valid_d = (f_valid_q & ~f_move) | f_load;
@@ -136,6 +215,7 @@ module esk_msi_notifier_form #(
   always_ff @(posedge clk_i) begin : p_f_data_reg
     if (f_load) begin
       f_addr_q <= f_addr_d;
+      f_fit_q  <= fit_d;
       f_gm_q   <= in_gm_i;
       f_dom_q  <= in_dom_i;
       f_src_q  <= in_src_i;
@@ -181,7 +261,7 @@ module esk_msi_notifier_form #(
   assign hart_in_dom = DomainHarts[f_dom_q][dec_hart];
   assign level_ok    = DomainIsMachine[f_dom_q] == dec_m_region;
   assign eiid_ok     = (f_eiid_q != '0) && (32'(f_eiid_q) <= Cfg.NumIds);
-  assign route_ok    = dec_outside | (dec_file_ok & hart_in_dom & level_ok & eiid_ok);
+  assign route_ok    = f_fit_q & (dec_outside | (dec_file_ok & hart_in_dom & level_ok & eiid_ok));
 
   always_comb begin : p_msg
     msg_d          = '0;
