@@ -203,8 +203,20 @@ Notifier to router, router to external master
 ---------------------------------------------
 
 ``esk_msg_t {internal, hart, file, id, addr, data, tag}`` valid/ready. ``internal`` messages carry
-hart, file and identity; external ones the MSI address and data. Completion back to the notifier:
-``msg_done[MsiInFlight-1:0]`` mask, as for the set ports.
+hart, file and identity and a notifier tag (below MsiInFlight); external ones the MSI address and
+data and, as their tag, their external entry (below AxiMstOutstanding), which is also their AXI
+ID. ``msi_tag_w`` covers both. Completion of internal messages back to the notifier:
+``msg_done[MsiInFlight-1:0]`` mask, as for the set ports. The router always takes an external
+message (the notifier issues one only with a free external entry, and the AXI master has a slot
+and FIFO room for each entry).
+
+AXI master to notifier
+----------------------
+
+``ext_cpl {valid, tag, resp}``: the B of the external message tagged ``tag`` arrived with
+``resp``, one cycle after the B handshake; ``ext_to {valid, tag}``: that write's B has not come
+``msi_timeout`` cycles after the master took it (once per write, never in a cycle with
+``ext_cpl``). Both valid only.
 
 Hart ports (top level, hart clock)
 ----------------------------------
@@ -527,19 +539,44 @@ still eligible); a message issued is delivered to the target it was formed for. 
 * re-delegation, a sourcecfg, target or domaincfg write, or a domain disable with a message
   between scan and issue cancels it; with a message already issued, that message is delivered
   and no further one is sent;
-* a target whose address falls in the block's aperture but names a file the domain may not reach
-  (a hart outside the domain's hart set, a supervisor or guest file from a machine-level domain, a
-  machine file from a supervisor-level domain, a hole) or an identity 0 or above NumIds, is not
-  sent: the source is held pending and masked from the scan until its sourcecfg or target, or its
-  domain's domaincfg or msiaddrcfg, is written. A bad configuration masks; it never misroutes.
+* a target that does not fit the address formula (a hart index with bits beyond LHXW + HHXW, or
+  a guest index not below 2^sLHXS), or whose address falls in the block's aperture but names a
+  file the domain may not reach (a hart outside the domain's hart set, a supervisor or guest file
+  from a machine-level domain, a machine file from a supervisor-level domain, a hole) or carries
+  an identity 0 or above NumIds, is not sent: the source is held pending and masked from the
+  scan until its sourcecfg or target, or its domain's domaincfg or msiaddrcfg, is written, and
+  the refusal pulses ``route_err``. An aperture address is never delivered to another file and
+  never sent out of the AXI MSI master. A bad configuration masks; it never misroutes.
 
-In flight: the notifier keeps at most MsiInFlight messages, counted from their target read (a
-tag is taken at launch) until their destination has committed them (the file bank's done, or the
-AXI master's B); the limit, not the pending bit, bounds the traffic. A held (masked) source is
-also released when it stops being eligible in every domain, and is checked again when it is
-eligible again. A genmsi message is never cancelled by a configuration write; its address is
-formed from the msiaddrcfg fields when it passes the address stage. genmsi's busy bit clears when its message and every message of its domain
-issued before it have committed.
+In flight: internal and external messages use separate resources, so that no external target
+can hold up internal delivery.
+
+* Tags: every message takes one of MsiInFlight notifier tags at launch (its target read). An
+  internal message keeps it until the file bank's done; an external message, and any message
+  dropped at the issue stage, releases it in its issue cycle. So the tags bound the messages
+  in the notifier's pipeline and the internal messages not yet committed, and they return within
+  a bound set by the file bank alone.
+* External entries: an external message is issued only with one of AxiMstOutstanding external
+  entries free; it keeps the entry (its tag and AXI ID) until the AXI master reports its B. An
+  external source message that finds no free entry is not issued: its source stays pending and
+  is deferred (masked from the scan) until an entry completes, so it neither blocks the issue
+  stage nor re-reads its target in a loop. A genmsi that finds no free entry returns to its
+  holding register and waits for one.
+* Errors: an external write answered SLVERR or DECERR completes its entry and pulses
+  ``msi_err`` (record for the control and status page) and ``msi_repend`` (the APLIC sets the
+  source pending again by the rule of a setipnum write); the source is masked from the scan
+  until a src_cfg_wr of the source or a dom_cfg_wr of any domain, so a failing target causes no
+  retry storm. A failed genmsi is recorded and not retried. A write whose B has not come
+  ``msi_timeout`` cycles after the master took it pulses ``msi_err`` with ``timeout`` set; the
+  write stays outstanding on the bus and completes normally. What software sees and how it
+  recovers is in the register specification (section "Interpretations").
+
+A held (masked) source is also released when it stops being eligible in every domain, and is
+checked again when it is eligible again. A genmsi message is never cancelled by a configuration
+write; its address is formed from the msiaddrcfg fields as registered in the notifier one cycle
+before it passes the address stage. genmsi's busy bit clears when its message and every message
+of its domain issued before it have committed (internal: the file bank's done; external: the
+B).
 
 Internal messages never leave the block: the router passes them over the direct channel into the
 file bank's port 1, which has its own queues and credits and does not depend on the AXI ports, so
@@ -574,10 +611,11 @@ cycle       what happens
 ==========  ===============================================================================
 F1-F2       two-flop synchronizer
 F3          rectified rising edge; pending bit set; eligibility register of the domain
-F4          notifier: per-word OR and per-word lowest set bit, registered
+F4          notifier: per-word OR and per-word lowest set bit over the registered scan mask,
+            registered
 F5          notifier: round-robin word choice, source number registered
-F6          domain arbitration; target RAM read
-F7          target data; MSI address formed, registered
+F6          domain arbitration under the launch room registered in F5; target RAM read
+F7          target data; MSI address formed from the registered msiaddrcfg copy, registered
 F8          address decoded against the aperture, route check, registered
 F9          issue stage: re-check, pending clear, message to the router
 F10         router: direct channel FIFO write (credited)
@@ -585,6 +623,15 @@ F11         bank S1 read (bypass of an empty queue)
 F12         bank S2
 F13         bank S3: eip written (IMSIC pending)
 ==========  ===============================================================================
+
+The notifier's long paths are cut without a stage: the scan mask is a register (no tag
+comparator before F4), the launch room is registered from the next state of the tags and the
+launch queue (the tag state no longer reaches the target read address in F6), and the masks and
+shift amounts of the address formula are registered from msiaddrcfg (F7 is one AND level and two
+barrel shifters after the RAM read). The commit round trip of F9 (the re-check of ``msi_pend``
+through ``msi_sent`` into the APLIC's pending and ``msi_pend`` registers) stays within one
+cycle by the commit-point rule; the notifier's share is a registered one-hot AND-OR select and
+two gate levels, and the issue stage's stall no longer depends on it.
 
 Claim response (target 8 H) and next top identity (target 12 F)
 ---------------------------------------------------------------

@@ -552,7 +552,8 @@ specification.
    domain, not a hole, and EIID 1..NumIds. An aperture address is never sent to another file
    and never leaves through the AXI MSI master. Otherwise the source stays pending and is masked
    from delivery until its sourcecfg or target, or its domain's domaincfg or msiaddrcfg, is
-   written. Addresses outside the aperture go to the AXI MSI master (external),
+   written, and the refusal is counted in routeerrcount and recorded in routeerrlast of the
+   control and status page. Addresses outside the aperture go to the AXI MSI master (external),
    with data = EIID, whatever the hart index and guest index (they may name harts and guests
    beyond the block's own files).
 #. Commit point, in-flight rules and genmsi: as the architecture specification's section
@@ -585,7 +586,7 @@ specification.
 #. (added) Target Hart Index: all 14 bits are stored as written; the register does not restrict
    it to the domain's harts. The route check rejects a hart outside the domain's hart set.
 #. (added) genmsi and the route check: a genmsi MSI that fails the route check (or does not fit
-   the formula) is dropped (it has no pending bit to hold); Busy then
+   the formula) is dropped (it has no pending bit to hold) and counted as a refusal; Busy then
    clears as for a sent MSI. genmsi does not depend on IE.
    External MSIs (address outside the aperture) are sent whatever their EIID, with the data
    equal to the EIID zero-extended to 32 bits. In the untimed reference model Busy reads zero,
@@ -602,3 +603,20 @@ specification.
    at most.
 #. (added) The IDC area reads zero and ignores writes (OKAY) until the IDCs are built; a domain in
    direct mode keeps its pending state by the rules above and signals nothing.
+#. (added) External MSI write errors. An external MSI write answered SLVERR or DECERR is not
+   lost: the block records it in the control and status page (msierrstatus with V, RESP, SRC,
+   DOM, GENMSI; msierraddrlo/hi; msierrcount), sets the source's pending bit again by the rule of
+   a setipnum write (a level source only while its input is high), and masks the source from
+   delivery until its sourcecfg or target, or the domaincfg or msiaddrcfg of any domain, is
+   written. Software sees the record and the pending bit in setip; it recovers by correcting the
+   target (or the external target's state) and writing the source's target or sourcecfg, after
+   which the MSI is sent again once; clearing V in msierrstatus re-arms the record. A failed
+   genmsi is recorded (GENMSI set) and not retried; Busy clears as for a sent MSI. A write whose B
+   has not come msitimeout fabric cycles after the AXI master took it is recorded as a timeout
+   (TO set, RESP 0); the write stays outstanding and completes normally, and a later error
+   answer to it is recorded again (OVF when V is still set).
+#. (added) The AXI MSI master sends every MSI write with the AWPROT, AWCACHE and AWQOS of
+   msiaxattr as they were when it took the message. The reset values (MsiAwProt 0b010:
+   unprivileged, non-secure, data; MsiAwCache 0b0000: device non-bufferable, so the B comes from
+   the endpoint; MsiAwQos 0) are safe for a non-secure interrupt target; a secure target needs
+   software to write AWPROT[1] = 0.

@@ -5,8 +5,9 @@ Delivery router
 The delivery router takes the messages that the MSI notifier issues and sends each one down one
 of two separate paths. An internal message, one that names an interrupt file of this block, goes
 over the credited direct channel into port 1 of the interrupt file bank. An external message, an
-MSI address outside the block's aperture, goes to the AXI MSI master. The router also gathers
-the two paths' completion masks into the notifier's ``msg_done``. The interface rules are in the
+MSI address outside the block's aperture, goes to the AXI MSI master. The router also returns
+the direct channel's completion mask to the notifier as ``msg_done``; external messages complete
+at the AXI master, which reports to the notifier directly. The interface rules are in the
 architecture specification, sections "Set ports" and "Notifier to router, router to external
 master". The message path as a whole is in section "APLIC-to-file message path". This page
 describes how the unit implements them.
@@ -21,7 +22,8 @@ Overview
 module                   function
 =======================  ======================================================================
 ``esk_delivery_router``  path choice, the direct-channel credit counter and set register, the
-                         external FIFO, the completion register, in-flight tracking, idle
+                         external FIFO, the completion register, internal in-flight tracking,
+                         idle
 =======================  ======================================================================
 
 File list: ``rtl/delivery_router/delivery_router.f``. It needs ``rtl/pkg`` and the common cells
@@ -63,12 +65,14 @@ port              dir    meaning
 ``clk_i``         in     fabric clock
 ``rst_ni``        in     fabric reset, active low, asynchronous assertion
 ``msg_i``         in     message ``{internal, hart, file, id, addr, data, tag}`` from the
-                         notifier's issue stage
+                         notifier's issue stage; ``tag`` is a notifier tag (below MsiInFlight)
+                         for an internal message and an external entry (below
+                         AxiMstOutstanding) for an external one
 ``msg_valid_i``   in     message valid; held with a stable payload until ready
 ``msg_ready_o``   out    the router takes the message; depends only on ``msg_i.internal`` and
                          registers (see "Path choice")
-``msg_done_o``    out    ``[MsiInFlight-1:0]``: bit t high for one cycle when the message tagged
-                         t has committed at its destination; registered
+``msg_done_o``    out    ``[MsiInFlight-1:0]``: bit t high for one cycle when the internal
+                         message tagged t has committed in the file bank; registered
 ``set_req_o``     out    set request ``{hart, file, id, tag}`` to file-bank port 1, registered
 ``set_valid_o``   out    set request valid, registered; a credited push (no ready)
 ``set_credit_i``  in     one pulse per credit that the file bank returns (an entry left its
@@ -77,9 +81,10 @@ port              dir    meaning
                          MsiInFlight are ever set, since the router sends no higher tag
 ``ext_msg_o``     out    external message to the AXI master, from the external FIFO
 ``ext_valid_o``   out    external message valid, from registers, held until ready
-``ext_ready_i``   in     the AXI master takes the message
-``ext_done_i``    in     ``[MsiInFlight-1:0]``: the AXI master's completion mask
-``idle_o``        out    no message accepted whose done has not yet left on ``msg_done_o``
+``ext_ready_i``   in     the AXI master takes the message (always, for a message of a free
+                         entry)
+``idle_o``        out    no internal message accepted whose done has not yet left on
+                         ``msg_done_o``, and the external FIFO empty
 ================  =====  =======================================================================
 
 Block diagram
@@ -102,9 +107,7 @@ Block diagram
              +-----------------------------> external FIFO (2, registered) --> ext_msg_o,
                                                                                ext_valid_o
 
-   set_done_i[MsiInFlight-1:0] --+
-                                 OR --> register --> msg_done_o
-   ext_done_i -------------------+
+   set_done_i[MsiInFlight-1:0] -----> register --> msg_done_o
 
 Path choice
 ===========
@@ -122,10 +125,13 @@ same cycle on any output of the file bank or of the AXI master either. An intern
 waits for room on the external path, and an external message never waits for a credit.
 
 The notifier has one message port and presents its messages in issue order. A message that its
-own path cannot take holds the port, by the valid/ready rule, and the messages behind it wait.
-No path can block the other path's messages inside the router. Each path drains without help
-from the other: the direct channel needs only the file bank, and the external path needs only
-the AXI master. So the port clears as soon as the presented message's own path has room.
+own path cannot take holds the port, by the valid/ready rule. Only an internal message can wait
+(for a credit, which the file bank returns without the AXI ports): the notifier issues an
+external message only with a free external entry, the AXI master has a slot and FIFO room for
+every entry and takes one message per cycle, so the external FIFO never fills
+(``a_ext_never_full``) and an external message is taken in its first cycle. An external target
+that stalls therefore holds AXI master slots and the notifier's external entries, never the
+message port, the direct channel or a notifier tag.
 
 Direct channel
 ==============
@@ -163,22 +169,20 @@ External path
 A two-entry ``esk_fifo`` with registered outputs (``FallThrough = 0``). ``ext_valid_o`` and
 ``ext_msg_o`` come from registers and hold until ``ext_ready_i``. The push side's ready is "not
 full", a register, so one external message per cycle passes while the AXI master takes one per
-cycle. The AXI master is described on its own unit page.
+cycle, which it always does for a message of a free entry. The AXI master is described on its
+own unit page.
 
 Completion
 ==========
 
-``msg_done_o`` is the registered OR of ``set_done_i[MsiInFlight-1:0]`` and ``ext_done_i``: a done
-bit at either input in cycle t is on ``msg_done_o`` in t + 1. A tag is in flight on one path at a
-time, so the two masks never set the same bit in one cycle. The bits of ``set_done_i`` at
-MsiInFlight and above belong to tags the router never sends; they are unused and asserted zero.
-The notifier frees a tag when it sees its done bit. The tag cannot come back to the router before
-t + 2.
+``msg_done_o`` is ``set_done_i[MsiInFlight-1:0]`` registered: a done bit in cycle t is on
+``msg_done_o`` in t + 1. The bits of ``set_done_i`` at MsiInFlight and above belong to tags the
+router never sends; they are unused and asserted zero. The notifier frees a tag when it sees its
+done bit. The tag cannot come back to the router before t + 2.
 
-In-flight tracking: per tag, ``int_busy`` (internal, accepted, port-1 done not yet seen) and
-``ext_busy`` (external, accepted, AXI done not yet seen). The assertions use them, and so does
-``idle_o = no busy bit and no done bit pending in the register``. A message in the set register or
-the external FIFO has its busy bit set, so the FIFO and the register need no term of their own.
+In-flight tracking: per notifier tag, ``int_busy`` (internal, accepted, port-1 done not yet
+seen). The assertions use it, and so does ``idle_o`` (no busy bit, no done bit pending in the
+register, the external FIFO empty). A message in the set register has its busy bit set.
 
 Latency
 =======
@@ -192,7 +196,7 @@ internal: file bank S3, port-1 done bit             t + 4
 internal: ``msg_done_o``                            t + 5
 external: ``ext_valid_o`` (empty FIFO)              t + 1
 external: AW and W valid at the AXI port            t + 2
-external: ``msg_done_o``                            two cycles after the B handshake
+external: completion at the notifier (``ext_cpl``)    one cycle after the B handshake
 ==================================================  =================================
 
 Timing
@@ -209,8 +213,9 @@ Assertions
 
 At the end of the module, under ``ifndef SYNTHESIS``, with ``disable iff (!rst_ni)``:
 
-* notifier handshake: ``a_msg_stable``; ``a_msg_tag_range``; ``a_msg_tag_free`` (a tag is not
-  presented again before its done); ``a_internal_id_nonzero`` and ``a_internal_id_range``;
+* notifier handshake: ``a_msg_stable``; ``a_int_tag_range``, ``a_ext_tag_range``;
+  ``a_msg_tag_free`` (an internal tag is not presented again before its done);
+  ``a_internal_id_nonzero`` and ``a_internal_id_range``;
 * path selection: ``a_ready_internal`` and ``a_ready_external`` (ready follows the presented
   message's own path only), ``a_accept_onehot0``;
 * credits: ``a_send_needs_credit``; ``a_credit_return_room`` (a credit returns only for a request
@@ -218,9 +223,9 @@ At the end of the module, under ``ifndef SYNTHESIS``, with ``disable iff (!rst_n
   the set register, plus the requests sent and not yet credited, equal DirectDepth);
 * set port: ``a_set_follows_accept`` (the request is the accepted message one cycle later),
   ``a_set_in_flight``;
-* external path: ``a_ext_external``, ``a_ext_stable``, ``a_ext_in_flight``, ``a_ext_count``;
-* completion: ``a_set_done_in_flight``, ``a_ext_done_in_flight`` (a done bit only for a tag in
-  flight on that path), ``a_paths_disjoint``, ``a_set_done_upper_zero``;
+* external path: ``a_ext_external``, ``a_ext_stable``, ``a_ext_never_full``, ``a_ext_count``;
+* completion: ``a_set_done_in_flight`` (a done bit only for a tag in flight on the internal
+  path), ``a_set_done_upper_zero``;
 * known values: ``a_known_after_reset``, ``a_known_ready``, ``a_known_set``, ``a_known_ext``.
 
 The credit counter and the FIFO carry their own assertions (see the common cells' unit page).

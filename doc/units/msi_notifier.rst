@@ -9,8 +9,8 @@ commit point, where it tells the APLIC to clear the pending bit. It also sends t
 messages. The architecture specification, sections "Interfaces" ("APLIC to notifier", "Notifier
 to APLIC", "Notifier to router, router to external master"), "APLIC-to-file message path" and
 "Latency budgets", defines the boundary, and the register specification, sections "MSI address",
-"genmsi" and "Interpretations" (items 9 to 11 and 19), the address and route rules. This page
-describes what the RTL does.
+"genmsi" and "Interpretations" (items 9, 10, 19 and the external write errors), the address,
+route and error rules. This page describes what the RTL does.
 
 Files (``rtl/msi_notifier/msi_notifier.f``, paths from the repository root; the list needs the
 shared package ``rtl/pkg/pkg.f`` and the common cells ``esk_fifo``, ``esk_first_set`` and
@@ -19,14 +19,19 @@ shared package ``rtl/pkg/pkg.f`` and the common cells ``esk_fifo``, ``esk_first_
 ==================================  ===========================================================
 file                                contents
 ==================================  ===========================================================
-``esk_msi_notifier.sv``             top: scan masks and held sources, one scan per domain,
-                                    genmsi holding register, launch arbiter and target read,
-                                    launch and response queues, issue stage, idle
+``esk_msi_notifier.sv``             top: one scan per domain, genmsi holding register, launch
+                                    arbiter and target read, launch and response queues, issue
+                                    stage and output register, route record, idle, clock request
 ``esk_msi_notifier_scan.sv``        one domain's round-robin scan: summary stage and choice stage
-``esk_msi_notifier_tags.sv``        message tags: allocation, staleness flags, release, the
-                                    sources holding a tag, genmsi completion
-``esk_msi_notifier_form.sv``        address stage (MSI address formula) and check stage (aperture
-                                    decode, route check, message, registered eligibility)
+``esk_msi_notifier_mask.sv``        the scan mask in registers: busy, route-held, error-held and
+                                    deferred sources, with their set and release rules
+``esk_msi_notifier_tags.sv``        message tags: allocation, staleness flags, release, genmsi
+                                    completion of internal messages
+``esk_msi_notifier_ext.sv``         external entries: allocation at issue, completion, error and
+                                    timeout records, re-pend, genmsi completion of external ones
+``esk_msi_notifier_form.sv``        registered msiaddrcfg copy, address stage (formula and fit
+                                    check) and check stage (aperture decode, route check, message,
+                                    registered one-hot selects)
 ``esk_msi_notifier_addr_dec.sv``    combinational decode of an address against the aperture
 ==================================  ===========================================================
 
@@ -43,7 +48,8 @@ Overview
     msi_pend_i[d] ─┐   (registered by the APLIC)
                    v
    ┌─────────────────────────────────────┐  per domain d (esk_msi_notifier_scan)
-   │ A  summary: eligible & ~mask,       │  mask = sources holding a tag | candidates | held
+   │ A  summary: eligible & ~mask,       │  mask (registers) = busy | held | error-held |
+   │                                     │  deferred
    │    per 64-bit word OR, lowest bit,  │
    │    lowest bit above the pointer     │
    ├─────────────────────────────────────┤
@@ -59,17 +65,19 @@ Overview
                    │ launch queue (2, registered)      response queue (2, fall-through)
                    v                                   <── tgt_rd_rsp_i
    ┌─────────────────────────────────────────────────────────────────────┐
-   │ F  address: esk_pkg::msi_address from the target's hart and guest   │
-   │    index (genmsi: its hart index, guest 0), registered              │
+   │ F  address: AIA formula from the registered msiaddrcfg copy, fit    │
+   │    check of hart and guest index (genmsi: guest 0), registered      │
    ├─────────────────────────────────────────────────────────────────────┤
    │ C  check: aperture decode, route check, message, source eligibility │
    │    registered; this register is the issue stage                     │
    ├─────────────────────────────────────────────────────────────────────┤
-   │ I  issue: re-check, commit (send, hold or drop)                     │──> msg_o, msg_valid_o
-   └─────────────────────────────────────────────────────────────────────┘──> msi_sent_*
-                   ^                                                   <── msg_ready_i
-                   │ tags: in use, issued, ok; genmsi completion       <── msg_done_i
-                   └───────────────────────────────────────────────────────> genmsi_done_o
+   │ I  issue: re-check, commit (send, hold, defer or drop); output      │──> msg_o, msg_valid_o
+   │    register for an internal message waiting for a credit            │──> msi_sent_*, route_err
+   └─────────────────────────────────────────────────────────────────────┘<── msg_ready_i
+                   ^                                                   <── msg_done_i (internal)
+                   │ tags: in use, issued, ok; genmsi completion       ──> genmsi_done_o
+                   │ external entries: src, dom, address; records      <── ext_cpl, ext_to
+                   └───────────────────────────────────────────────────────> msi_err, msi_repend
 
 
 Parameters
@@ -84,10 +92,13 @@ parameter           default                     meaning
 ``tgt_rd_rsp_t``    ``logic``                   ``esk_tgt_rd_rsp_t``
 ``genmsi_req_t``    ``logic``                   ``esk_genmsi_req_t``
 ``msg_t``           ``logic``                   ``esk_msg_t``
+``msi_err_t``       ``logic``                   ``esk_msi_err_t``
+``route_err_t``     ``logic``                   ``esk_route_err_t``
 ==================  ==========================  ==============================================
 
 The widths of the four structs are checked at elaboration. Configuration fields used:
-``NumSources``, ``NumDomains``, ``MsiInFlight``, ``NumHarts``, ``NumGuests``, ``NumIds``,
+``NumSources``, ``NumDomains``, ``MsiInFlight``, ``AxiMstOutstanding``, ``NumHarts``,
+``NumGuests``, ``NumIds``,
 ``DomainIsMachine``, ``DomainHarts``, ``ImsicMBase``, ``ImsicSBase``, ``HartIdxBits``,
 ``GroupBits``, ``GroupShift``.
 
@@ -96,6 +107,7 @@ value                             tensor-array    bring-up
 ================================  ==============  ==============
 64-bit summary words per domain   9 (0..512)      1 (0..32)
 tags (MsiInFlight)                8               2
+external entries                  8               2
 launch queue, response queue      2, 2            2, 2
 launch requesters                 5 (4 + genmsi)  3 (2 + genmsi)
 ================================  ==============  ==============
@@ -129,10 +141,24 @@ port                        dir   meaning
 ``msi_sent_src_o``                APLIC clears its pending bit
 ``msg_o``, ``msg_valid_o``  out   message to the router, valid/ready; valid and payload held
 ``msg_ready_i``             in    until ready
-``msg_done_i``              in    ``[MsiInFlight-1:0]``: bit t, the message tagged t committed
-``idle_o``                  out   no candidate, no tag in use, no genmsi waiting or completing,
-                                  no eligible source in the last summaries (held sources are
-                                  masked there and do not count)
+``msg_done_i``              in    ``[MsiInFlight-1:0]``: bit t, the internal message tagged t
+                                  committed
+``ext_cpl_valid_i``,        in    the AXI master: the B of the external message tagged
+``ext_cpl_tag_i``,                ``ext_cpl_tag_i`` with its response (valid only)
+``ext_cpl_resp_i``
+``ext_to_valid_i``,         in    the AXI master: that write's B timed out (valid only, never
+``ext_to_tag_i``                  with ``ext_cpl_valid_i``)
+``msi_err_valid_o``,        out   error record for the control and status page (pulse):
+``msi_err_o``                     SLVERR/DECERR or timeout, source, domain, genmsi, address
+``route_err_valid_o``,      out   route refusal record (pulse): source, domain, genmsi
+``route_err_o``
+``msi_repend_valid_o``,     out   to the APLIC (pulse): set the source pending again; its
+``msi_repend_src_o``              external write failed
+``clk_req_o``               out   the notifier needs its clock this cycle (combinational)
+``idle_o``                  out   no candidate, no tag in use, no external entry, no genmsi
+                                  waiting or completing, no message in the output register, no
+                                  record pending, no eligible source in the last summaries
+                                  (masked sources do not count)
 ==========================  ====  ============================================================
 
 
@@ -152,22 +178,27 @@ F5     B (scan): the first eligible source after the pointer in cyclic order (th
        word above the pointer, else the lowest word above the pointer's word, else the
        lowest word); registered as the domain's candidate, the pointer moves to it.
 F6     L (launch): ``esk_rr_arb`` over the candidates that are not stale and the held
-       genmsi; with a free tag and room in the launch queue the winner presents its target
-       read (``tgt_rd_valid_o``) and, when accepted, takes the lowest free tag and enters the
-       launch queue. A genmsi needs no target read.
+       genmsi; under the registered launch room (a tag free and room in the launch queue in
+       this cycle, computed in the previous cycle from the next state of the tags and the
+       queue) the winner presents its target read (``tgt_rd_valid_o``) and, when accepted,
+       takes the lowest free tag and enters the launch queue. A genmsi needs no target read.
 F7     target response (the APLIC answers in the cycle after the read), joined with the
        launch-queue head; F (address): hart index, guest index and EIID from the target
-       (genmsi: its hart index, guest 0, its EIID), ``esk_pkg::msi_address`` with the
-       machine fields for a machine-level domain and the supervisor fields and guest index
-       for a supervisor-level one, registered.
+       (genmsi: its hart index, guest 0, its EIID); the AIA formula with the machine fields
+       for a machine-level domain and the supervisor fields and guest index for a
+       supervisor-level one, from the registered copy of msiaddrcfg and of the masks and
+       shift amounts derived from it; the fit check; registered.
 F8     C (check): aperture decode and route check, the message (internal: hart, file,
-       identity; external: address, data = EIID), and the source's bit of ``msi_pend_i`` of
-       its domain in this cycle, registered. The C register is the issue stage.
+       identity; external: address, data = EIID), the source and domain one-hot, registered.
+       The C register is the issue stage.
 F9     I (issue): re-check and commit; ``msg_valid_o`` and ``msi_sent_valid_o`` rise together.
 =====  =====================================================================================
 
-Each stage is valid/ready: stage F holds while stage C is full and not leaving; stage C leaves
-when the message is handed to the router or dropped. The launch queue is registered (two
+Each stage is valid/ready: stage F holds while stage C is full and not leaving; stage C
+evaluates its message whenever the output register is empty and always leaves after evaluating
+(sent, held, deferred or dropped), so the re-check never reaches the stall logic of the stages
+before it. A sent message that the router does not take at once (an internal one without a
+direct-channel credit) waits in the output register, and stage C waits behind it. The launch queue is registered (two
 entries, so one launch per cycle when the target reads answer in the next cycle); the response
 queue falls through, and a read is launched only with room in the launch queue, so responses
 never overflow their queue.
@@ -176,10 +207,13 @@ never overflow their queue.
 Scan
 ----
 
-The mask of stage A is the OR of three sets, all registers or functions of registers: the
-sources that hold a tag (``esk_msi_notifier_tags``), the candidates of all domains, and the held
-sources (route-check failures, below). A source is therefore in the pipeline or in flight at most
-once.
+The mask of stage A is the OR of four register sets (``esk_msi_notifier_mask``): busy (the
+candidates of all domains and the sources that hold a tag; set by a scan's choice, cleared by its
+drop, by the issue stage's release of the tag or by the done of the internal message), held
+(route refusals), error-held (external write errors) and deferred (external messages without a
+free entry), below. A source is therefore in the pipeline or holds a tag at most once. The busy
+register replaces per-source comparators against every tag and candidate in front of stage A;
+the assertion ``a_busy_as_specified`` compares it every cycle with those comparators.
 
 Stage B never chooses in the cycle after a choice: the summary used then was built before the
 previous choice entered the mask. Every summary it uses matches its pointer and its mask, so the
@@ -204,9 +238,19 @@ Tags
 source (none for genmsi) and an ok flag. The ok flag starts as the candidate's ``cand_ok`` less a
 configuration pulse of the launch cycle, and is cleared by every later ``src_cfg_wr`` of the source
 or ``dom_cfg_wr`` of the domain until the message is issued. A tag is released when the issue
-stage drops its message, or, once issued, when ``msg_done_i`` names it. A released tag can be
-taken in the next cycle. So the tags bound the messages launched or issued and not yet committed
-to ``MsiInFlight``, and a launch waits for a free tag.
+stage drops its message or issues it as an external message, or, once issued as an internal
+message, when ``msg_done_i`` names it. A released tag can be taken in the next cycle. So the
+tags bound the messages in the pipeline and the internal messages not yet committed to
+``MsiInFlight``, and they come back within the file bank's commit latency: no external target
+can hold a tag.
+
+External entries (``esk_msi_notifier_ext``): ``AxiMstOutstanding`` entries. An external message
+is issued only while an entry is free (``room``, registered from the next state); it takes the
+lowest free entry, whose index is its tag on ``msg_o`` and its AXI ID, and keeps it until
+``ext_cpl_valid_i`` names it. The entry holds the source, the domain, the genmsi flag and the
+address for the error record. An external source message that finds no free entry is deferred;
+an external genmsi goes back to its holding register and launches again only when an entry is
+free (or after a ``dom_cfg_wr``).
 
 
 Commit point and cancel rules
@@ -218,20 +262,35 @@ In the first cycle a message is in the issue stage it is:
   ``src_cfg_wr`` of its source and no ``dom_cfg_wr`` of its domain arrives in this cycle, the
   source is eligible in this cycle (``msi_pend_i`` of its domain, selected by the one-hot source
   and domain registers that the route-check stage loads, so the re-check is one AND level and an
-  OR tree), and the domain's IE and DM are 1 in this cycle. ``msg_valid_o`` and
-  ``msi_sent_valid_o`` (source messages only) rise in this cycle: this is the commit point. If
-  the router is not ready, ``msg_valid_o`` and the message hold until ready (the commit already
-  happened; ``msi_sent`` is not repeated);
+  OR tree), and the domain's IE and DM are 1 in this cycle; an external message also needs a
+  free external entry. ``msg_valid_o`` and ``msi_sent_valid_o`` (source messages only) rise in
+  this cycle: this is the commit point. An internal message keeps its tag; an external one
+  releases it and takes the entry. If the router is not ready (only for an internal message,
+  waiting for a credit), the message moves to the output register and ``msg_valid_o`` holds
+  until ready (the commit already happened; ``msi_sent`` is not repeated);
 * **held** if it is fresh but fails the route check: it is dropped, its tag released, and its
   source enters the held set;
-* **dropped** otherwise (stale, or a genmsi that fails the route check): its tag is released; a
-  stale source that is still eligible is scanned again.
+* **deferred** if it is fresh and routable but external and no external entry is free: it is
+  dropped, its tag released, and its source enters the deferred set until an entry completes,
+  a ``dom_cfg_wr`` of any domain, a ``src_cfg_wr`` of the source, or a cycle in which it is
+  eligible in no domain;
+* **dropped** otherwise (stale, or a genmsi that fails the route check, which pulses
+  ``route_err``): its tag is released; a stale source that is still eligible is scanned again.
 
-Route check (register specification, section "Interpretations", item 10): an address outside both
-regions of the aperture is an external message and passes whatever its EIID; an aperture address
-passes only if it maps to a file (no hole), the hart is in the domain's hart set, the file's level
-matches the domain (machine file for a machine-level domain, supervisor or guest file otherwise) and
-the EIID is 1..NumIds.
+``msg_valid_o`` is the send decision in the commit cycle and the output register after it;
+``msi_sent_valid_o`` rises only in the commit cycle. A held source pulses ``route_err`` (one
+cycle later, registered).
+
+Route check (register specification, section "Interpretations", items 9 and 10): a target whose
+hart index has a set bit at or above LHXW + HHXW, or, for a supervisor-level domain, whose guest
+index is not below 2^sLHXS, is refused whatever its address (stage F's fit check, so a guest
+index never carries into the hart bits and a hart index is never truncated onto another hart);
+an address outside both regions of the aperture is an external message and passes whatever its
+EIID; an aperture address passes only if it maps to a file (no hole), the hart is in the domain's
+hart set, the file's level matches the domain (machine file for a machine-level domain,
+supervisor or guest file otherwise) and the EIID is 1..NumIds. Refusal was chosen over masking:
+the target register stores Hart Index and Guest Index as written (WARL), and a masked index
+would deliver to another hart or guest file.
 
 Held sources stay out of the scan until a ``src_cfg_wr`` of the source, a ``dom_cfg_wr`` of a
 domain in which it is eligible, or until it is eligible in no domain (then nothing could be sent
@@ -255,10 +314,21 @@ arrive faster than the released sources are re-checked keep the notifier re-chec
 specification's rule requires; a source is still never read twice with no release between
 (assertion ``a_tgt_rd_not_held`` below).
 
-genmsi: one request is held at a time (``genmsi_ready_o`` low while it waits for its launch); it
-is never cancelled by configuration pulses and does not depend on IE. When its message is issued
-or dropped, the tags of its domain issued before it are recorded together with its own tag (if
-issued); ``genmsi_done_o[d]`` pulses in the cycle after the last of them has committed.
+Error-held sources: an external write of a source answered SLVERR or DECERR completes its entry
+and, one cycle later, pulses ``msi_err`` (``esk_msi_err_t``: source, domain, genmsi, response,
+address) and ``msi_repend`` (the APLIC sets the source pending again); the source is error-held
+from the cycle after the B's report until a ``src_cfg_wr`` of the source or a ``dom_cfg_wr`` of
+any domain (the APLIC's re-pend may come later than the hold, so a missing eligibility does not
+release it). A timeout report (``ext_to``) pulses ``msi_err`` with ``timeout`` set and changes
+nothing else. A message of the source already in the pipeline when its error arrives is not
+cancelled.
+
+genmsi: one genmsi is in the notifier at a time (``genmsi_ready_o`` low from the request until
+its message is issued or refused); it is never cancelled by configuration pulses and does not
+depend on IE. When its message is issued or refused, the internal tags and the external entries
+of its domain issued before it are recorded together with its own tag or entry (if issued);
+``genmsi_done_o[d]`` pulses in the cycle after the last of them has committed (the file bank's
+done, or the B).
 
 
 Latency and throughput
@@ -268,6 +338,17 @@ From ``msi_pend_i`` rising in F4 to ``msg_valid_o`` and ``msi_sent_valid_o`` in 
 notifier idle and the target read answered in the next cycle: six cycles, the architecture's F4 to
 F9. Per domain one candidate every two cycles; over all domains one launch per cycle while tags
 and queue room last. The in-flight limit counts every message from its launch to its commit.
+
+
+Clock request
+-------------
+
+``clk_req_o`` is high when the unit is not idle, any ``msi_pend_i`` bit is set, a held or
+deferred source waits for a release the next edge may take, or an input valid or pulse is
+present (``genmsi_valid_i``, ``src_cfg_wr_valid_i``, ``dom_cfg_wr_i``, ``msg_done_i``,
+``ext_cpl_valid_i``, ``ext_to_valid_i``), or a configuration pulse came in the previous cycle
+(the msiaddrcfg copy and the scans' staleness read it). While it is low every valid-only output
+is low (``a_clk_req``).
 
 
 Agreement with the architecture specification
@@ -281,8 +362,13 @@ that a genmsi message is never cancelled by a configuration write, as the RTL do
 Assertions
 ----------
 
-``esk_msi_notifier``: message tags below MsiInFlight and in use; a launch only with a free tag;
-``msg_done_i`` only for tags in use; valid held and payload stable until ready on the message,
+``esk_msi_notifier``: a launch only with a free tag and queue room, and the registered room
+matches them; ``msg_done_i`` only for tags in use; the tag split (``a_int_tag_in_use``: an
+internal message carries a notifier tag in use; ``a_ext_needs_entry``: an external message only
+with a free entry; ``a_ext_never_waits`` and ``a_out_internal``: an external message never waits
+for the router, so only an internal message ever holds the issue stage); the issue outcomes
+one-hot; the registered busy mask equal to the candidates and tags (``a_busy_as_specified``);
+one genmsi at a time; ``a_clk_req``; valid held and payload stable until ready on the message,
 target read and genmsi handshakes; one-hot launch grants and candidate takes; a locked read keeps
 its room; target read sources legal; responses never beyond the launch queue and in launch order;
 ``msi_sent`` only with the first cycle of a source message, with a legal source, never for a held
@@ -301,6 +387,15 @@ locked one is not dropped; pointer in range; known outputs.
 and not issued, never both in one cycle; done only for issued tags; one tag per source; one
 genmsi per domain until its done; known outputs.
 
+``esk_msi_notifier_ext``: a take only with room, of a free entry, one-hot; completions and
+timeouts only for entries in use, never both in one cycle; every error completion gives one
+record and, for a source, one re-pend in the next cycle (``a_err_record``, ``a_err_repend``); a
+timeout one record and no re-pend; no record or re-pend without its cause; genmsi waits only on
+entries in use.
+
+``esk_msi_notifier_mask``: a choice names a source not busy, a release a busy one, never both;
+the issue stage's select one-hot when it acts; a hold or deferral always releases the tag.
+
 ``esk_msi_notifier_form``: launched domain in range; output held and stable until ready; a
 routable internal message names an existing hart and file and a nonzero identity; known outputs.
 
@@ -311,7 +406,31 @@ external address maps to no file; hart and file in range when the address maps t
 Timing
 ------
 
-No synthesis or timing report of this unit is part of the project's results yet. The deepest
-stages by inspection: stage A (the mask, which includes the per-tag source comparators, then a
-64-bit lowest-set-bit tree, and for the pointer's word a word multiplexer before the tree) and
-stage F (the address formula's variable shifts).
+No synthesis or timing report of this unit after these changes is part of the project's
+results; the depths below are by inspection. Paths cut without an added stage:
+
+* stage A: the mask is a register, so the summary is an AND with the mask and a 64-bit
+  lowest-set-bit tree (and, for the pointer's word, a word multiplexer before the tree); the
+  per-tag and per-candidate source comparators moved into the mask register's next-state logic;
+* launch: the room (tag free, launch-queue room) is a register; the path to the APLIC's target
+  RAM read address is the candidates' registers through the round-robin grant and a 4:1
+  source multiplexer;
+* stage F: the masks (LHXW, LHXW + HHXW, sLHXS), the group shift amount HHXS + 12 - LHXW and the
+  PPNs are registered from msiaddrcfg, so after the RAM read there is one AND level, a 6-bit and
+  a 3-bit barrel shifter in parallel, and an OR level; the fit check is an AND and a 14-input OR;
+* issue stage: the re-check (a registered one-hot AND-OR over ``msi_pend_i``, a domain AND-OR
+  and two gate levels) drives ``msg_valid_o``, ``msi_sent_valid_o`` and register inputs only;
+  the stall of the earlier stages depends on registers.
+
+What remains in one cycle by the commit-point rule is the round trip from the APLIC's
+``msi_pend`` registers through the re-check and ``msi_sent`` into the APLIC's pending and
+``msi_pend`` registers (its fan-out to the sources is the APLIC's). It cannot be cut in the
+notifier alone without losing an event: the re-check must read ``msi_pend`` of the commit cycle
+(events up to the cycle before) and the clear must land at the end of that cycle, where an edge
+of the same cycle wins over it; a registered ``msi_sent`` would erase an edge of the cycle
+after the commit, and a re-check one cycle earlier would send for a source disabled or cleared
+in the cycle before. The way to cut it is an interface change, not made here: the notifier
+offers the issue stage's registered one-hot source and domain (``msi_offer``) and the APLIC
+evaluates the same re-check locally per source (an AND of registers, no tree) to clear the
+pending bit, while the notifier registers its own identical decision and hands the message to
+the router one cycle later (wired edge to IMSIC pending 13 F instead of 12 F).

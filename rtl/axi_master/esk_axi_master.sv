@@ -1,64 +1,69 @@
 `default_nettype none
 // esk_axi_master: AXI4 64-bit manager that sends external MSIs, one single-beat write each.
 //
-// Function: each message takes the lowest free of Cfg.AxiMstOutstanding AXI IDs (ID i is slot
-// i, which records the message tag) and pushes one AW entry and one W entry into two registered
-// two-entry FIFOs, which drive AW and W independently. AW: the MSI address, AWLEN 0, AWSIZE 4
-// bytes, INCR. W: the 32-bit MSI data in both halves of the 64-bit lane, WSTRB 0x0F or 0xF0 by
-// address bit 2, WLAST 1. BREADY is always high; a B frees its ID and raises the done bit of the
-// slot's tag. An SLVERR or DECERR response completes the message the same way and raises
-// error_o with the done bit: the message is dropped, never retried. EXOKAY counts as OKAY. A B
-// whose ID is not outstanding is ignored. AR and R are never used (ar_valid low, r_ready high).
-// Latency: message accepted in t: aw_valid and w_valid in t + 1. B handshake in t: done_o and
-// error_o in t + 1 for one cycle; the ID is free for a message in t + 1.
-// Handshakes: msg valid/ready, msg_ready_o from registers only (a free ID, room in both FIFOs),
-// one message per cycle. AXI4 rules of "AMBA AXI and ACE Protocol Specification": AW and W
-// valid and payload come from registers and hold until ready; W beats in AW order; IDs distinct
-// among outstanding writes. done_o and error_o are valid-only.
+// Function: each message names its external entry in its tag (the notifier allocates it), and
+// the entry index is the write's AXI ID and slot (Cfg.AxiMstOutstanding slots). An accepted
+// message pushes one AW entry and one W entry into two registered FIFOs of AxiMstOutstanding
+// entries, which drive AW and W independently. AW: the MSI address, AWLEN 0, AWSIZE 4 bytes,
+// INCR, and AWPROT, AWCACHE, AWQOS from msi_axattr_i as it was when the message was accepted.
+// W: the 32-bit MSI data in both halves of the 64-bit lane, WSTRB 0x0F or 0xF0 by address bit
+// 2, WLAST 1. BREADY is always high; a B frees its slot and reports the completion with its
+// response (cpl_*). A slot whose B has not come msi_timeout_i cycles after acceptance (0: no
+// timeout) is reported once on to_*; the write stays outstanding and completes with its B.
+// A B whose ID is not outstanding is ignored. AR and R are never used.
+// Latency: message accepted in t: aw_valid and w_valid in t + 1. B handshake in t: cpl_* in
+// t + 1 for one cycle; the slot is free for a message in t + 1.
+// Handshakes: msg valid/ready; msg_ready_o from registers (room in both FIFOs, always there
+// for a message whose slot is free, since each FIFO entry belongs to a busy slot). AXI4 rules
+// of "AMBA AXI and ACE Protocol Specification": AW and W valid and payload come from registers
+// and hold until ready; W beats in AW order; IDs distinct among outstanding writes. cpl_* and
+// to_* are valid-only, never both in one cycle.
 module esk_axi_master #(
     parameter esk_pkg::esk_cfg_t Cfg = esk_pkg::EskCfgTensorArray,
     parameter type axi_req_t = esk_pkg::axi_req_t,
     parameter type axi_rsp_t = esk_pkg::axi_rsp_t,
     parameter type msg_t = logic,  // esk_msg_t of `ESK_TYPEDEF_ALL(Cfg)
-    // Derived, do not override: the notifier's tag space.
-    localparam int unsigned MsiInFlight = Cfg.MsiInFlight
+    // Derived, do not override: the message tag width.
+    localparam int unsigned TagW = esk_pkg::msi_tag_w(Cfg)
 ) (
-    input  logic                       clk_i,
+    input  logic                                            clk_i,
     // Also read by the assertions' disable iff, which Verilator counts as a synchronous use.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                       rst_ni,
+    input  logic                                            rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // External messages from the router and their completion
-    input  msg_t                       msg_i,
-    input  logic                       msg_valid_i,
-    output logic                       msg_ready_o,  // from registers
-    output logic     [MsiInFlight-1:0] done_o,       // bit t: message tagged t completed
+    // External messages from the router
+    input  msg_t                                            msg_i,
+    input  logic                                            msg_valid_i,
+    output logic                                            msg_ready_o,    // from registers
+    // Control and status page: write attributes and B timeout (fabric cycles, 0 = off)
+    input  esk_pkg::msi_axattr_t                            msi_axattr_i,
+    input  logic                 [esk_pkg::MsiTimeoutW-1:0] msi_timeout_i,
+    // Completion and timeout of the write tagged cpl_tag_o / to_tag_o (to the notifier)
+    output logic                                            cpl_valid_o,
+    output logic                 [                TagW-1:0] cpl_tag_o,
+    output logic                 [                     1:0] cpl_resp_o,
+    output logic                                            to_valid_o,
+    output logic                 [                TagW-1:0] to_tag_o,
     // AXI4 manager, 64-bit
-    output axi_req_t                   axi_req_o,
-    input  axi_rsp_t                   axi_rsp_i,
+    output axi_req_t                                        axi_req_o,
+    input  axi_rsp_t                                        axi_rsp_i,
     // Status
-    output logic                       error_o,      // one cycle: the completed message was dropped
-    output logic                       idle_o        // no message accepted and not yet completed
+    output logic                                            idle_o          // no write outstanding
 );
 
   localparam int unsigned NumIds = Cfg.AxiMstOutstanding;
   localparam int unsigned IdxW = esk_pkg::bits_for(NumIds);
-  localparam int unsigned TagW = esk_pkg::msi_tag_w(Cfg);
   localparam int unsigned AxiIdW = esk_pkg::AxiIdW;
   localparam int unsigned AxiDataW = esk_pkg::AxiDataW;
   localparam int unsigned AxiStrbW = esk_pkg::AxiStrbW;
   localparam int unsigned MsiDataW = 32;
-  // AW and W FIFOs: two entries keep one message per cycle with registered readies.
-  localparam int unsigned QueueDepth = 2;
+  localparam int unsigned ToW = esk_pkg::MsiTimeoutW;
+  // AW and W FIFOs: one entry per slot, so a message with a free slot always finds room.
+  localparam int unsigned QueueDepth = NumIds;
   localparam int unsigned QueueCntW = $clog2(QueueDepth + 1);
-  // Fixed AW attributes: one beat of 4 bytes, INCR; device non-bufferable (AWCACHE 0000, so the
-  // B response comes from the endpoint that takes the MSI); unprivileged, secure, data access
-  // (AWPROT 000); normal access (AWLOCK 0); no QoS.
+  // Fixed AW attributes: one beat of 4 bytes, INCR, normal access (AWLOCK 0).
   localparam logic [7:0] AwLen = 8'd0;
   localparam logic [2:0] AwSize = 3'd2;
-  localparam logic [3:0] AwCache = 4'b0000;
-  localparam logic [2:0] AwProt = 3'b000;
-  localparam logic [3:0] AwQos = 4'd0;
   // Write strobes of the low and the high 32-bit half of the 64-bit lane.
   localparam logic [AxiStrbW-1:0] StrbLow = 8'h0F;
   localparam logic [AxiStrbW-1:0] StrbHigh = 8'hF0;
@@ -67,8 +72,9 @@ module esk_axi_master #(
 
   // One AW entry and one W entry per message.
   typedef struct packed {
-    logic [IdxW-1:0]    id;
-    esk_pkg::axi_addr_t addr;
+    logic [IdxW-1:0]      id;
+    esk_pkg::axi_addr_t   addr;
+    esk_pkg::msi_axattr_t attr;
   } aw_entry_t;
   typedef struct packed {
     logic [MsiDataW-1:0] data;
@@ -76,30 +82,26 @@ module esk_axi_master #(
   } w_entry_t;
 
   // ---------------------------------------------------------------------------------------------
-  // ID slots and acceptance
+  // Slots and acceptance
   // ---------------------------------------------------------------------------------------------
-  logic [NumIds-1:0]           busy_d;
-  logic [NumIds-1:0]           busy_q;
-  logic [NumIds-1:0][TagW-1:0] tag_q;
-  logic                        free_valid;
-  logic [  IdxW-1:0]           free_idx;
-  logic [NumIds-1:0]           free_onehot;
-  logic                        aw_push_ready;
-  logic                        w_push_ready;
-  logic                        accept;
+  logic [NumIds-1:0] busy_d;
+  logic [NumIds-1:0] busy_q;
+  logic [  IdxW-1:0] acc_idx;
+  logic [NumIds-1:0] acc_onehot;
+  logic              aw_push_ready;
+  logic              w_push_ready;
+  logic              accept;
 
-  // Lowest free ID: a first-set tree over the idle slots (registers).
-  esk_first_set #(
-      .Width(NumIds)
-  ) i_free_id (
-      .in_i    (~busy_q),
-      .valid_o (free_valid),
-      .idx_o   (free_idx),
-      .onehot_o(free_onehot)
-  );
-
-  assign msg_ready_o = free_valid & aw_push_ready & w_push_ready;
+  assign msg_ready_o = aw_push_ready & w_push_ready;
   assign accept      = msg_valid_i & msg_ready_o;
+  assign acc_idx     = IdxW'(msg_i.tag);
+
+  always_comb begin : p_acc_onehot
+    acc_onehot = '0;
+    if (accept) begin
+      acc_onehot[acc_idx] = 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // AW and W FIFOs
@@ -115,10 +117,13 @@ module esk_axi_master #(
   logic                      w_pop;
   logic      [QueueCntW-1:0] w_count;
 
+  // The attributes are captured with the message, so AW stays stable while it waits for ready
+  // even if the page register changes.
   always_comb begin : p_push_entries
     aw_push      = '0;
-    aw_push.id   = free_idx;
+    aw_push.id   = acc_idx;
     aw_push.addr = msg_i.addr;
+    aw_push.attr = msi_axattr_i;
     w_push       = '0;
     w_push.data  = msg_i.data;
     w_push.high  = msg_i.addr[HalfBit];
@@ -172,9 +177,9 @@ module esk_axi_master #(
     axi_req_o.aw.size  = AwSize;
     axi_req_o.aw.burst = esk_pkg::AxiBurstIncr;
     axi_req_o.aw.lock  = 1'b0;
-    axi_req_o.aw.cache = AwCache;
-    axi_req_o.aw.prot  = AwProt;
-    axi_req_o.aw.qos   = AwQos;
+    axi_req_o.aw.cache = aw_head.attr.cache;
+    axi_req_o.aw.prot  = aw_head.attr.prot;
+    axi_req_o.aw.qos   = aw_head.attr.qos;
     axi_req_o.aw_valid = aw_head_valid;
     axi_req_o.w.data   = {(AxiDataW / MsiDataW) {w_head.data}};
     axi_req_o.w.strb   = w_head.high ? StrbHigh : StrbLow;
@@ -186,17 +191,15 @@ module esk_axi_master #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // B: free the ID, complete the message, flag an error response
+  // B: free the slot, report the completion and its response
   // ---------------------------------------------------------------------------------------------
-  logic [       IdxW-1:0] b_idx;
-  logic                   b_id_in_range;
-  logic                   b_match;
-  logic [     NumIds-1:0] b_onehot;
-  logic [       TagW-1:0] b_tag;
-  logic [MsiInFlight-1:0] done_d;
-  logic [MsiInFlight-1:0] done_q;
-  logic                   error_d;
-  logic                   error_q;
+  logic [  IdxW-1:0] b_idx;
+  logic              b_id_in_range;
+  logic              b_match;
+  logic [NumIds-1:0] b_onehot;
+  logic              cpl_valid_q;
+  logic [  IdxW-1:0] cpl_idx_q;
+  logic [       1:0] cpl_resp_q;
 
   assign b_idx         = IdxW'(axi_rsp_i.b.id);
   // The ID names a slot: no bit above the slot index, and below NumIds.
@@ -205,33 +208,59 @@ module esk_axi_master #(
   always_comb begin : p_b_decode
     b_onehot = '0;
     b_match  = 1'b0;
-    b_tag    = '0;
     if (axi_rsp_i.b_valid && b_id_in_range) begin
-      b_onehot[b_idx] = 1'b1;
+      b_onehot[b_idx] = busy_q[b_idx];
       b_match         = busy_q[b_idx];
-      b_tag           = tag_q[b_idx];
     end
   end
 
-  always_comb begin : p_done_next
-    done_d  = '0;
-    error_d = 1'b0;
-    if (b_match) begin
-      done_d[b_tag] = 1'b1;
-      // SLVERR (10) or DECERR (11): completed, dropped, reported.
-      error_d       = axi_rsp_i.b.resp[1];
-    end
-  end
-
-  // A slot is taken by an accepted message and freed by its B; the free ID is chosen from
-  // busy_q, so a slot freed in this cycle is not reused before the next.
+  // A slot is taken by an accepted message and freed by its B. The notifier reuses an entry
+  // only after its completion has reached it, so an accepted message always names a free slot.
   always_comb begin : p_busy_next
-    busy_d = busy_q;
-    if (b_match) begin
-      busy_d = busy_d & ~b_onehot;
-    end
-    if (accept) begin
-      busy_d = busy_d | free_onehot;
+    busy_d = (busy_q & ~b_onehot) | acc_onehot;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Timeouts: per slot a down counter loaded at acceptance; it reports once, when it runs out
+  // before the B, in a cycle without a B (so the notifier sees one event per cycle). A B of the
+  // slot cancels a timeout not yet reported.
+  // ---------------------------------------------------------------------------------------------
+  logic [NumIds-1:0][ToW-1:0] to_cnt_d;
+  logic [NumIds-1:0][ToW-1:0] to_cnt_q;
+  logic [NumIds-1:0]          to_armed_d;
+  logic [NumIds-1:0]          to_armed_q;
+  logic [NumIds-1:0]          to_pend_d;
+  logic [NumIds-1:0]          to_pend_q;
+  logic [NumIds-1:0]          to_expire;
+  logic                       to_any;
+  logic [  IdxW-1:0]          to_idx;
+  logic [NumIds-1:0]          to_onehot;
+  logic                       to_report;
+  logic                       to_valid_q;
+  logic [  IdxW-1:0]          to_idx_q;
+
+  esk_first_set #(
+      .Width(NumIds)
+  ) i_to_pick (
+      .in_i    (to_pend_q),
+      .valid_o (to_any),
+      .idx_o   (to_idx),
+      .onehot_o(to_onehot)
+  );
+
+  assign to_report = to_any & ~b_match;
+
+  always_comb begin : p_to_next
+    for (int unsigned i = 0; i < NumIds; i++) begin
+      to_expire[i]  = to_armed_q[i] & (to_cnt_q[i] == ToW'(1));
+      to_cnt_d[i]   = to_armed_q[i] ? to_cnt_q[i] - ToW'(1) : to_cnt_q[i];
+      to_armed_d[i] = to_armed_q[i] & ~to_expire[i] & ~b_onehot[i];
+      to_pend_d[i]  = (to_pend_q[i] | to_expire[i]) & ~b_onehot[i] & ~(to_report & to_onehot[i]);
+      if (acc_onehot[i]) begin
+        to_cnt_d[i]   = msi_timeout_i;
+        to_armed_d[i] = msi_timeout_i != '0;
+        to_pend_d[i]  = 1'b0;
+      end
     end
   end
 
@@ -239,31 +268,49 @@ module esk_axi_master #(
   logic unused_read;
   assign unused_read = ^{axi_rsp_i.ar_ready, axi_rsp_i.r, axi_rsp_i.r_valid};
 
-  assign done_o      = done_q;
-  assign error_o     = error_q;
+  assign cpl_valid_o = cpl_valid_q;
+  assign cpl_tag_o   = TagW'(cpl_idx_q);
+  assign cpl_resp_o  = cpl_resp_q;
+  assign to_valid_o  = to_valid_q;
+  assign to_tag_o    = TagW'(to_idx_q);
   // Registers only. A message in a FIFO holds its slot, so busy_q covers the FIFOs.
-  assign idle_o      = ~|busy_q & ~|done_q;
+  assign idle_o      = ~|busy_q & ~cpl_valid_q & ~to_valid_q;
 
   // ---------------------------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_ctrl_regs
     if (!rst_ni) begin
-      busy_q  <= '0;
-      done_q  <= '0;
-      error_q <= 1'b0;
+      busy_q      <= '0;
+      cpl_valid_q <= 1'b0;
+      to_valid_q  <= 1'b0;
+      to_armed_q  <= '0;
+      to_pend_q   <= '0;
     end else begin
-      busy_q  <= busy_d;
-      done_q  <= done_d;
-      error_q <= error_d;
+      busy_q      <= busy_d;
+      cpl_valid_q <= b_match;
+      to_valid_q  <= to_report;
+      to_armed_q  <= to_armed_d;
+      to_pend_q   <= to_pend_d;
     end
   end
 
-  // Datapath: a slot's tag is written when the slot is taken.
-  always_ff @(posedge clk_i) begin : p_tag_regs
-    for (int unsigned i = 0; i < NumIds; i++) begin
-      if (accept && free_onehot[i]) begin
-        tag_q[i] <= msg_i.tag;
+  // Datapath: the completion's slot and response, the reported slot, the timeout counters
+  // (read only while armed).
+  always_ff @(posedge clk_i) begin : p_data_regs
+    if (b_match) begin
+      cpl_idx_q  <= b_idx;
+      cpl_resp_q <= axi_rsp_i.b.resp;
+    end
+    if (to_report) begin
+      to_idx_q <= to_idx;
+    end
+  end
+
+  for (genvar i = 0; i < NumIds; i++) begin : gen_to_cnt
+    always_ff @(posedge clk_i) begin : p_to_cnt_reg
+      if (to_armed_q[i] || acc_onehot[i]) begin
+        to_cnt_q[i] <= to_cnt_d[i];
       end
     end
   end
@@ -315,7 +362,7 @@ module esk_axi_master #(
       .flush_i     (1'b0),
       .push_valid_i(accept),
       .push_ready_o(w_order_ready),
-      .push_data_i (free_idx),
+      .push_data_i (acc_idx),
       .pop_valid_o (w_slot_valid),
       .pop_ready_i (w_fire),
       .pop_data_o  (w_slot),
@@ -352,11 +399,12 @@ module esk_axi_master #(
   assert property (msg_valid_i |-> !msg_i.internal);
   a_msg_aligned :
   assert property (msg_valid_i |-> msg_i.addr[1:0] == 2'b00);
-  // A tag is not reused before its done.
-  for (genvar i = 0; i < NumIds; i++) begin : gen_slot_check
-    a_tag_not_in_flight :
-    assert property (accept && busy_q[i] |-> tag_q[i] != msg_i.tag);
-  end
+  // A message names a free slot (the notifier's external entry), and a message with a free
+  // slot always finds room: the master never backpressures a credited message.
+  a_accept_free :
+  assert property (msg_valid_i |-> 32'(msg_i.tag) < NumIds && !busy_q[acc_idx]);
+  a_always_ready :
+  assert property (msg_valid_i |-> msg_ready_o);
   // AXI handshakes: AW and W valid and payload hold until ready. The read channels are tied
   // off (a_no_read) and B is the subordinate's.
   esk_axi_handshake_chk #(
@@ -390,8 +438,9 @@ module esk_axi_master #(
   assert property (accept |-> w_order_ready);
   a_w_order_count :
   assert property (32'(w_order_count) == 32'(w_count));
-  a_accept_free :
-  assert property (accept |-> !busy_q[free_idx]);
+  a_fifo_per_slot :
+  assert property (32'(aw_count) <= 32'($countones(busy_q)) &&
+                   32'(w_count) <= 32'($countones(busy_q)));
   // Subordinate rules: a B only for an outstanding ID whose AW and W were both sent.
   a_b_expected :
   assert property (axi_rsp_i.b_valid |-> b_id_in_range && busy_q[b_idx] && aw_sent_q[b_idx]
@@ -399,15 +448,20 @@ module esk_axi_master #(
   // Read channels unused.
   a_no_read :
   assert property (!axi_req_o.ar_valid && axi_req_o.r_ready);
-  // Completion: at most one done bit per cycle, an error only with a done bit.
-  a_done_onehot0 :
-  assert property ($onehot0(done_o));
-  a_error_with_done :
-  assert property (error_o |-> done_o != '0);
+  // Completion and timeout: never both in one cycle; a timeout only for a busy slot, once
+  // per acceptance.
+  a_cpl_to_excl :
+  assert property (!(cpl_valid_o && to_valid_o));
+  a_to_busy :
+  assert property (to_valid_o |-> busy_q[to_idx_q]);
+  a_to_pend_busy :
+  assert property ((to_pend_q & ~busy_q) == '0 && (to_armed_q & ~busy_q) == '0);
+  a_to_once :
+  assert property ((to_pend_q & to_armed_q) == '0);
   a_queue_counts :
   assert property (32'(aw_count) <= QueueDepth && 32'(w_count) <= QueueDepth);
   a_known_after_reset :
-  assert property (!$isunknown({msg_ready_o, done_o, error_o, idle_o, axi_req_o.aw_valid,
+  assert property (!$isunknown({msg_ready_o, cpl_valid_o, to_valid_o, idle_o, axi_req_o.aw_valid,
                                 axi_req_o.w_valid, axi_req_o.b_ready, axi_req_o.ar_valid,
                                 axi_req_o.r_ready}));
   a_known_aw :

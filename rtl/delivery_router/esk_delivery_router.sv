@@ -3,19 +3,22 @@
 // and the AXI MSI master.
 //
 // Function: an internal message (msg_i.internal) becomes a set request {hart, file, id, tag} on
-// file-bank port 1, the message tag zero-extended to a set tag; it is accepted only while the
-// router holds a direct-channel credit (esk_credit_cnt, Cfg.DirectDepth credits, one spent per
-// accepted message, one returned per set_credit_i pulse). An external message goes into a
-// two-entry FIFO towards the AXI master. The two paths share no queue, credit or register, so a
-// message of one path never waits on the other. Completion: the done mask of port 1 (its low
-// MsiInFlight bits) and the AXI master's done mask are ORed and registered into msg_done_o.
+// file-bank port 1, the message tag (a notifier tag, below MsiInFlight) as the set tag; it is
+// accepted only while the router holds a direct-channel credit (esk_credit_cnt,
+// Cfg.DirectDepth credits, one spent per accepted message, one returned per set_credit_i
+// pulse). An external message (its tag is its external entry and AXI ID) goes into a two-entry
+// FIFO towards the AXI master. The two paths share no queue, credit or register, so a message
+// of one path never waits on the other. Completion: the done mask of port 1 (its low
+// MsiInFlight bits) is registered into msg_done_o; external messages complete at the AXI
+// master, which reports to the notifier directly.
 // Latency: a message accepted in cycle t has set_valid_o high in t + 1 (set register), or
-// ext_valid_o high in t + 1 (registered FIFO). A done bit at set_done_i or ext_done_i in cycle t
-// is on msg_done_o in t + 1.
+// ext_valid_o high in t + 1 (registered FIFO). A done bit at set_done_i in cycle t is on
+// msg_done_o in t + 1.
 // Handshakes: msg valid/ready; msg_ready_o depends only on msg_i.internal and registers (credit
 // count, FIFO fill), never on msg_valid_i or on an output of the file bank or the AXI master in
 // the same cycle. Port 1 is credited (no ready). ext valid/ready with ext_valid_o and ext_msg_o
-// from registers, held until ext_ready_i. All done masks are valid-only and always taken.
+// from registers, held until ext_ready_i; the AXI master takes one per cycle, so the FIFO never
+// fills. All done masks are valid-only and always taken.
 module esk_delivery_router #(
     parameter esk_pkg::esk_cfg_t Cfg = esk_pkg::EskCfgTensorArray,
     parameter type msg_t = logic,  // esk_msg_t of `ESK_TYPEDEF_ALL(Cfg)
@@ -43,7 +46,6 @@ module esk_delivery_router #(
     output msg_t                       ext_msg_o,
     output logic                       ext_valid_o,
     input  logic                       ext_ready_i,
-    input  logic     [MsiInFlight-1:0] ext_done_i,    // bit t: external message tagged t done
     // Status
     output logic                       idle_o         // no message accepted and not yet done
 );
@@ -52,6 +54,7 @@ module esk_delivery_router #(
   localparam int unsigned CreditW = $clog2(DirectDepth + 1);
   localparam int unsigned SetTagW = esk_pkg::set_tag_w(Cfg);
   localparam int unsigned MsgTagW = esk_pkg::msi_tag_w(Cfg);
+  localparam int unsigned IntTagW = esk_pkg::bits_for(MsiInFlight);
   // External FIFO: two entries keep one message per cycle with a registered ready.
   localparam int unsigned ExtDepth = 2;
   localparam int unsigned ExtCntW = $clog2(ExtDepth + 1);
@@ -65,6 +68,9 @@ module esk_delivery_router #(
   logic               ext_push_ready;
   logic               accept_int;
   logic               accept_ext;
+  logic [IntTagW-1:0] int_tag;  // an internal message's tag, below MsiInFlight
+
+  assign int_tag     = IntTagW'(msg_i.tag);
 
   // msg_i comes from the notifier's issue register, so this is one 2:1 multiplexer of
   // registered values; an external message never sees the credit count, an internal one never
@@ -110,7 +116,7 @@ module esk_delivery_router #(
       set_req_d.hart = msg_i.hart;
       set_req_d.file = msg_i.file;
       set_req_d.id   = msg_i.id;
-      set_req_d.tag  = SetTagW'(msg_i.tag);
+      set_req_d.tag  = SetTagW'(int_tag);
     end
   end
 
@@ -146,11 +152,9 @@ module esk_delivery_router #(
   logic [MsiInFlight-1:0] set_done_low;
   logic [MsiInFlight-1:0] msg_done_d;
   logic [MsiInFlight-1:0] msg_done_q;
-  // Per tag: accepted on the internal or external path and its done not yet seen.
+  // Per notifier tag: accepted on the internal path and its done not yet seen.
   logic [MsiInFlight-1:0] int_busy_d;
   logic [MsiInFlight-1:0] int_busy_q;
-  logic [MsiInFlight-1:0] ext_busy_d;
-  logic [MsiInFlight-1:0] ext_busy_q;
   logic [MsiInFlight-1:0] accept_tag;
 
   assign set_done_low = set_done_i[MsiInFlight-1:0];
@@ -161,29 +165,24 @@ module esk_delivery_router #(
   end
 
   always_comb begin : p_accept_tag
-    accept_tag            = '0;
-    accept_tag[msg_i.tag] = 1'b1;
+    accept_tag          = '0;
+    accept_tag[int_tag] = 1'b1;
   end
 
-  // A tag is on one path at a time, so the two masks never have a bit in common.
   always_comb begin : p_done_next
-    msg_done_d = set_done_low | ext_done_i;
+    msg_done_d = set_done_low;
   end
 
   always_comb begin : p_busy_next
     int_busy_d = int_busy_q & ~set_done_low;
-    ext_busy_d = ext_busy_q & ~ext_done_i;
     if (accept_int) begin
       int_busy_d = int_busy_d | accept_tag;
-    end
-    if (accept_ext) begin
-      ext_busy_d = ext_busy_d | accept_tag;
     end
   end
 
   assign msg_done_o = msg_done_q;
-  // Registers only. A message in the set register or the external FIFO has its busy bit set.
-  assign idle_o     = ~|int_busy_q & ~|ext_busy_q & ~|msg_done_q;
+  // Registers only. A message in the set register has its busy bit set.
+  assign idle_o     = ~|int_busy_q & ~|msg_done_q & (ext_count == '0);
 
   // ---------------------------------------------------------------------------------------------
   // Registers
@@ -193,12 +192,10 @@ module esk_delivery_router #(
       set_valid_q <= 1'b0;
       msg_done_q  <= '0;
       int_busy_q  <= '0;
-      ext_busy_q  <= '0;
     end else begin
       set_valid_q <= set_valid_d;
       msg_done_q  <= msg_done_d;
       int_busy_q  <= int_busy_d;
-      ext_busy_q  <= ext_busy_d;
     end
   end
 
@@ -255,12 +252,12 @@ module esk_delivery_router #(
   // before their done.
   a_msg_stable :
   assert property (msg_valid_i && !msg_ready_o |=> msg_valid_i && $stable(msg_i));
-  if (MsiInFlight < (1 << MsgTagW)) begin : gen_tag_range
-    a_msg_tag_range :
-    assert property (msg_valid_i |-> 32'(msg_i.tag) < MsiInFlight);
-  end
+  a_int_tag_range :
+  assert property (msg_valid_i && msg_i.internal |-> 32'(msg_i.tag) < MsiInFlight);
+  a_ext_tag_range :
+  assert property (msg_valid_i && !msg_i.internal |-> 32'(msg_i.tag) < Cfg.AxiMstOutstanding);
   a_msg_tag_free :
-  assert property (msg_valid_i |-> !int_busy_q[msg_i.tag] && !ext_busy_q[msg_i.tag]);
+  assert property (msg_valid_i && msg_i.internal |-> !int_busy_q[int_tag]);
   // An internal message carries an identity 1..NumIds (the notifier's route check).
   a_internal_id_nonzero :
   assert property (msg_valid_i && msg_i.internal |-> msg_i.id != '0);
@@ -289,23 +286,19 @@ module esk_delivery_router #(
                    && set_req_o.file == $past(msg_i.file) && set_req_o.id == $past(msg_i.id)
                    && 32'(set_req_o.tag) == 32'($past(msg_i.tag)));
   a_set_in_flight :
-  assert property (set_valid_o |-> int_busy_q[MsgTagW'(set_req_o.tag)]);
+  assert property (set_valid_o |-> int_busy_q[IntTagW'(set_req_o.tag)]);
   // External path: only external messages, held until taken (the FIFO checks its pointers).
   a_ext_external :
   assert property (ext_valid_o |-> !ext_msg_o.internal);
   a_ext_stable :
   assert property (ext_valid_o && !ext_ready_i |=> ext_valid_o && $stable(ext_msg_o));
-  a_ext_in_flight :
-  assert property (ext_valid_o |-> ext_busy_q[ext_msg_o.tag]);
+  a_ext_never_full :
+  assert property (msg_valid_i && !msg_i.internal |-> ext_push_ready);
   a_ext_count :
   assert property (32'(ext_count) <= ExtDepth);
   // Completion: done only for a tag in flight on that path, never from both paths.
   a_set_done_in_flight :
   assert property ((set_done_low & ~int_busy_q) == '0);
-  a_ext_done_in_flight :
-  assert property ((ext_done_i & ~ext_busy_q) == '0);
-  a_paths_disjoint :
-  assert property ((int_busy_q & ext_busy_q) == '0);
   if (SetTags > MsiInFlight) begin : gen_upper_done
     a_set_done_upper_zero :
     assert property (set_done_i[SetTags-1:MsiInFlight] == '0);

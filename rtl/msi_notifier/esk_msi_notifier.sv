@@ -1,32 +1,36 @@
 `default_nettype none
 // esk_msi_notifier: MSI notifier, from the APLIC's eligible sources to messages for the router.
 // Function: per-domain exact round-robin scans over the 64-bit words of msi_pend_i[d] less the
-// sources in flight or held (esk_msi_notifier_scan); a round-robin launch over the candidates
-// and genmsi to the target read port, with a tag (esk_msi_notifier_tags); address formation
-// and route check (esk_msi_notifier_form); the issue stage. Commit point: a message is issued in
-// its first issue-stage cycle if its source is still eligible in its domain, the domain's IE and
-// DM are set and no src_cfg_wr of the source or dom_cfg_wr of the domain was seen from its scan
-// on; msg_valid_o and msi_sent_valid_o then rise together. A stale message is dropped (its
-// source is scanned again); a route-check failure drops it and holds the source until
-// src_cfg_wr of the source, dom_cfg_wr of its domain, or it stops being eligible. genmsi (one
-// at a time, guest 0) is never cancelled; a route-check failure drops it; genmsi_done_o[d]
-// pulses when it and the earlier issued messages of d have committed.
+// masked sources (esk_msi_notifier_mask: busy, route-held, error-held, deferred); a round-robin
+// launch over the candidates and genmsi to the target read port, with a tag
+// (esk_msi_notifier_tags); address formation and route check (esk_msi_notifier_form); the
+// issue stage. Commit point: a message is issued in its first issue-stage cycle if its source
+// is still eligible in its domain, the domain's IE and DM are set, no src_cfg_wr of the source
+// or dom_cfg_wr of the domain was seen from its scan on, and, for an external message, an
+// external entry is free (esk_msi_notifier_ext); msg_valid_o and msi_sent_valid_o then rise
+// together. Internal messages keep their tag until msg_done_i; external ones release it at the
+// issue stage and hold an external entry (their tag and AXI ID) until the AXI master's B. A
+// stale message is dropped; a route-check refusal holds the source and pulses route_err; an
+// external message without a free entry defers its source until an entry completes. An error B
+// pulses msi_err and msi_repend and holds the source until a configuration write.
 // Latency: msi_pend_i rising in F4: summary F4, candidate F5, target read F6, address F7, check
 // F8, msg_valid_o and msi_sent_valid_o in F9, when idle and target reads answer next cycle.
 // Handshakes: tgt_rd, msg and genmsi valid/ready (valid held with a stable payload until
-// ready); target responses and msg_done_i valid only, always taken. At most MsiInFlight
-// messages hold a tag (launched or issued and not yet done); a launch waits for a free tag.
+// ready); target responses, msg_done_i, ext_cpl and ext_to valid only, always taken.
 module esk_msi_notifier #(
     parameter  esk_pkg::esk_cfg_t Cfg          = esk_pkg::EskCfgTensorArray,
     parameter  type               tgt_rd_req_t = logic,
     parameter  type               tgt_rd_rsp_t = logic,
     parameter  type               genmsi_req_t = logic,
     parameter  type               msg_t        = logic,
+    parameter  type               msi_err_t    = logic,
+    parameter  type               route_err_t  = logic,
     // Derived, do not override.
     localparam int unsigned       NumSources   = Cfg.NumSources,
     localparam int unsigned       NumDomains   = Cfg.NumDomains,
     localparam int unsigned       MsiInFlight  = Cfg.MsiInFlight,
-    localparam int unsigned       SrcW         = esk_pkg::src_w(Cfg)
+    localparam int unsigned       SrcW         = esk_pkg::src_w(Cfg),
+    localparam int unsigned       TagW         = esk_pkg::msi_tag_w(Cfg)
 ) (
     input logic clk_i,
     // Also read by the assertions' disable iff, which Verilator counts as a synchronous use.
@@ -60,13 +64,27 @@ module esk_msi_notifier #(
     output msg_t msg_o,
     output logic msg_valid_o,
     input logic msg_ready_i,
-    input logic [MsiInFlight-1:0] msg_done_i,  // bit t: message tagged t committed
-    // Status
+    input logic [MsiInFlight-1:0] msg_done_i,  // bit t: internal message tagged t committed
+    // AXI master: B of the external message tagged ext_cpl_tag_i, and its timeout report
+    input logic ext_cpl_valid_i,
+    input logic [TagW-1:0] ext_cpl_tag_i,
+    input logic [1:0] ext_cpl_resp_i,
+    input logic ext_to_valid_i,
+    input logic [TagW-1:0] ext_to_tag_i,
+    // Control and status page: error and route records (one-cycle pulses)
+    output logic msi_err_valid_o,
+    output msi_err_t msi_err_o,
+    output logic route_err_valid_o,
+    output route_err_t route_err_o,
+    // APLIC: re-pend a source whose external MSI write failed
+    output logic msi_repend_valid_o,
+    output logic [SrcW-1:0] msi_repend_src_o,
+    // Power controller
+    output logic clk_req_o,  // the notifier needs its clock in this cycle
     output logic idle_o  // nothing in the pipeline or in flight
 );
 
   localparam int unsigned DomW = esk_pkg::dom_w(Cfg);
-  localparam int unsigned TagW = esk_pkg::msi_tag_w(Cfg);
   localparam int unsigned HartIndexW = esk_pkg::HartIndexW;
   localparam int unsigned GuestIndexW = esk_pkg::GuestIndexW;
   localparam int unsigned EiidW = esk_pkg::EiidW;
@@ -117,68 +135,21 @@ module esk_msi_notifier #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Masks: sources in the pipeline or in flight, held sources
+  // Scan mask and per-domain scans
   // ---------------------------------------------------------------------------------------------
-  logic [  NumSources:0]           tag_busy;
-  logic [  NumSources:0]           cand_busy;
-  logic [  NumSources:0]           held_d;
-  logic [  NumSources:0]           held_q;
   logic [  NumSources:0]           scan_mask;
-  logic [  NumSources:0]           any_pend;
-  logic [  NumSources:0]           held_release;
-  logic [  NumSources:0]           held_set;
+  logic [  NumSources:0]           busy;
+  logic [  NumSources:0]           held;
+  logic                            release_due;
   logic [NumDomains-1:0]           cand_valid;
   logic [NumDomains-1:0][SrcW-1:0] cand_src;
   logic [NumDomains-1:0]           cand_ok;
-  logic                            hold_event;
-  logic [      SrcW-1:0]           iss_src;
-
-  always_comb begin : p_cand_busy
-    cand_busy = '0;
-    for (int unsigned i = 1; i <= NumSources; i++) begin
-      for (int unsigned d = 0; d < NumDomains; d++) begin
-        cand_busy[i] = cand_busy[i] | (cand_valid[d] & (cand_src[d] == SrcW'(i)));
-      end
-    end
-  end
-
-  assign scan_mask = tag_busy | cand_busy | held_q;
-
-  // A held source is released by a write to its sourcecfg or target, by a write to its domain's
-  // domaincfg or to msiaddrcfg, or when it is no longer eligible in any domain (nothing can then
-  // be sent for it; once eligible again it is checked again, and a route that no write changed
-  // fails again).
-  always_comb begin : p_held_next
-    any_pend     = '0;
-    held_release = '0;
-    held_set     = '0;
-    for (int unsigned d = 0; d < NumDomains; d++) begin
-      any_pend     = any_pend | msi_pend_i[d];
-      held_release = held_release | (dom_cfg_wr_i[d] ? msi_pend_i[d] : '0);
-    end
-    for (int unsigned i = 1; i <= NumSources; i++) begin
-      held_release[i] = held_release[i] | ~any_pend[i] |
-          (src_cfg_wr_valid_i & (src_cfg_wr_src_i == SrcW'(i)));
-      held_set[i] = hold_event & (iss_src == SrcW'(i));
-    end
-    held_d    = (held_q & ~held_release) | held_set;
-    held_d[0] = 1'b0;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_held_reg
-    if (!rst_ni) begin
-      held_q <= '0;
-    end else begin
-      held_q <= held_d;
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // Per-domain scans
-  // ---------------------------------------------------------------------------------------------
-  logic [NumDomains-1:0] cand_take;
-  logic [NumDomains-1:0] cand_lock;
-  logic [NumDomains-1:0] scan_any;
+  logic [NumDomains-1:0]           cand_take;
+  logic [NumDomains-1:0]           cand_lock;
+  logic [NumDomains-1:0]           scan_any;
+  logic [NumDomains-1:0]           scan_choose;
+  logic [NumDomains-1:0][SrcW-1:0] scan_choose_src;
+  logic [NumDomains-1:0]           scan_drop;
 
   for (genvar d = 0; d < NumDomains; d++) begin : gen_scan
     esk_msi_notifier_scan #(
@@ -199,31 +170,49 @@ module esk_msi_notifier #(
         .cand_ok_o           (cand_ok[d]),
         .take_i              (cand_take[d]),
         .lock_i              (cand_lock[d]),
+        .choose_o            (scan_choose[d]),
+        .choose_src_o        (scan_choose_src[d]),
+        .drop_o              (scan_drop[d]),
         .any_o               (scan_any[d])
     );
   end
 
   // ---------------------------------------------------------------------------------------------
-  // genmsi holding register
+  // genmsi holding register. One genmsi is in the notifier at a time: genmsi_ready_o stays low
+  // from the request until its message is issued or refused. An external genmsi that finds no
+  // free external entry comes back here and waits for one (or for a dom_cfg_wr).
   // ---------------------------------------------------------------------------------------------
   logic        gm_hold_valid_d;
   logic        gm_hold_valid_q;
+  logic        gm_in_pipe_d;
+  logic        gm_in_pipe_q;
+  logic        gm_wait_room_d;
+  logic        gm_wait_room_q;
   genmsi_req_t gm_hold_q;
   logic        gm_accept;
   logic        gm_launch;
+  logic        gm_back;  // the issue stage returns the genmsi: no free external entry
+  logic        gm_leave;  // the issue stage issues or refuses the genmsi
+  logic        ext_room;
 
-  assign genmsi_ready_o = ~gm_hold_valid_q;
+  assign genmsi_ready_o = ~gm_hold_valid_q & ~gm_in_pipe_q;
   assign gm_accept      = genmsi_valid_i & genmsi_ready_o;
 
   always_comb begin : p_gm_hold_next
-    gm_hold_valid_d = (gm_hold_valid_q & ~gm_launch) | gm_accept;
+    gm_hold_valid_d = (gm_hold_valid_q & ~gm_launch) | gm_accept | gm_back;
+    gm_in_pipe_d    = (gm_in_pipe_q | gm_launch) & ~gm_back & ~gm_leave;
+    gm_wait_room_d  = (gm_wait_room_q & ~gm_launch & ~|dom_cfg_wr_i) | gm_back;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_gm_hold_ctrl_reg
     if (!rst_ni) begin
       gm_hold_valid_q <= 1'b0;
+      gm_in_pipe_q    <= 1'b0;
+      gm_wait_room_q  <= 1'b0;
     end else begin
       gm_hold_valid_q <= gm_hold_valid_d;
+      gm_in_pipe_q    <= gm_in_pipe_d;
+      gm_wait_room_q  <= gm_wait_room_d;
     end
   end
 
@@ -234,15 +223,20 @@ module esk_msi_notifier #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Launch: round robin over the domains' candidates and genmsi, one per cycle, with a free tag
-  // and room in the launch queue. A target read presented and not accepted is locked: the
-  // arbiter then sees only that requester, so valid and payload hold until ready.
+  // Launch: round robin over the domains' candidates and genmsi, one per cycle. Room (a free tag
+  // and room in the launch queue) is registered from the next state of the tags and the queue,
+  // so the tag state does not reach the target read port in the same cycle. A target read
+  // presented and not accepted is locked: the arbiter then sees only that requester, so valid
+  // and payload hold until ready.
   // ---------------------------------------------------------------------------------------------
   logic               tag_free_valid;
+  logic               tag_free_next;
   logic [   TagW-1:0] tag_free;
   logic               ctx_push_ready;
   logic [CtxCntW-1:0] ctx_count;
-  logic               launch_room;
+  logic [CtxCntW-1:0] ctx_count_next;
+  logic               room_d;
+  logic               room_q;
   logic [ NumReq-1:0] launch_req;
   logic [ NumReq-1:0] arb_req;
   logic [ NumReq-1:0] arb_gnt;
@@ -255,16 +249,15 @@ module esk_msi_notifier #(
   logic [   ReqW-1:0] lock_idx_d;
   logic [   ReqW-1:0] lock_idx_q;
   logic [   DomW-1:0] gnt_dom;
+  logic               ctx_pop;
   ctx_t               ctx_push;
-
-  assign launch_room = tag_free_valid & ctx_push_ready;
 
   always_comb begin : p_launch_req
     for (int unsigned d = 0; d < NumDomains; d++) begin
       launch_req[d] = cand_valid[d] & cand_ok[d];
     end
-    launch_req[GmReq] = gm_hold_valid_q;
-    arb_req           = launch_room ? launch_req : '0;
+    launch_req[GmReq] = gm_hold_valid_q & (~gm_wait_room_q | ext_room);
+    arb_req           = room_q ? launch_req : '0;
     if (lock_q) begin
       arb_req             = '0;
       arb_req[lock_idx_q] = 1'b1;
@@ -296,13 +289,22 @@ module esk_msi_notifier #(
     lock_idx_d = arb_gnt_idx;
   end
 
+  // Room next cycle: a tag free after this cycle's take, release and dones, and the launch
+  // queue below its depth after this cycle's push and pop.
+  always_comb begin : p_room_next
+    ctx_count_next = ctx_count + CtxCntW'(launch) - CtxCntW'(ctx_pop);
+    room_d         = tag_free_next & (ctx_count_next < CtxCntW'(CtxDepth));
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_lock_reg
     if (!rst_ni) begin
       lock_q     <= 1'b0;
       lock_idx_q <= '0;
+      room_q     <= 1'b0;
     end else begin
       lock_q     <= lock_d;
       lock_idx_q <= lock_idx_d;
+      room_q     <= room_d;
     end
   end
 
@@ -333,7 +335,6 @@ module esk_msi_notifier #(
   // ---------------------------------------------------------------------------------------------
   ctx_t                      ctx_head;
   logic                      ctx_head_valid;
-  logic                      ctx_pop;
   logic                      rsp_push_ready;
   logic                      rsp_head_valid;
   logic                      rsp_pop;
@@ -388,6 +389,7 @@ module esk_msi_notifier #(
   logic                   iss_route_ok;
   logic                   iss_gm;
   logic [       DomW-1:0] iss_dom;
+  logic [       SrcW-1:0] iss_src;
   logic [   NumSources:0] iss_src_onehot;
   logic [ NumDomains-1:0] iss_dom_onehot;
   logic [ NumDomains-1:0] iss_dom_eligible;
@@ -435,21 +437,38 @@ module esk_msi_notifier #(
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Issue stage: re-check, commit, hand-over
+  // Issue stage: re-check, commit, hand-over. The stage evaluates its message whenever the
+  // output register is free and always leaves after evaluating, so the re-check drives only
+  // msg_valid_o, msi_sent_valid_o and register inputs; it never reaches the stall logic of the
+  // stages before it. A committed message that the router does not take at once waits in the
+  // output register (an internal one waiting for a direct-channel credit).
   // ---------------------------------------------------------------------------------------------
-  logic [MsiInFlight-1:0] tag_ok;
-  logic [MsiInFlight-1:0] tag_in_use;
-  logic                   committed_d;
-  logic                   committed_q;  // msg_valid_o is high and waits for ready
-  logic                   iss_hit;
-  logic                   iss_eligible;
-  logic                   iss_fresh;
-  logic                   iss_send;
-  logic                   iss_first;
-  logic                   iss_drop;
-  logic [       TagW-1:0] iss_tag;
+  logic [MsiInFlight-1:0]           tag_ok;
+  logic [MsiInFlight-1:0]           tag_in_use;
+  logic [MsiInFlight-1:0]           tag_live;
+  logic [MsiInFlight-1:0][SrcW-1:0] tag_src;
+  logic                             out_valid_d;
+  logic                             out_valid_q;  // msg_valid_o waits for ready with out_msg_q
+  msg_t                             out_msg_q;
+  msg_t                             iss_msg_out;
+  logic                             iss_eval;
+  logic                             iss_int;
+  logic                             iss_hit;
+  logic                             iss_eligible;
+  logic                             iss_fresh;
+  logic                             iss_path;
+  logic                             iss_send;
+  logic                             iss_drop;
+  logic                             iss_defer;
+  logic                             hold_event;
+  logic                             gm_refused;
+  logic [       TagW-1:0]           iss_tag;
+  logic [       TagW-1:0]           ext_free_tag;
 
-  assign iss_tag = iss_msg.tag;
+  assign iss_tag   = iss_msg.tag;
+  assign iss_int   = iss_msg.internal;
+  assign iss_eval  = iss_valid & ~out_valid_q;
+  assign iss_ready = iss_eval;
 
   // The re-check reads this cycle's eligibility. The source and domain selects are registered
   // one-hot vectors, so the NumSources-wide select is one AND level and an OR tree per domain,
@@ -458,40 +477,97 @@ module esk_msi_notifier #(
     for (int unsigned d = 0; d < NumDomains; d++) begin
       iss_dom_eligible[d] = |(msi_pend_i[d] & iss_src_onehot);
     end
-    iss_hit      = (src_cfg_wr_valid_i & (src_cfg_wr_src_i == iss_src)) | dom_cfg_wr_i[iss_dom];
+    iss_hit      = (src_cfg_wr_valid_i & (src_cfg_wr_src_i == iss_src)) |
+        (|(dom_cfg_wr_i & iss_dom_onehot));
     iss_eligible = |(iss_dom_onehot & iss_dom_eligible & dom_ie_i & dom_dm_i);
-    iss_fresh    = tag_ok[iss_tag] & ~iss_hit & iss_eligible;
+    iss_fresh = tag_ok[iss_tag] & ~iss_hit & iss_eligible;
   end
 
-  // A source message is sent when fresh and routable, held when fresh but not routable, dropped
-  // otherwise; a genmsi is sent when routable and dropped otherwise.
+  // A source message is sent when fresh, routable and its path has room (an internal message
+  // always has: it waits for a credit after the commit; an external one needs a free external
+  // entry), held when fresh and refused, deferred when fresh and routable but external without
+  // a free entry, and dropped otherwise. A genmsi is sent when routable and its path has room,
+  // refused when not routable, and returned to its holding register otherwise.
   always_comb begin : p_issue
-    iss_send   = iss_valid & (committed_q | (iss_route_ok & (iss_gm | iss_fresh)));
-    iss_first  = iss_send & ~committed_q;
-    iss_drop   = iss_valid & ~committed_q & ~iss_send;
-    hold_event = iss_drop & ~iss_gm & iss_fresh;
-    iss_ready  = (iss_send & msg_ready_i) | iss_drop;
+    iss_path   = iss_int | ext_room;
+    iss_send   = iss_eval & iss_route_ok & (iss_gm | iss_fresh) & iss_path;
+    iss_drop   = iss_eval & ~iss_send;
+    iss_defer  = iss_eval & ~iss_gm & iss_fresh & iss_route_ok & ~iss_path;
+    hold_event = iss_eval & ~iss_gm & iss_fresh & ~iss_route_ok;
+    gm_refused = iss_eval & iss_gm & ~iss_route_ok;
+    gm_back    = iss_eval & iss_gm & iss_route_ok & ~iss_path;
+    gm_leave   = iss_eval & iss_gm & ~gm_back;
   end
 
-  assign committed_d = iss_send & ~msg_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_issue_reg
-    if (!rst_ni) begin
-      committed_q <= 1'b0;
-    end else begin
-      committed_q <= committed_d;
+  // An external message carries its external entry as its tag (and AXI ID).
+  always_comb begin : p_msg_out
+    iss_msg_out = iss_msg;
+    if (!iss_int) begin
+      iss_msg_out.tag = ext_free_tag;
     end
   end
 
-  assign msg_o            = iss_msg;
-  assign msg_valid_o      = iss_send;
-  assign msi_sent_valid_o = iss_first & ~iss_gm;
+  assign out_valid_d = (out_valid_q | iss_send) & ~msg_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_out_ctrl_reg
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= out_valid_d;
+    end
+  end
+
+  // Datapath: loaded whenever the stage evaluates (an enable from registers); used only when
+  // the evaluated message was sent and not taken.
+  always_ff @(posedge clk_i) begin : p_out_data_reg
+    if (iss_eval) begin
+      out_msg_q <= iss_msg_out;
+    end
+  end
+
+  assign msg_o            = out_valid_q ? out_msg_q : iss_msg_out;
+  assign msg_valid_o      = out_valid_q | iss_send;
+  assign msi_sent_valid_o = iss_send & ~iss_gm;
   assign msi_sent_src_o   = iss_src;
 
+  // Route refusals, registered: one pulse per refused source message or genmsi.
+  logic       route_err_valid_q;
+  route_err_t route_err_d;
+  route_err_t route_err_q;
+
+  always_comb begin : p_route_err_next
+    route_err_d        = '0;
+    route_err_d.src    = iss_gm ? '0 : iss_src;
+    route_err_d.dom    = iss_dom;
+    route_err_d.genmsi = iss_gm;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_route_err_ctrl_reg
+    if (!rst_ni) begin
+      route_err_valid_q <= 1'b0;
+    end else begin
+      route_err_valid_q <= hold_event | gm_refused;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : p_route_err_data_reg
+    if (hold_event || gm_refused) begin
+      route_err_q <= route_err_d;
+    end
+  end
+
+  assign route_err_valid_o = route_err_valid_q;
+  assign route_err_o       = route_err_q;
+
   // ---------------------------------------------------------------------------------------------
-  // Tags and genmsi completion
+  // Tags, external entries and genmsi completion
   // ---------------------------------------------------------------------------------------------
   logic [NumDomains-1:0] gm_armed;
+  logic [NumDomains-1:0] gm_ext_pending;
+  logic                  ext_err_hold_valid;
+  logic [      SrcW-1:0] ext_err_hold_src;
+  logic                  ext_freed;
+  logic                  ext_idle;
 
   esk_msi_notifier_tags #(
       .Cfg(Cfg)
@@ -508,25 +584,104 @@ module esk_msi_notifier #(
       .src_cfg_wr_valid_i(src_cfg_wr_valid_i),
       .src_cfg_wr_src_i  (src_cfg_wr_src_i),
       .dom_cfg_wr_i      (dom_cfg_wr_i),
-      .issue_i           (iss_first),
+      .issue_i           (iss_send & iss_int),
       .issue_tag_i       (iss_tag),
-      .drop_i            (iss_drop),
+      .drop_i            (iss_drop | (iss_send & ~iss_int)),
       .drop_tag_i        (iss_tag),
-      .gm_end_i          ((iss_first | iss_drop) & iss_gm),
-      .gm_end_issued_i   (iss_first),
+      .gm_end_i          (gm_leave),
+      .gm_end_issued_i   (iss_send & iss_int),
       .gm_end_dom_i      (iss_dom),
       .gm_end_tag_i      (iss_tag),
       .msg_done_i        (msg_done_i),
+      .gm_ext_pending_i  (gm_ext_pending),
+      .free_next_o       (tag_free_next),
       .ok_o              (tag_ok),
       .in_use_o          (tag_in_use),
-      .busy_o            (tag_busy),
+      .live_o            (tag_live),
+      .src_o             (tag_src),
       .gm_armed_o        (gm_armed),
       .genmsi_done_o     (genmsi_done_o)
   );
 
-  // Idle: no candidate, no tag in use, no genmsi waiting or completing, and no eligible source in
-  // the last summary.
-  assign idle_o = ~|cand_valid & ~|tag_in_use & ~gm_hold_valid_q & ~|gm_armed & ~|scan_any;
+  esk_msi_notifier_ext #(
+      .Cfg      (Cfg),
+      .msi_err_t(msi_err_t)
+  ) i_ext (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .room_o            (ext_room),
+      .free_tag_o        (ext_free_tag),
+      .alloc_i           (iss_send & ~iss_int),
+      .alloc_gm_i        (iss_gm),
+      .alloc_dom_i       (iss_dom),
+      .alloc_src_i       (iss_src),
+      .alloc_addr_i      (iss_msg.addr),
+      .gm_end_i          (gm_leave),
+      .gm_end_dom_i      (iss_dom),
+      .gm_pending_o      (gm_ext_pending),
+      .cpl_valid_i       (ext_cpl_valid_i),
+      .cpl_tag_i         (ext_cpl_tag_i),
+      .cpl_resp_i        (ext_cpl_resp_i),
+      .to_valid_i        (ext_to_valid_i),
+      .to_tag_i          (ext_to_tag_i),
+      .msi_err_valid_o   (msi_err_valid_o),
+      .msi_err_o         (msi_err_o),
+      .msi_repend_valid_o(msi_repend_valid_o),
+      .msi_repend_src_o  (msi_repend_src_o),
+      .err_hold_valid_o  (ext_err_hold_valid),
+      .err_hold_src_o    (ext_err_hold_src),
+      .freed_o           (ext_freed),
+      .idle_o            (ext_idle)
+  );
+
+  esk_msi_notifier_mask #(
+      .Cfg(Cfg)
+  ) i_mask (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .msi_pend_i        (msi_pend_i),
+      .src_cfg_wr_valid_i(src_cfg_wr_valid_i),
+      .src_cfg_wr_src_i  (src_cfg_wr_src_i),
+      .dom_cfg_wr_i      (dom_cfg_wr_i),
+      .choose_i          (scan_choose),
+      .choose_src_i      (scan_choose_src),
+      .drop_i            (scan_drop),
+      .cand_src_i        (cand_src),
+      .msg_done_i        (msg_done_i),
+      .tag_live_i        (tag_live),
+      .tag_src_i         (tag_src),
+      .iss_src_onehot_i  (iss_src_onehot),
+      .iss_release_i     ((iss_drop | (iss_send & ~iss_int)) & ~iss_gm),
+      .iss_hold_i        (hold_event),
+      .iss_defer_i       (iss_defer),
+      .err_hold_valid_i  (ext_err_hold_valid),
+      .err_hold_src_i    (ext_err_hold_src),
+      .ext_freed_i       (ext_freed),
+      .mask_o            (scan_mask),
+      .busy_o            (busy),
+      .held_o            (held),
+      .release_due_o     (release_due)
+  );
+
+  // Idle: no candidate, no tag in use, no genmsi waiting or completing, no external entry or
+  // record, no message waiting for the router, and no eligible source in the last summary.
+  assign idle_o = ~|cand_valid & ~|tag_in_use & ~gm_hold_valid_q & ~gm_in_pipe_q & ~|gm_armed &
+      ~|scan_any & ext_idle & ~out_valid_q & ~route_err_valid_q;
+
+  // Clock request: any state not idle, an eligible source, a held or deferred source whose
+  // release the next edge may take, an input valid or pulse of this cycle, or a pulse of the
+  // previous cycle (the address configuration copy and the scans' staleness use it).
+  logic any_msi_pend;
+
+  always_comb begin : p_clk_req
+    any_msi_pend = 1'b0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      any_msi_pend = any_msi_pend | (|msi_pend_i[d]);
+    end
+    clk_req_o = ~idle_o | any_msi_pend | release_due | genmsi_valid_i | src_cfg_wr_valid_i |
+        (|dom_cfg_wr_i) | prev_src_valid_q | (|prev_dom_q) | (|msg_done_i) | ext_cpl_valid_i |
+        ext_to_valid_i;
+  end
 
   initial begin : p_param_check
     if (esk_pkg::cfg_error(Cfg) != "") begin
@@ -559,18 +714,22 @@ module esk_msi_notifier #(
         ) != 32) begin
       $fatal(1, "esk_msi_notifier %m: msg_t does not match the configuration");
     end
+    if ($bits(route_err_o.src) != SrcW || $bits(route_err_o.dom) != DomW) begin
+      $fatal(1, "esk_msi_notifier %m: route_err_t does not match the configuration");
+    end
   end
 
 `ifndef SYNTHESIS
-  // Checker of the held set, written from the specification's rules and apart from held_q: a
-  // fresh source message (tag ok, no configuration pulse of its source or domain, eligible in its
-  // domain with IE and DM set) that fails the route check in its first issue-stage cycle holds
-  // its source; the hold ends with a src_cfg_wr of the source, a dom_cfg_wr of a domain in which
-  // it is eligible, or a cycle in which it is eligible in no domain.
+  // Checker of the held set, written from the specification's rules and apart from the mask
+  // unit: a fresh source message (tag ok, no configuration pulse of its source or domain,
+  // eligible in its domain with IE and DM set) that fails the route check in its issue-stage
+  // cycle holds its source; the hold ends with a src_cfg_wr of the source, a dom_cfg_wr of a
+  // domain in which it is eligible, or a cycle in which it is eligible in no domain.
   logic [NumSources:0] chk_held_d;
   logic [NumSources:0] chk_held_q;
   logic [NumSources:0] chk_pend_any;
   logic [NumSources:0] chk_dom_release;
+  logic [NumSources:0] chk_busy;
   logic                chk_iss_elig;
   logic                chk_iss_hit;
   logic                chk_hold;
@@ -578,7 +737,7 @@ module esk_msi_notifier #(
   always_comb begin : p_chk_hold
     chk_iss_elig = msi_pend_i[iss_dom][iss_src] & dom_ie_i[iss_dom] & dom_dm_i[iss_dom];
     chk_iss_hit = (src_cfg_wr_valid_i & (src_cfg_wr_src_i == iss_src)) | dom_cfg_wr_i[iss_dom];
-    chk_hold     = iss_valid & ~committed_q & ~iss_gm & ~iss_route_ok & tag_ok[iss_tag] &
+    chk_hold     = iss_valid & ~out_valid_q & ~iss_gm & ~iss_route_ok & tag_ok[iss_tag] &
         ~chk_iss_hit & chk_iss_elig;
   end
 
@@ -608,19 +767,58 @@ module esk_msi_notifier #(
     end
   end
 
+  // The busy mask as the specification defines it: the domains' candidates and the sources of
+  // the tags in use, by comparators (the mask unit keeps it in a register).
+  always_comb begin : p_chk_busy
+    chk_busy = '0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      if (cand_valid[d] && (32'(cand_src[d]) <= NumSources)) begin
+        chk_busy[cand_src[d]] = 1'b1;
+      end
+    end
+    for (int unsigned t = 0; t < MsiInFlight; t++) begin
+      if (tag_live[t] && (32'(tag_src[t]) <= NumSources)) begin
+        chk_busy[tag_src[t]] = 1'b1;
+      end
+    end
+  end
+
   default clocking cb_assert @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni);
 
-  // Tag bounds; no launch without a free tag; a message carries a tag in use.
-  a_msg_tag_range :
-  assert property (msg_valid_o |-> 32'(msg_o.tag) < MsiInFlight);
+  // Tag bounds; no launch without a free tag and queue room.
   a_launch_needs_tag :
-  assert property (launch |-> tag_free_valid && !tag_in_use[tag_free]);
-  a_msg_tag_in_use :
-  assert property (msg_valid_o |-> tag_in_use[msg_o.tag]);
+  assert property (launch |-> tag_free_valid && !tag_in_use[tag_free] && ctx_push_ready);
+  a_room_as_next :
+  assert property (room_q |-> tag_free_valid && ctx_push_ready);
   a_done_in_use :
   assert property ((msg_done_i & ~tag_in_use) == '0);
+  // The tag split: an internal message carries a notifier tag in use, an external one a free
+  // external entry; an external message never waits for the router, so the output register
+  // only ever holds an internal message waiting for a direct-channel credit.
+  a_int_tag_in_use :
+  assert property (msg_valid_o && msg_o.internal |->
+                   32'(msg_o.tag) < MsiInFlight && tag_in_use[msg_o.tag]);
+  a_ext_needs_entry :
+  assert property (iss_send && !iss_int |-> ext_room);
+  a_ext_never_waits :
+  assert property (msg_valid_o && !msg_o.internal |-> msg_ready_i);
+  a_out_internal :
+  assert property (out_valid_q |-> out_msg_q.internal);
+  // The issue stage's outcomes are exclusive; the tag of every evaluated message is released or
+  // kept for an internal message.
+  a_outcome_onehot :
+  assert property (iss_eval |-> $onehot(
+      {
+        iss_send,
+        hold_event,
+        iss_defer,
+        gm_refused,
+        gm_back,
+        iss_drop & ~hold_event & ~iss_defer & ~gm_refused & ~gm_back
+      }
+  ));
   // Handshakes: valid held and payload stable until ready (msg and tgt_rd check this unit,
   // genmsi checks the APLIC).
   a_msg_stable :
@@ -635,7 +833,7 @@ module esk_msi_notifier #(
   a_take_onehot0 :
   assert property ($onehot0(cand_take));
   a_lock_room :
-  assert property (lock_q |-> launch_room && arb_gnt_valid && !gnt_gm);
+  assert property (lock_q |-> room_q && arb_gnt_valid && !gnt_gm);
   a_tgt_rd_src_legal :
   assert property (tgt_rd_valid_o |-> (tgt_rd_req_o.src != '0) &&
                    (32'(tgt_rd_req_o.src) <= NumSources));
@@ -648,29 +846,47 @@ module esk_msi_notifier #(
   assert property (rsp_count <= ctx_count);
   // The commit point: msi_sent only with the first cycle of a source message.
   a_sent_with_msg :
-  assert property (msi_sent_valid_o |-> msg_valid_o && !committed_q && !iss_gm);
+  assert property (msi_sent_valid_o |-> msg_valid_o && !out_valid_q && !iss_gm);
   a_sent_src_legal :
   assert property (msi_sent_valid_o |-> (msi_sent_src_o != '0) &&
                    (32'(msi_sent_src_o) <= NumSources));
   // A held source is never sent, and a source is never held and in the pipeline at once.
   a_held_not_sent :
-  assert property (msi_sent_valid_o |-> !held_q[msi_sent_src_o]);
+  assert property (msi_sent_valid_o |-> !held[msi_sent_src_o]);
   a_held_not_busy :
-  assert property ((held_q & (tag_busy | cand_busy)) == '0);
-  a_held_src0 :
-  assert property (!held_q[0]);
-  // The held set is the specification's: a source is held only after its route check failed and
-  // released only by a write that names it or its domain, or by its eligibility ending. A held
-  // source is never presented for a target read, so a source whose route fails is not read twice
-  // without such a release between.
+  assert property ((held & busy) == '0);
+  // The registered busy mask is the candidates and tags.
+  a_busy_as_specified :
+  assert property (busy == chk_busy);
+  // The held set is the specification's, and a held source is never read again without a
+  // release between.
   a_held_as_specified :
-  assert property (held_q == chk_held_q);
+  assert property (held == chk_held_q);
   a_tgt_rd_not_held :
   assert property (tgt_rd_valid_o |-> !chk_held_q[tgt_rd_req_o.src]);
+  // One genmsi in the notifier at a time.
+  a_gm_one :
+  assert property (!(gm_hold_valid_q && gm_in_pipe_q));
+  // Clock request: whenever a valid-only output or any state is active.
+  a_clk_req :
+  assert property (!clk_req_o |-> idle_o && !msg_valid_o && !tgt_rd_valid_o &&
+                   !msi_sent_valid_o && genmsi_done_o == '0 && !msi_err_valid_o &&
+                   !route_err_valid_o && !msi_repend_valid_o);
   // Known outputs after reset; payloads known while valid.
   a_known :
   assert property (!$isunknown(
-      {tgt_rd_valid_o, genmsi_ready_o, genmsi_done_o, msi_sent_valid_o, msg_valid_o, idle_o}
+      {
+        tgt_rd_valid_o,
+        genmsi_ready_o,
+        genmsi_done_o,
+        msi_sent_valid_o,
+        msg_valid_o,
+        idle_o,
+        clk_req_o,
+        msi_err_valid_o,
+        route_err_valid_o,
+        msi_repend_valid_o
+      }
   ));
   a_tgt_rd_known :
   assert property (tgt_rd_valid_o |-> !$isunknown(tgt_rd_req_o));
@@ -678,8 +894,9 @@ module esk_msi_notifier #(
   assert property (msg_valid_o |-> !$isunknown(msg_o));
   a_sent_known :
   assert property (msi_sent_valid_o |-> !$isunknown(msi_sent_src_o));
+  a_route_err_known :
+  assert property (route_err_valid_o |-> !$isunknown(route_err_o));
 `endif
 
 endmodule
 `default_nettype wire
-

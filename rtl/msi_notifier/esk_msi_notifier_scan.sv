@@ -19,6 +19,7 @@
 // Latency: pend_i rising in cycle t: summary at the end of t, candidate registered at the end
 // of t + 1, cand_valid_o in t + 2.
 // Handshakes: cand_valid_o/take_i (take_i only while cand_valid_o); lock_i keeps the candidate.
+// choose_o/choose_src_o and drop_o report this cycle's choice and drop (combinational).
 module esk_msi_notifier_scan #(
     parameter  esk_pkg::esk_cfg_t Cfg        = esk_pkg::EskCfgTensorArray,
     // Derived, do not override.
@@ -46,6 +47,10 @@ module esk_msi_notifier_scan #(
     output logic                cand_ok_o,
     input  logic                take_i,                // launched this cycle
     input  logic                lock_i,                // presented and not yet accepted: keep it
+    // Choice and drop of this cycle, for the notifier's registered mask of busy sources
+    output logic                choose_o,
+    output logic [    SrcW-1:0] choose_src_o,
+    output logic                drop_o,
     // Status: the last summary holds an eligible source
     output logic                any_o
 );
@@ -269,6 +274,9 @@ module esk_msi_notifier_scan #(
   assign cand_src_o   = cand_src_q;
   assign cand_ok_o    = cand_ok_q;
   assign any_o        = |all_any_q;
+  assign choose_o     = choose;
+  assign choose_src_o = pick_src;
+  assign drop_o       = cand_drop;
 
   initial begin : p_param_check
     if (esk_pkg::cfg_error(Cfg) != "") begin

@@ -4,21 +4,21 @@
 // Function: MsiInFlight tags. A tag is taken when a message is launched (a target read, or a
 // genmsi entering the pipeline: alloc_i, lowest free tag) and holds its domain, its source and
 // a staleness flag; it is released when the issue stage drops the message (drop_i) or, once
-// issued (issue_i), when its destination commits it (msg_done_i). While a launched message is
-// not yet issued, src_cfg_wr of its source or dom_cfg_wr of its domain clears its ok flag; the
-// issue stage cancels a message whose flag is clear. busy_o marks the sources that hold a tag:
-// they stay out of the scan until the tag is released. genmsi: when the issue stage ends the
-// genmsi of domain d (issued or dropped, gm_end_i), the tags of d issued before it are
-// recorded together with the genmsi's own tag if it was issued; genmsi_done_o[d] pulses in the
-// cycle after the last of them has committed.
+// issued (issue_i, internal messages only), when its destination commits it (msg_done_i); an
+// external message releases its tag at the issue stage (drop_i), where its external entry
+// takes over. While a launched message is not yet issued, src_cfg_wr of its source or
+// dom_cfg_wr of its domain clears its ok flag; the issue stage cancels a message whose flag is
+// clear. genmsi: when the issue stage ends the genmsi of domain d (issued or dropped,
+// gm_end_i), the tags of d issued before it are recorded together with the genmsi's own tag if
+// it was issued as an internal message; genmsi_done_o[d] pulses in the cycle after the last of
+// them has committed and no external message of d recorded by gm_ext_pending_i is left.
 // Latency: alloc, issue, drop and done take effect at the end of their cycle; a released tag
-// can be taken in the next cycle. busy_o is combinational from the tag registers.
+// can be taken in the next cycle. free_next_o is the next state: a tag is free next cycle.
 // Handshakes: alloc_i only while free_valid_o; issue_i and drop_i name a tag in use and not
 // issued; msg_done_i only for issued tags.
 module esk_msi_notifier_tags #(
     parameter  esk_pkg::esk_cfg_t Cfg        = esk_pkg::EskCfgTensorArray,
     // Derived, do not override.
-    localparam int unsigned       NumSources = Cfg.NumSources,
     localparam int unsigned       NumDomains = Cfg.NumDomains,
     localparam int unsigned       InFlight   = Cfg.MsiInFlight,
     localparam int unsigned       SrcW       = esk_pkg::src_w(Cfg),
@@ -53,10 +53,14 @@ module esk_msi_notifier_tags #(
     input logic [TagW-1:0] gm_end_tag_i,
     // Destination commits
     input logic [InFlight-1:0] msg_done_i,
+    // External messages of each domain that a finished genmsi waits for (external entries)
+    input logic [NumDomains-1:0] gm_ext_pending_i,
     // State
+    output logic free_next_o,  // a tag is free in the next cycle
     output logic [InFlight-1:0] ok_o,  // per tag: no configuration change seen
     output logic [InFlight-1:0] in_use_o,
-    output logic [NumSources:0] busy_o,  // sources holding a tag
+    output logic [InFlight-1:0] live_o,  // per tag: in use by a source message
+    output logic [InFlight-1:0][SrcW-1:0] src_o,  // per tag: its source
     output logic [NumDomains-1:0] gm_armed_o,  // a genmsi waits for its completion
     output logic [NumDomains-1:0] genmsi_done_o
 );
@@ -142,7 +146,7 @@ module esk_msi_notifier_tags #(
 
   always_comb begin : p_genmsi_done
     for (int unsigned d = 0; d < NumDomains; d++) begin
-      genmsi_done_o[d] = gm_armed_q[d] & (gm_wait_q[d] == '0);
+      genmsi_done_o[d] = gm_armed_q[d] & (gm_wait_q[d] == '0) & ~gm_ext_pending_i[d];
     end
   end
 
@@ -173,25 +177,15 @@ module esk_msi_notifier_tags #(
     end
   end
 
-  // Sources holding a tag: one comparator per tag and source (a generate loop over the sources,
-  // so that no procedural loop unrolls NumSources * InFlight times).
-  logic [InFlight-1:0] tag_src_live;  // the tag holds a source message
+  // Per tag its source; the notifier keeps the busy sources in a register of its own, so no
+  // per-source comparator sits in front of the scan.
+  assign live_o      = in_use_q & ~gm_q;
+  assign src_o       = src_q;
+  assign free_next_o = ~&in_use_d;
 
-  assign tag_src_live = in_use_q & ~gm_q;
-  assign busy_o[0]    = 1'b0;
-
-  for (genvar i = 1; i <= NumSources; i++) begin : gen_busy
-    always_comb begin : p_busy
-      busy_o[i] = 1'b0;
-      for (int unsigned t = 0; t < InFlight; t++) begin
-        busy_o[i] = busy_o[i] | (tag_src_live[t] & (src_q[t] == SrcW'(i)));
-      end
-    end
-  end
-
-  assign ok_o       = ok_q;
-  assign gm_armed_o = gm_armed_q;
-  assign in_use_o   = in_use_q;
+  assign ok_o        = ok_q;
+  assign gm_armed_o  = gm_armed_q;
+  assign in_use_o    = in_use_q;
 
   initial begin : p_param_check
     if (esk_pkg::cfg_error(Cfg) != "") begin
@@ -246,7 +240,9 @@ module esk_msi_notifier_tags #(
   a_gm_end_dom :
   assert property (gm_end_i |-> 32'(gm_end_dom_i) < NumDomains);
   a_known :
-  assert property (!$isunknown({free_valid_o, ok_o, in_use_o, busy_o, gm_armed_o, genmsi_done_o}));
+  assert property (!$isunknown(
+      {free_valid_o, free_next_o, ok_o, in_use_o, live_o, gm_armed_o, genmsi_done_o}
+  ));
 `endif
 
 endmodule

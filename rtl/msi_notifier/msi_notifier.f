@@ -4,4 +4,6 @@ rtl/msi_notifier/esk_msi_notifier_addr_dec.sv
 rtl/msi_notifier/esk_msi_notifier_scan.sv
 rtl/msi_notifier/esk_msi_notifier_tags.sv
 rtl/msi_notifier/esk_msi_notifier_form.sv
+rtl/msi_notifier/esk_msi_notifier_ext.sv
+rtl/msi_notifier/esk_msi_notifier_mask.sv
 rtl/msi_notifier/esk_msi_notifier.sv

@@ -191,8 +191,11 @@ package esk_pkg;
   function automatic int unsigned set_tag_w(esk_cfg_t cfg);
     return bits_for(set_tags(cfg));
   endfunction
+  // Message tags: internal messages carry a notifier tag (0..MsiInFlight-1), external ones the
+  // index of their external entry, which is also their AXI ID (0..AxiMstOutstanding-1).
   function automatic int unsigned msi_tag_w(esk_cfg_t cfg);
-    return bits_for(cfg.MsiInFlight);
+    return bits_for((cfg.MsiInFlight > cfg.AxiMstOutstanding) ? cfg.MsiInFlight :
+                    cfg.AxiMstOutstanding);
   endfunction
   function automatic int unsigned idc_hart_w(esk_cfg_t cfg);  // IDC index 0..NumIdcHarts-1
     return bits_for(cfg.NumIdcHarts);
@@ -459,6 +462,14 @@ package esk_pkg;
     logic [PpnW-1:0] s_ppn;   // smsiaddrcfg/h base PPN
     logic [2:0]      s_lhxs;
   } msi_addr_cfg_t;
+
+  // AWPROT, AWCACHE and AWQOS of every MSI write, from the control and status page (msiaxattr)
+  typedef struct packed {
+    logic [2:0] prot;
+    logic [3:0] cache;
+    logic [3:0] qos;
+  } msi_axattr_t;
+  localparam int unsigned MsiTimeoutW = 24;  // msitimeout: fabric cycles, 0 = no timeout
 
   // MSI address of a hart index (AIA MSI address formula): for a machine-level domain
   // (PPN | g << (HHXS + 12) | h << LHXS) << 12, for a supervisor-level domain the same with the

@@ -200,10 +200,26 @@ module esk_aia_top #(
   esk_msg_t ext_msg;
   logic ext_valid;
   logic ext_ready;
-  logic [MsiInFlight-1:0] ext_done;
   logic router_idle;
-  logic msi_master_error;
   logic msi_master_idle;
+  // AXI MSI master to notifier: completions and timeouts of external messages
+  logic ext_cpl_valid;
+  logic [esk_pkg::msi_tag_w(Cfg)-1:0] ext_cpl_tag;
+  logic [1:0] ext_cpl_resp;
+  logic ext_to_valid;
+  logic [esk_pkg::msi_tag_w(Cfg)-1:0] ext_to_tag;
+  // Notifier records for the control and status page, re-pend for the APLIC, clock request
+  logic msi_err_valid;
+  esk_msi_err_t msi_err;
+  logic route_err_valid;
+  esk_route_err_t route_err;
+  logic msi_repend_valid;
+  logic [SrcW-1:0] msi_repend_src;
+  logic notifier_clk_req;
+  // Control and status page inputs of the MSI master, at their reset values until the page is
+  // built: the configuration's write attributes and no timeout.
+  esk_pkg::msi_axattr_t msi_axattr;
+  logic [esk_pkg::MsiTimeoutW-1:0] msi_timeout;
   logic gateway_resume_done;
 
   // ---------------------------------------------------------------------------------------------
@@ -425,7 +441,9 @@ module esk_aia_top #(
       .tgt_rd_req_t(esk_tgt_rd_req_t),
       .tgt_rd_rsp_t(esk_tgt_rd_rsp_t),
       .genmsi_req_t(esk_genmsi_req_t),
-      .msg_t       (esk_msg_t)
+      .msg_t       (esk_msg_t),
+      .msi_err_t   (esk_msi_err_t),
+      .route_err_t (esk_route_err_t)
   ) i_msi_notifier (
       .clk_i             (clk_fabric_i),
       .rst_ni            (rst_fabric_n),
@@ -451,6 +469,18 @@ module esk_aia_top #(
       .msg_valid_o       (msg_valid),
       .msg_ready_i       (msg_ready),
       .msg_done_i        (msg_done),
+      .ext_cpl_valid_i   (ext_cpl_valid),
+      .ext_cpl_tag_i     (ext_cpl_tag),
+      .ext_cpl_resp_i    (ext_cpl_resp),
+      .ext_to_valid_i    (ext_to_valid),
+      .ext_to_tag_i      (ext_to_tag),
+      .msi_err_valid_o   (msi_err_valid),
+      .msi_err_o         (msi_err),
+      .route_err_valid_o (route_err_valid),
+      .route_err_o       (route_err),
+      .msi_repend_valid_o(msi_repend_valid),
+      .msi_repend_src_o  (msi_repend_src),
+      .clk_req_o         (notifier_clk_req),
       .idle_o            (notifier_idle)
   );
 
@@ -475,7 +505,6 @@ module esk_aia_top #(
       .ext_msg_o   (ext_msg),
       .ext_valid_o (ext_valid),
       .ext_ready_i (ext_ready),
-      .ext_done_i  (ext_done),
       .idle_o      (router_idle)
   );
 
@@ -488,17 +517,38 @@ module esk_aia_top #(
       .axi_rsp_t(axi_rsp_t),
       .msg_t    (esk_msg_t)
   ) i_axi_master (
-      .clk_i      (clk_fabric_i),
-      .rst_ni     (rst_fabric_n),
-      .msg_i      (ext_msg),
-      .msg_valid_i(ext_valid),
-      .msg_ready_o(ext_ready),
-      .done_o     (ext_done),
-      .axi_req_o  (msi_axi_req_o),
-      .axi_rsp_i  (msi_axi_rsp_i),
-      .error_o    (msi_master_error),
-      .idle_o     (msi_master_idle)
+      .clk_i        (clk_fabric_i),
+      .rst_ni       (rst_fabric_n),
+      .msg_i        (ext_msg),
+      .msg_valid_i  (ext_valid),
+      .msg_ready_o  (ext_ready),
+      .msi_axattr_i (msi_axattr),
+      .msi_timeout_i(msi_timeout),
+      .cpl_valid_o  (ext_cpl_valid),
+      .cpl_tag_o    (ext_cpl_tag),
+      .cpl_resp_o   (ext_cpl_resp),
+      .to_valid_o   (ext_to_valid),
+      .to_tag_o     (ext_to_tag),
+      .axi_req_o    (msi_axi_req_o),
+      .axi_rsp_i    (msi_axi_rsp_i),
+      .idle_o       (msi_master_idle)
   );
+
+  always_comb begin : p_msi_axattr_tie
+    msi_axattr       = '0;
+    msi_axattr.prot  = Cfg.MsiAwProt;
+    msi_axattr.cache = Cfg.MsiAwCache;
+    msi_axattr.qos   = Cfg.MsiAwQos;
+  end
+  assign msi_timeout = '0;
+
+  // The notifier's error and route records go to the control and status page, msi_repend to
+  // the APLIC and clk_req to the power controller; none of them is built yet, so the outputs
+  // end here. Until then a write answered SLVERR or DECERR is recorded nowhere and its source
+  // is not re-pended; the notifier still holds it from the scan until a configuration write.
+  logic unused_notifier_records;
+  assign unused_notifier_records = ^{msi_err_valid, msi_err, route_err_valid, route_err,
+                                     msi_repend_valid, msi_repend_src, notifier_clk_req};
 
   // ---------------------------------------------------------------------------------------------
   // Power and quiesce controller: not built yet. The Q-channel denies every quiesce request, the
@@ -528,11 +578,6 @@ module esk_aia_top #(
                            aon_activity, aplic_init_done, aplic_idle, notifier_idle,
                            router_idle, msi_master_idle, gateway_resume_done,
                            wake_ack_i, test_en_i};
-
-  // A write error on the MSI manager port drops that message (AXI MSI master unit page); no
-  // status register records it yet.
-  logic unused_msi_master_error;
-  assign unused_msi_master_error = msi_master_error;
 
   // ---------------------------------------------------------------------------------------------
   // Parameter checks

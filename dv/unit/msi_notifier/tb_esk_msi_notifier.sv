@@ -131,7 +131,9 @@ module tb_esk_msi_notifier #(
       .tgt_rd_req_t(esk_tgt_rd_req_t),
       .tgt_rd_rsp_t(esk_tgt_rd_rsp_t),
       .genmsi_req_t(esk_genmsi_req_t),
-      .msg_t       (esk_msg_t)
+      .msg_t       (esk_msg_t),
+      .msi_err_t   (esk_msi_err_t),
+      .route_err_t (esk_route_err_t)
   ) i_dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
@@ -156,9 +158,56 @@ module tb_esk_msi_notifier #(
       .msg_o             (msg),
       .msg_valid_o       (msg_valid),
       .msg_ready_i       (msg_ready),
-      .msg_done_i        (msg_done),
+      .msg_done_i        (msg_done_int),
+      .ext_cpl_valid_i   (ext_cpl_valid),
+      .ext_cpl_tag_i     (ext_cpl_tag),
+      .ext_cpl_resp_i    (2'b00),
+      .ext_to_valid_i    (1'b0),
+      .ext_to_tag_i      ('0),
+      .msi_err_valid_o   (),
+      .msi_err_o         (),
+      .route_err_valid_o (),
+      .route_err_o       (),
+      .msi_repend_valid_o(),
+      .msi_repend_src_o  (),
+      .clk_req_o         (),
       .idle_o            (idle)
   );
+
+  // Port hookup of the external completion path: the router model below completes every
+  // message on msg_done; the notifier takes an external message's completion from the AXI
+  // master's port, so the done of a tag whose last message was external goes there (OKAY, one
+  // per cycle, lowest tag first).
+  logic [   NumInFlight-1:0] hk_ext_q;
+  logic [   NumInFlight-1:0] hk_cpl_q;
+  logic [   NumInFlight-1:0] hk_cpl_pick;
+  logic [   NumInFlight-1:0] msg_done_int;
+  logic                      ext_cpl_valid;
+  logic [$bits(msg.tag)-1:0] ext_cpl_tag;
+
+  always_comb begin : p_hk_cpl
+    msg_done_int  = msg_done & ~hk_ext_q;
+    hk_cpl_pick   = '0;
+    ext_cpl_valid = 1'b0;
+    ext_cpl_tag   = '0;
+    for (int t = 0; t < NumInFlight; t++) begin
+      if (hk_cpl_q[t] && !ext_cpl_valid) begin
+        hk_cpl_pick[t] = 1'b1;
+        ext_cpl_valid  = 1'b1;
+        ext_cpl_tag    = $bits(msg.tag)'(t);
+      end
+    end
+  end
+
+  always @(posedge clk) begin : p_hk_reg
+    if (!rst_n) begin
+      hk_ext_q <= '0;
+      hk_cpl_q <= '0;
+    end else begin
+      hk_cpl_q <= (hk_cpl_q & ~hk_cpl_pick) | (msg_done & hk_ext_q);
+      if (msg_valid && msg_ready) hk_ext_q[msg.tag] <= !msg.internal;
+    end
+  end
 
   int cyc;
   // Loop bounds held in variables, so that Verilator keeps the testbench's loops as loops (an

@@ -64,12 +64,15 @@ What is built and runs at the top level, each part checked by the tests that `ma
   in RAM, setip/setipnum/in_clrip/clripnum/setie/setienum/clrie/clrienum, setipnum_le/_be,
   mmsiaddrcfg/h and smsiaddrcfg/h with the lock, genmsi; MSI delivery mode.
 - MSI notifier (`msi_notifier`): a per-domain round-robin scan over a 64-bit word summary,
-  address formation, a route check that masks a bad configuration instead of misrouting it, up to
-  MsiInFlight messages in flight, the commit point and cancel rules of the architecture
-  specification.
+  address formation, a route check that refuses (masks) a bad configuration instead of misrouting
+  it (hart or guest indices that do not fit the address formula, aperture addresses that name no
+  reachable file), MsiInFlight tags for the pipeline and internal messages and separate external
+  entries for external ones, the commit point and cancel rules of the architecture
+  specification; error and timeout records, re-pend and hold of a source whose external write
+  failed; a clock request.
 - Delivery router and AXI MSI master (`delivery_router`, `axi_master`): internal messages over the
   credited direct channel into the file bank, external ones as AXI4 writes with up to 8 IDs
-  outstanding.
+  outstanding, AWPROT, AWCACHE and AWQOS from the write-attribute input, B timeouts.
 
 The specification is in `doc/`: `architecture.rst` (units, interfaces, throughput argument,
 latency budgets), `registers.rst` (every register and its interpretations), `units/` (one page
@@ -144,6 +147,16 @@ One line each for a failing test, a missed target and a feature not yet built. A
 is written `- test <name>[.<config>]: <reason>`; `make test` reports it as XFAIL and does not
 fail on it.
 
+- test random: its reference model forms MSI addresses with `esk_pkg::msi_address`, which ORs a
+  guest index into the hart bits, and its targets use guest index NumGuests + 1; it expects the
+  misrouted delivery to the next hart's file, which the notifier now refuses (register
+  specification, section "Interpretations", items 9 and 10). Seeds 1 and 3 fail at bring-up.
+- test tb_esk_msi_notifier: its reference masks a genmsi hart index that does not fit LHXW +
+  HHXW (it draws 0..16383) where the notifier now refuses it, and it counts internal and
+  external messages in one tag space and stalls external messages in its router model, while
+  internal messages now have their own tags and the router always takes an external message
+  (architecture specification, section "APLIC-to-file message path").
+
 - Power and quiesce controller not built: `qacceptn_o` is held 1 and `qdeny_o` follows the
   synchronized `qreqn_i` (every quiesce request is denied), `qactive_o` is held 1, `wake_req_o` is
   held 0, the gateway's arm, freeze and resume inputs are tied 0, and no clock is gated. So an
@@ -156,8 +169,12 @@ fail on it.
   IPRIO for later.
 - Corner cases not tested until the power controller exists: QREQn arriving mid-burst while a
   wake races in, and a cluster powering down with a claim crossing.
-- The MSI manager port drops a message whose write answers SLVERR or DECERR (the AXI master's
-  unit page); no status register records it, and the top-level responder never answers an error.
+- The control and status page and the APLIC's re-pend input are not built: the notifier's
+  `msi_err`, `route_err` and `msi_repend` outputs and its `clk_req_o` end at the top, and the
+  MSI master's write attributes and timeout are tied to their reset values (MsiAwProt,
+  MsiAwCache, MsiAwQos; no timeout). So an external write answered SLVERR or DECERR is recorded
+  nowhere and its source is not re-pended (the notifier still holds it from the scan until a
+  configuration write), and the top-level responder never answers an error.
 - A claim takes effect at its Clear in the file bank, three fabric cycles after the answer at an
   idle bank and up to the CSR starvation guard (32 cycles) later under saturating set traffic; a
   set of the claimed identity applied in that window is consumed by the claim (the hart CSR
@@ -177,10 +194,13 @@ fail on it.
   aim: `make lint` 61 s, `make elab` 48 s, `make formal` 3 s, `make test` 867 s, most of it the
   tensor-array builds of the top-level and performance testbenches (about 6 minutes each).
 - Weaknesses found by review, not by a failing test: the gateway's hand-over across a fabric
-  clock stop assumes the fabric clock runs more than about twice the always-on clock; an
-  internal message queued behind a stalled external one in the notifier's single message port
-  waits for it (no deadlock, coupled latency); the notifier offers one candidate per domain every
-  two cycles.
+  clock stop assumes the fabric clock runs more than about twice the always-on clock; the
+  notifier offers one candidate per domain every two cycles; the notifier's commit round trip
+  (the APLIC's `msi_pend` registers through the issue-stage re-check and `msi_sent` into the
+  APLIC's pending registers) is still one cycle by the commit-point rule (MSI notifier unit page,
+  section "Timing"); no test drives external write errors, timeouts or a stalled external target
+  yet, so the error path, the external entries and the deferral are checked only by the
+  assertions.
 - No register header or driver under `sw/`.
 
 ## Repository layout
