@@ -104,9 +104,9 @@ ARVALID      always 0 (all AR fields 0)
 RREADY       always 1
 ===========  ===========================================================================
 
-An MSI address is page aligned (``esk_pkg::msi_address``), so bit 2 is 0 for every message the
-notifier forms. The strobe rule also covers a 4-byte-aligned address in the upper half of the
-lane. ``a_msg_aligned`` asserts that bits 1:0 are zero.
+An MSI address is page aligned (the AIA formula: the PPN shifted by 12), so bit 2 is 0 for
+every message the notifier forms. The strobe rule also covers a 4-byte-aligned address in the
+upper half of the lane. ``a_msg_aligned`` asserts that bits 1:0 are zero.
 
 Block diagram
 =============
@@ -218,6 +218,8 @@ Verification status
 
 The unit has no testbench in ``dv/`` yet, and no test in ``dv/tests.list`` runs it. The
 requirements ask for an AXI master agent in the class-based environment, and that agent does not
-exist yet. The latency figures above follow from the structure and are not measured by any make
-target. Verilator ``-Wall`` and slang, run over the whole design with the flags of
+exist yet. The top-level tests send external MSIs through it, answered OKAY; no test in
+``dv/tests.list`` answers SLVERR or DECERR, holds a B past a timeout or changes the write
+attributes, so those paths are checked only by the assertions above. The latency figures above
+follow from the structure and are not measured by any make target. Verilator ``-Wall`` and slang, run over the whole design with the flags of
 ``make lint`` in both shipped configurations, report nothing in this unit's file.

@@ -77,13 +77,17 @@ module esk_msi_notifier_mask #(
   logic [NumSources:0] err_set;
   logic                any_dom_wr;
 
-  assign any_dom_wr = |dom_cfg_wr_i;
+  assign any_dom_wr  = |dom_cfg_wr_i;
 
-  // Decodes of registered source numbers; one comparator per source and event.
-  always_comb begin : p_busy_events
-    busy_set = '0;
-    busy_clr = iss_release_i ? iss_src_onehot_i : '0;
-    for (int unsigned i = 1; i <= NumSources; i++) begin
+  // Decodes of source numbers, one comparator per source and event: a generate loop over the
+  // sources, so that no procedural loop unrolls NumSources * (NumDomains + InFlight) times.
+  assign busy_set[0] = 1'b0;
+  assign busy_clr[0] = 1'b0;
+
+  for (genvar i = 1; i <= NumSources; i++) begin : gen_busy_events
+    always_comb begin : p_busy_events
+      busy_set[i] = 1'b0;
+      busy_clr[i] = iss_release_i & iss_src_onehot_i[i];
       for (int unsigned d = 0; d < NumDomains; d++) begin
         busy_set[i] = busy_set[i] | (choose_i[d] & (choose_src_i[d] == SrcW'(i)));
         busy_clr[i] = busy_clr[i] | (drop_i[d] & (cand_src_i[d] == SrcW'(i)));
