@@ -300,10 +300,26 @@ module esk_aia_top #(
   esk_msg_t ext_msg;
   logic ext_valid;
   logic ext_ready;
-  logic [MsiInFlight-1:0] ext_done;
   logic router_idle;
-  logic msi_master_error;
   logic msi_master_idle;
+  // AXI MSI master to notifier: completions and timeouts of external messages
+  logic ext_cpl_valid;
+  logic [esk_pkg::msi_tag_w(Cfg)-1:0] ext_cpl_tag;
+  logic [1:0] ext_cpl_resp;
+  logic ext_to_valid;
+  logic [esk_pkg::msi_tag_w(Cfg)-1:0] ext_to_tag;
+  // Notifier records for the control and status page, re-pend for the APLIC, clock request
+  logic msi_err_valid;
+  esk_msi_err_t msi_err;
+  logic route_err_valid;
+  esk_route_err_t route_err;
+  logic msi_repend_valid;
+  logic [SrcW-1:0] msi_repend_src;
+  logic notifier_clk_req;
+  // Control and status page inputs of the MSI master, at their reset values until the page is
+  // built: the configuration's write attributes and no timeout.
+  esk_pkg::msi_axattr_t msi_axattr;
+  logic [esk_pkg::MsiTimeoutW-1:0] msi_timeout;
   logic gateway_resume_done;
 
   // ---------------------------------------------------------------------------------------------
@@ -589,9 +605,10 @@ module esk_aia_top #(
       .idle_o            (aplic_idle)
   );
 
-  // The notifier's re-pend of an undelivered external message connects here.
-  assign aplic_msi_repend_valid = 1'b0;
-  assign aplic_msi_repend_src   = '0;
+  // The notifier re-pends the source of an external message that the MSI master could not
+  // deliver.
+  assign aplic_msi_repend_valid = msi_repend_valid;
+  assign aplic_msi_repend_src   = msi_repend_src;
 
   // ---------------------------------------------------------------------------------------------
   // Interrupt delivery controllers of the direct-mode domains
@@ -646,7 +663,9 @@ module esk_aia_top #(
       .tgt_rd_req_t(esk_tgt_rd_req_t),
       .tgt_rd_rsp_t(esk_tgt_rd_rsp_t),
       .genmsi_req_t(esk_genmsi_req_t),
-      .msg_t       (esk_msg_t)
+      .msg_t       (esk_msg_t),
+      .msi_err_t   (esk_msi_err_t),
+      .route_err_t (esk_route_err_t)
   ) i_msi_notifier (
       .clk_i             (clk_notifier),
       .rst_ni            (rst_fabric_n),
@@ -672,6 +691,18 @@ module esk_aia_top #(
       .msg_valid_o       (msg_valid),
       .msg_ready_i       (msg_ready),
       .msg_done_i        (msg_done),
+      .ext_cpl_valid_i   (ext_cpl_valid),
+      .ext_cpl_tag_i     (ext_cpl_tag),
+      .ext_cpl_resp_i    (ext_cpl_resp),
+      .ext_to_valid_i    (ext_to_valid),
+      .ext_to_tag_i      (ext_to_tag),
+      .msi_err_valid_o   (msi_err_valid),
+      .msi_err_o         (msi_err),
+      .route_err_valid_o (route_err_valid),
+      .route_err_o       (route_err),
+      .msi_repend_valid_o(msi_repend_valid),
+      .msi_repend_src_o  (msi_repend_src),
+      .clk_req_o         (notifier_clk_req),
       .idle_o            (notifier_idle)
   );
 
@@ -696,7 +727,6 @@ module esk_aia_top #(
       .ext_msg_o   (ext_msg),
       .ext_valid_o (ext_valid),
       .ext_ready_i (ext_ready),
-      .ext_done_i  (ext_done),
       .idle_o      (router_idle)
   );
 
@@ -709,17 +739,26 @@ module esk_aia_top #(
       .axi_rsp_t(axi_rsp_t),
       .msg_t    (esk_msg_t)
   ) i_axi_master (
-      .clk_i      (clk_fabric_i),
-      .rst_ni     (rst_fabric_n),
-      .msg_i      (ext_msg),
-      .msg_valid_i(ext_valid),
-      .msg_ready_o(ext_ready),
-      .done_o     (ext_done),
-      .axi_req_o  (msi_axi_req),
-      .axi_rsp_i  (msi_axi_rsp),
-      .error_o    (msi_master_error),
-      .idle_o     (msi_master_idle)
+      .clk_i        (clk_fabric_i),
+      .rst_ni       (rst_fabric_n),
+      .msg_i        (ext_msg),
+      .msg_valid_i  (ext_valid),
+      .msg_ready_o  (ext_ready),
+      .msi_axattr_i (msi_axattr),
+      .msi_timeout_i(msi_timeout),
+      .cpl_valid_o  (ext_cpl_valid),
+      .cpl_tag_o    (ext_cpl_tag),
+      .cpl_resp_o   (ext_cpl_resp),
+      .to_valid_o   (ext_to_valid),
+      .to_tag_o     (ext_to_tag),
+      .axi_req_o    (msi_axi_req),
+      .axi_rsp_i    (msi_axi_rsp),
+      .idle_o       (msi_master_idle)
   );
+
+  // The MSI write attributes and the B timeout come from the control and status page (below);
+  // the notifier's error and route records go to the page, its re-pend to the APLIC and its
+  // clock request to the power controller.
 
   // ---------------------------------------------------------------------------------------------
   // Power and quiesce controller and the control and status page
@@ -737,8 +776,6 @@ module esk_aia_top #(
   esk_pkg::esk_qdeny_e                    pwr_deny_cause;
   esk_csp_req_t                           csp_req;
   logic                                   csp_req_valid;
-  esk_msi_err_t                           csp_msi_err;
-  esk_route_err_t                         csp_route_err;
   logic                                   csp_req_ready;
   esk_csp_rsp_t                           csp_rsp;
   logic                                   csp_rsp_valid;
@@ -753,10 +790,6 @@ module esk_aia_top #(
   assign aplic_csp_ready     = csp_req_ready;
   assign aplic_csp_rsp       = csp_rsp;
   assign aplic_csp_rsp_valid = csp_rsp_valid;
-
-  // Tie: the error and route records are not driven by the AXI master and the notifier yet.
-  assign csp_msi_err         = '0;
-  assign csp_route_err       = '0;
 
   esk_power #(
       .Cfg(Cfg)
@@ -795,8 +828,7 @@ module esk_aia_top #(
       .imsic_req_pending_i  (imsic_req_pending),
       .aplic_req_pending_i  (aplic_req_pending),
       .bank_clk_req_i       (bank_clk_req),
-      // Tie: the notifier does not drive clk_req yet; its gate stays open.
-      .notifier_clk_req_i   (1'b1),
+      .notifier_clk_req_i   (notifier_clk_req),
       .cluster_clk_req_i    (cluster_clk_req),
       .clk_bank_o           (clk_bank),
       .clk_notifier_o       (clk_notifier),
@@ -840,27 +872,29 @@ module esk_aia_top #(
       .cl_asleep_i       (cluster_asleep),
       .cl_wake_i         (cluster_wake),
       .cl_pending_i      (cluster_pending),
-      .msi_err_valid_i   (1'b0),
-      .msi_err_i         (csp_msi_err),
-      .route_err_valid_i (1'b0),
-      .route_err_i       (csp_route_err),
+      .msi_err_valid_i   (msi_err_valid),
+      .msi_err_i         (msi_err),
+      .route_err_valid_i (route_err_valid),
+      .route_err_i       (route_err),
       .msi_timeout_o     (csp_msi_timeout),
       .msi_axattr_prot_o (csp_msi_awprot),
       .msi_axattr_cache_o(csp_msi_awcache),
       .msi_axattr_qos_o  (csp_msi_awqos)
   );
 
-  // Unused until their consumers exist: the page's MSI write attributes and
-  // timeout (AXI master), the gateway's registered activity (its own testbench reads it), the
-  // reset-sweep flags (status only).
-  logic unused_power;
-  assign unused_power = ^{csp_msi_timeout, csp_msi_awprot, csp_msi_awcache, csp_msi_awqos,
-                          gw_activity, bank_init_done, aplic_init_done};
+  // The page's MSI write attributes and B timeout, for the AXI master.
+  always_comb begin : p_msi_axattr
+    msi_axattr       = '0;
+    msi_axattr.prot  = csp_msi_awprot;
+    msi_axattr.cache = csp_msi_awcache;
+    msi_axattr.qos   = csp_msi_awqos;
+  end
+  assign msi_timeout = csp_msi_timeout;
 
-  // A write error on the MSI manager port drops that message (AXI MSI master unit page); no
-  // status register records it yet.
-  logic unused_msi_master_error;
-  assign unused_msi_master_error = msi_master_error;
+  // Unused: the gateway's registered activity (its own testbench reads it) and the reset-sweep
+  // flags (status only).
+  logic unused_power;
+  assign unused_power = ^{gw_activity, bank_init_done, aplic_init_done};
 
   // ---------------------------------------------------------------------------------------------
   // Parameter checks

@@ -65,16 +65,19 @@ What is built and runs at the top level, each part checked by the tests that `ma
   mmsiaddrcfg/h and smsiaddrcfg/h with the lock, genmsi; MSI delivery mode; the APLIC side of
   direct delivery mode (see the known issues); the decode of the control and status page.
 - MSI notifier (`msi_notifier`): a per-domain round-robin scan over a 64-bit word summary,
-  address formation, a route check that masks a bad configuration instead of misrouting it, up to
-  MsiInFlight messages in flight, the commit point and cancel rules of the architecture
-  specification.
+  address formation, a route check that refuses (masks) a bad configuration instead of misrouting
+  it (hart or guest indices that do not fit the address formula, aperture addresses that name no
+  reachable file), MsiInFlight tags for the pipeline and internal messages and separate external
+  entries for external ones, the commit point and cancel rules of the architecture
+  specification; error and timeout records, re-pend and hold of a source whose external write
+  failed; a clock request.
 - Delivery router and AXI MSI master (`delivery_router`, `axi_master`): internal messages over the
   credited direct channel into the file bank, external ones as AXI4 writes with up to 8 IDs
-  outstanding.
+  outstanding, AWPROT, AWCACHE and AWQOS from the control and status page, B timeouts.
 - AXI4 register slices (`esk_axi_slice` in `rtl/common`) at the boundary of the three AXI ports:
   every AXI output from a flop, no path from a port input to a port output, one transfer per
   cycle per channel; a hold input and a request-pending flag at the two subordinate ports for
-  the power controller (tied off until it exists).
+  the power controller.
 
 The specification is in `doc/`: `architecture.rst` (units, interfaces, throughput argument,
 latency budgets), `registers.rst` (every register and its interpretations), `units/` (one page
@@ -160,20 +163,21 @@ fail on it.
 - test perf_loaded.tensor: next_top_loaded is 13 fabric cycles at seed 2 against the target of
   12 (11 at seeds 1 and 3): under the loaded stream a claim and the rescan read after it each wait
   for reserved write slots of their banks, on top of the 10 cycles measured idle.
+- test random: its reference model forms MSI addresses with `esk_pkg::msi_address`, which ORs a
+  guest index into the hart bits, and its targets use guest index NumGuests + 1; it expects the
+  misrouted delivery to the next hart's file, which the notifier now refuses (register
+  specification, section "Interpretations", items 9 and 10). Seeds 1 and 3 fail at bring-up.
+- test tb_esk_msi_notifier: its reference masks a genmsi hart index that does not fit LHXW +
+  HHXW (it draws 0..16383) where the notifier now refuses it, and it counts internal and
+  external messages in one tag space and stalls external messages in its router model, while
+  internal messages now have their own tags and the router always takes an external message
+  (architecture specification, section "APLIC-to-file message path").
 - Power and quiesce controller not built: `qacceptn_o` is held 1 and `qdeny_o` follows the
   synchronized `qreqn_i` (every quiesce request is denied), `qactive_o` is held 1, `wake_req_o` is
   held 0, the gateway's arm, freeze and resume inputs are tied 0, and no clock is gated. So an
   MSI for a hart that is off raises no wake request, and deep idle is never entered.
 - Deep idle to QACTIVE on a wired edge (target 3 always-on cycles): measured 3 always-on cycles
   by pwr_edge at bring-up only; the tensor-array run of the power tests has not been made.
-- Direct delivery mode not built (the IDCs): the APLIC's direct-mode side is built (DM
-  writable in the domains with IDC harts, the direct-mode pending and target rules, the
-  eligibility, hart and priority outputs, the IDC register port, the claim input), but no IDC
-  unit is instantiated: the top level answers the IDC register port with zeros, so the IDC area
-  reads zero and ignores writes, no claim is made, and a domain with domaincfg.DM = 0 holds its
-  sources' pending bits but delivers nothing.
-- The notifier's re-pend of an undelivered external message is not connected: the APLIC's
-  re-pend input is tied low at the top level.
 - test pwr_wake: the reference model in the tree does not hold the control and status page
   yet (it expects DECERR there), so the page accesses of the sleep and wake sequence mismatch.
 - test pwr_random: as pwr_wake, its cluster sleep periods read and write the page, which the
@@ -198,8 +202,6 @@ fail on it.
 - test random.bringup: the reference model reads a target in direct mode as stored with an
   8-bit IPRIO, where the register specification now shows it in the direct-mode format (bits
   17:8 zero, IPRIO in IprioBits bits); seeds 1 and 2 pass, seed 3 reads such targets.
-- The MSI manager port drops a message whose write answers SLVERR or DECERR (the AXI master's
-  unit page); no status register records it, and the top-level responder never answers an error.
 - A claim takes effect at its Clear in the file bank, three fabric cycles after the answer at an
   idle bank and up to the CSR starvation guard (32 cycles) later under saturating set traffic; a
   set of the claimed identity applied in that window is consumed by the claim (the hart CSR
@@ -221,10 +223,13 @@ fail on it.
   aim: `make lint` 61 s, `make elab` 48 s, `make formal` 3 s, `make test` 867 s, most of it the
   tensor-array builds of the top-level and performance testbenches (about 6 minutes each).
 - Weaknesses found by review, not by a failing test: the gateway's hand-over across a fabric
-  clock stop assumes the fabric clock runs more than about twice the always-on clock; an
-  internal message queued behind a stalled external one in the notifier's single message port
-  waits for it (no deadlock, coupled latency); the notifier offers one candidate per domain every
-  two cycles.
+  clock stop assumes the fabric clock runs more than about twice the always-on clock; the
+  notifier offers one candidate per domain every two cycles; the notifier's commit round trip
+  (the APLIC's `msi_pend` registers through the issue-stage re-check and `msi_sent` into the
+  APLIC's pending registers) is still one cycle by the commit-point rule (MSI notifier unit page,
+  section "Timing"); no test drives external write errors, timeouts or a stalled external target
+  yet, so the error path, the external entries and the deferral are checked only by the
+  assertions.
 - The AXI4 register slice's formal proof (`make formal`) covers the channel slice
   (`esk_axi_slice_chan`) only: the hold, the owed-W count and `req_pending_o` of `esk_axi_slice`
   are checked in simulation only (`tb_esk_axi_slice`, and the power tests at the top level).
