@@ -7,8 +7,18 @@
 // model's interrupt files before the method returns; external MSIs are appended to ext_msis
 // (address, data) for the scoreboard to match against the AXI master.
 // Bus rules: register specification, sections "IMSIC aperture" and "Bus rules of the APLIC
-// slave". A read returns one response and one data word per beat; data of inactive byte lanes
-// is zero here and not specified for the design.
+// slave"; the control and status page at AplicBase + 0x2_0000 follows the APLIC slave's rules.
+// A read returns one response and one data word per beat; data of inactive byte lanes is zero
+// here and not specified for the design.
+// Lines: meip and seip of an IDC hart come from the IDCs of the machine-level (supervisor-level)
+// direct-mode domains, ORed, while the machine (supervisor) file's eidelivery is 0x40000000, and
+// from the file's own line otherwise (architecture specification, "IDC interfaces").
+// External MSIs: ext_msi_done() takes the response (or timeout) of each external write, records
+// errors in the control and status page and re-pends the failing source.
+// Power: clctrl SLEEP per cluster; a cluster is pending when one of its harts has meip, seip or
+// sgeip; wake_expected(c) is SLEEP and pending (register specification, "Control and status
+// page", cluster sleep). The model takes SLEEP = 1 as asleep: ASLEEP follows SLEEP after the
+// power controller's drain, which the untimed model does not have.
 class esk_aia_model;
 
   // The configuration is kept whole; this class reads only some of its fields.
@@ -17,6 +27,7 @@ class esk_aia_model;
   /* verilator lint_on UNUSEDSIGNAL */
   esk_aperture_map            map;
   esk_aplic_model             aplic;
+  esk_csp_model               csp;
   esk_imsic_file_model        files                  [];  // index hart * files_per_hart + file
   logic                [63:0] hgeie                  [];  // per hart
   int unsigned                fph;  // files per hart
@@ -24,14 +35,18 @@ class esk_aia_model;
 
   function new(esk_pkg::esk_cfg_t cfg_in);
     string err;
-    err = esk_pkg::cfg_error(cfg_in);
+    err = m_cfg_error(cfg_in);
     if (err != "") $fatal(1, "esk_aia_model: illegal configuration: %s", err);
     cfg   = cfg_in;
-    fph   = esk_pkg::files_per_hart(cfg);
+    fph   = m_files_per_hart(cfg);
     map   = new(cfg);
-    aplic = new(cfg, map);
+    csp   = new(cfg);
+    aplic = new(cfg, map, csp);
     files = new[cfg.NumHarts * fph];
-    foreach (files[f]) files[f] = new(cfg.NumIds, cfg.HartXlen);
+    // eidelivery 0x40000000 exists in the machine and supervisor files of the IDC harts.
+    foreach (files[f]) begin
+      files[f] = new(cfg.NumIds, cfg.HartXlen, (f / fph) < cfg.NumIdcHarts && (f % fph) <= MFileS);
+    end
     hgeie = new[cfg.NumHarts];
     reset();
   endfunction
@@ -40,6 +55,7 @@ class esk_aia_model;
     foreach (files[f]) files[f].reset();
     foreach (hgeie[h]) hgeie[h] = '0;
     aplic.reset();
+    csp.reset();
     ext_msis.delete();
   endfunction
 
@@ -67,16 +83,16 @@ class esk_aia_model;
     logic        [63:0] a;
     int unsigned        hart;
     int unsigned        file;
-    resp = esk_pkg::AxiRespOkay;
+    resp = MRespOkay;
     if (data.size() <= len || strb.size() <= len) begin
       $fatal(1, "esk_aia_model: imsic_write needs %0d data and strobe beats", len + 1);
     end
     for (int unsigned n = 0; n <= len; n++) begin
       a = beat_addr(addr, burst, len, size, n);
       if (map.decode(a, hart, file) != ApFile) begin
-        resp = resp_max(resp, esk_pkg::AxiRespDecerr);
-      end else if (burst != esk_pkg::AxiBurstIncr) begin
-        resp = resp_max(resp, esk_pkg::AxiRespSlverr);
+        resp = resp_max(resp, MRespDecerr);
+      end else if (burst != MBurstIncr) begin
+        resp = resp_max(resp, MRespSlverr);
       end else if (a[11:3] == 9'd0) begin
         if (strb[n][3:0] == 4'hF) file_of(hart, file).set_pending(data[n][31:0]);
         if (strb[n][7:4] == 4'hF) file_of(hart, file).set_pending(bswap32(data[n][63:32]));
@@ -91,7 +107,7 @@ class esk_aia_model;
     logic [ 7:0] sq[$];
     dq.push_back(data);
     sq.push_back(strb);
-    return imsic_write(addr, dq, sq, esk_pkg::AxiBurstIncr, 0, 3);
+    return imsic_write(addr, dq, sq, MBurstIncr, 0, 3);
   endfunction
 
   // A read burst: one response and one data word per beat.
@@ -107,11 +123,11 @@ class esk_aia_model;
     data.delete();
     for (int unsigned n = 0; n <= len; n++) begin
       if (map.decode(beat_addr(addr, burst, len, size, n), hart, file) != ApFile) begin
-        resp.push_back(esk_pkg::AxiRespDecerr);
-      end else if (burst != esk_pkg::AxiBurstIncr) begin
-        resp.push_back(esk_pkg::AxiRespSlverr);
+        resp.push_back(MRespDecerr);
+      end else if (burst != MBurstIncr) begin
+        resp.push_back(MRespSlverr);
       end else begin
-        resp.push_back(esk_pkg::AxiRespOkay);
+        resp.push_back(MRespOkay);
       end
       data.push_back('0);
     end
@@ -120,7 +136,7 @@ class esk_aia_model;
   function logic [1:0] imsic_read1(logic [63:0] addr, output logic [63:0] data);
     logic [ 1:0] rq[$];
     logic [63:0] dq[$];
-    imsic_read(addr, esk_pkg::AxiBurstIncr, 0, 3, rq, dq);
+    imsic_read(addr, MBurstIncr, 0, 3, rq, dq);
     data = dq[0];
     return rq[0];
   endfunction
@@ -135,10 +151,46 @@ class esk_aia_model;
     off = '0;
     if (a < cfg.AplicBase) return 1'b0;
     rel = a - cfg.AplicBase;
-    if (rel >= 64'(cfg.NumDomains) * 64'(esk_pkg::AplicDomainSize)) return 1'b0;
-    d   = int'(rel >> 15);
+    if (rel >= 64'(cfg.NumDomains) * 64'(MDomainSize)) return 1'b0;
+    d   = int'(rel / 64'(MDomainSize));
     off = rel[14:0];
     return 1'b1;
+  endfunction
+
+  // Offset of an address in the control and status page; returns 0 when it is not in the page.
+  function bit csp_decode(logic [63:0] a, output logic [11:0] off);
+    logic [63:0] rel;
+    off = '0;
+    if (a < cfg.AplicBase) return 1'b0;
+    rel = a - cfg.AplicBase;
+    if (rel < 64'(MCspOffset) || rel >= 64'(MCspOffset) + 64'(MCspSize)) return 1'b0;
+    off = rel[11:0];
+    return 1'b1;
+  endfunction
+
+  // The address is served by the APLIC slave: a domain region or the control and status page.
+  function bit aplic_slave_decode(logic [63:0] a);
+    // Only whether the address decodes is needed here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    int unsigned        d;
+    logic        [14:0] off;
+    logic        [11:0] coff;
+    /* verilator lint_on UNUSEDSIGNAL */
+    return aplic_decode(a, d, off) || csp_decode(a, coff);
+  endfunction
+
+  function void csp_write(logic [11:0] off, logic [31:0] w);
+    csp.write(off, w);
+  endfunction
+
+  function logic [31:0] csp_read(logic [11:0] off);
+    int c;
+    c = csp.cluster_of(off);
+    if (csp.is_clstatus(off)) begin
+      return (32'(cluster_pending(c)) << MClPending) | (32'(wake_expected(c)) << MClWake) |
+          (32'(csp.sleep[c]) << MClAsleep);
+    end
+    return csp.read(off);
   endfunction
 
   function logic [1:0] aplic_write(logic [63:0] addr, logic [63:0] data[$], logic [7:0] strb[$],
@@ -146,16 +198,24 @@ class esk_aia_model;
     logic        [ 1:0] resp;
     int unsigned        d;
     logic        [14:0] off;
-    resp = esk_pkg::AxiRespOkay;
+    logic        [11:0] coff;
+    logic        [63:0] a;
+    resp = MRespOkay;
     if (data.size() <= len || strb.size() <= len) begin
       $fatal(1, "esk_aia_model: aplic_write needs %0d data and strobe beats", len + 1);
     end
     for (int unsigned n = 0; n <= len; n++) begin
-      if (!aplic_decode(beat_addr(addr, burst, len, size, n), d, off)) begin
-        resp = resp_max(resp, esk_pkg::AxiRespDecerr);
-      end else if (burst != esk_pkg::AxiBurstIncr) begin
-        resp = resp_max(resp, esk_pkg::AxiRespSlverr);
+      a = beat_addr(addr, burst, len, size, n);
+      if (!aplic_slave_decode(a)) begin
+        resp = resp_max(resp, MRespDecerr);
+      end else if (burst != MBurstIncr) begin
+        resp = resp_max(resp, MRespSlverr);
+      end else if (csp_decode(a, coff)) begin
+        coff[2:0] = 3'd0;
+        if (strb[n][3:0] == 4'hF) csp_write(coff, data[n][31:0]);
+        if (strb[n][7:4] == 4'hF) csp_write(coff | 12'h4, data[n][63:32]);
       end else begin
+        void'(aplic_decode(a, d, off));
         off[2:0] = 3'd0;
         // The lower register first: its effects are complete before the upper one is written.
         if (strb[n][3:0] == 4'hF) aplic.reg_write(d, off, data[n][31:0]);
@@ -173,7 +233,7 @@ class esk_aia_model;
     logic [ 7:0] sq[$];
     dq.push_back(addr[2] ? {value, 32'd0} : {32'd0, value});
     sq.push_back(addr[2] ? 8'hF0 : 8'h0F);
-    return aplic_write(addr, dq, sq, esk_pkg::AxiBurstIncr, 0, 2);
+    return aplic_write(addr, dq, sq, MBurstIncr, 0, 2);
   endfunction
 
   function void aplic_read(logic [63:0] addr, logic [1:0] burst, int unsigned len,
@@ -181,6 +241,7 @@ class esk_aia_model;
                            output logic [63:0] data[$]);
     int unsigned        d;
     logic        [14:0] off;
+    logic        [11:0] coff;
     logic        [63:0] a;
     logic        [63:0] v;
     int unsigned        first_lane;
@@ -191,11 +252,12 @@ class esk_aia_model;
     for (int unsigned n = 0; n <= len; n++) begin
       a = beat_addr(addr, burst, len, size, n);
       v = '0;
-      if (!aplic_decode(a, d, off)) begin
-        resp.push_back(esk_pkg::AxiRespDecerr);
-      end else if (burst != esk_pkg::AxiBurstIncr) begin
-        resp.push_back(esk_pkg::AxiRespSlverr);
+      if (!aplic_slave_decode(a)) begin
+        resp.push_back(MRespDecerr);
+      end else if (burst != MBurstIncr) begin
+        resp.push_back(MRespSlverr);
       end else begin
+        void'(aplic_decode(a, d, off));
         // Active byte lanes of the beat: from its address to the end of its size-aligned
         // container within the 8-byte word.
         size_mask  = (1 << size) - 1;
@@ -203,9 +265,16 @@ class esk_aia_model;
         last_lane  = (first_lane & ~size_mask) + size_mask;
         if (last_lane > 7) last_lane = 7;
         off[2:0] = 3'd0;
-        if (first_lane <= 3) v[31:0] = aplic.reg_read(d, off);
-        if (last_lane >= 4) v[63:32] = aplic.reg_read(d, off | 15'h4);
-        resp.push_back(esk_pkg::AxiRespOkay);
+        if (csp_decode(a, coff)) begin
+          coff[2:0] = 3'd0;
+          if (first_lane <= 3) v[31:0] = csp_read(coff);
+          if (last_lane >= 4) v[63:32] = csp_read(coff | 12'h4);
+        end else begin
+          if (first_lane <= 3) v[31:0] = aplic.reg_read(d, off);
+          if (last_lane >= 4) v[63:32] = aplic.reg_read(d, off | 15'h4);
+          drain();
+        end
+        resp.push_back(MRespOkay);
       end
       data.push_back(v);
     end
@@ -215,7 +284,7 @@ class esk_aia_model;
   function logic [1:0] aplic_read32(logic [63:0] addr, output logic [31:0] value);
     logic [ 1:0] rq[$];
     logic [63:0] dq[$];
-    aplic_read(addr, esk_pkg::AxiBurstIncr, 0, 2, rq, dq);
+    aplic_read(addr, MBurstIncr, 0, 2, rq, dq);
     value = addr[2] ? dq[0][63:32] : dq[0][31:0];
     return rq[0];
   endfunction
@@ -236,7 +305,7 @@ class esk_aia_model;
     logic [63:0] v;
     v = '0;
     for (int unsigned g = 1; g <= cfg.NumGuests && g < cfg.HartXlen; g++) begin
-      v[g] = file_of(hart, esk_pkg::FileS + g).line();
+      v[g] = file_of(hart, MFileS + g).line();
     end
     return v;
   endfunction
@@ -261,11 +330,11 @@ class esk_aia_model;
     file  = 0;
     if (req.csr == esk_pkg::CsrRegIreg || req.csr == esk_pkg::CsrRegTopei) begin
       case (req.priv)
-        esk_pkg::PrivM: file = esk_pkg::FileM;
-        esk_pkg::PrivS: file = esk_pkg::FileS;
+        esk_pkg::PrivM: file = MFileM;
+        esk_pkg::PrivS: file = MFileS;
         esk_pkg::PrivVs: begin
           if (req.vgein == '0 || 32'(req.vgein) > cfg.NumGuests) error = 1'b1;
-          else file = esk_pkg::FileS + int'(req.vgein);
+          else file = MFileS + int'(req.vgein);
         end
         default:        error = 1'b1;
       endcase
@@ -293,26 +362,89 @@ class esk_aia_model;
   // ---------------------------------------------------------------------------------------------
   // Interrupt lines of hart h
   // ---------------------------------------------------------------------------------------------
+  // The OR of the lines of hart h's IDCs in the machine-level (machine = 1) or supervisor-level
+  // domains.
+  function bit idc_line(int unsigned hart, bit machine);
+    bit v;
+    v = 1'b0;
+    for (int unsigned d = 0; d < cfg.NumDomains; d++) begin
+      if (aplic.is_machine(d) == machine) v |= aplic.idc_line(d, hart);
+    end
+    return v;
+  endfunction
+
   function bit meip(int unsigned hart);
-    return file_of(hart, esk_pkg::FileM).line();
+    if (file_of(hart, MFileM).aplic_direct()) return idc_line(hart, 1'b1);
+    return file_of(hart, MFileM).line();
   endfunction
 
   function bit seip(int unsigned hart);
-    return file_of(hart, esk_pkg::FileS).line();
+    if (file_of(hart, MFileS).aplic_direct()) return idc_line(hart, 1'b0);
+    return file_of(hart, MFileS).line();
   endfunction
 
   // geip[g-1] is the line of guest file g (bit g of hgeip).
-  function logic [esk_pkg::MaxGuests-1:0] geip(int unsigned hart);
-    logic [esk_pkg::MaxGuests-1:0] v;
+  function logic [MMaxGuests-1:0] geip(int unsigned hart);
+    logic [MMaxGuests-1:0] v;
     v = '0;
     for (int unsigned g = 1; g <= cfg.NumGuests; g++) begin
-      v[g-1] = file_of(hart, esk_pkg::FileS + g).line();
+      v[g-1] = file_of(hart, MFileS + g).line();
     end
     return v;
   endfunction
 
   function bit sgeip(int unsigned hart);
     return |({geip(hart), 1'b0} & hgeie[hart]);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Cluster sleep and wake
+  // ---------------------------------------------------------------------------------------------
+  // A hart has a deliverable interrupt: meip, seip, or a guest line whose hgeie bit is set.
+  function bit hart_deliverable(int unsigned hart);
+    return meip(hart) || seip(hart) || sgeip(hart);
+  endfunction
+
+  function bit cluster_pending(int unsigned c);
+    for (int unsigned k = 0; k < cfg.HartsPerCluster; k++) begin
+      if (hart_deliverable(c * cfg.HartsPerCluster + k)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function bit cluster_sleep(int unsigned c);
+    return csp.sleep[c];
+  endfunction
+
+  // The cluster asked to sleep and an interrupt is deliverable to one of its harts.
+  function bit wake_expected(int unsigned c);
+    return csp.sleep[c] && cluster_pending(c);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // External MSI completion and claim rollback
+  // ---------------------------------------------------------------------------------------------
+  // The external MSI msg was answered resp (its B), or timed out (timeout = 1, resp unused, the
+  // write still outstanding). SLVERR and DECERR are recorded and re-pend the source; a timeout is
+  // recorded only. A B after a recorded timeout is examined like any other.
+  function void ext_msi_done(esk_model_msg_t msg, logic [1:0] resp, bit timeout);
+    if (timeout) begin
+      csp.record_msi_err(msg.src, msg.dom, msg.genmsi, 1'b1, 2'b00, msg.addr);
+      return;
+    end
+    if (resp != MRespSlverr && resp != MRespDecerr) return;
+    csp.record_msi_err(msg.src, msg.dom, msg.genmsi, 1'b0, resp, msg.addr);
+    aplic.msi_failed(msg);
+    aplic.deliver();
+    drain();
+  endfunction
+
+  // A claim of identity id in file f of hart h whose answer the hart never took (its cluster was
+  // reset): the claim is rolled back, the identity is pending again.
+  function void claim_rollback(int unsigned hart, int unsigned file, int unsigned id);
+    esk_imsic_file_model fm;
+    fm = file_of(hart, file);
+    if (id >= 1 && id <= cfg.NumIds) fm.eip[id] = 1'b1;
   endfunction
 
 endclass

@@ -18,13 +18,13 @@ class esk_aperture_map;
 
   function new(esk_pkg::esk_cfg_t cfg_in);
     cfg        = cfg_in;
-    guest_bits = esk_pkg::guest_sel_w(cfg_in);
-    m_span     = esk_pkg::imsic_region_span(cfg_in, 1'b0);
-    s_span     = esk_pkg::imsic_region_span(cfg_in, 1'b1);
+    guest_bits = m_guest_sel_w(cfg_in);
+    m_span     = m_region_span(cfg_in, 1'b0);
+    s_span     = m_region_span(cfg_in, 1'b1);
   endfunction
 
   // Returns ApOutside, ApHole or ApFile; for ApFile, hart is the hart number and file the file
-  // index within the hart (esk_pkg::FileM, FileS, or 1 + g for guest g).
+  // index within the hart (MFileM, MFileS, or 1 + g for guest g).
   function esk_ap_kind_e decode(logic [63:0] addr, output int unsigned hart,
                                 output int unsigned file);
     logic        [63:0] off;
@@ -50,7 +50,7 @@ class esk_aperture_map;
     end else begin
       return ApOutside;
     end
-    page          = off >> 12;
+    page          = off >> MPageBits;
     sel           = page & ((64'd1 << sel_bits) - 64'd1);
     hart_in_group = (page >> sel_bits) & ((64'd1 << cfg.HartIdxBits) - 64'd1);
     if (cfg.GroupBits == 0) begin
@@ -58,7 +58,7 @@ class esk_aperture_map;
       group = 64'd0;
     end else begin
       group   = off >> (cfg.GroupShift + 24);
-      mid_lsb = cfg.HartIdxBits + sel_bits + 12;
+      mid_lsb = cfg.HartIdxBits + sel_bits + MPageBits;
       mid     = (off >> mid_lsb) & ((64'd1 << (cfg.GroupShift + 24 - mid_lsb)) - 64'd1);
       if (mid != 64'd0) return ApHole;
     end
@@ -66,9 +66,9 @@ class esk_aperture_map;
     if (h >= 64'(cfg.NumHarts)) return ApHole;
     if (supervisor) begin
       if (sel > 64'(cfg.NumGuests)) return ApHole;
-      file = esk_pkg::FileS + int'(sel);
+      file = MFileS + int'(sel);
     end else begin
-      file = esk_pkg::FileM;
+      file = MFileM;
     end
     hart = int'(h);
     return ApFile;

@@ -1,56 +1,96 @@
-// esk_aplic_model: the APLIC domains of the block, in MSI and direct delivery mode.
+// esk_aplic_model: the APLIC domains of the block, in MSI and direct delivery mode, with the IDCs.
 //
 // Function: per domain domaincfg (IE, DM) and genmsi; per source its owner domain (the end of
 // its delegation chain), source mode, pending and enable bits, target, route-check mask, the
 // synchronized input and the edge detector's last rectified value; the root's msiaddrcfg
-// registers with their lock and the child domains' views. Register reads and writes take a
+// registers with their lock and the child domains' views; per domain and IDC hart the IDC
+// registers idelivery, iforce, ithreshold, topi and claimi. Register reads and writes take a
 // domain and a 32-bit register offset (the bus rules are in esk_aia_model). Every rule is that of
-// the register specification, section "APLIC domain registers" and "Interpretations".
-// Delivery: deliver() sends every eligible source at once (pending, enabled, active, domain
+// the register specification, sections "APLIC domain registers", "Interrupt delivery
+// controllers (IDC)" and "Interpretations", and of the architecture specification, sections
+// "IDC interfaces" and "APLIC-to-file message path".
+// MSI delivery: deliver() sends every eligible source at once (pending, enabled, active, domain
 // IE = 1 and DM = 1, not masked), clearing its pending bit, after the route check; the messages
-// go to outbox, which the owner of this object drains. A source whose MSI fails the route check
-// stays pending and is masked until a write lifts the mask. Direct mode signals nothing (the IDCs
-// are not built); its pending rules are modelled.
+// go to outbox, which the owner of this object drains. A message refused at the route check is
+// counted in the control and status page; its source stays pending and is masked until a write
+// lifts the mask. An external message that fails (msi_failed) re-pends its source by the rule of
+// a setipnum write and masks it the same way.
+// Direct delivery: a source of a domain with DM = 0 is a candidate of the IDC of its target's
+// hart index when that hart is an IDC hart of the domain; topi is the candidate with the lowest
+// IPRIO (then the lowest source number) below ithreshold; the IDC's line is IE and idelivery and
+// (iforce or topi != 0); reading claimi claims topi.
+// Interpretations the model takes where the specification is silent (listed for the lead):
+//   * A domain without IDC harts has DM read-only 1: its domaincfg reads 0x8000_0004 after reset;
+//     a domain with IDC harts resets to DM = 0 (domaincfg 0x8000_0000).
+//   * A route-check refusal of any kind is counted (routeerrcount, routeerrlast): a hart index
+//     with a bit above the LHXW + HHXW fields, a supervisor-level guest index not below 2^sLHXS
+//     (or any guest with sLHXS 0 other than 0), an aperture address naming no file, a file the
+//     domain may not reach, an EIID 0 or above NumIds for an internal target. A genmsi refusal
+//     records SRC 0 and GENMSI 1. A masked source is not retried, so one refusal counts once
+//     until a write lifts the mask.
+//   * The IPRIO of a source is target bits IprioBits-1:0 (0 read as 1); a target stored under
+//     DM = 1 and read under DM = 0 takes its priority from those bits the same way. ithreshold
+//     holds IprioBits bits. The IDC of a domain in MSI mode (DM = 1) has topi 0 and adds nothing
+//     to the hart's line; its registers still read and write.
+//   * An external MSI that fails re-pends its source only if the source is still owned by the
+//     domain that sent it and active; a timeout alone does not re-pend (the write may still
+//     complete); a genmsi message that fails is only recorded.
+//   * In a domain with no children a sourcecfg write with D = 1 is taken as a write of 0 (the
+//     source becomes Inactive, clearing its pending bit, enable and target).
 class esk_aplic_model;
 
-  esk_aperture_map               map;
-  int unsigned                   num_src;
-  int unsigned                   num_dom;
-  int unsigned                   num_ids;
+  // The configuration is kept whole; the APLIC reads only its domain, source and IDC fields.
+  /* verilator lint_off UNUSEDSIGNAL */
+  esk_pkg::esk_cfg_t        cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  esk_aperture_map          map;
+  esk_csp_model             csp;
+  int unsigned              num_src;
+  int unsigned              num_dom;
+  int unsigned              num_ids;
 
   // Domains, index 0..num_dom-1: the configuration's domain tree, then the registers
-  bit                            dom_machine [];  // DomainIsMachine
-  int unsigned                   dom_parent  [];  // DomainParent (0 for the root)
-  logic                   [31:0] dom_harts   [];  // DomainHarts
-  int unsigned                   num_children[];
-  int unsigned                   children    [];  // child k of domain p at p * num_dom + k
-  bit                            ie          [];
-  bit                            dm          [];
-  logic                   [13:0] genmsi_hart [];
-  logic                   [10:0] genmsi_eiid [];
+  bit                       dom_machine [];  // DomainIsMachine
+  int unsigned              dom_parent  [];  // DomainParent (0 for the root)
+  logic              [31:0] dom_harts   [];  // DomainHarts
+  int unsigned              num_children[];
+  int unsigned              children    [];  // child k of domain p at p * num_dom + k
+  bit                       ie          [];
+  bit                       dm          [];
+  logic              [13:0] genmsi_hart [];
+  logic              [10:0] genmsi_eiid [];
 
   // Sources, index 1..num_src (index 0 unused)
-  int unsigned                   owner       [];
-  logic                   [ 2:0] sm          [];
-  bit                            pend        [];
-  bit                            en          [];
-  bit                            masked      [];
-  bit                            wire_in     [];  // the input after synchronization
-  bit                            prev_rect   [];  // edge detector: last rectified value
-  logic                   [31:0] target      [];
+  int unsigned              owner       [];
+  logic              [ 2:0] sm          [];
+  bit                       pend        [];
+  bit                       en          [];
+  bit                       masked      [];
+  bit                       wire_in     [];  // the input after synchronization
+  bit                       prev_rect   [];  // edge detector: last rectified value
+  logic              [31:0] target      [];
+
+  // IDCs, index d * num_idc + h for IDC hart h of domain d
+  int unsigned              num_idc;
+  bit                       idelivery   [];
+  bit                       iforce      [];
+  logic              [ 7:0] ithreshold  [];
 
   // The root's msiaddrcfg registers
-  esk_pkg::msi_addr_cfg_t        acfg;
-  bit                            locked;
+  esk_model_acfg_t          acfg;
+  bit                       locked;
 
-  esk_model_msg_t                outbox      [$                                            ];
+  esk_model_msg_t           outbox      [$                                            ];
 
-  // Only the source, identity and domain-tree fields of the configuration are read here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function new(esk_pkg::esk_cfg_t cfg_in, esk_aperture_map map_in);
-    /* verilator lint_on UNUSEDSIGNAL */
+  function new(esk_pkg::esk_cfg_t cfg_in, esk_aperture_map map_in, esk_csp_model csp_in);
     int unsigned p;
+    cfg          = cfg_in;
     map          = map_in;
+    csp          = csp_in;
+    num_idc      = cfg_in.NumIdcHarts;
+    idelivery    = new[cfg_in.NumDomains * num_idc];
+    iforce       = new[cfg_in.NumDomains * num_idc];
+    ithreshold   = new[cfg_in.NumDomains * num_idc];
     num_src      = cfg_in.NumSources;
     num_dom      = cfg_in.NumDomains;
     num_ids      = cfg_in.NumIds;
@@ -92,22 +132,33 @@ class esk_aplic_model;
   function void reset();
     for (int unsigned d = 0; d < num_dom; d++) begin
       ie[d]          = 1'b0;
-      dm[d]          = 1'b0;
+      dm[d]          = !has_idc(d);  // DM read-only 1 without IDC harts
       genmsi_hart[d] = '0;
       genmsi_eiid[d] = '0;
     end
     for (int unsigned i = 0; i <= num_src; i++) begin
       owner[i]     = 0;
-      sm[i]        = esk_pkg::SmInactive;
+      sm[i]        = MSmInactive;
       pend[i]      = 1'b0;
       en[i]        = 1'b0;
       masked[i]    = 1'b0;
       prev_rect[i] = 1'b0;
       target[i]    = '0;
     end
+    foreach (idelivery[k]) begin
+      idelivery[k]  = 1'b0;
+      iforce[k]     = 1'b0;
+      ithreshold[k] = '0;
+    end
     acfg   = '0;
     locked = 1'b0;
     outbox.delete();
+  endfunction
+
+  // Domain d has at least one IDC hart: it can run in direct mode and DM is writable.
+  function bit has_idc(int unsigned d);
+    for (int unsigned h = 0; h < num_idc; h++) if (m_idc_hart(cfg, d, h)) return 1'b1;
+    return 1'b0;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -155,21 +206,21 @@ class esk_aplic_model;
   // Source i is owned by domain d and active.
   function bit owned_active(int unsigned d, int unsigned i);
     if (!valid_src(i)) return 1'b0;
-    return owner[i] == d && sm[i] != esk_pkg::SmInactive;
+    return owner[i] == d && sm[i] != MSmInactive;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
   // Rectified inputs and pending rules
   // ---------------------------------------------------------------------------------------------
   function bit is_level(logic [2:0] m);
-    return m == esk_pkg::SmLevel1 || m == esk_pkg::SmLevel0;
+    return m == MSmLevel1 || m == MSmLevel0;
   endfunction
 
   function bit rect(int unsigned i);
     case (sm[i])
-      esk_pkg::SmEdge1, esk_pkg::SmLevel1: return wire_in[i];
-      esk_pkg::SmEdge0, esk_pkg::SmLevel0: return !wire_in[i];
-      default:                             return 1'b0;
+      MSmEdge1, MSmLevel1: return wire_in[i];
+      MSmEdge0, MSmLevel0: return !wire_in[i];
+      default:             return 1'b0;
     endcase
   endfunction
 
@@ -212,7 +263,7 @@ class esk_aplic_model;
       if (!dm[owner[i]]) pend[i] = r;
       else if (r && !prev_rect[i]) pend[i] = 1'b1;
       else if (!r) pend[i] = 1'b0;
-    end else if (sm[i] == esk_pkg::SmEdge1 || sm[i] == esk_pkg::SmEdge0) begin
+    end else if (sm[i] == MSmEdge1 || sm[i] == MSmEdge0) begin
       if (r && !prev_rect[i]) pend[i] = 1'b1;
     end
     prev_rect[i] = r;
@@ -242,18 +293,19 @@ class esk_aplic_model;
     logic        [2:0] new_sm;
     o = owner[i];
     if (d != o && !is_ancestor(d, o)) return;  // not on the source's chain
-    if (num_children[d] > 0 && w[10]) begin
+    if (num_children[d] == 0 && w[MSrcCfgD]) w = '0;  // leaf domain: D = 1 writes zero
+    if (num_children[d] > 0 && w[MSrcCfgD]) begin
       c = int'(w[9:0]);
       if (c >= num_children[d]) return;  // names no child
       masked[i] = 1'b0;
       new_owner = children[d*num_dom+c];
       if (d != o && next_on_path(d, o) == new_owner) return;  // already delegated there
-      move_source(i, new_owner, esk_pkg::SmInactive);
+      move_source(i, new_owner, MSmInactive);
       return;
     end
     new_sm = w[2:0];
-    if (new_sm == esk_pkg::SmReserved2 || new_sm == esk_pkg::SmReserved3) begin
-      new_sm = esk_pkg::SmInactive;
+    if (new_sm == MSmReserved2 || new_sm == MSmReserved3) begin
+      new_sm = MSmInactive;
     end
     masked[i] = 1'b0;
     if (d != o) begin
@@ -263,7 +315,7 @@ class esk_aplic_model;
     if (new_sm == sm[i]) return;
     sm[i]   = new_sm;
     pend[i] = 1'b0;
-    if (new_sm == esk_pkg::SmInactive) begin
+    if (new_sm == MSmInactive) begin
       en[i]     = 1'b0;
       target[i] = '0;
     end
@@ -287,9 +339,9 @@ class esk_aplic_model;
       // Hart Index 31:18, Guest Index 17:12 (supervisor level only), EIID 10:0
       target[i] = w & (is_machine(d) ? 32'hFFFC_07FF : 32'hFFFF_F7FF);
     end else begin
-      // Hart Index 31:18, IPRIO 7:0 (0 is stored as 1)
-      target[i] = w & 32'hFFFC_00FF;
-      if (w[7:0] == 8'd0) target[i][0] = 1'b1;
+      // Hart Index 31:18, IPRIO 7:0 WARL to IprioBits (0 is stored as 1)
+      target[i] = w & (32'hFFFC_0000 | ((32'd1 << cfg.IprioBits) - 32'd1));
+      if (target[i][7:0] == 8'd0) target[i][0] = 1'b1;
     end
     masked[i] = 1'b0;
   endfunction
@@ -297,18 +349,33 @@ class esk_aplic_model;
   // ---------------------------------------------------------------------------------------------
   // MSI formation, route check and delivery
   // ---------------------------------------------------------------------------------------------
-  // Forms the MSI of domain d to hart index hi, guest g, identity eiid. Returns 0 when it fails
-  // the route check (an aperture address that names a file d may not reach, or a bad identity).
-  function bit form_msi(int unsigned d, logic [13:0] hi, logic [5:0] g, logic [10:0] eiid,
-                        output esk_model_msg_t msg);
+  // Forms the MSI of source src (0 for genmsi) of domain d to hart index hi, guest g, identity
+  // eiid. Returns 0 when it is refused at the route check (section "Interpretations" above),
+  // after counting the refusal in the control and status page.
+  function bit form_msi(int unsigned d, int unsigned src, bit genmsi, logic [13:0] hi,
+                        logic [5:0] g, logic [10:0] eiid, output esk_model_msg_t msg);
+    bit ok;
+    ok         = route_msi(d, hi, g, eiid, msg);
+    msg.src    = src;
+    msg.dom    = d;
+    msg.genmsi = genmsi;
+    if (!ok) csp.record_route_err(src, d, genmsi);
+    return ok;
+  endfunction
+
+  function bit route_msi(int unsigned d, logic [13:0] hi, logic [5:0] g, logic [10:0] eiid,
+                         output esk_model_msg_t msg);
     int unsigned  hart;
     int unsigned  file;
     esk_ap_kind_e kind;
     bit           supervisor;
     supervisor   = !is_machine(d);
-    msg.addr     = esk_pkg::msi_address(acfg, supervisor, hi, g);
     msg.data     = 32'(eiid);
     msg.id       = int'(eiid);
+    msg.hart     = 0;
+    msg.file     = 0;
+    msg.internal = 1'b0;
+    if (!msi_address(acfg, supervisor, hi, supervisor ? g : 6'd0, msg.addr)) return 1'b0;
     kind         = map.decode(msg.addr, hart, file);
     msg.hart     = hart;
     msg.file     = file;
@@ -316,7 +383,7 @@ class esk_aplic_model;
     if (kind == ApOutside) return 1'b1;
     if (kind == ApHole) return 1'b0;
     if (!dom_harts[d][hart]) return 1'b0;
-    if (supervisor == (file == esk_pkg::FileM)) return 1'b0;
+    if (supervisor == (file == MFileM)) return 1'b0;
     if (eiid == 11'd0 || 32'(eiid) > num_ids) return 1'b0;
     return 1'b1;
   endfunction
@@ -324,7 +391,7 @@ class esk_aplic_model;
   function bit eligible(int unsigned i);
     int unsigned o;
     o = owner[i];
-    return sm[i] != esk_pkg::SmInactive && pend[i] && en[i] && ie[o] && dm[o] && !masked[i];
+    return sm[i] != MSmInactive && pend[i] && en[i] && ie[o] && dm[o] && !masked[i];
   endfunction
 
   // Sends every eligible source (the untimed model issues and commits at once).
@@ -332,7 +399,9 @@ class esk_aplic_model;
     esk_model_msg_t msg;
     for (int unsigned i = 1; i <= num_src; i++) begin
       if (eligible(i)) begin
-        if (form_msi(owner[i], target[i][31:18], target[i][17:12], target[i][10:0], msg)) begin
+        if (form_msi(
+                owner[i], i, 1'b0, target[i][31:18], target[i][17:12], target[i][10:0], msg
+            )) begin
           pend[i] = 1'b0;
           outbox.push_back(msg);
         end else begin
@@ -354,8 +423,8 @@ class esk_aplic_model;
   function void write_msiaddrcfg(int unsigned d, logic [14:0] off, logic [31:0] w);
     if (d != 0 || locked) return;
     case (off)
-      esk_pkg::AplicMmsiaddrcfg: acfg.m_ppn[31:0] = w;
-      esk_pkg::AplicMmsiaddrcfgh: begin
+      MOffMmsiaddrcfg: acfg.m_ppn[31:0] = w;
+      MOffMmsiaddrcfgh: begin
         locked            = w[31];
         acfg.hhxs         = w[28:24];
         acfg.m_lhxs       = w[22:20];
@@ -363,7 +432,7 @@ class esk_aplic_model;
         acfg.lhxw         = w[15:12];
         acfg.m_ppn[43:32] = w[11:0];
       end
-      esk_pkg::AplicSmsiaddrcfg: acfg.s_ppn[31:0] = w;
+      MOffSmsiaddrcfg: acfg.s_ppn[31:0] = w;
       default: begin  // smsiaddrcfgh
         acfg.s_lhxs       = w[22:20];
         acfg.s_ppn[43:32] = w[11:0];
@@ -378,15 +447,15 @@ class esk_aplic_model;
     m_view = (d == 0) || is_machine(d);
     l_bit  = (d == 0) ? locked : 1'b1;
     case (off)
-      esk_pkg::AplicMmsiaddrcfg: return m_view ? acfg.m_ppn[31:0] : '0;
-      esk_pkg::AplicMmsiaddrcfgh: begin
+      MOffMmsiaddrcfg: return m_view ? acfg.m_ppn[31:0] : '0;
+      MOffMmsiaddrcfgh: begin
         if (!m_view) return '0;
         return {
           l_bit, 2'b00, acfg.hhxs, 1'b0, acfg.m_lhxs, 1'b0, acfg.hhxw, acfg.lhxw, acfg.m_ppn[43:32]
         };
       end
-      esk_pkg::AplicSmsiaddrcfg: return acfg.s_ppn[31:0];
-      default:                   return {9'd0, acfg.s_lhxs, 8'd0, acfg.s_ppn[43:32]};
+      MOffSmsiaddrcfg: return acfg.s_ppn[31:0];
+      default:         return {9'd0, acfg.s_lhxs, 8'd0, acfg.s_ppn[43:32]};
     endcase
   endfunction
 
@@ -399,7 +468,7 @@ class esk_aplic_model;
     if (!dm[d]) return;
     genmsi_hart[d] = w[31:18];
     genmsi_eiid[d] = w[10:0];
-    if (form_msi(d, w[31:18], 6'd0, w[10:0], msg)) outbox.push_back(msg);
+    if (form_msi(d, 0, 1'b1, w[31:18], 6'd0, w[10:0], msg)) outbox.push_back(msg);
   endfunction
 
   // Register offset ranges of the arrays (each register 4 bytes).
@@ -412,42 +481,45 @@ class esk_aplic_model;
     int unsigned i;  // source of a sourcecfg or target register: off[11:2]
     k = 32'(off[6:2]);
     i = 32'(off[11:2]);
-    if (off == esk_pkg::AplicDomaincfg) begin
-      ie[d] = w[8];
-      dm[d] = w[2];
+    if (off == MOffDomaincfg) begin
+      ie[d] = w[MDomaincfgIe];
+      dm[d] = has_idc(d) ? w[MDomaincfgDm] : 1'b1;
       unmask_domain(d);
-    end else if (in_range(off, esk_pkg::AplicSourcecfg, 15'h0FFC)) begin
+    end else if (in_range(off, MOffSourcecfg1, MOffSourcecfgEnd)) begin
       if (valid_src(i)) write_sourcecfg(d, i, w);
-    end else if (in_range(off, esk_pkg::AplicMmsiaddrcfg, esk_pkg::AplicSmsiaddrcfgh)) begin
+    end else if (in_range(off, MOffMmsiaddrcfg, MOffSmsiaddrcfgh)) begin
       write_msiaddrcfg(d, off, w);
-    end else if (in_range(off, esk_pkg::AplicSetip, 15'h1C7C)) begin
+    end else if (in_range(off, MOffSetip, MOffSetipEnd)) begin
       for (int unsigned j = 0; j < 32; j++) if (w[j]) set_req(d, 32 * k + j);
-    end else if (off == esk_pkg::AplicSetipnum || off == esk_pkg::AplicSetipnumLe) begin
+    end else if (off == MOffSetipnum || off == MOffSetipnumLe) begin
       set_req(d, src_num(w));
-    end else if (off == esk_pkg::AplicSetipnumBe) begin
+    end else if (off == MOffSetipnumBe) begin
       set_req(d, src_num(bswap32(w)));
-    end else if (in_range(off, esk_pkg::AplicInClrip, 15'h1D7C)) begin
+    end else if (in_range(off, MOffInClrip, MOffInClripEnd)) begin
       for (int unsigned j = 0; j < 32; j++) if (w[j]) clr_req(d, 32 * k + j);
-    end else if (off == esk_pkg::AplicClripnum) begin
+    end else if (off == MOffClripnum) begin
       clr_req(d, src_num(w));
-    end else if (in_range(off, esk_pkg::AplicSetie, 15'h1E7C)) begin
+    end else if (in_range(off, MOffSetie, MOffSetieEnd)) begin
       for (int unsigned j = 0; j < 32; j++) if (w[j]) en_req(d, 32 * k + j, 1'b1);
-    end else if (off == esk_pkg::AplicSetienum) begin
+    end else if (off == MOffSetienum) begin
       en_req(d, src_num(w), 1'b1);
-    end else if (in_range(off, esk_pkg::AplicClrie, 15'h1F7C)) begin
+    end else if (in_range(off, MOffClrie, MOffClrieEnd)) begin
       for (int unsigned j = 0; j < 32; j++) if (w[j]) en_req(d, 32 * k + j, 1'b0);
-    end else if (off == esk_pkg::AplicClrienum) begin
+    end else if (off == MOffClrienum) begin
       en_req(d, src_num(w), 1'b0);
-    end else if (off == esk_pkg::AplicGenmsi) begin
+    end else if (off == MOffGenmsi) begin
       write_genmsi(d, w);
-    end else if (in_range(off, esk_pkg::AplicTarget, 15'h3FFC)) begin
+    end else if (in_range(off, MOffTarget1, MOffTargetEnd)) begin
       if (valid_src(i)) write_target(d, i, w);
+    end else if (in_range(off, MOffIdc, MOffIdcEnd)) begin
+      idc_write(d, off, w);
     end
-    // Everything else (reserved offsets, the IDC area until the IDCs are built) is ignored.
+    // Everything else (reserved offsets) is ignored.
     follow_direct_levels();
     deliver();
   endfunction
 
+  // A read of claimi claims: reg_read has that side effect.
   function logic [31:0] reg_read(int unsigned d, logic [14:0] off);
     int unsigned        k;
     int unsigned        i;
@@ -456,33 +528,141 @@ class esk_aplic_model;
     k = 32'(off[6:2]);
     i = 32'(off[11:2]);
     v = '0;
-    if (off == esk_pkg::AplicDomaincfg) begin
-      v = 32'h8000_0000 | {23'd0, ie[d], 5'd0, dm[d], 2'd0};
-    end else if (in_range(off, esk_pkg::AplicSourcecfg, 15'h0FFC)) begin
+    if (off == MOffDomaincfg) begin
+      v = MDomaincfgFixed | (32'(ie[d]) << MDomaincfgIe) | (32'(dm[d]) << MDomaincfgDm);
+    end else if (in_range(off, MOffSourcecfg1, MOffSourcecfgEnd)) begin
       if (valid_src(i)) v = read_sourcecfg(d, i);
-    end else if (in_range(off, esk_pkg::AplicMmsiaddrcfg, esk_pkg::AplicSmsiaddrcfgh)) begin
+    end else if (in_range(off, MOffMmsiaddrcfg, MOffSmsiaddrcfgh)) begin
       v = read_msiaddrcfg(d, off);
     end else if (in_range(
-            off, esk_pkg::AplicSetip, 15'h1C7C
+            off, MOffSetip, MOffSetipEnd
         ) || in_range(
-            off, esk_pkg::AplicInClrip, 15'h1D7C
+            off, MOffInClrip, MOffInClripEnd
         ) || in_range(
-            off, esk_pkg::AplicSetie, 15'h1E7C
+            off, MOffSetie, MOffSetieEnd
         )) begin
       for (int unsigned j = 0; j < 32; j++) begin
         src = 32 * k + j;
         if (owned_active(d, src)) begin
-          if (off < esk_pkg::AplicInClrip) v[j] = pend[src];
-          else if (off < esk_pkg::AplicSetie) v[j] = rect(src);
+          if (off < MOffInClrip) v[j] = pend[src];
+          else if (off < MOffSetie) v[j] = rect(src);
           else v[j] = en[src];
         end
       end
-    end else if (off == esk_pkg::AplicGenmsi) begin
+    end else if (off == MOffGenmsi) begin
       v = {genmsi_hart[d], 7'd0, genmsi_eiid[d]};
-    end else if (in_range(off, esk_pkg::AplicTarget, 15'h3FFC)) begin
+    end else if (in_range(off, MOffTarget1, MOffTargetEnd)) begin
       if (owned_active(d, i)) v = target[i];
+    end else if (in_range(off, MOffIdc, MOffIdcEnd)) begin
+      v = idc_read(d, off);
     end
     return v;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // External MSI failure
+  // ---------------------------------------------------------------------------------------------
+  // The external message msg was answered SLVERR or DECERR: its source is pending again by the
+  // rule of a setipnum write of the sending domain and held (masked) until a write lifts it.
+  function void msi_failed(esk_model_msg_t msg);
+    if (msg.genmsi || !owned_active(msg.dom, msg.src)) return;
+    set_req(msg.dom, msg.src);
+    masked[msg.src] = 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // IDCs
+  // ---------------------------------------------------------------------------------------------
+  function int unsigned idc_index(int unsigned d, int unsigned h);
+    return d * num_idc + h;
+  endfunction
+
+  // IPRIO of source i as the IDC uses it.
+  function int unsigned prio(int unsigned i);
+    int unsigned p;
+    p = 32'(target[i][7:0]) & ((32'd1 << cfg.IprioBits) - 1);
+    return (p == 0) ? 1 : p;
+  endfunction
+
+  // Source i is a direct-mode candidate of the IDC of hart h in domain d.
+  function bit idc_candidate(int unsigned d, int unsigned h, int unsigned i);
+    if (!owned_active(d, i) || dm[d] || !pend[i] || !en[i]) return 1'b0;
+    if (32'(target[i][31:18]) != h) return 1'b0;
+    return m_idc_hart(cfg, d, h);
+  endfunction
+
+  // topi of the IDC of hart h in domain d: source in bits 25:16, IPRIO in 7:0; 0 when none.
+  function logic [31:0] topi(int unsigned d, int unsigned h);
+    int unsigned best;
+    int unsigned best_p;
+    int unsigned thr;
+    if (!m_idc_hart(cfg, d, h)) return '0;
+    thr    = 32'(ithreshold[idc_index(d, h)]);
+    best   = 0;
+    best_p = 0;
+    for (int unsigned i = 1; i <= num_src; i++) begin
+      if (idc_candidate(d, h, i) && (thr == 0 || prio(i) < thr)) begin
+        if (best == 0 || prio(i) < best_p) begin
+          best   = i;
+          best_p = prio(i);
+        end
+      end
+    end
+    if (best == 0) return '0;
+    return {6'd0, 10'(best), 8'd0, 8'(best_p)};
+  endfunction
+
+  // The line of the IDC of hart h in domain d; a domain in MSI mode adds nothing.
+  function bit idc_line(int unsigned d, int unsigned h);
+    int unsigned k;
+    if (!m_idc_hart(cfg, d, h) || dm[d]) return 1'b0;
+    k = idc_index(d, h);
+    return ie[d] && idelivery[k] && (iforce[k] || topi(d, h) != 0);
+  endfunction
+
+  // The IDC hart and register of an offset in the IDC area; 0 when no IDC is there.
+  function bit idc_decode(int unsigned d, logic [14:0] off, output int unsigned h,
+                          output logic [4:0] r);
+    h = (32'(off) - 32'(MOffIdc)) / MIdcStride;
+    r = off[4:0];
+    return m_idc_hart(cfg, d, h);
+  endfunction
+
+  function void idc_write(int unsigned d, logic [14:0] off, logic [31:0] w);
+    int unsigned       h;
+    logic        [4:0] r;
+    int unsigned       k;
+    if (!idc_decode(d, off, h, r)) return;
+    k = idc_index(d, h);
+    case (r)
+      MIdcIdelivery:  idelivery[k] = w[0];
+      MIdcIforce:     iforce[k] = w[0];
+      MIdcIthreshold: ithreshold[k] = 8'(w & ((32'd1 << cfg.IprioBits) - 1));
+      default:        ;  // topi and claimi ignore writes; reserved words
+    endcase
+  endfunction
+
+  function logic [31:0] idc_read(int unsigned d, logic [14:0] off);
+    int unsigned        h;
+    logic        [ 4:0] r;
+    int unsigned        k;
+    logic        [31:0] t;
+    if (!idc_decode(d, off, h, r)) return '0;
+    k = idc_index(d, h);
+    case (r)
+      MIdcIdelivery:  return 32'(idelivery[k]);
+      MIdcIforce:     return 32'(iforce[k]);
+      MIdcIthreshold: return 32'(ithreshold[k]);
+      MIdcTopi:       return topi(d, h);
+      MIdcClaimi: begin
+        t = topi(d, h);
+        if (t == '0) iforce[k] = 1'b0;
+        else pend[t[25:16]] = 1'b0;  // a level source follows its input again below
+        follow_direct_levels();
+        return t;
+      end
+      default:        return '0;
+    endcase
   endfunction
 
 endclass

@@ -1,22 +1,26 @@
 // esk_imsic_file_model: one IMSIC interrupt file.
 //
 // Function: eip and eie bits of identities 0..NumIds (identity 0 is never pending or enabled),
-// eidelivery (values 0 and 1), eithreshold (id_w bits), topei, the interrupt line, the claim,
-// and the indirect-register access of the hart CSR port at XLEN 32 or 64, by the register
-// specification, section "Hart CSR port".
+// eidelivery (values 0 and 1, and 0x40000000 in a file that takes its line from an IDC),
+// eithreshold (id_w bits), topei, the file's own interrupt line, the claim, and the
+// indirect-register access of the hart CSR port at XLEN 32 or 64, by the register
+// specification, section "Hart CSR port". eidelivery WARL: a written value of exactly
+// 0x40000000 is kept where the file supports it (aplic_ok); any other value is kept as its bit 0.
 class esk_imsic_file_model;
 
   int unsigned num_ids;
   int unsigned xlen;
   int unsigned thr_bits;  // id_w: implemented bits of eithreshold
-  bit          eip                                                [];  // [0..num_ids]
-  bit          eie                                                [];
-  bit          eidelivery;
+  bit eip[];  // [0..num_ids]
+  bit eie[];
+  logic [31:0] eidelivery;
   int unsigned eithreshold;
+  bit aplic_ok;  // eidelivery 0x40000000 is implemented (M and S file of an IDC hart)
 
-  function new(int unsigned num_ids_in, int unsigned xlen_in);
+  function new(int unsigned num_ids_in, int unsigned xlen_in, bit aplic_ok_in);
     num_ids  = num_ids_in;
     xlen     = xlen_in;
+    aplic_ok = aplic_ok_in;
     thr_bits = $clog2(num_ids + 1);
     eip      = new[num_ids + 1];
     eie      = new[num_ids + 1];
@@ -28,7 +32,7 @@ class esk_imsic_file_model;
       eip[i] = 1'b0;
       eie[i] = 1'b0;
     end
-    eidelivery  = 1'b0;
+    eidelivery  = MEidelivOff;
     eithreshold = 0;
   endfunction
 
@@ -53,8 +57,14 @@ class esk_imsic_file_model;
     return t;
   endfunction
 
+  // The file's own line: eidelivery 1 and a topei. With eidelivery 0x40000000 the hart's line
+  // comes from the IDCs instead (esk_aia_model).
   function bit line();
-    return eidelivery && (topei() != 0);
+    return eidelivery == MEidelivOn && (topei() != 0);
+  endfunction
+
+  function bit aplic_direct();
+    return eidelivery == MEidelivAplic;
   endfunction
 
   // The topei register's value: the identity in bits 26:16 and again in bits 10:0.
@@ -109,14 +119,17 @@ class esk_imsic_file_model;
     int unsigned        k;
     bit                 is_eie;
     rdata = '0;
-    if (isel == esk_pkg::IselEidelivery) begin
+    if (isel == MIselEidelivery) begin
       old_value = 64'(eidelivery);
       new_value = csr_apply(op, old_value, wdata);
-      if (op != esk_pkg::CsrOpRead) eidelivery = new_value[0];
+      if (op != esk_pkg::CsrOpRead) begin
+        if (aplic_ok && new_value == 64'(MEidelivAplic)) eidelivery = MEidelivAplic;
+        else eidelivery = 32'(new_value[0]);
+      end
       rdata = old_value;
       return 1'b0;
     end
-    if (isel == esk_pkg::IselEithreshold) begin
+    if (isel == MIselEithreshold) begin
       old_value = 64'(eithreshold);
       new_value = csr_apply(op, old_value, wdata);
       if (op != esk_pkg::CsrOpRead) begin
@@ -125,8 +138,8 @@ class esk_imsic_file_model;
       rdata = old_value;
       return 1'b0;
     end
-    if (isel >= esk_pkg::IselEip0 && isel <= esk_pkg::IselEie63) begin
-      is_eie = (isel >= esk_pkg::IselEie0);
+    if (isel >= MIselEip0 && isel <= MIselEie63) begin
+      is_eie = (isel >= MIselEie0);
       k      = 32'(isel[5:0]);  // 0x80 + k and 0xC0 + k
       if (xlen == 64 && k[0]) return 1'b1;
       old_value = get_bits(is_eie, 32 * k);

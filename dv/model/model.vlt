@@ -2,7 +2,7 @@
 // other tools skip this file's body.
 `ifdef VERILATOR
 `verilator_config
-// The shared package holds every unit's constants (IDC offsets, select limits, field widths);
-// the reference model uses only some of them, so the unused ones are not a defect here.
+// The model takes from the shared package only the configuration struct and the port structs;
+// the package's other constants and functions are the design's and are unused here by intent.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/esk_pkg.sv"
 `endif

@@ -15,9 +15,13 @@ module tb_esk_model;
   import esk_model_pkg::*;
 
   localparam int unsigned WatchdogCycles = 10000;
-  localparam logic [1:0] Okay = AxiRespOkay;
-  localparam logic [1:0] Slverr = AxiRespSlverr;
-  localparam logic [1:0] Decerr = AxiRespDecerr;
+  // AXI codes (AMBA AXI and ACE Protocol Specification), typed here.
+  localparam logic [1:0] Okay = 2'b00;
+  localparam logic [1:0] Slverr = 2'b10;
+  localparam logic [1:0] Decerr = 2'b11;
+  localparam logic [1:0] Fixed = 2'b00;
+  localparam logic [1:0] Incr = 2'b01;
+  localparam logic [1:0] Wrap = 2'b10;
 
   logic         clk;
   int unsigned  cycles;
@@ -64,6 +68,19 @@ module tb_esk_model;
     resp = m.aplic_read32(dreg(d, off), v);
     chk($sformatf("R resp of APLIC d%0d+0x%0h", d, off), 64'(resp), 64'(Okay));
     chk($sformatf("APLIC d%0d+0x%0h", d, off), 64'(v), 64'(exp));
+  endfunction
+
+  // Registers of the control and status page at AplicBase + 0x2_0000.
+  function automatic void cw(int unsigned off, logic [31:0] v);
+    chk($sformatf("B of page write 0x%0h", off), 64'(m.aplic_write32(64'h0C02_0000 + 64'(off), v)),
+        64'(Okay));
+  endfunction
+
+  function automatic void cr(int unsigned off, logic [31:0] exp);
+    logic [31:0] v;
+    chk($sformatf("R resp of page 0x%0h", off), 64'(m.aplic_read32(64'h0C02_0000 + 64'(off), v)),
+        64'(Okay));
+    chk($sformatf("page 0x%0h", off), 64'(v), 64'(exp));
   endfunction
 
   // A seteipnum_le write of one identity (single 64-bit beat, strobes 0..3).
@@ -196,32 +213,30 @@ module tb_esk_model;
     // WRAP and FIXED: SLVERR, no change; to a hole DECERR.
     dq = '{64'h3, 64'h3};
     sq = '{8'h0F, 8'h0F};
-    chk("B of WRAP", 64'(m.imsic_write(64'h2000_0000, dq, sq, AxiBurstWrap, 1, 3)), 64'(Slverr));
-    chk("B of FIXED", 64'(m.imsic_write(64'h2000_0000, dq, sq, AxiBurstFixed, 0, 3)), 64'(Slverr));
-    chk("B of FIXED to a hole", 64'(m.imsic_write(64'h2400_5000, dq, sq, AxiBurstFixed, 0, 3)),
+    chk("B of WRAP", 64'(m.imsic_write(64'h2000_0000, dq, sq, Wrap, 1, 3)), 64'(Slverr));
+    chk("B of FIXED", 64'(m.imsic_write(64'h2000_0000, dq, sq, Fixed, 0, 3)), 64'(Slverr));
+    chk("B of FIXED to a hole", 64'(m.imsic_write(64'h2400_5000, dq, sq, Fixed, 0, 3)),
         64'(Decerr));
     ireg(0, PrivM, 0, 12'h080, 64'h0);
     // INCR of two 4-byte beats: beat 0 LE identity 6 at 0x000, beat 1 BE identity 7 at 0x004.
     dq = '{64'h0000_0000_0000_0006, 64'h0700_0000_0000_0000};
     sq = '{8'h0F, 8'hF0};
-    chk("B of INCR size 2", 64'(m.imsic_write(64'h2000_0000, dq, sq, AxiBurstIncr, 1, 2)),
-        64'(Okay));
+    chk("B of INCR size 2", 64'(m.imsic_write(64'h2000_0000, dq, sq, Incr, 1, 2)), 64'(Okay));
     ireg(0, PrivM, 0, 12'h080, 64'hC0);
     // INCR of two 8-byte beats: the second beat is at offset 0x008 and changes nothing.
     dq = '{64'h9, 64'hA};
     sq = '{8'h0F, 8'h0F};
-    chk("B of INCR size 3", 64'(m.imsic_write(64'h2000_0000, dq, sq, AxiBurstIncr, 1, 3)),
-        64'(Okay));
+    chk("B of INCR size 3", 64'(m.imsic_write(64'h2000_0000, dq, sq, Incr, 1, 3)), 64'(Okay));
     ireg(0, PrivM, 0, 12'h080, 64'h2C0);
     // Reads: zero with OKAY; DECERR in a hole; SLVERR for WRAP.
     chk("R resp of a page", 64'(m.imsic_read1(64'h2000_0000, v)), 64'(Okay));
     chk("R data of a page", v, 64'h0);
     chk("R resp of a hole", 64'(m.imsic_read1(64'h2400_5000, v)), 64'(Decerr));
-    m.imsic_read(64'h2000_0000, AxiBurstWrap, 1, 3, rq, rd);
+    m.imsic_read(64'h2000_0000, Wrap, 1, 3, rq, rd);
     chk("R beats of WRAP", 64'(rq.size()), 2);
     chk("R resp 0 of WRAP", 64'(rq[0]), 64'(Slverr));
     chk("R resp 1 of WRAP", 64'(rq[1]), 64'(Slverr));
-    m.imsic_read(64'h2000_0000, AxiBurstIncr, 3, 3, rq, rd);
+    m.imsic_read(64'h2000_0000, Incr, 3, 3, rq, rd);
     chk("R beats of INCR", 64'(rq.size()), 4);
     chk("R resp 3 of INCR", 64'(rq[3]), 64'(Okay));
     chk("R data 3 of INCR", rd[3], 64'h0);
@@ -365,8 +380,13 @@ module tb_esk_model;
     aw(2, 'h14, 32'h4);
     ar(2, 'h14, 32'h4);
     ar(0, 'h14, 32'h401);
-    aw(2, 'h14, 32'h406);  // no children: D read-only zero, SM = bits 2:0
+    aw(2, 'h14, 32'h406);  // no children: a write with D = 1 leaves the register 0
+    ar(2, 'h14, 32'h0);
+    aw(2, 'h14, 32'h6);
     ar(2, 'h14, 32'h6);
+    aw(2, 'h14, 32'h401);  // D = 1 in a leaf: the source becomes Inactive
+    ar(2, 'h14, 32'h0);
+    aw(2, 'h14, 32'h6);
     aw(2, 'h14, 32'h2);  // reserved SM
     ar(2, 'h14, 32'h0);
     aw(2, 'h14, 32'h4);
@@ -389,15 +409,17 @@ module tb_esk_model;
     aw(0, 'h1F00, 32'h20);  // clrie in the root: ignored
     ar(2, 'h1C00, 32'h20);
     ar(2, 'h1E00, 32'h20);
-    // Target in direct mode (domain 2 DM = 0): hart index 1, IPRIO 0 stored as 1.
+    // Domain 2 has no IDC hart: DM is read-only 1, so the target has the MSI format (guest index
+    // stored in a supervisor-level domain, bit 11 read-only zero).
+    ar(2, 'h0, 32'h8000_0004);
     aw(2, 'h3014, 32'h0004_0000);
-    ar(2, 'h3014, 32'h0004_0001);
+    ar(2, 'h3014, 32'h0004_0000);
     aw(2, 'h3014, 32'hFFFF_FFFF);
-    ar(2, 'h3014, 32'hFFFC_00FF);
+    ar(2, 'h3014, 32'hFFFF_F7FF);
     ar(0, 'h3014, 32'h0);
     aw(0, 'h3014, 32'h0008_0003);
     ar(0, 'h3014, 32'h0);
-    ar(2, 'h3014, 32'hFFFC_00FF);
+    ar(2, 'h3014, 32'hFFFF_F7FF);
     // Re-delegation to child index 0 (domain 1) resets the source there.
     aw(0, 'h14, 32'h400);
     ar(0, 'h14, 32'h400);
@@ -842,51 +864,56 @@ module tb_esk_model;
     // One beat over domaincfg (low) and sourcecfg[1] (high).
     dq = '{64'h0000_0001_0000_0104};
     sq = '{8'hFF};
-    chk("B of a two-register beat", 64'(m.aplic_write(dreg(0, 0), dq, sq, AxiBurstIncr, 0, 3)),
-        64'(Okay));
-    m.aplic_read(dreg(0, 0), AxiBurstIncr, 0, 3, rq, rd);
+    chk("B of a two-register beat", 64'(m.aplic_write(dreg(0, 0), dq, sq, Incr, 0, 3)), 64'(Okay));
+    m.aplic_read(dreg(0, 0), Incr, 0, 3, rq, rd);
     chk("R resp of a two-register beat", 64'(rq[0]), 64'(Okay));
     chk("R data of a two-register beat", rd[0], 64'h0000_0001_8000_0104);
     // A 4-byte read of the upper register: its lanes only.
-    m.aplic_read(dreg(0, 4), AxiBurstIncr, 0, 2, rq, rd);
+    m.aplic_read(dreg(0, 4), Incr, 0, 2, rq, rd);
     chk("R data of a narrow read", rd[0], 64'h0000_0001_0000_0000);
     // Partial strobes leave a register unchanged.
     dq = '{64'h0000_0004_0000_0000};
     sq = '{8'h07};
-    chk("B of partial strobes", 64'(m.aplic_write(dreg(0, 0), dq, sq, AxiBurstIncr, 0, 3)),
-        64'(Okay));
+    chk("B of partial strobes", 64'(m.aplic_write(dreg(0, 0), dq, sq, Incr, 0, 3)), 64'(Okay));
     sq = '{8'h70};
-    chk("B of partial strobes, upper", 64'(m.aplic_write(dreg(0, 0), dq, sq, AxiBurstIncr, 0, 3)),
+    chk("B of partial strobes, upper", 64'(m.aplic_write(dreg(0, 0), dq, sq, Incr, 0, 3)),
         64'(Okay));
     ar(0, 'h0, 32'h8000_0104);
     ar(0, 'h4, 32'h1);
     // WRAP and FIXED: SLVERR, no effect.
     dq = '{64'h0, 64'h0};
     sq = '{8'hFF, 8'hFF};
-    chk("B of WRAP", 64'(m.aplic_write(dreg(0, 0), dq, sq, AxiBurstWrap, 1, 3)), 64'(Slverr));
-    chk("B of FIXED", 64'(m.aplic_write(dreg(0, 0), dq, sq, AxiBurstFixed, 0, 3)), 64'(Slverr));
+    chk("B of WRAP", 64'(m.aplic_write(dreg(0, 0), dq, sq, Wrap, 1, 3)), 64'(Slverr));
+    chk("B of FIXED", 64'(m.aplic_write(dreg(0, 0), dq, sq, Fixed, 0, 3)), 64'(Slverr));
     ar(0, 'h0, 32'h8000_0104);
     ar(0, 'h4, 32'h1);
-    m.aplic_read(dreg(0, 0), AxiBurstFixed, 1, 3, rq, rd);
+    m.aplic_read(dreg(0, 0), Fixed, 1, 3, rq, rd);
     chk("R resp 1 of FIXED", 64'(rq[1]), 64'(Slverr));
-    // Outside every configured domain: DECERR.
-    chk("B of domain 4", 64'(m.aplic_write32(dreg(4, 0), 32'h104)), 64'(Decerr));
+    // Outside every configured domain and the control and status page: DECERR. At tensor-array
+    // the four domains end at 0x0C02_0000, where the page begins; 0x0C02_1000 is behind it.
+    chk("B behind the page", 64'(m.aplic_write32(64'h0C02_1000, 32'h104)), 64'(Decerr));
+    chk("B of the page's last word", 64'(m.aplic_write32(64'h0C02_0FFC, 32'h104)), 64'(Okay));
     chk("B below the APLIC", 64'(m.aplic_write32(64'h0BFF_FFFC, 32'h104)), 64'(Decerr));
-    m.aplic_read(dreg(4, 0), AxiBurstIncr, 0, 3, rq, rd);
-    chk("R resp of domain 4", 64'(rq[0]), 64'(Decerr));
-    chk("B of FIXED outside", 64'(m.aplic_write(dreg(4, 0), dq, sq, AxiBurstFixed, 0, 3)),
-        64'(Decerr));
+    m.aplic_read(64'h0C02_1000, Incr, 0, 3, rq, rd);
+    chk("R resp behind the page", 64'(rq[0]), 64'(Decerr));
+    chk("B of FIXED outside", 64'(m.aplic_write(64'h0C02_1008, dq, sq, Fixed, 0, 3)), 64'(Decerr));
     ar(3, 'h7FFC, 32'h0);
-    // Reserved offsets and the IDC area: read zero, writes ignored, OKAY.
+    // Reserved offsets read zero, writes ignored, OKAY; the IDC of hart 0 in the root is there.
     aw(0, 'h1000, 32'hFFFF_FFFF);
     ar(0, 'h1000, 32'h0);
     aw(0, 'h1BD0, 32'hFFFF_FFFF);
     ar(0, 'h1BD0, 32'h0);
-    aw(0, 'h4000, 32'h1);
-    ar(0, 'h4000, 32'h0);
+    aw(0, 'h4000, 32'h3);
+    ar(0, 'h4000, 32'h1);
     aw(0, 'h4008, 32'h5);
-    ar(0, 'h4008, 32'h0);
+    ar(0, 'h4008, 32'h5);
     ar(0, 'h4018, 32'h0);
+    aw(0, 'h4010, 32'h5);  // reserved word of the IDC structure
+    ar(0, 'h4010, 32'h0);
+    aw(0, 'h4080, 32'h1);  // hart index 4 has no IDC
+    ar(0, 'h4080, 32'h0);
+    aw(2, 'h4000, 32'h1);  // domain 2 has no IDC harts
+    ar(2, 'h4000, 32'h0);
     ar(0, 'h7FFC, 32'h0);
     // Write-only registers read zero.
     aw(0, 'h1CDC, 32'd1);
@@ -901,7 +928,7 @@ module tb_esk_model;
     // INCR burst beat by beat: sourcecfg[2..5].
     dq = '{64'h0000_0004_0000_0004, 64'h0000_0006_0000_0001};
     sq = '{8'hFF, 8'hFF};
-    chk("B of INCR", 64'(m.aplic_write(dreg(0, 8), dq, sq, AxiBurstIncr, 1, 3)), 64'(Okay));
+    chk("B of INCR", 64'(m.aplic_write(dreg(0, 8), dq, sq, Incr, 1, 3)), 64'(Okay));
     ar(0, 'h8, 32'h4);
     ar(0, 'hC, 32'h4);
     ar(0, 'h10, 32'h1);
@@ -933,7 +960,11 @@ module tb_esk_model;
     iwr(0, PrivM, 0, 12'h070, CsrOpWrite, 64'h1, 64'h0);
     iwr(0, PrivM, 0, 12'h072, CsrOpWrite, 64'h5, 64'h0);
     m.reset();
-    for (int unsigned d = 0; d < 4; d++) ar(d, 'h0, 32'h8000_0000);
+    // Domains 0 and 1 have IDC harts (DM resets to 0); 2 and 3 have DM read-only 1.
+    ar(0, 'h0, 32'h8000_0000);
+    ar(1, 'h0, 32'h8000_0000);
+    ar(2, 'h0, 32'h8000_0004);
+    ar(3, 'h0, 32'h8000_0004);
     ar(0, 'h8, 32'h0);
     ar(0, 'h3008, 32'h0);
     ar(0, 'h1BC0, 32'h0);
@@ -1007,7 +1038,9 @@ module tb_esk_model;
     ar(0, 'hC, 32'h0);
     aw(0, 'hC, 32'h400);
     ar(0, 'hC, 32'h400);
-    aw(1, 'hC, 32'h404);
+    aw(1, 'hC, 32'h404);  // domain 1 has no child: D = 1 leaves the register 0
+    ar(1, 'hC, 32'h0);
+    aw(1, 'hC, 32'h4);
     ar(1, 'hC, 32'h4);
     chk("bring-up B of domain 2", 64'(m.aplic_write32(dreg(2, 0), 32'h104)), 64'(Decerr));
     aw(0, 'h84, 32'h1);  // source 33 does not exist
@@ -1023,13 +1056,22 @@ module tb_esk_model;
     m.wire_set(3, 1'b1);
     ireg(1, PrivVs, 1, 12'h080, 64'h0002_0000);
     ar(1, 'h1C00, 32'h0);
-    // The root: source 4 (Edge1) to hart index 2, which the address formula maps to hart 0.
+    // The root: source 4 (Edge1) to hart index 2, whose bit 1 lies above LHXW = 1: refused (not
+    // aliased onto hart 0), held pending, counted in the control and status page.
     aw(0, 'h0, 32'h104);
     aw(0, 'h10, 32'h4);
     aw(0, 'h3010, 32'h0008_0014);
     aw(0, 'h1EDC, 32'd4);
     m.wire_set(4, 1'b1);
-    ireg(0, PrivM, 0, 12'h080, 64'h0010_0000);
+    ireg(0, PrivM, 0, 12'h080, 64'h0);
+    ireg(1, PrivM, 0, 12'h080, 64'h0);
+    ar(0, 'h1C00, 32'h10);
+    cr('h040, 32'd1);
+    cr('h044, 32'h0004_0001);  // V, DOM 0, SRC 4
+    // Hart index 1: the write lifts the mask, the MSI reaches hart 1 (EIID 20).
+    aw(0, 'h3010, 32'h0004_0014);
+    ar(0, 'h1C00, 32'h0);
+    ireg(1, PrivM, 0, 12'h080, 64'h0010_0000);
     // genmsi of domain 1 to hart 0 EIID 3: the S file.
     aw(1, 'h3000, 32'h0000_0003);
     ireg(0, PrivS, 0, 12'h080, 64'h8);
@@ -1037,7 +1079,498 @@ module tb_esk_model;
     aw(0, 'h1BC0, 32'h0010_0000);
     m.wire_set(4, 1'b0);
     m.wire_set(4, 1'b1);
-    ext_chk("bring-up external", 0, 64'h0000_0001_0000_0000, 32'd20);
+    ext_chk("bring-up external", 0, 64'h0000_0001_0000_1000, 32'd20);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Routing masks, never misroutes (tensor-array: LHXW 3, HHXW 2, sLHXS 3)
+  // ---------------------------------------------------------------------------------------------
+  // Every input low (the inputs keep their levels across a reset of the model).
+  function automatic void wires_low();
+    for (int unsigned i = 1; i <= m.cfg.NumSources; i++) m.wire_set(i, 1'b0);
+  endfunction
+
+  task automatic t_routing();
+    m.reset();
+    wires_low();
+    msiaddr_tensor();
+    aw(0, 'h0, 32'h104);
+    // Root source 13 (Detached) to hart index 32: bit 5 lies above LHXW + HHXW = 5 bits. The
+    // formula would alias it onto hart 0; it is refused, held pending and counted.
+    aw(0, 'h34, 32'h1);
+    aw(0, 'h3034, 32'h0080_0005);
+    aw(0, 'h1EDC, 32'd13);
+    aw(0, 'h1CDC, 32'd13);
+    ar(0, 'h1C00, 32'h2000);
+    ireg(0, PrivM, 0, 12'h080, 64'h0);
+    cr('h040, 32'd1);
+    cr('h044, 32'h000D_0001);
+    // Domain 1 source 14 to hart 3 guest 8: 8 does not fit below sLHXS = 3 (it would carry into
+    // the hart bits and land on hart 4's S file): refused.
+    aw(0, 'h38, 32'h400);
+    aw(1, 'h0, 32'h104);
+    aw(1, 'h38, 32'h1);
+    aw(1, 'h1EDC, 32'd14);
+    aw(1, 'h3038, 32'h000C_8006);
+    aw(1, 'h1CDC, 32'd14);
+    ar(1, 'h1C00, 32'h4000);
+    ireg(4, PrivS, 0, 12'h080, 64'h0);
+    cr('h040, 32'd2);
+    cr('h044, 32'h000E_0101);
+    // Guest 5: inside the aperture, page 5 of hart 3 names no file (NumGuests 4): refused.
+    aw(1, 'h3038, 32'h000C_5006);
+    ar(1, 'h1C00, 32'h4000);
+    cr('h040, 32'd3);
+    // Guest 4: delivered to hart 3 guest 4.
+    aw(1, 'h3038, 32'h000C_4006);
+    ar(1, 'h1C00, 32'h0);
+    ireg(3, PrivVs, 4, 12'h080, 64'h40);
+    cr('h040, 32'd3);
+    // The msiaddrcfg write below lifts every mask: source 13 (hart index 32) is refused again.
+    // Outside the aperture, guests beyond the block's files are legal: hart 3 guest 7 and hart 31
+    // guest 7 (not in domain 1's hart set, which binds only internal targets) are sent out.
+    aw(0, 'h1BC8, 32'h0008_0000);  // supervisor PPN 0x8_0000
+    aw(1, 'h3038, 32'h000C_7006);
+    aw(1, 'h1CDC, 32'd14);
+    ext_chk("external guest 7", 0, 64'h8001_F000, 32'd6);
+    aw(1, 'h3038, 32'h007C_7006);
+    aw(1, 'h1CDC, 32'd14);
+    ext_chk("external hart 31 guest 7", 1, 64'h8303_F000, 32'd6);
+    // Guest 8 is refused outside the aperture too.
+    aw(1, 'h3038, 32'h000C_8006);
+    aw(1, 'h1CDC, 32'd14);
+    chk("guest 8: no external MSI", 64'(m.ext_msis.size()), 2);
+    ar(1, 'h1C00, 32'h4000);
+    cr('h040, 32'd5);
+    // A msiaddrcfg write lifts every mask: both held sources are tried again and refused again.
+    aw(0, 'h1BC0, 32'h0010_0000);
+    chk("hart index 32: no external MSI", 64'(m.ext_msis.size()), 2);
+    cr('h040, 32'd7);
+    cr('h044, 32'h000E_0101);
+    // A genmsi refusal: GENMSI set, source 0.
+    aw(0, 'h3000, 32'h0080_0003);  // hart index 32
+    cr('h040, 32'd8);
+    cr('h044, 32'h0000_0009);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // External MSI errors and the error record of the control and status page
+  // ---------------------------------------------------------------------------------------------
+  task automatic t_msierr();
+    m.reset();
+    wires_low();
+    msiaddr_tensor();
+    aw(0, 'h1BC0, 32'h0010_0000);  // machine PPN 0x10_0000: outside the aperture
+    aw(0, 'h0, 32'h104);
+    // Source 2 (Edge1) to hart 1, EIID 9.
+    aw(0, 'h8, 32'h4);
+    aw(0, 'h3008, 32'h0004_0009);
+    aw(0, 'h1EDC, 32'd2);
+    m.wire_set(2, 1'b1);
+    ext_chk("source 2", 0, 64'h0000_0001_0000_1000, 32'd9);
+    cr('h020, 32'h0);
+    cr('h02C, 32'h0);
+    // SLVERR: recorded (V, RESP 2, DOM 0, SRC 2), the source pending again and held.
+    m.ext_msi_done(m.ext_msis[0], Slverr, 1'b0);
+    cr('h020, 32'h0002_0021);
+    cr('h024, 32'h0000_1000);
+    cr('h028, 32'h0000_0001);
+    cr('h02C, 32'd1);
+    ar(0, 'h1C00, 32'h4);
+    m.wire_set(2, 1'b0);
+    m.wire_set(2, 1'b1);
+    chk("held: no retry", 64'(m.ext_msis.size()), 1);
+    // A second error while V is set: OVF, not recorded, counted.
+    aw(0, 'hC, 32'h1);  // source 3 Detached to hart 2, EIID 10
+    aw(0, 'h300C, 32'h0008_000A);
+    aw(0, 'h1EDC, 32'd3);
+    aw(0, 'h1CDC, 32'd3);
+    ext_chk("source 3", 1, 64'h0000_0001_0000_2000, 32'd10);
+    m.ext_msi_done(m.ext_msis[1], Decerr, 1'b0);
+    cr('h020, 32'h0002_0023);
+    cr('h024, 32'h0000_1000);
+    cr('h02C, 32'd2);
+    ar(0, 'h1C00, 32'hC);
+    // Writing 0 to V changes nothing; 1 clears V, OVF and the record, not the count.
+    cw('h020, 32'hFFFF_FFFE);
+    cr('h020, 32'h0002_0023);
+    cw('h020, 32'h1);
+    cr('h020, 32'h0);
+    cr('h024, 32'h0);
+    cr('h028, 32'h0);
+    cr('h02C, 32'd2);
+    // A timeout: TO set, RESP 0; the source is not re-pended by it.
+    aw(0, 'h1DDC, 32'd3);
+    m.ext_msi_done(m.ext_msis[1], Okay, 1'b1);
+    cr('h020, 32'h0003_0005);
+    cr('h024, 32'h0000_2000);
+    cr('h02C, 32'd3);
+    ar(0, 'h1C00, 32'h4);
+    // An OKAY B records nothing.
+    m.ext_msi_done(m.ext_msis[1], Okay, 1'b0);
+    cr('h02C, 32'd3);
+    // A configuration write lifts the hold: source 2 is sent again.
+    aw(0, 'h3008, 32'h0004_0009);
+    ext_chk("source 2 again", 2, 64'h0000_0001_0000_1000, 32'd9);
+    ar(0, 'h1C00, 32'h0);
+    // A genmsi message that fails: GENMSI set, SRC 0, nothing re-pended.
+    cw('h020, 32'h1);
+    aw(0, 'h3000, 32'h0004_000C);
+    ext_chk("genmsi", 3, 64'h0000_0001_0000_1000, 32'd12);
+    m.ext_msi_done(m.ext_msis[3], Slverr, 1'b0);
+    cr('h020, 32'h0000_0029);
+    cr('h02C, 32'd4);
+    // A level source whose input is low again when its write fails is not re-pended.
+    aw(0, 'h10, 32'h6);  // source 4 Level1 to hart 1, EIID 11
+    aw(0, 'h3010, 32'h0004_000B);
+    aw(0, 'h1EDC, 32'd4);
+    m.wire_set(4, 1'b1);
+    ext_chk("source 4", 4, 64'h0000_0001_0000_1000, 32'd11);
+    m.wire_set(4, 1'b0);
+    m.ext_msi_done(m.ext_msis[4], Decerr, 1'b0);
+    ar(0, 'h1C00, 32'h0);
+    cr('h020, 32'h0000_002B);
+    cr('h02C, 32'd5);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Control and status page registers and the cluster sleep/wake rule (tensor-array)
+  // ---------------------------------------------------------------------------------------------
+  task automatic t_csp();
+    logic [ 1:0] rq[$];
+    logic [63:0] rd[$];
+    logic [63:0] dq[$];
+    logic [ 7:0] sq[$];
+    m.reset();
+    wires_low();
+    cr('h000, 32'hE5A1_0100);
+    cr('h004, 32'h0444_0420);  // 4 clusters, 4 IDC harts, 4 domains, 4 guests, 32 harts
+    cr('h008, 32'h4200_01FF);  // IprioBits 4, 512 sources, 511 identities
+    cr('h00C, 32'h0000_4008);  // XLEN 64, 8 harts per cluster
+    cw('h000, 32'h0);
+    cw('h004, 32'h0);
+    cr('h000, 32'hE5A1_0100);
+    cr('h004, 32'h0444_0420);
+    cr('h014, 32'h1);  // pwrctrl: light idle enabled at reset
+    cw('h014, 32'hFFFF_FFFE);
+    cr('h014, 32'h0);
+    cw('h014, 32'hFFFF_FFFF);
+    cr('h014, 32'h1);
+    cr('h030, 32'h0);
+    cw('h030, 32'hFFFF_FFFF);
+    cr('h030, 32'h00FF_FFFF);
+    cr('h034, 32'h0000_0002);  // AWPROT 0b010, AWCACHE 0, AWQOS 0
+    cw('h034, 32'hFFFF_FFFF);
+    cr('h034, 32'h0000_0FF7);
+    cr('h040, 32'h0);
+    cr('h044, 32'h0);
+    cr('h018, 32'h0);  // reserved
+    cw('h018, 32'hFFFF_FFFF);
+    cr('h018, 32'h0);
+    cr('h120, 32'h0);  // clctrl[4]: no such cluster
+    cw('h120, 32'h1);
+    cr('h120, 32'h0);
+    cr('hFFC, 32'h0);
+    // Bus rules of the page: WRAP answers SLVERR; a 64-bit read covers two registers.
+    dq = '{64'h0, 64'h0};
+    sq = '{8'hFF, 8'hFF};
+    chk("B of WRAP to the page", 64'(m.aplic_write(64'h0C02_0010, dq, sq, Wrap, 1, 3)),
+        64'(Slverr));
+    m.aplic_read(64'h0C02_0000, Incr, 0, 3, rq, rd);
+    chk("R of blkid and hwcfg0", rd[0], 64'h0444_0420_E5A1_0100);
+    // Partial strobes leave a register unchanged.
+    dq = '{64'h0000_0000_0000_0000};
+    sq = '{8'hE0};
+    chk("B of partial strobes", 64'(m.aplic_write(64'h0C02_0030, dq, sq, Incr, 0, 3)), 64'(Okay));
+    cr('h034, 32'h0000_0FF7);
+    // Reset values come back.
+    m.reset();
+    cr('h014, 32'h1);
+    cr('h030, 32'h0);
+    cr('h034, 32'h0000_0002);
+    // Cluster 1 (harts 8..15) asks to sleep; nothing is deliverable: no wake.
+    cw('h108, 32'h1);
+    cr('h108, 32'h1);
+    cr('h10C, 32'h1);
+    chk("wake(1), nothing deliverable", 64'(m.wake_expected(1)), 0);
+    // An MSI to hart 9's machine file, enabled, eidelivery 1: deliverable, wake expected.
+    msi(64'h2100_1000, 5, Okay);
+    iwr(9, PrivM, 0, 12'h0C0, CsrOpSet, 64'h20, 64'h0);
+    chk("wake(1), eidelivery 0", 64'(m.wake_expected(1)), 0);
+    iwr(9, PrivM, 0, 12'h070, CsrOpWrite, 64'h1, 64'h0);
+    cr('h10C, 32'h7);
+    chk("wake(1)", 64'(m.wake_expected(1)), 1);
+    chk("wake(0)", 64'(m.wake_expected(0)), 0);
+    cr('h104, 32'h0);
+    csr(9, CsrOpWrite, CsrRegTopei, PrivM, 0, '0, '0, 64'h0005_0005, 1'b0);
+    cr('h10C, 32'h1);
+    // A guest line counts only with its hgeie bit: hart 10 guest 1 (0x2501_1000).
+    msi(64'h2501_1000, 3, Okay);
+    iwr(10, PrivVs, 1, 12'h0C0, CsrOpSet, 64'h8, 64'h0);
+    iwr(10, PrivVs, 1, 12'h070, CsrOpWrite, 64'h1, 64'h0);
+    cr('h10C, 32'h1);
+    csr(10, CsrOpWrite, CsrRegHgeie, PrivS, 0, '0, 64'h2, 64'h0, 1'b0);
+    cr('h10C, 32'h7);
+    // Awake again: still pending, no wake.
+    cw('h108, 32'h0);
+    cr('h10C, 32'h4);
+    chk("wake(1) awake", 64'(m.wake_expected(1)), 0);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Direct mode and the IDCs (tensor-array: IprioBits 4, IDC harts 0..3 in the root and S1)
+  // ---------------------------------------------------------------------------------------------
+  task automatic t_idc();
+    logic [ 1:0] rq[$];
+    logic [63:0] rd[$];
+    m.reset();
+    wires_low();
+    // DM is writable in domains with IDC harts only.
+    aw(0, 'h0, 32'h100);
+    ar(0, 'h0, 32'h8000_0100);
+    aw(2, 'h0, 32'h100);
+    ar(2, 'h0, 32'h8000_0104);
+    // Sources 5 Edge1, 6 Detached, 7 Level1 of the root, all to hart 0.
+    aw(0, 'h14, 32'h4);
+    aw(0, 'h18, 32'h1);
+    aw(0, 'h1C, 32'h6);
+    // Direct target: IPRIO WARL to 4 bits, 0 read back as 1.
+    aw(0, 'h3014, 32'h0000_0003);
+    ar(0, 'h3014, 32'h0000_0003);
+    aw(0, 'h3018, 32'h0000_0035);
+    ar(0, 'h3018, 32'h0000_0005);
+    aw(0, 'h3018, 32'h0000_0010);
+    ar(0, 'h3018, 32'h0000_0001);
+    aw(0, 'h3018, 32'hFFFF_FF00);
+    ar(0, 'h3018, 32'hFFFC_0001);
+    aw(0, 'h3018, 32'h0000_0002);
+    aw(0, 'h301C, 32'h0000_0002);
+    aw(0, 'h1EDC, 32'd5);
+    aw(0, 'h1EDC, 32'd6);
+    aw(0, 'h1EDC, 32'd7);
+    ar(0, 'h4018, 32'h0);
+    // topi: lowest IPRIO wins, ties to the lowest source.
+    m.wire_set(5, 1'b1);
+    ar(0, 'h4018, 32'h0005_0003);
+    aw(0, 'h1CDC, 32'd6);
+    ar(0, 'h4018, 32'h0006_0002);
+    m.wire_set(7, 1'b1);
+    ar(0, 'h1C00, 32'hE0);
+    ar(0, 'h4018, 32'h0006_0002);
+    // ithreshold: 4 bits; excludes priorities at or above it when not 0.
+    aw(0, 'h4008, 32'hFF);
+    ar(0, 'h4008, 32'hF);
+    aw(0, 'h4008, 32'h2);
+    ar(0, 'h4018, 32'h0);
+    ar(0, 'h401C, 32'h0);  // claimi with nothing above the threshold
+    ar(0, 'h1C00, 32'hE0);
+    aw(0, 'h4008, 32'h3);
+    ar(0, 'h4018, 32'h0006_0002);
+    aw(0, 'h4008, 32'h0);
+    // The hand-off: eidelivery 0x40000000 of hart 0's machine file takes meip from the IDCs.
+    chk("meip(0), eidelivery 0", 64'(m.meip(0)), 0);
+    iwr(0, PrivM, 0, 12'h070, CsrOpWrite, 64'h4000_0000, 64'h0);
+    ireg(0, PrivM, 0, 12'h070, 64'h4000_0000);
+    chk("meip(0), idelivery 0", 64'(m.meip(0)), 0);
+    aw(0, 'h4000, 32'h1);
+    chk("meip(0) from the IDC", 64'(m.meip(0)), 1);
+    chk("seip(0)", 64'(m.seip(0)), 0);
+    // 0x40000000 exists only in the M and S files of IDC harts; other values keep bit 0.
+    iwr(4, PrivM, 0, 12'h070, CsrOpWrite, 64'h4000_0000, 64'h0);
+    ireg(4, PrivM, 0, 12'h070, 64'h0);
+    iwr(0, PrivVs, 1, 12'h070, CsrOpWrite, 64'h4000_0000, 64'h0);
+    ireg(0, PrivVs, 1, 12'h070, 64'h0);
+    iwr(3, PrivS, 0, 12'h070, CsrOpWrite, 64'h4000_0000, 64'h0);
+    ireg(3, PrivS, 0, 12'h070, 64'h4000_0000);
+    iwr(3, PrivS, 0, 12'h070, CsrOpWrite, 64'h4000_0001, 64'h4000_0000);
+    ireg(3, PrivS, 0, 12'h070, 64'h1);
+    // claimi: returns topi and clears its pending bit; a level source re-pends while high.
+    ar(0, 'h401C, 32'h0006_0002);
+    ar(0, 'h4018, 32'h0007_0002);
+    ar(0, 'h401C, 32'h0007_0002);
+    ar(0, 'h1C00, 32'hA0);
+    ar(0, 'h4018, 32'h0007_0002);
+    m.wire_set(7, 1'b0);
+    ar(0, 'h4018, 32'h0005_0003);
+    ar(0, 'h401C, 32'h0005_0003);
+    ar(0, 'h4018, 32'h0);
+    chk("meip(0), nothing pending", 64'(m.meip(0)), 0);
+    // iforce raises the line with topi 0; claimi returning 0 clears it.
+    aw(0, 'h4004, 32'h3);
+    ar(0, 'h4004, 32'h1);
+    chk("meip(0), iforce", 64'(m.meip(0)), 1);
+    ar(0, 'h401C, 32'h0);
+    ar(0, 'h4004, 32'h0);
+    chk("meip(0), iforce cleared", 64'(m.meip(0)), 0);
+    // IE gates the line, not topi.
+    aw(0, 'h4004, 32'h1);
+    aw(0, 'h0, 32'h0);
+    chk("meip(0), IE 0", 64'(m.meip(0)), 0);
+    aw(0, 'h1CDC, 32'd6);
+    ar(0, 'h4018, 32'h0006_0002);
+    aw(0, 'h0, 32'h100);
+    chk("meip(0), IE 1", 64'(m.meip(0)), 1);
+    // In MSI mode the IDC has topi 0 and adds nothing to the line.
+    aw(0, 'h0, 32'h4);
+    ar(0, 'h4018, 32'h0);
+    chk("meip(0), DM 1", 64'(m.meip(0)), 0);
+    aw(0, 'h0, 32'h100);
+    ar(0, 'h4018, 32'h0006_0002);
+    // A target hart without an IDC in the domain is never a candidate.
+    aw(0, 'h20, 32'h4);  // source 8 Edge1 to hart 4, IPRIO 1
+    aw(0, 'h3020, 32'h0010_0001);
+    aw(0, 'h1EDC, 32'd8);
+    m.wire_set(8, 1'b1);
+    ar(0, 'h1C00, 32'h140);
+    ar(0, 'h4018, 32'h0006_0002);
+    ar(0, 'h4098, 32'h0);
+    // Hart 1's IDC sees only its own sources.
+    aw(0, 'h24, 32'h1);  // source 9 Detached to hart 1, IPRIO 1
+    aw(0, 'h3024, 32'h0004_0001);
+    aw(0, 'h1EDC, 32'd9);
+    aw(0, 'h1CDC, 32'd9);
+    ar(0, 'h4038, 32'h0009_0001);
+    ar(0, 'h4018, 32'h0006_0002);
+    // A supervisor-level domain: S1's IDC of hart 2 drives seip(2) under eidelivery 0x40000000.
+    aw(0, 'h28, 32'h400);
+    aw(1, 'h28, 32'h1);
+    aw(1, 'h0, 32'h100);
+    aw(1, 'h3028, 32'h0008_0007);
+    aw(1, 'h1EDC, 32'd10);
+    aw(1, 'h1CDC, 32'd10);
+    ar(1, 'h4058, 32'h000A_0007);
+    ar(0, 'h4058, 32'h0);
+    aw(1, 'h4040, 32'h1);
+    chk("seip(2), eidelivery 0", 64'(m.seip(2)), 0);
+    iwr(2, PrivS, 0, 12'h070, CsrOpWrite, 64'h4000_0000, 64'h0);
+    chk("seip(2) from S1's IDC", 64'(m.seip(2)), 1);
+    chk("meip(2)", 64'(m.meip(2)), 0);
+    // One 64-bit beat over topi and claimi: topi is read first, then claimi claims.
+    m.aplic_read(dreg(1, 'h4058), Incr, 0, 3, rq, rd);
+    chk("R of topi and claimi", rd[0], 64'h000A_0007_000A_0007);
+    ar(1, 'h4058, 32'h0);
+    chk("seip(2) after the claim", 64'(m.seip(2)), 0);
+    // Direct mode: setipnum and in_clrip of a level source are ignored; edge sources clear.
+    aw(0, 'h1CDC, 32'd7);  // Level1, input low: ignored
+    aw(0, 'h1D00, 32'h180);  // clears edge source 8; ignored for level source 7
+    ar(0, 'h1C00, 32'h240);
+    m.wire_set(7, 1'b1);
+    aw(0, 'h1D00, 32'h80);
+    ar(0, 'h1C00, 32'h2C0);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // The claim oracle, on port times given here
+  // ---------------------------------------------------------------------------------------------
+  task automatic t_oracle();
+    esk_claim_oracle o;
+    int unsigned     s;
+    int unsigned     s2;
+    string           why;
+    // A set whose B precedes the claim is consumed; a second claim answering it is doubled.
+    o = new(1'b0);
+    s = o.set_accept(10);
+    o.set_b(s, 20);
+    chk("oracle: consumed", 64'(o.claim(30, 40, 1'b1, why)), 1);
+    chk("oracle: doubled", 64'(o.claim(50, 60, 1'b1, why)), 0);
+    // The same set not seen by the claim: lost.
+    o = new(1'b0);
+    s = o.set_accept(10);
+    o.set_b(s, 20);
+    chk("oracle: lost", 64'(o.claim(30, 40, 1'b0, why)), 0);
+    chk("oracle: a reason is given", 64'(why != ""), 1);
+    // A set inside the claim's window: either answer; not consumed means still pending.
+    o = new(1'b0);
+    s = o.set_accept(35);
+    chk("oracle: window, not seen", 64'(o.claim(30, 40, 1'b0, why)), 1);
+    o.set_b(s, 45);
+    chk("oracle: window, left pending", 64'(o.final_state()), 1);
+    o = new(1'b0);
+    s = o.set_accept(35);
+    chk("oracle: window, seen", 64'(o.claim(30, 40, 1'b1, why)), 1);
+    o.set_b(s, 45);
+    chk("oracle: window, consumed", 64'(o.final_state()), 0);
+    // Two sets in the window, one claim answering: one of them may be left.
+    o  = new(1'b0);
+    s  = o.set_accept(32);
+    s2 = o.set_accept(38);
+    o.set_b(s2, 42);
+    chk("oracle: two in the window", 64'(o.claim(30, 40, 1'b1, why)), 1);
+    o.set_b(s, 50);
+    chk("oracle: one may be left", 64'(o.final_state()), 2);
+    chk("oracle: a second claim may answer it", 64'(o.claim(60, 70, 1'b1, why)), 1);
+    chk("oracle: then nothing is left", 64'(o.final_state()), 0);
+    // The erased set of a late Clear: accepted after the answer, then not seen.
+    o = new(1'b1);
+    chk("oracle: initial pending", 64'(o.claim(30, 40, 1'b1, why)), 1);
+    s = o.set_accept(41);
+    o.set_b(s, 50);
+    chk("oracle: set after the answer pending", 64'(o.final_state()), 1);
+    chk("oracle: erased set is lost", 64'(o.claim(60, 70, 1'b0, why)), 0);
+    chk("oracle: violations counted", 64'(o.violations), 1);
+    // Nothing pending at the start: a claim answering the identity is doubled.
+    o = new(1'b0);
+    chk("oracle: nothing to claim", 64'(o.claim(30, 40, 1'b1, why)), 0);
+    chk("oracle: claim answering 0", 64'(o.claim(50, 60, 1'b0, why)), 1);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Bring-up: routing of guest indices, the IDC, the page's identification
+  // ---------------------------------------------------------------------------------------------
+  task automatic b_routing_idc();
+    m.reset();
+    msiaddr_bringup();
+    cr('h004, 32'h0112_0102);  // 1 cluster, 1 IDC hart, 2 domains, 1 guest, 2 harts
+    cr('h008, 32'h3020_003F);  // IprioBits 3, 32 sources, 63 identities
+    cr('h00C, 32'h0000_2002);  // XLEN 32, 2 harts per cluster
+    cr('h108, 32'h0);  // clctrl[1]: no such cluster
+    // Domain 1 source 5 to hart 0 guest g: sLHXS = 1, so guests 2..7 are refused (2 and 3 would
+    // land on hart 1, 4..7 outside the aperture); guest 1 reaches hart 0 guest 1.
+    aw(0, 'h14, 32'h400);
+    aw(1, 'h14, 32'h1);
+    aw(1, 'h0, 32'h104);
+    aw(1, 'h1EDC, 32'd5);
+    aw(1, 'h3014, 32'h0000_2009);
+    aw(1, 'h1CDC, 32'd5);
+    for (int unsigned g = 3; g <= 7; g++) aw(1, 'h3014, 32'h0000_0009 | (g << 12));
+    ar(1, 'h1C00, 32'h20);
+    ireg(1, PrivS, 0, 12'h080, 64'h0);
+    ireg(1, PrivVs, 1, 12'h080, 64'h0);
+    chk("bring-up guests 2..7: no external MSI", 64'(m.ext_msis.size()), 0);
+    cr('h040, 32'd6);
+    cr('h044, 32'h0005_0101);
+    aw(1, 'h3014, 32'h0000_1009);
+    ar(1, 'h1C00, 32'h0);
+    ireg(0, PrivVs, 1, 12'h080, 64'h200);
+    // Hart index 3 of the root: refused.
+    aw(0, 'h0, 32'h104);
+    aw(0, 'h18, 32'h1);
+    aw(0, 'h3018, 32'h000C_0004);
+    aw(0, 'h1EDC, 32'd6);
+    aw(0, 'h1CDC, 32'd6);
+    ireg(1, PrivM, 0, 12'h080, 64'h0);
+    cr('h040, 32'd7);
+    // IDC of hart 0 in both domains; IPRIO and ithreshold hold 3 bits; hart 1 has no IDC.
+    aw(1, 'h0, 32'h100);
+    ar(1, 'h0, 32'h8000_0100);
+    aw(1, 'h3014, 32'h0000_000F);
+    ar(1, 'h3014, 32'h0000_0007);
+    aw(1, 'h3014, 32'h0000_0008);
+    ar(1, 'h3014, 32'h0000_0001);
+    aw(1, 'h4008, 32'hFF);
+    ar(1, 'h4008, 32'h7);
+    aw(1, 'h4020, 32'h1);
+    ar(1, 'h4020, 32'h0);
+    aw(1, 'h1CDC, 32'd5);
+    ar(1, 'h4018, 32'h0005_0001);
+    iwr(1, PrivM, 0, 12'h070, CsrOpWrite, 64'h4000_0000, 64'h0);
+    ireg(1, PrivM, 0, 12'h070, 64'h0);
+    iwr(0, PrivS, 0, 12'h070, CsrOpWrite, 64'h4000_0000, 64'h0);
+    ireg(0, PrivS, 0, 12'h070, 64'h4000_0000);
+    aw(1, 'h4000, 32'h1);
+    chk("bring-up seip(0) from S1's IDC", 64'(m.seip(0)), 1);
+    ar(1, 'h401C, 32'h0005_0001);
+    chk("bring-up seip(0) after claimi", 64'(m.seip(0)), 0);
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -1072,10 +1605,22 @@ module tb_esk_model;
     @(posedge clk);
     t_reset();
     @(posedge clk);
+    t_routing();
+    @(posedge clk);
+    t_msierr();
+    @(posedge clk);
+    t_csp();
+    @(posedge clk);
+    t_idc();
+    @(posedge clk);
+    t_oracle();
+    @(posedge clk);
     m = new(EskCfgBringUp);
     b_imsic_xlen32();
     @(posedge clk);
     b_aplic();
+    @(posedge clk);
+    b_routing_idc();
     @(posedge clk);
     $display("tb_esk_model: %0d checks, %0d mismatches", checks, errors);
     if (errors == 0 && checks > 0) begin

@@ -62,7 +62,7 @@ class esk_scoreboard extends esk_dv_subscriber;
     logic [63:0]      mask;  // bits compared when resp is OKAY
   } exp_r_t;
 
-  localparam int unsigned MaxLines = esk_pkg::MaxGuests + 3;
+  localparam int unsigned MaxLines = esk_model_pkg::MMaxGuests + 3;
 
   // The configuration is kept whole; only some of its fields are read here.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -198,7 +198,7 @@ class esk_scoreboard extends esk_dv_subscriber;
     n = 1;  // a genmsi
     for (int unsigned i = 1; i <= cfg.NumSources; i++) begin
       o = model.aplic.owner[i];
-      if (model.aplic.sm[i] != esk_pkg::SmInactive && model.aplic.en[i] && model.aplic.ie[o] &&
+      if (model.aplic.sm[i] != esk_model_pkg::MSmInactive && model.aplic.en[i] && model.aplic.ie[o] &&
           model.aplic.dm[o]) begin
         n++;
       end
@@ -218,8 +218,8 @@ class esk_scoreboard extends esk_dv_subscriber;
   // Lines
   // ---------------------------------------------------------------------------------------------
   function logic [MaxLines-1:0] model_lines(int unsigned h);
-    logic [          MaxLines-1:0] v;
-    logic [esk_pkg::MaxGuests-1:0] g;
+    logic [                 MaxLines-1:0] v;
+    logic [esk_model_pkg::MMaxGuests-1:0] g;
     v    = '0;
     v[0] = model.meip(h);
     v[1] = model.seip(h);
@@ -253,7 +253,7 @@ class esk_scoreboard extends esk_dv_subscriber;
   endfunction
 
   virtual function void line_sample(int unsigned hart, bit meip, bit seip,
-                                    logic [esk_pkg::MaxGuests-1:0] geip, bit sgeip);
+                                    logic [esk_model_pkg::MMaxGuests-1:0] geip, bit sgeip);
     logic            [MaxLines-1:0] dut;
     longint unsigned                now;
     int unsigned                    idx;
@@ -436,7 +436,7 @@ class esk_scoreboard extends esk_dv_subscriber;
     data  = w.data[32*lane+:32];
     strb  = w.strb[4*lane+:4];
     other = w.strb[4*(1-lane)+:4];
-    if (aw.len != 0 || aw.burst != esk_pkg::AxiBurstIncr || strb != 4'hF || other != 4'h0) begin
+    if (aw.len != 0 || aw.burst != esk_model_pkg::MBurstIncr || strb != 4'hF || other != 4'h0) begin
       mismatch($sformatf(
                {
                  "external MSI write to 0x%0h: len %0d burst %0d strobes 0x%02h, ",
@@ -536,7 +536,7 @@ class esk_scoreboard extends esk_dv_subscriber;
       e.mask = lane_bits(esk_axi_item::active_lanes(a, ar.size));
       if (port == PortAplic) begin
         if (!aplic_rdata_check) e.mask = '0;
-        if (model.aplic_decode(a, d, off) && {off[14:3], 3'b000} == esk_pkg::AplicGenmsi) begin
+        if (model.aplic_decode(a, d, off) && {off[14:3], 3'b000} == esk_model_pkg::MOffGenmsi) begin
           e.mask[12] = 1'b0;  // genmsi Busy
         end
       end
@@ -567,7 +567,7 @@ class esk_scoreboard extends esk_dv_subscriber;
     what = $sformatf("%s (len %0d size %0d burst %0d)", what, ar.len, ar.size, ar.burst);
     if (r.resp != e.resp) begin
       mismatch($sformatf("%s: resp %0d, expected %0d", what, r.resp, e.resp));
-    end else if (r.resp == esk_pkg::AxiRespOkay && ((r.data ^ e.data) & e.mask) != '0) begin
+    end else if (r.resp == esk_model_pkg::MRespOkay && ((r.data ^ e.data) & e.mask) != '0) begin
       mismatch(
           $sformatf(
           "%s: data 0x%016h, expected 0x%016h in the lanes 0x%016h", what, r.data, e.data, e.mask));

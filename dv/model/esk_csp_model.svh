@@ -1,0 +1,187 @@
+// esk_csp_model: the block's control and status page.
+//
+// Function: the registers of the register specification, section "Control and status page":
+// blkid and hwcfg0..2 (read only, from the configuration), pwrctrl, the MSI master's error record
+// (msierrstatus with its V and OVF rules, msierraddrlo/hi, msierrcount), msitimeout, msiaxattr
+// (reset from the configuration's MsiAwProt, MsiAwCache, MsiAwQos), the route-refusal record
+// (routeerrcount, routeerrlast) and each cluster's clctrl. clstatus needs the interrupt lines and
+// is composed by esk_aia_model. Offsets are byte offsets within the 4 KiB page.
+// Untimed: a record is made at the event that causes it (esk_aplic_model for a refusal,
+// esk_aia_model for an external write's response or timeout). pwrstatus and the ASLEEP and WAKE
+// bits of clstatus follow the power controller's timing and handshakes, which a transaction-level
+// model does not have: unchecked_mask() names those bits, and the model reads them as zero.
+class esk_csp_model;
+
+  // The configuration is kept whole; the page reads only its size and reset-value fields.
+  /* verilator lint_off UNUSEDSIGNAL */
+  esk_pkg::esk_cfg_t        cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bit                       light_idle_en;  // pwrctrl bit 0
+  logic              [23:0] msi_timeout;
+  logic              [ 2:0] aw_prot;
+  logic              [ 3:0] aw_cache;
+  logic              [ 3:0] aw_qos;
+  // MSI master error record
+  bit                       err_v;
+  bit                       err_ovf;
+  bit                       err_to;
+  bit                       err_genmsi;
+  logic              [ 1:0] err_resp;
+  logic              [ 1:0] err_dom;
+  logic              [10:0] err_src;
+  logic              [63:0] err_addr;
+  logic              [31:0] err_count;
+  // Route-refusal record
+  logic              [31:0] route_count;
+  bit                       route_v;
+  bit                       route_genmsi;
+  logic              [ 1:0] route_dom;
+  logic              [10:0] route_src;
+  // Cluster sleep requests (clctrl SLEEP)
+  bit                       sleep                           [];
+
+  function new(esk_pkg::esk_cfg_t cfg_in);
+    cfg   = cfg_in;
+    sleep = new[cfg_in.NumClusters];
+    reset();
+  endfunction
+
+  function void reset();
+    light_idle_en = 1'b1;
+    msi_timeout   = '0;
+    aw_prot       = cfg.MsiAwProt;
+    aw_cache      = cfg.MsiAwCache;
+    aw_qos        = cfg.MsiAwQos;
+    clear_err();
+    err_count    = '0;
+    route_count  = '0;
+    route_v      = 1'b0;
+    route_genmsi = 1'b0;
+    route_dom    = '0;
+    route_src    = '0;
+    foreach (sleep[c]) sleep[c] = 1'b0;
+  endfunction
+
+  function void clear_err();
+    err_v      = 1'b0;
+    err_ovf    = 1'b0;
+    err_to     = 1'b0;
+    err_genmsi = 1'b0;
+    err_resp   = '0;
+    err_dom    = '0;
+    err_src    = '0;
+    err_addr   = '0;
+  endfunction
+
+  // Source and domain numbers are recorded in their field widths (SRC 11 bits, DOM 2 bits).
+  /* verilator lint_off UNUSEDSIGNAL */
+  // An external MSI write answered SLVERR or DECERR (resp), or timed out (timeout, resp 0).
+  function void record_msi_err(int unsigned src, int unsigned dom, bit genmsi, bit timeout,
+                               logic [1:0] resp, logic [63:0] addr);
+    if (err_count != 32'hFFFF_FFFF) err_count++;
+    if (err_v) begin
+      err_ovf = 1'b1;
+      return;
+    end
+    err_v      = 1'b1;
+    err_to     = timeout;
+    err_genmsi = genmsi;
+    err_resp   = timeout ? 2'b00 : resp;
+    err_dom    = 2'(dom);
+    err_src    = genmsi ? 11'd0 : 11'(src);
+    err_addr   = addr;
+  endfunction
+
+  // A message refused at the route check.
+  function void record_route_err(int unsigned src, int unsigned dom, bit genmsi);
+    if (route_count != 32'hFFFF_FFFF) route_count++;
+    route_v      = 1'b1;
+    route_genmsi = genmsi;
+    route_dom    = 2'(dom);
+    route_src    = genmsi ? 11'd0 : 11'(src);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Cluster c of an offset 0x100 + 8c or 0x104 + 8c; -1 when the offset is no cluster register.
+  function int cluster_of(logic [11:0] off);
+    int unsigned c;
+    if (off < MCspClctrl0) return -1;
+    c = (32'(off) - 32'(MCspClctrl0)) / MCspClStride;
+    if (c >= cfg.NumClusters) return -1;
+    return int'(c);
+  endfunction
+
+  function bit is_clstatus(logic [11:0] off);
+    return cluster_of(off) >= 0 && off[2];
+  endfunction
+
+  function logic [31:0] hwcfg0();
+    logic [3:0] idc;  // NumIdcHarts, saturating at 15
+    idc = (cfg.NumIdcHarts > 15) ? 4'd15 : 4'(cfg.NumIdcHarts);
+    return {8'(cfg.NumClusters), idc, 4'(cfg.NumDomains), 8'(cfg.NumGuests), 8'(cfg.NumHarts)};
+  endfunction
+
+  function logic [31:0] hwcfg1();
+    return {4'(cfg.IprioBits), 2'b00, 10'(cfg.NumSources), 5'd0, 11'(cfg.NumIds)};
+  endfunction
+
+  function logic [31:0] hwcfg2();
+    return {16'd0, 8'(cfg.HartXlen), 8'(cfg.HartsPerCluster)};
+  endfunction
+
+  // Read of the register at byte offset off (4-byte aligned); clstatus reads zero here.
+  function logic [31:0] read(logic [11:0] off);
+    int c;
+    c = cluster_of(off);
+    if (c >= 0) return off[2] ? 32'd0 : 32'(sleep[c]);
+    case (off)
+      MCspBlkid: return MCspBlkidValue;
+      MCspHwcfg0: return hwcfg0();
+      MCspHwcfg1: return hwcfg1();
+      MCspHwcfg2: return hwcfg2();
+      MCspPwrctrl: return 32'(light_idle_en);
+      MCspMsierrstatus: begin
+        return {5'd0, err_src, 6'd0, err_dom, 2'd0, err_resp, err_genmsi, err_to, err_ovf, err_v};
+      end
+      MCspMsierraddrlo: return err_addr[31:0];
+      MCspMsierraddrhi: return err_addr[63:32];
+      MCspMsierrcount: return err_count;
+      MCspMsitimeout: return {8'd0, msi_timeout};
+      MCspMsiaxattr: return {20'd0, aw_qos, aw_cache, 1'b0, aw_prot};
+      MCspRouteerrcount: return route_count;
+      MCspRouteerrlast:
+      return {5'd0, route_src, 6'd0, route_dom, 4'd0, route_genmsi, 2'd0, route_v};
+      default: return '0;  // pwrstatus (see unchecked_mask) and reserved words
+    endcase
+  endfunction
+
+  function void write(logic [11:0] off, logic [31:0] w);
+    int c;
+    c = cluster_of(off);
+    if (c >= 0) begin
+      if (!off[2]) sleep[c] = w[0];
+      return;
+    end
+    case (off)
+      MCspPwrctrl:      light_idle_en = w[0];
+      MCspMsierrstatus: if (w[MErrV]) clear_err();
+      MCspMsitimeout:   msi_timeout = w[23:0];
+      MCspMsiaxattr: begin
+        aw_prot  = w[2:0];
+        aw_cache = w[7:4];
+        aw_qos   = w[11:8];
+      end
+      default:          ;  // read-only and reserved words
+    endcase
+  endfunction
+
+  // Bits of the register at off that the model does not predict: pwrstatus, and clstatus ASLEEP
+  // and WAKE (their timing is the power controller's handshake).
+  function logic [31:0] unchecked_mask(logic [11:0] off);
+    if (off == MCspPwrstatus) return '1;
+    if (is_clstatus(off)) return (32'd1 << MClAsleep) | (32'd1 << MClWake);
+    return '0;
+  endfunction
+
+endclass
