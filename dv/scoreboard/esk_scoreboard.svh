@@ -48,13 +48,75 @@
 // events out of the scoreboard, hold_lines[h] stops checking a hart's lines, for the corner-case
 // tests that apply those events to the model in the order of the block's commit point and compare
 // the responses themselves; release_lines reopens every line window of a hart.
+// Control and status page: reads are compared like APLIC reads, except the bits the model does
+// not predict (pwrstatus, clstatus ASLEEP and WAKE: esk_csp_model::unchecked_mask) and, after an
+// external write's B arrived within TimeoutSlack cycles of msitimeout (either outcome is right),
+// the error record and count (msierr_uncertain, until reset).
+// External MSIs: every write of the MSI manager port is also checked for the AWPROT, AWCACHE
+// and AWQOS of msiaxattr (msi_attr_check); its B (SLVERR, DECERR) and a B later than msitimeout
+// fabric cycles after its AW handshake are given to the model, which records them and re-pends
+// the source.
 // Counts: checks[] per kind (ChkAxiB, ChkAxiR, ChkCsr, ChkMsiOut, ChkLine); mismatches.
+//
+// Public methods and knobs for tests (besides the subscriber's event methods):
+//   mismatch(what)             count and print a mismatch found by a test.
+//   update_hart(h, bound, touched), update_all(bound)
+//                              recompute the expected lines after a test changed the model.
+//   aperture_bound(), aplic_bound(), csr_bound()
+//                              the latency bounds above, in ps from now.
+//   lines_settled(), lines_deadline(), report_unsettled_lines()
+//                              end-of-test waits on the lines.
+//   release_lines(h, bound)    end a hold of hart h's lines; every window reopens from now.
+//   ext_msis_pending()         model MSIs not yet seen on the MSI manager port.
+//   check_final(), summary(), reset()
+//                              end of test, its one-line summary, reset of the block.
+//   stable_lines (knob, +sb_stable_lines)
+//                              line checks stay on during CSR writes and rescans: a CSR write no
+//                              longer frees the hart's lines; a line gets a deadline only when
+//                              the model's level changes, and a line at the model's level that
+//                              leaves it (a drop while the model says a deliverable identity
+//                              exists) is a mismatch at once.
+//   msi_attr_check (knob, 1)   compare AWPROT, AWCACHE, AWQOS of external MSIs with msiaxattr;
+//                              a test that writes msiaxattr with MSIs in flight clears it.
+//   msi_timeout_poll()         apply every external write's timeout that is certain by now (a
+//                              test calls it before it waits for a timeout record).
+//   csr_abandon(h)             hart h's outstanding CSR access will never be answered (its
+//                              cluster was reset): a claim is rolled back in the model (the
+//                              identity is pending again); any other access keeps its effect.
+//   wake_sample(c, wake_req)   the wake request of cluster c at a clock edge: it must rise within
+//                              wake_bound_ps of the model's wake_expected(c) (clctrl SLEEP and a
+//                              deliverable interrupt in the cluster), once per sleep, and it may
+//                              rise only when a wake was expected within the last wake_bound_ps.
+//   claim_oracle_begin(h, f, id), claim_oracle_end()
+//                              judge claims of identity id of file f (model numbering: 0 M,
+//                              1 S, 1 + g guest g) of hart h against its sets by port events only
+//                              (esk_model_pkg::esk_claim_oracle): while open, aperture writes of
+//                              id to that file are recorded at their beat handshake and their B,
+//                              claims (topei writes) at their request and response handshakes;
+//                              the model keeps the identity's pending bit out of its own order;
+//                              every claim is judged when it answers (lost or doubled is a
+//                              mismatch), topei reads of the file may answer id or 0, and the
+//                              hart's lines are held. The test keeps every other identity of
+//                              that file disabled or not pending. claim_oracle_end(), called when
+//                              every B has arrived and no claim is outstanding, returns the
+//                              identity's expected pending state: 0 or 1 (written into the model,
+//                              the oracle closes and the hart's lines reopen) or 2 (a set lies in
+//                              the last answering claim's window: the oracle stays open; the test
+//                              claims once more and calls it again).
 class esk_scoreboard extends esk_dv_subscriber;
 
-  typedef struct packed {
+  typedef struct {
     esk_pkg::axi_id_t id;
     logic [1:0]       resp;
+    int unsigned      sets[$];  // claim-oracle handles of the sets of this write
   } exp_b_t;
+  // An external MSI seen on the manager port whose B has not arrived.
+  typedef struct {
+    esk_pkg::axi_id_t              id;
+    esk_model_pkg::esk_model_msg_t msg;
+    longint unsigned               t_aw;
+    bit                            timed_out;
+  } ext_out_t;
   typedef struct packed {
     esk_pkg::axi_id_t id;
     logic [1:0]       resp;
@@ -63,6 +125,9 @@ class esk_scoreboard extends esk_dv_subscriber;
   } exp_r_t;
 
   localparam int unsigned MaxLines = esk_model_pkg::MMaxGuests + 3;
+  // Fabric cycles around msitimeout within which either outcome of a timeout is accepted (the
+  // design may count from AW valid or handshake and registers the compare).
+  localparam int unsigned TimeoutSlack = 8;
 
   // The configuration is kept whole; only some of its fields are read here.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -94,6 +159,27 @@ class esk_scoreboard extends esk_dv_subscriber;
   bit held_csr_out[];
   bit trace;  // +sb_trace: print every stimulus applied to the model and every line change
   logic [MaxLines-1:0] line_last[];  // the last sampled lines of each hart (trace only)
+  bit stable_lines;
+  bit msi_attr_check;
+  bit msierr_uncertain;
+  ext_out_t ext_out[$];
+  // Wake pairs, per cluster
+  longint unsigned wake_bound_ps;
+  bit wake_q[];  // last sampled wake request
+  bit wake_exp_q[];  // wake expected at the last sample
+  bit wake_raised[];  // a wake was raised in this sleep
+  bit sleep_q[];
+  longint unsigned wake_exp_since[];
+  longint unsigned wake_exp_last[];
+  // Claim oracle
+  esk_model_pkg::esk_claim_oracle oracle;
+  bit oracle_on;
+  int unsigned o_hart;
+  int unsigned o_file;
+  int unsigned o_id;
+  bit o_claim_out;
+  bit o_read_out;
+  longint unsigned o_req_t;
 
   // Expected responses of the two subordinate ports (index PortImsic, PortAplic)
   exp_b_t exp_b[2][$];
@@ -129,6 +215,20 @@ class esk_scoreboard extends esk_dv_subscriber;
     hold_imsic        = 1'b0;
     trace             = $test$plusargs("sb_trace");
     line_last         = new[cfg_in.NumHarts];
+    stable_lines      = $test$plusargs("sb_stable_lines");
+    msi_attr_check    = 1'b1;
+    msierr_uncertain  = 1'b0;
+    oracle_on         = 1'b0;
+    o_claim_out       = 1'b0;
+    o_read_out        = 1'b0;
+    wake_bound_ps     = 400 * fabric_ps_in + 16 * hart_ps_in;
+    wake_q            = new[cfg_in.NumClusters];
+    wake_exp_q        = new[cfg_in.NumClusters];
+    wake_raised       = new[cfg_in.NumClusters];
+    sleep_q           = new[cfg_in.NumClusters];
+    wake_exp_since    = new[cfg_in.NumClusters];
+    wake_exp_last     = new[cfg_in.NumClusters];
+    reset_wake();
     foreach (line_last[h]) line_last[h] = '0;
     hold_aplic   = 1'b0;
     hold_wires   = 1'b0;
@@ -198,8 +298,8 @@ class esk_scoreboard extends esk_dv_subscriber;
     n = 1;  // a genmsi
     for (int unsigned i = 1; i <= cfg.NumSources; i++) begin
       o = model.aplic.owner[i];
-      if (model.aplic.sm[i] != esk_model_pkg::MSmInactive && model.aplic.en[i] && model.aplic.ie[o] &&
-          model.aplic.dm[o]) begin
+      if (model.aplic.sm[i] != esk_model_pkg::MSmInactive && model.aplic.en[i] &&
+          model.aplic.ie[o] && model.aplic.dm[o]) begin
         n++;
       end
     end
@@ -382,6 +482,7 @@ class esk_scoreboard extends esk_dv_subscriber;
     if (n == 0) begin
       e.id   = id;
       e.resp = resp;
+      e.sets.delete();
       exp_b[p].push_back(e);
     end else if (exp_b[p].size() != 0) begin
       exp_b[p][$].resp = esk_model_pkg::resp_max(exp_b[p][$].resp, resp);
@@ -390,12 +491,14 @@ class esk_scoreboard extends esk_dv_subscriber;
 
   virtual function void axi_write_beat(esk_axi_port_e port, esk_pkg::axi_ax_chan_t aw,
                                        int unsigned n, esk_pkg::axi_w_chan_t w);
-    logic        [63:0] a;
-    logic        [63:0] dq   [$];
-    logic        [ 7:0] sq   [$];
-    logic        [ 1:0] resp;
-    int unsigned        hart;
-    int unsigned        file;
+    logic                               [63:0] a;
+    logic                               [63:0] dq        [$];
+    logic                               [ 7:0] sq        [$];
+    logic                               [ 1:0] resp;
+    int unsigned                               hart;
+    int unsigned                               file;
+    bit                                        pend_save;
+    esk_model_pkg::esk_imsic_file_model        fm;
     if ((port == PortImsic && hold_imsic) || (port == PortAplic && hold_aplic)) begin
       if (n == 0) held_b[port].push_back(aw.id);
       return;
@@ -409,6 +512,22 @@ class esk_scoreboard extends esk_dv_subscriber;
     end
     case (port)
       PortImsic: begin
+        if (oracle_on && model.map.decode(
+                a, hart, file
+            ) == esk_model_pkg::ApFile && hart == o_hart && file == o_file && oracle_beat(
+                a, w
+            )) begin
+          // The oracle owns the identity's pending bit: the model applies the rest of the beat.
+          fm           = model.file_of(o_hart, o_file);
+          pend_save    = fm.eip[o_id];
+          resp         = model.imsic_write(a, dq, sq, aw.burst, 0, 32'(aw.size));
+          fm.eip[o_id] = pend_save;
+          add_beat_resp(PortImsic, aw.id, n, resp);
+          if (exp_b[PortImsic].size() != 0) begin
+            exp_b[PortImsic][$].sets.push_back(oracle.set_accept(longint'($time)));
+          end
+          return;
+        end
         resp = model.imsic_write(a, dq, sq, aw.burst, 0, 32'(aw.size));
         add_beat_resp(PortImsic, aw.id, n, resp);
         if (model.map.decode(a, hart, file) == esk_model_pkg::ApFile) begin
@@ -432,6 +551,7 @@ class esk_scoreboard extends esk_dv_subscriber;
     logic        [ 3:0] strb;
     logic        [ 3:0] other;
     int                 idx;
+    ext_out_t           eo;
     lane  = 32'(aw.addr[2]);
     data  = w.data[32*lane+:32];
     strb  = w.strb[4*lane+:4];
@@ -470,8 +590,26 @@ class esk_scoreboard extends esk_dv_subscriber;
         end
       end
     end else begin
+      eo.id        = aw.id;
+      eo.msg       = model.ext_msis[idx];
+      eo.t_aw      = longint'($time);
+      eo.timed_out = 1'b0;
+      ext_out.push_back(eo);
       model.ext_msis.delete(idx);
       checks[ChkMsiOut]++;
+    end
+    if (msi_attr_check && (aw.prot != model.csp.aw_prot || aw.cache != model.csp.aw_cache ||
+                           aw.qos != model.csp.aw_qos)) begin
+      mismatch($sformatf(
+               "external MSI to 0x%0h: AWPROT %0d AWCACHE %0d AWQOS %0d, msiaxattr %0d %0d %0d",
+               aw.addr,
+               aw.prot,
+               aw.cache,
+               aw.qos,
+               model.csp.aw_prot,
+               model.csp.aw_cache,
+               model.csp.aw_qos
+               ));
     end
   endfunction
 
@@ -479,7 +617,10 @@ class esk_scoreboard extends esk_dv_subscriber;
                                        esk_pkg::axi_b_chan_t b);
     int    idx;
     string what;
-    if (port == PortMsi) return;
+    if (port == PortMsi) begin
+      ext_msi_resp(b);
+      return;
+    end
     foreach (held_b[port][k]) begin
       if (held_b[port][k] == b.id) begin
         held_b[port].delete(k);
@@ -510,16 +651,23 @@ class esk_scoreboard extends esk_dv_subscriber;
                ));
     end
     checks[ChkAxiB]++;
+    if (oracle_on) begin
+      foreach (exp_b[port][idx].sets[k]) oracle.set_b(exp_b[port][idx].sets[k], longint'($time));
+    end
     exp_b[port].delete(idx);
   endfunction
 
   virtual function void axi_read_addr(esk_axi_port_e port, esk_pkg::axi_ax_chan_t ar);
-    logic        [ 1:0] rq  [$];
-    logic        [63:0] dq  [$];
+    logic        [ 1:0] rq      [$];
+    logic        [63:0] dq      [$];
     logic        [63:0] a;
     int unsigned        d;
     logic        [14:0] off;
     exp_r_t             e;
+    logic        [11:0] coff;
+    logic        [31:0] lo_mask;
+    logic        [31:0] hi_mask;
+    if (port == PortAplic) msi_timeout_poll();
     case (port)
       PortImsic: model.imsic_read(ar.addr, ar.burst, 32'(ar.len), 32'(ar.size), rq, dq);
       PortAplic: model.aplic_read(ar.addr, ar.burst, 32'(ar.len), 32'(ar.size), rq, dq);
@@ -539,9 +687,29 @@ class esk_scoreboard extends esk_dv_subscriber;
         if (model.aplic_decode(a, d, off) && {off[14:3], 3'b000} == esk_model_pkg::MOffGenmsi) begin
           e.mask[12] = 1'b0;  // genmsi Busy
         end
+        if (model.csp_decode(a, coff)) begin
+          lo_mask = csp_mask({coff[11:3], 3'b000});
+          hi_mask = csp_mask({coff[11:3], 3'b100});
+          e.mask  = e.mask & ~{hi_mask, lo_mask};
+        end
       end
       exp_r[port].push_back(e);
     end
+    // A claimi read claims: the lines may change.
+    if (port == PortAplic) update_all(aplic_bound());
+  endfunction
+
+  // Bits of the page register at off that are not compared.
+  function logic [31:0] csp_mask(logic [11:0] off);
+    logic [31:0] m;
+    m = model.csp.unchecked_mask(off);
+    if (msierr_uncertain && (off == esk_model_pkg::MCspMsierrstatus ||
+                             off == esk_model_pkg::MCspMsierraddrlo ||
+                             off == esk_model_pkg::MCspMsierraddrhi ||
+                             off == esk_model_pkg::MCspMsierrcount)) begin
+      m = '1;
+    end
+    return m;
   endfunction
 
   virtual function void axi_read_beat(esk_axi_port_e port, esk_pkg::axi_ax_chan_t ar,
@@ -584,6 +752,17 @@ class esk_scoreboard extends esk_dv_subscriber;
       held_csr_out[hart] = 1'b1;
       return;
     end
+    if (oracle_on && hart == o_hart && req.csr == esk_pkg::CsrRegTopei && csr_file(
+            req
+        ) == int'(o_file)) begin
+      // A claim (or topei read) of the oracle's file: judged at its response.
+      if (req.op != esk_pkg::CsrOpRead) o_claim_out = 1'b1;
+      else o_read_out = 1'b1;
+      o_req_t         = longint'($time);
+      csr_req_q[hart] = req;
+      csr_out[hart]   = 1'b1;
+      return;
+    end
     if (trace) begin
       $display(
           "TRACE [%0t ps] hart %0d CSR op %0d csr %0d priv %0d vgein %0d isel 0x%03h wdata 0x%0h",
@@ -593,7 +772,45 @@ class esk_scoreboard extends esk_dv_subscriber;
     csr_exp[hart]   = model.csr_access(hart, req);
     csr_req_q[hart] = req;
     csr_out[hart]   = 1'b1;
-    update_hart(hart, csr_bound(), req.op != esk_pkg::CsrOpRead);
+    update_hart(hart, csr_bound(), req.op != esk_pkg::CsrOpRead && !stable_lines);
+  endfunction
+
+  // The file (model numbering) of an Ireg or Topei access; -1 for an access that answers error.
+  function int csr_file(esk_pkg::csr_req_t req);
+    case (req.priv)
+      esk_pkg::PrivM: return int'(esk_model_pkg::MFileM);
+      esk_pkg::PrivS: return int'(esk_model_pkg::MFileS);
+      esk_pkg::PrivVs: begin
+        if (req.vgein == '0 || 32'(req.vgein) > cfg.NumGuests) return -1;
+        return int'(esk_model_pkg::MFileS) + int'(req.vgein);
+      end
+      default:        return -1;
+    endcase
+  endfunction
+
+  // The response of a claim or topei read of the claim oracle's file.
+  function void oracle_csr_rsp(int unsigned hart, esk_pkg::csr_rsp_t rsp);
+    logic  [63:0] v;
+    bit           got;
+    string        why;
+    v   = {37'd0, 11'(o_id), 5'd0, 11'(o_id)};
+    got = (rsp.rdata == v);
+    if (rsp.error || !(got || rsp.rdata == '0)) begin
+      mismatch($sformatf(
+               "hart %0d claim oracle: topei 0x%0h error %0d, expected 0x%0h or 0",
+               hart,
+               rsp.rdata,
+               32'(rsp.error),
+               v
+               ));
+    end else if (o_claim_out && !oracle.claim(o_req_t, longint'($time), got, why)) begin
+      mismatch($sformatf(
+               "hart %0d claim of identity %0d (request %0d ps): %s", hart, o_id, o_req_t, why));
+    end
+    checks[ChkCsr]++;
+    o_claim_out   = 1'b0;
+    o_read_out    = 1'b0;
+    csr_out[hart] = 1'b0;
   endfunction
 
   virtual function void csr_rsp(int unsigned hart, esk_pkg::csr_rsp_t rsp);
@@ -604,6 +821,10 @@ class esk_scoreboard extends esk_dv_subscriber;
     end
     if (!csr_out[hart]) begin
       mismatch($sformatf("hart %0d CSR response without a request", hart));
+      return;
+    end
+    if (oracle_on && hart == o_hart && (o_claim_out || o_read_out)) begin
+      oracle_csr_rsp(hart, rsp);
       return;
     end
     q = csr_req_q[hart];
@@ -679,6 +900,12 @@ class esk_scoreboard extends esk_dv_subscriber;
       line_touch_open[h] = 1'b0;
       line_settle[h]     = 0;
     end
+    oracle_on        = 1'b0;
+    o_claim_out      = 1'b0;
+    o_read_out       = 1'b0;
+    msierr_uncertain = 1'b0;
+    ext_out.delete();
+    reset_wake();
     // The deadlines count from the end of the reset (wait_reset_done arms the lines).
     foreach (line_deadline[k]) line_deadline[k] = longint'($time) + 400000 + csr_bound();
   endfunction
@@ -689,6 +916,150 @@ class esk_scoreboard extends esk_dv_subscriber;
     update_hart(h, bound, 1'b1);
     line_touch_open[h] = 1'b0;
     line_settle[h]     = longint'($time);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // External MSI responses and timeouts
+  // ---------------------------------------------------------------------------------------------
+  function void ext_msi_resp(esk_pkg::axi_b_chan_t b);
+    int idx;
+    idx = -1;
+    foreach (ext_out[k]) begin
+      if (ext_out[k].id == b.id) begin
+        idx = k;
+        break;
+      end
+    end
+    if (idx < 0) return;  // a write the model did not send was reported at its AW
+    msi_timeout_poll();
+    if (!ext_out[idx].timed_out && model.csp.msi_timeout != '0 && age_cycles(
+            ext_out[idx].t_aw
+        ) + 64'(TimeoutSlack) >= 64'(model.csp.msi_timeout)) begin
+      msierr_uncertain = 1'b1;  // the B came about when the timeout is due: either is right
+    end
+    model.ext_msi_done(ext_out[idx].msg, b.resp, 1'b0);
+    ext_out.delete(idx);
+    update_all(aplic_bound());
+  endfunction
+
+  function longint unsigned age_cycles(longint unsigned t);
+    return (longint'($time) - t) / fabric_ps;
+  endfunction
+
+  function void msi_timeout_poll();
+    longint unsigned to;
+    to = 64'(model.csp.msi_timeout);
+    if (to == 0) return;
+    foreach (ext_out[k]) begin
+      if (!ext_out[k].timed_out) begin
+        if (age_cycles(ext_out[k].t_aw) > to + 64'(TimeoutSlack)) begin
+          model.ext_msi_done(ext_out[k].msg, 2'b00, 1'b1);
+          ext_out[k].timed_out = 1'b1;
+        end else if (age_cycles(ext_out[k].t_aw) + 64'(TimeoutSlack) >= to) begin
+          msierr_uncertain = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Cluster reset with a CSR access outstanding
+  // ---------------------------------------------------------------------------------------------
+  function void csr_abandon(int unsigned hart);
+    esk_pkg::csr_req_t q;
+    int                f;
+    if (!csr_out[hart]) return;
+    q = csr_req_q[hart];
+    f = csr_file(q);
+    if (q.csr == esk_pkg::CsrRegTopei && q.op != esk_pkg::CsrOpRead && f >= 0 &&
+        !csr_exp[hart].error) begin
+      model.claim_rollback(hart, f, 32'(csr_exp[hart].rdata[26:16]));
+    end
+    csr_out[hart] = 1'b0;
+    update_hart(hart, csr_bound(), 1'b1);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Wake pairs
+  // ---------------------------------------------------------------------------------------------
+  function void reset_wake();
+    foreach (wake_q[c]) begin
+      wake_q[c]         = 1'b0;
+      wake_exp_q[c]     = 1'b0;
+      wake_raised[c]    = 1'b0;
+      sleep_q[c]        = 1'b0;
+      wake_exp_since[c] = 0;
+      wake_exp_last[c]  = 0;
+    end
+  endfunction
+
+  function void wake_sample(int unsigned c, bit wake_req);
+    longint unsigned now;
+    bit              exp;
+    bit              slp;
+    now = longint'($time);
+    exp = model.wake_expected(c);
+    slp = model.cluster_sleep(c);
+    if (slp && !sleep_q[c]) wake_raised[c] = 1'b0;  // a new sleep
+    sleep_q[c] = slp;
+    if (exp && !wake_exp_q[c]) wake_exp_since[c] = now;
+    if (exp) wake_exp_last[c] = now;
+    wake_exp_q[c] = exp;
+    if (wake_req && !wake_q[c]) begin
+      checks[ChkLine]++;
+      if (!exp && (wake_exp_last[c] == 0 || now > wake_exp_last[c] + wake_bound_ps)) begin
+        mismatch($sformatf("cluster %0d wake request without a deliverable interrupt", c));
+      end
+      wake_raised[c] = 1'b1;
+    end
+    wake_q[c] = wake_req;
+    if (exp && !wake_raised[c] && !wake_req && now > wake_exp_since[c] + wake_bound_ps) begin
+      mismatch($sformatf(
+               "cluster %0d asleep with a deliverable interrupt since %0d ps: no wake",
+               c,
+               wake_exp_since[c]
+               ));
+      wake_raised[c] = 1'b1;  // reported once per sleep
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Claim oracle
+  // ---------------------------------------------------------------------------------------------
+  // The aperture beat w at address a sets the oracle's identity (seteipnum_le or _be).
+  function bit oracle_beat(logic [63:0] a, esk_pkg::axi_w_chan_t w);
+    if (a[11:3] != 9'd0) return 1'b0;
+    if (w.strb[3:0] == 4'hF && w.data[31:0] == 32'(o_id)) return 1'b1;
+    return w.strb[7:4] == 4'hF && esk_model_pkg::bswap32(w.data[63:32]) == 32'(o_id);
+  endfunction
+
+  function void claim_oracle_begin(int unsigned hart, int unsigned file, int unsigned id);
+    esk_model_pkg::esk_imsic_file_model fm;
+    fm               = model.file_of(hart, file);
+    oracle           = new(fm.eip[id]);
+    oracle_on        = 1'b1;
+    o_hart           = hart;
+    o_file           = file;
+    o_id             = id;
+    o_claim_out      = 1'b0;
+    o_read_out       = 1'b0;
+    hold_lines[hart] = 1'b1;
+  endfunction
+
+  function int unsigned claim_oracle_end();
+    int unsigned                        st;
+    esk_model_pkg::esk_imsic_file_model fm;
+    if (!oracle_on) return 0;
+    if (o_claim_out || !oracle.all_b_seen()) begin
+      mismatch("claim_oracle_end with a claim or a set's B outstanding");
+    end
+    st = oracle.final_state();
+    if (st == 2) return st;
+    fm           = model.file_of(o_hart, o_file);
+    fm.eip[o_id] = st[0];
+    oracle_on    = 1'b0;
+    release_lines(o_hart, csr_bound());
+    return st;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -723,6 +1094,7 @@ class esk_scoreboard extends esk_dv_subscriber;
                model.ext_msis[k].data
                ));
     end
+    if (oracle_on) mismatch("the claim oracle was never closed (claim_oracle_end)");
     report_unsettled_lines();
   endfunction
 
