@@ -19,6 +19,15 @@
 // sgeip; wake_expected(c) is SLEEP and pending (register specification, "Control and status
 // page", cluster sleep). The model takes SLEEP = 1 as asleep: ASLEEP follows SLEEP after the
 // power controller's drain, which the untimed model does not have.
+// Public methods: imsic_write/imsic_write1/imsic_read/imsic_read1 (aperture bursts),
+// aplic_write/aplic_write32/aplic_read/aplic_read32 (APLIC slave bursts, the page included),
+// aplic_decode (domain and offset of an address), csp_decode (offset in the control and status
+// page), aplic_slave_decode (either), csp_read/csp_write (one page register), wire_set (a
+// synchronized input level), csr_access (one hart CSR access), meip/seip/geip/sgeip/hgeip (the
+// lines of a hart), idc_line (the OR of a hart's IDC lines at one level), hart_deliverable,
+// cluster_pending, cluster_sleep, wake_expected (the wake rule), ext_msi_done (the B or timeout
+// of an external MSI), claim_rollback (a claim whose answer was never taken), file_of (one
+// interrupt file), reset. ext_msis lists the external MSIs not yet matched.
 class esk_aia_model;
 
   // The configuration is kept whole; this class reads only some of its fields.

@@ -37,6 +37,11 @@
 //     complete); a genmsi message that fails is only recorded.
 //   * In a domain with no children a sourcecfg write with D = 1 is taken as a write of 0 (the
 //     source becomes Inactive, clearing its pending bit, enable and target).
+//   * The route check judges the formed address: with msiaddrcfg values other than the block's
+//     own layout, a message goes to whichever file its address names (refused if that file is
+//     not reachable by the domain), or out of the external master when the address is outside
+//     both IMSIC regions. A source held after a failed external write is released by the same
+//     writes as after a refusal (its sourcecfg or target, its domain's domaincfg, msiaddrcfg).
 class esk_aplic_model;
 
   // The configuration is kept whole; the APLIC reads only its domain, source and IDC fields.

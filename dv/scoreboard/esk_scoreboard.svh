@@ -514,7 +514,8 @@ class esk_scoreboard extends esk_dv_subscriber;
       PortImsic: begin
         if (oracle_on && model.map.decode(
                 a, hart, file
-            ) == esk_model_pkg::ApFile && hart == o_hart && file == o_file && oracle_beat(
+            ) == esk_model_pkg::ApFile && hart == o_hart && file == o_file &&
+                aw.burst == esk_model_pkg::MBurstIncr && oracle_beat(
                 a, w
             )) begin
           // The oracle owns the identity's pending bit: the model applies the rest of the beat.
@@ -658,8 +659,8 @@ class esk_scoreboard extends esk_dv_subscriber;
   endfunction
 
   virtual function void axi_read_addr(esk_axi_port_e port, esk_pkg::axi_ax_chan_t ar);
-    logic        [ 1:0] rq      [$];
-    logic        [63:0] dq      [$];
+    logic        [ 1:0] rq                                                                  [$];
+    logic        [63:0] dq                                                                  [$];
     logic        [63:0] a;
     int unsigned        d;
     logic        [14:0] off;
@@ -667,6 +668,8 @@ class esk_scoreboard extends esk_dv_subscriber;
     logic        [11:0] coff;
     logic        [31:0] lo_mask;
     logic        [31:0] hi_mask;
+    bit                 claims;  // the read reaches an IDC structure (a claimi read claims)
+    claims = 1'b0;
     if (port == PortAplic) msi_timeout_poll();
     case (port)
       PortImsic: model.imsic_read(ar.addr, ar.burst, 32'(ar.len), 32'(ar.size), rq, dq);
@@ -687,6 +690,7 @@ class esk_scoreboard extends esk_dv_subscriber;
         if (model.aplic_decode(a, d, off) && {off[14:3], 3'b000} == esk_model_pkg::MOffGenmsi) begin
           e.mask[12] = 1'b0;  // genmsi Busy
         end
+        if (model.aplic_decode(a, d, off) && off >= esk_model_pkg::MOffIdc) claims = 1'b1;
         if (model.csp_decode(a, coff)) begin
           lo_mask = csp_mask({coff[11:3], 3'b000});
           hi_mask = csp_mask({coff[11:3], 3'b100});
@@ -696,7 +700,7 @@ class esk_scoreboard extends esk_dv_subscriber;
       exp_r[port].push_back(e);
     end
     // A claimi read claims: the lines may change.
-    if (port == PortAplic) update_all(aplic_bound());
+    if (claims) update_all(aplic_bound());
   endfunction
 
   // Bits of the page register at off that are not compared.
@@ -1026,7 +1030,8 @@ class esk_scoreboard extends esk_dv_subscriber;
   // ---------------------------------------------------------------------------------------------
   // Claim oracle
   // ---------------------------------------------------------------------------------------------
-  // The aperture beat w at address a sets the oracle's identity (seteipnum_le or _be).
+  // The aperture beat w of an INCR burst at address a sets the oracle's identity (seteipnum_le
+  // or _be).
   function bit oracle_beat(logic [63:0] a, esk_pkg::axi_w_chan_t w);
     if (a[11:3] != 9'd0) return 1'b0;
     if (w.strb[3:0] == 4'hF && w.data[31:0] == 32'(o_id)) return 1'b1;
