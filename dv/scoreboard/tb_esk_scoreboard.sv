@@ -5,8 +5,9 @@
 // during a claim's rescan while a deliverable identity remains is a mismatch only in that mode),
 // the claim oracle (a consumed set, a doubled and a lost claim, a set in the claim's window),
 // external MSI errors and timeouts given to the model and the msiaxattr check, the wake rule,
-// and the rollback of an abandoned claim. Each step states how many mismatches it must add; the
-// expected values are typed from the register specification here.
+// the rollback of an abandoned claim, and the page reads' compared and uncompared bits. Each
+// step states how many mismatches it must add; the expected values are typed from the register
+// specification here.
 // Timing: one time step of 2 ns stands for a fabric cycle; a cycle watchdog ends a hung run.
 // Ends with PASS, or FAIL and $fatal.
 `default_nettype none
@@ -316,6 +317,58 @@ module tb_esk_scoreboard;
     expect_new("wake: spurious", 1);
   endtask
 
+  // One 32-bit read of the page register at off, answered data.
+  task automatic page_read(logic [11:0] off, logic [31:0] data, logic [7:0] axid);
+    esk_pkg::axi_ax_chan_t a;
+    esk_pkg::axi_r_chan_t  r;
+    a      = ax(64'h0C02_0000 + 64'(off), axid, 3'd0);
+    a.size = 3'd2;
+    sb.axi_read_addr(PortAplic, a);
+    #(4 * FabricPs);
+    r.id   = axid;
+    r.data = off[2] ? {data, 32'd0} : {32'd0, data};
+    r.resp = 2'b00;
+    r.last = 1'b1;
+    sb.axi_read_beat(PortAplic, a, 0, r);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Control and status page reads: compared bits, the bits left to the power controller, and the
+  // error record after a B that came about when its timeout was due
+  // ---------------------------------------------------------------------------------------------
+  task automatic s_page();
+    esk_pkg::axi_ax_chan_t a;
+    sb.reset();
+    last_mismatches = sb.mismatches;
+    page_read(12'h000, 32'hE5A1_0100, 8'h21);
+    page_read(12'h004, 32'h0112_0102, 8'h22);
+    expect_new("page: blkid and hwcfg0", 0);
+    page_read(12'h000, 32'hE5A1_0101, 8'h23);
+    expect_new("page: a wrong blkid", 1);
+    page_read(12'h010, 32'hFFFF_FFFF, 8'h24);  // pwrstatus: not predicted
+    page_read(12'h104, 32'h0000_0003, 8'h25);  // clstatus: ASLEEP and WAKE not predicted
+    expect_new("page: pwrstatus and clstatus ASLEEP, WAKE", 0);
+    page_read(12'h104, 32'h0000_0004, 8'h26);
+    expect_new("page: clstatus PENDING without an interrupt", 1);
+    // An external MSI whose B comes 9 cycles after AW with msitimeout 10: either record is right.
+    void'(sb.model.aplic_write32(64'h0C00_0000, 32'h104));
+    void'(sb.model.aplic_write32(64'h0C00_1BC0, 32'h0008_0000));
+    void'(sb.model.aplic_write32(64'h0C00_1BC4, 32'h0000_1000));
+    void'(sb.model.aplic_write32(64'h0C00_0004, 32'h1));
+    void'(sb.model.aplic_write32(64'h0C00_3004, 32'h0000_0003));
+    void'(sb.model.aplic_write32(64'h0C00_1EDC, 32'd1));
+    void'(sb.model.aplic_write32(64'h0C02_0030, 32'd10));
+    void'(sb.model.aplic_write32(64'h0C00_1CDC, 32'd1));
+    a = ax(64'h8000_0000, 8'h31, 3'b010);
+    sb.axi_write_beat(PortMsi, a, 0, wbeat(64'd3, 8'h0F));
+    #(9 * FabricPs);
+    sb.axi_write_resp(PortMsi, a, bresp(8'h31, 2'b00));
+    chk("page: uncertain", 64'(sb.msierr_uncertain), 1);
+    page_read(12'h020, 32'h0001_0005, 8'h27);
+    page_read(12'h02C, 32'd1, 8'h28);
+    expect_new("page: either record after a B at the timeout", 0);
+  endtask
+
   initial begin
     errors = 0;
     steps  = 0;
@@ -326,6 +379,7 @@ module tb_esk_scoreboard;
     s_oracle();
     s_external();
     s_wake();
+    s_page();
     $display("tb_esk_scoreboard: %0d steps, %0d errors (the MISMATCH lines above are provoked)",
              steps, errors);
     if (errors == 0 && steps > 0) begin
