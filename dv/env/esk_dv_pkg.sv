@@ -26,25 +26,38 @@ package esk_dv_pkg;
     NumChk    = 5
   } esk_chk_e;
 
-  // APLIC register offsets of esk_pkg as 32-bit values, for offset arithmetic in the tests.
-  localparam int unsigned OffDomaincfg = 32'(esk_pkg::AplicDomaincfg);
-  localparam int unsigned OffSourcecfg = 32'(esk_pkg::AplicSourcecfg);
-  localparam int unsigned OffMmsiaddrcfg = 32'(esk_pkg::AplicMmsiaddrcfg);
-  localparam int unsigned OffMmsiaddrcfgh = 32'(esk_pkg::AplicMmsiaddrcfgh);
-  localparam int unsigned OffSmsiaddrcfg = 32'(esk_pkg::AplicSmsiaddrcfg);
-  localparam int unsigned OffSmsiaddrcfgh = 32'(esk_pkg::AplicSmsiaddrcfgh);
-  localparam int unsigned OffSetip = 32'(esk_pkg::AplicSetip);
-  localparam int unsigned OffSetipnum = 32'(esk_pkg::AplicSetipnum);
-  localparam int unsigned OffInClrip = 32'(esk_pkg::AplicInClrip);
-  localparam int unsigned OffClripnum = 32'(esk_pkg::AplicClripnum);
-  localparam int unsigned OffSetie = 32'(esk_pkg::AplicSetie);
-  localparam int unsigned OffSetienum = 32'(esk_pkg::AplicSetienum);
-  localparam int unsigned OffClrie = 32'(esk_pkg::AplicClrie);
-  localparam int unsigned OffClrienum = 32'(esk_pkg::AplicClrienum);
-  localparam int unsigned OffSetipnumLe = 32'(esk_pkg::AplicSetipnumLe);
-  localparam int unsigned OffSetipnumBe = 32'(esk_pkg::AplicSetipnumBe);
-  localparam int unsigned OffGenmsi = 32'(esk_pkg::AplicGenmsi);
-  localparam int unsigned OffTarget = 32'(esk_pkg::AplicTarget);
+  // APLIC register offsets within a domain region, typed from the register specification
+  // (section "Register map"), not taken from the design's package, so that a wrong offset in
+  // the design is seen.
+  localparam int unsigned OffDomaincfg = 32'h0000;
+  localparam int unsigned OffSourcecfg = 32'h0004;  // sourcecfg[i] at 0x0004 + 4 * (i - 1)
+  localparam int unsigned OffMmsiaddrcfg = 32'h1BC0;
+  localparam int unsigned OffMmsiaddrcfgh = 32'h1BC4;
+  localparam int unsigned OffSmsiaddrcfg = 32'h1BC8;
+  localparam int unsigned OffSmsiaddrcfgh = 32'h1BCC;
+  localparam int unsigned OffSetip = 32'h1C00;
+  localparam int unsigned OffSetipnum = 32'h1CDC;
+  localparam int unsigned OffInClrip = 32'h1D00;
+  localparam int unsigned OffClripnum = 32'h1DDC;
+  localparam int unsigned OffSetie = 32'h1E00;
+  localparam int unsigned OffSetienum = 32'h1EDC;
+  localparam int unsigned OffClrie = 32'h1F00;
+  localparam int unsigned OffClrienum = 32'h1FDC;
+  localparam int unsigned OffSetipnumLe = 32'h2000;
+  localparam int unsigned OffSetipnumBe = 32'h2004;
+  localparam int unsigned OffGenmsi = 32'h3000;
+  localparam int unsigned OffTarget = 32'h3004;  // target[i] at 0x3004 + 4 * (i - 1)
+
+  // The control and status page (register specification, section "Control and status page"):
+  // its place above AplicBase and its register offsets.
+  localparam longint unsigned CspPage = 64'h2_0000;
+  localparam int unsigned CspMsiErrStatus = 32'h020;
+  localparam int unsigned CspMsiErrAddrLo = 32'h024;
+  localparam int unsigned CspMsiErrAddrHi = 32'h028;
+  localparam int unsigned CspMsiErrCount = 32'h02C;
+  localparam int unsigned CspMsiTimeout = 32'h030;
+  localparam int unsigned CspRouteErrCount = 32'h040;
+  localparam int unsigned CspRouteErrLast = 32'h044;
 
   function automatic string chk_name(esk_chk_e k);
     case (k)

@@ -92,6 +92,15 @@ class esk_scoreboard extends esk_dv_subscriber;
   bit hold_lines[];  // the hart's lines are not checked
   esk_pkg::axi_id_t held_b[2][$];  // IDs of held writes whose B is not compared here
   bit held_csr_out[];
+  // Port-event bookkeeping for tests with their own port-level oracles (no expected values
+  // here): while hold_reads[port] is set, reads of that subordinate port are neither applied to
+  // the model nor compared (their R beats are skipped); while hold_msi_out is set, writes of the
+  // MSI manager port are not matched against the model but recorded in held_msi_writes.
+  bit hold_reads[2];
+  bit hold_msi_out;
+  esk_pkg::axi_ax_chan_t held_msi_writes[$];
+  esk_pkg::axi_w_chan_t held_msi_data[$];
+  esk_pkg::axi_id_t held_r[2][$];
   bit trace;  // +sb_trace: print every stimulus applied to the model and every line change
   logic [MaxLines-1:0] line_last[];  // the last sampled lines of each hart (trace only)
 
@@ -132,6 +141,8 @@ class esk_scoreboard extends esk_dv_subscriber;
     foreach (line_last[h]) line_last[h] = '0;
     hold_aplic   = 1'b0;
     hold_wires   = 1'b0;
+    hold_reads   = '{1'b0, 1'b0};
+    hold_msi_out = 1'b0;
     hold_csr     = new[cfg_in.NumHarts];
     hold_lines   = new[cfg_in.NumHarts];
     held_csr_out = new[cfg_in.NumHarts];
@@ -421,7 +432,12 @@ class esk_scoreboard extends esk_dv_subscriber;
         update_all(aplic_bound());
       end
       default: begin
-        if (n == 0) match_external_msi(aw, w);
+        if (n == 0 && hold_msi_out) begin
+          held_msi_writes.push_back(aw);
+          held_msi_data.push_back(w);
+        end else if (n == 0) begin
+          match_external_msi(aw, w);
+        end
       end
     endcase
   endfunction
@@ -520,6 +536,10 @@ class esk_scoreboard extends esk_dv_subscriber;
     int unsigned        d;
     logic        [14:0] off;
     exp_r_t             e;
+    if (port != PortMsi && hold_reads[port]) begin
+      for (int unsigned n = 0; n <= 32'(ar.len); n++) held_r[port].push_back(ar.id);
+      return;
+    end
     case (port)
       PortImsic: model.imsic_read(ar.addr, ar.burst, 32'(ar.len), 32'(ar.size), rq, dq);
       PortAplic: model.aplic_read(ar.addr, ar.burst, 32'(ar.len), 32'(ar.size), rq, dq);
@@ -550,6 +570,12 @@ class esk_scoreboard extends esk_dv_subscriber;
     exp_r_t e;
     string  what;
     if (port == PortMsi) return;
+    foreach (held_r[port][k]) begin
+      if (held_r[port][k] == r.id) begin
+        held_r[port].delete(k);
+        return;
+      end
+    end
     idx = -1;
     foreach (exp_r[port][k]) begin
       if (exp_r[port][k].id == r.id) begin
@@ -664,6 +690,7 @@ class esk_scoreboard extends esk_dv_subscriber;
       exp_b[p].delete();
       exp_r[p].delete();
       held_b[p].delete();
+      held_r[p].delete();
     end
     hold_imsic = 1'b0;
     hold_aplic = 1'b0;

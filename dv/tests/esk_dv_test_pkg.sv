@@ -3,7 +3,8 @@
 // choice of a test by name (the testbench's +TEST=<name>).
 //
 // Tests: smoke, aplic_regs, errors, src_modes, delegation, random, and the corner cases
-// claim_race, level_drop and cfg_race, and reset_traffic (see each file's header).
+// claim_race, level_drop and cfg_race, reset_traffic, and the directed test of routing judged
+// at the ports (route) (see each file's header).
 // Timing: each test runs in the testbench's main process until its verdict.
 package esk_dv_test_pkg;
 
@@ -20,19 +21,22 @@ package esk_dv_test_pkg;
   `include "esk_test_level_drop.svh"
   `include "esk_test_cfg_race.svh"
   `include "esk_test_reset_traffic.svh"
+  `include "esk_test_port_base.svh"
+  `include "esk_test_route.svh"
 
   // The test named name, or null when there is none.
   function automatic esk_test_base make_test(string name, esk_env env);
-    esk_test_smoke         t_smoke;
-    esk_test_aplic_regs    t_aplic_regs;
-    esk_test_errors        t_errors;
-    esk_test_src_modes     t_src_modes;
-    esk_test_delegation    t_delegation;
-    esk_test_random        t_random;
-    esk_test_claim_race    t_claim_race;
-    esk_test_level_drop    t_level_drop;
-    esk_test_cfg_race      t_cfg_race;
-    esk_test_reset_traffic t_reset_traffic;
+    esk_test_smoke            t_smoke;
+    esk_test_aplic_regs       t_aplic_regs;
+    esk_test_errors           t_errors;
+    esk_test_src_modes        t_src_modes;
+    esk_test_delegation       t_delegation;
+    esk_test_random           t_random;
+    esk_test_claim_race       t_claim_race;
+    esk_test_level_drop       t_level_drop;
+    esk_test_cfg_race         t_cfg_race;
+    esk_test_reset_traffic    t_reset_traffic;
+    esk_test_route            t_route;
     case (name)
       "smoke": begin
         t_smoke = new(env);
@@ -73,6 +77,10 @@ package esk_dv_test_pkg;
       "reset_traffic": begin
         t_reset_traffic = new(env);
         return t_reset_traffic;
+      end
+      "route": begin
+        t_route = new(env);
+        return t_route;
       end
       default: return null;
     endcase

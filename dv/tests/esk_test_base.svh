@@ -116,6 +116,105 @@ class esk_test_base;
     return 0;
   endfunction
 
+  // The file bank's bank of identity id of file f of hart h, as the file bank's unit page
+  // specifies it: the row key {h, f, id >> 6} (the file field as wide as the files of a hart need,
+  // the row field as wide as the rows of a file need, none for one row), and the bank the XOR of
+  // the key's lowest bank bits with the next ones. Used to aim load traffic at one bank.
+  function int unsigned bank_of(int unsigned h, int unsigned f, int unsigned id);
+    int unsigned file_bits;
+    int unsigned row_bits;
+    int unsigned bank_bits;
+    int unsigned key;
+    file_bits = $clog2(files_per_hart());
+    row_bits  = ((cfg.NumIds + 1) / 64 <= 1) ? 0 : $clog2((cfg.NumIds + 1) / 64);
+    bank_bits = $clog2(cfg.NumBanks);
+    key       = (((h << file_bits) | f) << row_bits) | (id / 64);
+    return (key ^ (key >> bank_bits)) & (cfg.NumBanks - 1);
+  endfunction
+
+  // The eip (or eie) select and bit of identity id at the harts' XLEN (register specification,
+  // section "Indirect registers").
+  function logic [11:0] ireg_sel(int unsigned id, bit is_eie);
+    int unsigned k;
+    k = (cfg.HartXlen == 64) ? 2 * (id / 64) : id / 32;
+    return (is_eie ? 12'h0C0 : 12'h080) + 12'(k);
+  endfunction
+
+  function int unsigned ireg_bit(int unsigned id);
+    return (cfg.HartXlen == 64) ? id % 64 : id % 32;
+  endfunction
+
+  // Reads eip bit id of a file with the scoreboard holding the hart's CSR port (the access is
+  // neither applied to the model nor compared); the caller judges the value.
+  task eip_bit_unchecked(int unsigned h, int unsigned f, int unsigned id, output bit pending);
+    esk_pkg::csr_rsp_t rsp;
+    bit                held;
+    held               = env.sb.hold_csr[h];
+    env.sb.hold_csr[h] = 1'b1;
+    env.csr_access(h, esk_pkg::CsrOpRead, esk_pkg::CsrRegIreg, esk_env::file_priv(f),
+                   esk_env::file_vgein(f), ireg_sel(id, 1'b0), '0, rsp);
+    env.sb.hold_csr[h] = held;
+    pending            = rsp.rdata[ireg_bit(id)];
+  endtask
+
+  // Sets eip bit id of a file of the model to value (no access to the block): used only where
+  // the specification allows either outcome and the block's outcome was read at the port.
+  function void model_put_eip(int unsigned h, int unsigned f, int unsigned id, bit value);
+    esk_pkg::csr_req_t req;
+    esk_pkg::csr_rsp_t rsp;
+    req.op    = value ? esk_pkg::CsrOpSet : esk_pkg::CsrOpClear;
+    req.csr   = esk_pkg::CsrRegIreg;
+    req.priv  = esk_env::file_priv(f);
+    req.vgein = 6'(esk_env::file_vgein(f));
+    req.isel  = ireg_sel(id, 1'b0);
+    req.wdata = 64'd1 << ireg_bit(id);
+    rsp       = env.sb.model.csr_access(h, req);
+  endfunction
+
+  // A register of the control and status page (register specification, section "Control and
+  // status page": AplicBase + 0x2_0000, 32-bit registers under the APLIC slave's bus rules),
+  // read or written with the scoreboard holding that access: the caller judges the value. The
+  // response must be OKAY; anything else is a mismatch.
+
+  task csp_read(int unsigned off, output logic [31:0] value);
+    esk_axi_item        it;
+    esk_pkg::axi_addr_t a;
+    bit                 held;
+    a = cfg.AplicBase + CspPage + 64'(off);
+    held = env.sb.hold_reads[PortAplic];
+    env.sb.hold_reads[PortAplic] = 1'b1;
+    it = esk_axi_item::new_read(env.rand_id(), a, 8'd0, 3'd2, esk_pkg::AxiBurstIncr);
+    env.axi(PortAplic, it);
+    env.sb.hold_reads[PortAplic] = held;
+    value                        = a[2] ? it.rdata[0][63:32] : it.rdata[0][31:0];
+    if (it.rresp[0] != esk_pkg::AxiRespOkay) begin
+      env.sb.mismatch(
+          $sformatf(
+          "control and status page read of offset 0x%03h: resp %0d, expected OKAY", off, it.rresp[0]
+          ));
+      value = '0;
+    end
+  endtask
+
+  task csp_write(int unsigned off, logic [31:0] value);
+    esk_axi_item        it;
+    esk_pkg::axi_addr_t a;
+    bit                 held;
+    a = cfg.AplicBase + CspPage + 64'(off);
+    held = env.sb.hold_aplic;
+    env.sb.hold_aplic = 1'b1;
+    it = esk_axi_item::new_write1(env.rand_id(), a, 3'd2, a[2] ? {value, 32'd0} : {32'd0, value},
+                                  a[2] ? 8'hF0 : 8'h0F);
+    env.axi(PortAplic, it);
+    env.sb.hold_aplic = held;
+    if (it.bresp != esk_pkg::AxiRespOkay) begin
+      env.sb.mismatch(
+          $sformatf(
+          "control and status page write of offset 0x%03h: resp %0d, expected OKAY", off, it.bresp
+          ));
+    end
+  endtask
+
   // Reads every 32-bit register of domain d's region from offset first to last (inclusive) with
   // 64-bit INCR bursts of up to 16 beats; the scoreboard compares each beat with the model.
   task read_region(int unsigned d, int unsigned first, int unsigned last);

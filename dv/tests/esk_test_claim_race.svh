@@ -1,199 +1,247 @@
-// esk_test_claim_race: a claim in the same cycle as an MSI that re-sets the claimed identity
-// (architecture specification, section "Hart CSR channel and claims", atomicity of a claim).
+// esk_test_claim_race: a claim racing an MSI that re-sets the claimed identity, under load
+// (register specification, section "topei": a claim reads and clears in one atomic step).
 //
-// For each offset -3..+3 (set-port handshake of the MSI minus the CSR row port handshake of the
-// claim's Clear, both of the same hart, file and row, measured on the design's handshakes by
-// esk_race_monitor): the identity is made pending by an MSI (checked as usual); then a claim
-// (topei write) and a second MSI of the same identity are launched d fabric cycles apart. The
-// launch distance d adapts until the measured offset is the wanted one (at most MaxTries
-// attempts per offset; an offset never reached fails the test). Each attempt runs with the
-// scoreboard holding the hart's CSR port, the aperture and the hart's lines; the test then
-// applies the two accesses to the reference model in the order in which the file bank wrote
-// them back (the row events of the set and of the Clear): set first, the claim consumes both;
-// Clear first, the set makes the identity pending again. The claim's response and the MSI's B
-// are compared with the model's; then topei is read and the file claimed empty through the
-// scoreboard, which checks the identity left pending (at most once, no update lost) and the
-// lines against the model.
-// Files: the machine, supervisor and first guest file of hart 0 and of the last hart, in turn.
+// Load, through the scoreboard: one aperture write per cycle to other harts' files in the same
+// file-bank bank as the raced row; up to six other harts' back-to-back CSR accesses (eie reads
+// and writes) to their files of that bank (at bring-up the other race hart, reads only).
+// Each attempt on file f of race hart h: identity i made pending (checked as usual), then a
+// claim of f and a second MSI of i launched d fabric cycles apart: d swept from before the
+// claim request to after its answer four times per file, then 64 attempts steered to an MSI
+// accepted 0..2 fabric cycles after the hart took the answer. The claim and the B are checked
+// at the ports; the model takes the claim at its response handshake. Port-level oracle:
+//   * late:    the MSI was accepted (AW and W) after the hart took the claim answer: i must
+//              stay pending (the set must not be erased);
+//   * early:   the MSI's B came before the claim request's handshake: the claim consumed it,
+//              i must not be pending (no doubled delivery);
+//   * between: either; the model takes the outcome read at the port.
+// eip is read at the port after the B and the answer (the hart's next access follows the
+// claim), then the file is claimed empty through the scoreboard. Files: machine, supervisor,
+// first and last guest file of hart 0 and of the last hart. Every class must be reached.
 class esk_test_claim_race extends esk_test_base;
 
-  localparam int MaxTries = 24;
-  localparam int Span = esk_race_monitor::Window;
+  localparam int unsigned MaxCsrLoadHarts = 6;
+  localparam int unsigned Sweeps = 4;  // sweeps of the launch distance per file
+  localparam int unsigned Focus = 64;  // attempts per file just after the answer
 
-  int unsigned reached  [2*Span+1];
-  int unsigned attempts;
+  int unsigned n_early;
+  int unsigned n_between;
+  int unsigned n_late;
+  int unsigned n_erased;  // late sets erased
+  int unsigned n_doubled;  // early sets left pending
+  int unsigned n_between_pending;
+  int unsigned load_bank;  // the bank the load is aimed at
+  int unsigned race_hart;  // the load leaves this hart alone
+  bit          load_on;
+  int unsigned load_msis;
+  int unsigned load_csrs;
+  int          d_min;
+  int          d_max;
 
   function new(esk_env env_in);
     super.new(env_in, "claim_race");
     claim(ChkAxiB);
     claim(ChkCsr);
     claim(ChkLine);
-    watchdog_cycles = 2000000;
+    watchdog_cycles = 3000000;
   endfunction
 
-  // One attempt; returns the measured offset (or a value outside -Span..Span, Span + 100 when a
-  // handshake was not seen).
-  task attempt(int unsigned hart, int unsigned file, int unsigned id, int d, output int offset);
-    esk_axi_item               msi;
-    esk_csr_item               clm;
-    longint unsigned           t0;
-    int                        set_row_cycle;
-    int                        clr_row_cycle;
-    int                        set_cycle;
-    int                        clr_cycle;
-    int unsigned               row;
-    int unsigned               got;
-    logic               [ 1:0] b_exp;
-    esk_pkg::csr_rsp_t         rsp_exp;
-    esk_pkg::axi_addr_t        a;
-    logic               [63:0] dq            [$];
-    logic               [ 7:0] sq            [$];
-    // The identity pending first, through the scoreboard.
-    env.imsic_msi(hart, file, id);
-    env.check_lines();
-    env.wait_quiet(16);
-    row                     = id / 64;
-    // Held window
-    env.sb.hold_imsic       = 1'b1;
-    env.sb.hold_csr[hart]   = 1'b1;
-    env.sb.hold_lines[hart] = 1'b1;
-    env.race.rows.delete();
-    a = env.file_addr(hart, file);
-    dq.push_back({32'd0, 32'(id)});
-    sq.push_back(8'h0F);
-    msi = esk_axi_item::new_write1(env.rand_id(), a, 3'd2, {32'd0, 32'(id)}, 8'h0F);
+  // A file and identity of another hart than race_hart in load_bank (none found: any).
+  task pick_load_target(output int unsigned h, output int unsigned f, output int unsigned id);
+    for (int unsigned tries = 0; tries < 64; tries++) begin
+      do h = rnd(cfg.NumHarts - 1); while (h == race_hart);
+      f  = rnd(files_per_hart() - 1);
+      id = rand_id();
+      if (bank_of(h, f, id) == load_bank) return;
+    end
+  endtask
+
+  // One MSI per cycle at the aperture while load_on: the driver's queue is kept two deep so
+  // that a race MSI queued behind it waits at most two cycles.
+  task msi_load();
+    int unsigned h;
+    int unsigned f;
+    int unsigned id;
+    esk_axi_item it;
+    while (load_on) begin
+      if (env.imsic.drv.aw_q.size() < 2) begin
+        pick_load_target(h, f, id);
+        it = esk_axi_item::new_write1(env.rand_id(), env.file_addr(h, f), 3'd2, {32'd0, 32'(id)},
+                                      8'h0F);
+        env.axi_send(PortImsic, it);
+        load_msis++;
+      end
+      env.wait_fabric(1);
+    end
+  endtask
+
+  // Back-to-back CSR accesses of hart h to its files in load_bank: eie reads and writes (the
+  // files' eidelivery stays 0, so no line moves; eie is never touched by MSIs, so the model
+  // and the block agree whatever the order of these accesses and the load MSIs).
+  task csr_load(int unsigned h);
+    esk_pkg::csr_rsp_t rsp;
+    int unsigned       f;
+    int unsigned       id;
+    while (load_on) begin
+      if (h == race_hart) begin
+        env.wait_fabric(1);
+        continue;
+      end
+      f  = rnd(files_per_hart() - 1);
+      id = rand_id();
+      for (int unsigned tries = 0; tries < 16 && bank_of(h, f, id) != load_bank; tries++) begin
+        f  = rnd(files_per_hart() - 1);
+        id = rand_id();
+      end
+      // The race harts' own files stay fully enabled: they take reads only.
+      if (!is_race_hart(h) && rnd(3) == 0) begin
+        env.csr_access(h, esk_pkg::CsrOpWrite, esk_pkg::CsrRegIreg, esk_env::file_priv(f),
+                       esk_env::file_vgein(f), ireg_sel(id, 1'b1), {$urandom(), $urandom()}, rsp);
+      end else begin
+        env.csr_access(h, esk_pkg::CsrOpRead, esk_pkg::CsrRegIreg, esk_env::file_priv(f),
+                       esk_env::file_vgein(f), ireg_sel(id, 1'b1), '0, rsp);
+      end
+      load_csrs++;
+    end
+  endtask
+
+  function bit is_race_hart(int unsigned h);
+    return h == 0 || h == cfg.NumHarts - 1;
+  endfunction
+
+  // One attempt: claim of file f of hart h and an MSI of identity id launched d fabric cycles
+  // after the claim (d < 0: before it).
+  task attempt(int unsigned h, int unsigned f, int unsigned id, int d, output int after_f);
+    esk_axi_item                        msi;
+    esk_csr_item                        clm;
+    esk_pkg::csr_rsp_t                  rsp_exp;
+    bit                                 pending;
+    bit                                 model_pending;
+    esk_model_pkg::esk_imsic_file_model fm;
+    longint unsigned                    accepted;
+    string                              what;
+    load_bank            = bank_of(h, f, id);
+    env.sb.hold_lines[h] = 1'b1;
+    // The identity pending first, through the scoreboard (B means committed).
+    env.imsic_msi(h, f, 32'(id));
+    env.wait_fabric(4);
+    msi =
+        esk_axi_item::new_write1(env.rand_id(), env.file_addr(h, f), 3'd2, {32'd0, 32'(id)}, 8'h0F);
     clm = new(
         esk_pkg::CsrOpWrite,
         esk_pkg::CsrRegTopei,
         esk_env::file_priv(
-            file
+            f
         ),
         esk_env::file_vgein(
-            file
+            f
         ),
         '0,
         '0
     );
-    t0 = env.race.cycle;
+    env.sb.hold_csr[h] = 1'b1;
     fork
       begin
-        if (d > 0) env.wait_fabric(d);
-        env.csr[hart].access(clm);
+        if (d < 0) env.wait_fabric(-d);
+        env.csr[h].access(clm);
+        // The claim takes effect for the model when the hart takes its answer.
+        rsp_exp = env.sb.model.csr_access(h, clm.req);
       end
       begin
-        if (d < 0) env.wait_fabric(-d);
-        env.imsic.drv.run_item(msi);
+        if (d > 0) env.wait_fabric(d);
+        env.axi(PortImsic, msi);
       end
     join
-    env.wait_fabric(24);
-    // Measured handshakes after t0
-    set_cycle = -1;
-    clr_cycle = -1;
-    foreach (env.race.sets[k]) begin
-      if (env.race.sets[k].cycle > t0 && env.race.sets[k].hart == hart &&
-          env.race.sets[k].file == file && env.race.sets[k].id == id) begin
-        set_cycle = int'(env.race.sets[k].cycle);
-      end
-    end
-    foreach (env.race.clears[k]) begin
-      if (env.race.clears[k].cycle > t0 && env.race.clears[k].hart == hart &&
-          env.race.clears[k].file == file) begin
-        clr_cycle = int'(env.race.clears[k].cycle);
-      end
-    end
-    // Write-back order of the bank
-    set_row_cycle = -1;
-    clr_row_cycle = -1;
-    foreach (env.race.rows[k]) begin
-      if (env.race.rows[k].hart == hart && env.race.rows[k].file == file &&
-          env.race.rows[k].row == row && !env.race.rows[k].rescan) begin
-        if (env.race.rows[k].csr && clr_row_cycle < 0) clr_row_cycle = int'(env.race.rows[k].cycle);
-        if (!env.race.rows[k].csr && set_row_cycle < 0) begin
-          set_row_cycle = int'(env.race.rows[k].cycle);
-        end
-      end
-    end
-    if (set_cycle < 0 || clr_cycle < 0 || set_row_cycle < 0 || clr_row_cycle < 0) begin
-      env.sb.mismatch($sformatf(
-                      {
-                        "claim race hart %0d file %0d id %0d: handshakes not seen (set %0d, ",
-                        "Clear %0d, set write-back %0d, Clear write-back %0d)"
-                      },
-                      hart,
-                      file,
-                      id,
-                      set_cycle,
-                      clr_cycle,
-                      set_row_cycle,
-                      clr_row_cycle
-                      ));
-      offset = Span + 100;
-    end else begin
-      offset = set_cycle - clr_cycle;
-    end
-    // The model in the bank's order
-    if (set_row_cycle >= 0 && set_row_cycle < clr_row_cycle) begin
-      b_exp   = env.sb.model.imsic_write(a, dq, sq, esk_pkg::AxiBurstIncr, 0, 2);
-      rsp_exp = env.sb.model.csr_access(hart, clm.req);
-    end else begin
-      rsp_exp = env.sb.model.csr_access(hart, clm.req);
-      b_exp   = env.sb.model.imsic_write(a, dq, sq, esk_pkg::AxiBurstIncr, 0, 2);
-    end
+    env.sb.hold_csr[h] = 1'b0;
     if (clm.rsp != rsp_exp) begin
       env.sb.mismatch($sformatf(
-                      {
-                        "claim race hart %0d file %0d offset %0d: claim rdata 0x%0h error %0d, ",
-                        "expected 0x%0h error %0d"
-                      },
-                      hart,
-                      file,
-                      offset,
+                      "claim race hart %0d file %0d id %0d d %0d: claim rdata 0x%0h %s",
+                      h,
+                      f,
+                      id,
+                      d,
                       clm.rsp.rdata,
-                      clm.rsp.error,
-                      rsp_exp.rdata,
-                      rsp_exp.error
-                      ));
-    end
-    if (msi.bresp != b_exp) begin
-      env.sb.mismatch($sformatf(
-                      "claim race hart %0d file %0d offset %0d: MSI B %0d, expected %0d",
-                      hart,
-                      file,
-                      offset,
-                      msi.bresp,
-                      b_exp
+                      $sformatf(
+                          "error %0d, expected 0x%0h error %0d",
+                          clm.rsp.error,
+                          rsp_exp.rdata,
+                          rsp_exp.error
+                      )
                       ));
     end
     env.sb.checks[ChkCsr]++;
-    env.sb.checks[ChkAxiB]++;
-    env.sb.hold_imsic     = 1'b0;
-    env.sb.hold_csr[hart] = 1'b0;
-    env.sb.release_lines(hart, env.sb.csr_bound());
-    // The state left behind, through the scoreboard
-    env.check_lines();
-    env.topei(hart, file, 1'b0, got);
-    env.claim_all(hart, file);
-    env.check_lines();
-    attempts++;
+    // The block's outcome at the port.
+    eip_bit_unchecked(h, f, id, pending);
+    fm = env.sb.model.file_of(h, f);
+    model_pending = fm.eip[id];
+    accepted = msi.accept_time();
+    // Fabric cycles from the hart's taking the answer to the MSI's acceptance.
+    after_f = (int'(accepted) - int'(clm.rsp_time)) / int'(env.fabric_ps);
+    what = $sformatf(
+        {
+          "claim race hart %0d file %0d id %0d d %0d: MSI accepted at %0d ps, B ",
+          "at %0d ps, claim request at %0d ps, answer at %0d ps"
+        },
+        h,
+        f,
+        id,
+        d,
+        accepted,
+        msi.resp_time,
+        clm.req_time,
+        clm.rsp_time
+    );
+    if (accepted > clm.rsp_time) begin
+      n_late++;
+      if (!pending) begin
+        n_erased++;
+        env.sb.mismatch({what, ": the set came after the answer and was erased"});
+      end
+    end else if (msi.resp_time < clm.req_time) begin
+      n_early++;
+      if (pending) begin
+        n_doubled++;
+        env.sb.mismatch({what, ": the set came before the claim and is still pending"});
+      end
+    end else begin
+      n_between++;
+      if (pending) n_between_pending++;
+    end
+    // The model follows the outcome read at the port (in the window either is legal; after a
+    // mismatch this keeps the later checks meaningful).
+    if (pending != model_pending) model_put_eip(h, f, id, pending);
+    // Clean up through the scoreboard: the identity is claimed if pending.
+    env.sb.release_lines(h, env.sb.csr_bound());
+    env.claim_all(h, f);
   endtask
 
   virtual task body();
-    int unsigned       harts   [2];
-    int unsigned       files   [3];
-    int                d;
-    int                off;
-    int unsigned       id;
-    int unsigned       n;
+    int unsigned       harts     [2];
+    int unsigned       files     [$];
+    int unsigned       csr_harts;
     esk_pkg::csr_rsp_t rsp;
-    string             missing;
+    int                claim_f;
+    int                after;
+    int                d;
     harts[0] = 0;
     harts[1] = cfg.NumHarts - 1;
-    files[0] = esk_pkg::FileM;
-    files[1] = esk_pkg::FileS;
-    files[2] = esk_pkg::FileS + 1;
-    foreach (reached[k]) reached[k] = 0;
-    attempts                 = 0;
-    // Deterministic launch: no idle cycles on the aperture, no think time on the CSR port.
+    files.push_back(esk_pkg::FileM);
+    files.push_back(esk_pkg::FileS);
+    files.push_back(esk_pkg::FileS + 1);
+    if (cfg.NumGuests > 1) files.push_back(esk_pkg::FileS + cfg.NumGuests);
+    n_early                  = 0;
+    n_between                = 0;
+    n_late                   = 0;
+    n_erased                 = 0;
+    n_doubled                = 0;
+    n_between_pending        = 0;
+    load_msis                = 0;
+    load_csrs                = 0;
+    // The claim answer takes up to about 8 hart cycles and an MSI's B about 10 fabric cycles
+    // under this load: sweep the MSI's launch from 14 fabric cycles before the claim's to 4
+    // fabric cycles after the latest answer.
+    claim_f                  = int'((8 * env.hart_ps + env.fabric_ps - 1) / env.fabric_ps);
+    d_min                    = -14;
+    d_max                    = claim_f + 4;
     env.imsic.drv.gap_pct    = 0;
     env.imsic.drv.bready_pct = 100;
     foreach (env.csr[h]) begin
@@ -202,8 +250,7 @@ class esk_test_claim_race extends esk_test_base;
     end
     foreach (harts[i]) begin
       foreach (files[j]) begin
-        id = rand_id();
-        open_file(harts[i], files[j], id);
+        env.ireg_write(harts[i], files[j], esk_pkg::IselEidelivery, 64'd1);
         enable_all_ids(harts[i], files[j]);
         if (files[j] > esk_pkg::FileS) begin
           env.csr_access(harts[i], esk_pkg::CsrOpSet, esk_pkg::CsrRegHgeie, esk_pkg::PrivM, 0, '0,
@@ -211,37 +258,63 @@ class esk_test_claim_race extends esk_test_base;
         end
       end
     end
-    n = 0;
-    for (int target = -Span; target <= Span; target++) begin
-      // Start from a launch distance that reached a neighbouring offset, else 0.
-      d = 0;
-      for (int tries = 0; tries < MaxTries; tries++) begin
-        id = rand_id();
-        n++;
-        attempt(harts[n%2], files[n%3], id, d, off);
-        if (off >= -Span && off <= Span) reached[off+Span]++;
-        if (off == target) break;
-        if (off > Span + 50) d += rnd(6) - 3;  // not measured: move at random
-        else if (off > target) d += 1 + rnd(1) * (off - target - 1);
-        else d -= 1 + rnd(1) * (target - off - 1);
-        if (d > 60) d = 60;
-        if (d < -60) d = -60;
+    env.wait_quiet();
+    load_on   = 1'b1;
+    race_hart = harts[0];
+    load_bank = 0;
+    fork
+      msi_load();
+    join_none
+    csr_harts = 0;
+    for (int unsigned h = 0; h < cfg.NumHarts && csr_harts < MaxCsrLoadHarts; h++) begin
+      // Every hart but the one racing loads the CSR row port; at bring-up that is the other
+      // race hart, with reads only.
+      if (!is_race_hart(h) || cfg.NumHarts <= 2) begin
+        csr_harts++;
+        fork
+          automatic int unsigned hh = h;
+          csr_load(hh);
+        join_none
       end
     end
-    missing = "";
-    foreach (reached[k]) if (reached[k] == 0) missing = {missing, $sformatf(" %0d", k - Span)};
-    $display("TEST claim_race: %0d attempts; offsets reached:%s", attempts, offsets_str());
-    if (missing != "") begin
+    foreach (harts[i]) begin
+      race_hart = harts[i];
+      // The load MSIs went to the other harts' files while the previous race hart raced: this
+      // hart's race files are claimed empty first (no load MSI reaches them now).
+      foreach (files[j]) env.claim_all(harts[i], files[j], cfg.NumIds + 1);
+      foreach (files[j]) begin
+        repeat (Sweeps) begin
+          for (d = d_min; d <= d_max; d++) attempt(harts[i], files[j], rand_id(), d, after);
+        end
+        // Then the launch distance follows the MSI's acceptance to 0..2 fabric cycles after the
+        // answer, where a late Clear would erase it.
+        d = 0;
+        repeat (Focus) begin
+          attempt(harts[i], files[j], rand_id(), d, after);
+          if (after < 0) d++;
+          else if (after > 2) d--;
+          else d += rnd(2) - 1;
+          if (d < d_min) d = d_min;
+          if (d > d_max) d = d_max;
+        end
+      end
+    end
+    load_on = 1'b0;
+    env.wait_quiet();
+    $display("%s", $sformatf({"TEST claim_race: %0d attempts (d %0d..%0d fabric ",
+                              "cycles), load %0d MSIs and %0d CSR accesses"},
+                               n_early + n_between + n_late, d_min, d_max, load_msis, load_csrs));
+    $display("%s", $sformatf({"TEST claim_race: early %0d (left pending %0d), between %0d ",
+                              "(left pending %0d), late %0d (erased %0d)"}, n_early, n_doubled,
+                               n_between, n_between_pending, n_late, n_erased));
+    if (n_early == 0 || n_between == 0 || n_late == 0) begin
       env.sb.mismatch($sformatf(
-                      "claim race: offsets never reached in %0d tries each:%s", MaxTries, missing));
+                      "claim race: a class was never reached (early %0d, between %0d, late %0d)",
+                      n_early,
+                      n_between,
+                      n_late
+                      ));
     end
   endtask
-
-  function string offsets_str();
-    string s;
-    s = "";
-    foreach (reached[k]) s = {s, $sformatf(" %0d:%0d", k - Span, reached[k])};
-    return s;
-  endfunction
 
 endclass

@@ -6,8 +6,8 @@
 // valid of one channel and the other) and, once the driver has finished it, the response
 // (B, or every R beat). The static constructors build the common shapes; beat_addr and
 // active_lanes give each beat's address and its byte lanes by the AXI burst rules.
-// Timing: none. The driver sets aw_started, w_started and done at the clock edge where they
-// happen; a caller waits for done.
+// Timing: none. The driver sets aw_started, w_started, done and the handshake times at the clock
+// edge where they happen; a caller waits for done.
 class esk_axi_item;
 
   // Request
@@ -30,6 +30,11 @@ class esk_axi_item;
   logic [1:0] bresp;
   logic [1:0] rresp[$];
   logic [63:0] rdata[$];
+  // Handshake times (ps) at the port, for port-level ordering oracles: AW (or AR), the last W
+  // beat, and B (or the last R beat); 0 until the handshake has happened.
+  longint unsigned aw_time;
+  longint unsigned w_time;
+  longint unsigned resp_time;
 
   function new();
     write      = 1'b0;
@@ -45,6 +50,16 @@ class esk_axi_item;
     done       = 1'b0;
     aborted    = 1'b0;
     bresp      = '0;
+    aw_time    = 0;
+    w_time     = 0;
+    resp_time  = 0;
+  endfunction
+
+  // The time at which both AW and the last W beat had been handshaken (the write was
+  // accepted), 0 before.
+  function longint unsigned accept_time();
+    if (aw_time == 0 || w_time == 0) return 0;
+    return (aw_time > w_time) ? aw_time : w_time;
   endfunction
 
   // Address of beat n (AMBA AXI and ACE Protocol Specification, section on burst addressing):

@@ -141,6 +141,7 @@ class esk_axi_mgr_driver;
       vif.req.aw_valid <= 1'b1;
       it.aw_started = 1'b1;
       do @(posedge vif.clk_i); while (!vif.rsp.aw_ready && e == epoch);
+      if (e == epoch) it.aw_time = longint'($time);
     end
   endtask
 
@@ -174,6 +175,7 @@ class esk_axi_mgr_driver;
         vif.req.w_valid <= 1'b1;
         it.w_started = 1'b1;
         do @(posedge vif.clk_i); while (!vif.rsp.w_ready && e == epoch);
+        if (e == epoch && n == 32'(it.len)) it.w_time = longint'($time);
       end
     end
   endtask
@@ -205,6 +207,7 @@ class esk_axi_mgr_driver;
       vif.req.ar_valid <= 1'b1;
       it.aw_started = 1'b1;
       do @(posedge vif.clk_i); while (!vif.rsp.ar_ready && e == epoch);
+      if (e == epoch) it.aw_time = longint'($time);
     end
   endtask
 
@@ -225,8 +228,9 @@ class esk_axi_mgr_driver;
       if (vif.rsp.b_valid === 1'b1 && vif.req.b_ready === 1'b1) begin
         k = find_out(wr_out, vif.rsp.b.id);
         if (k >= 0) begin
-          wr_out[k].bresp = vif.rsp.b.resp;
-          wr_out[k].done  = 1'b1;
+          wr_out[k].bresp     = vif.rsp.b.resp;
+          wr_out[k].resp_time = longint'($time);
+          wr_out[k].done      = 1'b1;
           wr_out.delete(k);
         end
       end
@@ -245,7 +249,8 @@ class esk_axi_mgr_driver;
           rd_out[k].rdata.push_back(vif.rsp.r.data);
           rd_beats[k]++;
           if (rd_beats[k] > 32'(rd_out[k].len)) begin
-            rd_out[k].done = 1'b1;
+            rd_out[k].resp_time = longint'($time);
+            rd_out[k].done      = 1'b1;
             rd_out.delete(k);
             rd_beats.delete(k);
           end

@@ -52,6 +52,7 @@ class esk_csr_driver;
     vif.req       <= it.req;
     vif.req_valid <= 1'b1;
     do @(posedge vif.clk_i); while (vif.req_ready !== 1'b1 && e == epoch);
+    it.req_time = longint'($time);
     vif.req_valid <= 1'b0;
     while (e == epoch) begin
       vif.rsp_ready <= ($urandom_range(99) < rsp_ready_pct);
@@ -65,8 +66,9 @@ class esk_csr_driver;
       vif.rsp_ready <= 1'b0;
       return;
     end
-    it.rsp  = vif.rsp;
-    it.done = 1'b1;
+    it.rsp      = vif.rsp;
+    it.rsp_time = longint'($time);
+    it.done     = 1'b1;
     vif.rsp_ready <= 1'b0;
     busy = 1'b0;
   endtask

@@ -3,13 +3,17 @@
 //
 // Function: a plain container with constructors for the common accesses (indirect register,
 // topei read and claim, hgeip, hgeie).
-// Timing: none; the driver sets done at the response handshake.
+// Timing: none; the driver sets done and rsp_time at the response handshake, req_time at the
+// request handshake.
 class esk_csr_item;
 
   esk_pkg::csr_req_t req;
   esk_pkg::csr_rsp_t rsp;
   bit                done;
   bit                aborted;  // cut by a reset of the cluster: no response
+  // Handshake times (ps) at the hart port: the request and the response; 0 until then.
+  longint unsigned   req_time;
+  longint unsigned   rsp_time;
 
   function new(esk_pkg::esk_csr_op_e op, esk_pkg::esk_csr_reg_e csr, esk_pkg::esk_priv_e priv,
                int unsigned vgein, logic [11:0] isel, logic [63:0] wdata);
@@ -22,6 +26,8 @@ class esk_csr_item;
     rsp       = '0;
     done      = 1'b0;
     aborted   = 1'b0;
+    req_time  = 0;
+    rsp_time  = 0;
   endfunction
 
   function string sprint();

@@ -162,6 +162,13 @@ fail on it.
   idle bank and up to the CSR starvation guard (32 cycles) later under saturating set traffic; a
   set of the claimed identity applied in that window is consumed by the claim (the hart CSR
   channel's unit page).
+- test claim_race: a set of the claimed identity whose write is accepted after the hart took the
+  claim answer is erased by the claim's later Clear (at bring-up under load 59 and 112 of about
+  700 such sets with hart clocks of 2.73 and 1.79 ns; none with 3.31 ns, seed 3, which passes).
+- test route: the control and status page (routeerrcount, routeerrlast) does not exist (DECERR);
+  at bring-up guests 2 and 3 of hart 0 land on hart 1, guests 4 and above leave through the MSI
+  manager port, hart indices 2 and 3 alias onto harts 0 and 1, a genmsi to a hart index that does
+  not fit is delivered, and a sourcecfg write with D = 1 in the leaf domain keeps SM.
 - Timing is known only before placement (`make synth`): no wire delay, ideal clocks, no
   recovery/removal checks, and the platform's SRAM macro libraries exist only at the typical
   corner; `make pnr` (place, route, both corners, hold) has not been run. The tightest paths are
