@@ -3,8 +3,9 @@
 // choice of a test by name (the testbench's +TEST=<name>).
 //
 // Tests: smoke, aplic_regs, errors, src_modes, delegation, random, and the corner cases
-// claim_race, level_drop and cfg_race, reset_traffic, and the directed test of routing judged
-// at the ports (route) (see each file's header).
+// claim_race, level_drop and cfg_race, reset_traffic, and the directed tests of delivery
+// judged at the ports: route, stable_lines, isolation, no_hol, msi_error (see each file's
+// header).
 // Timing: each test runs in the testbench's main process until its verdict.
 package esk_dv_test_pkg;
 
@@ -23,6 +24,10 @@ package esk_dv_test_pkg;
   `include "esk_test_reset_traffic.svh"
   `include "esk_test_port_base.svh"
   `include "esk_test_route.svh"
+  `include "esk_test_stable_lines.svh"
+  `include "esk_test_isolation.svh"
+  `include "esk_test_no_hol.svh"
+  `include "esk_test_msi_error.svh"
 
   // The test named name, or null when there is none.
   function automatic esk_test_base make_test(string name, esk_env env);
@@ -37,6 +42,10 @@ package esk_dv_test_pkg;
     esk_test_cfg_race         t_cfg_race;
     esk_test_reset_traffic    t_reset_traffic;
     esk_test_route            t_route;
+    esk_test_stable_lines     t_stable_lines;
+    esk_test_isolation        t_isolation;
+    esk_test_no_hol           t_no_hol;
+    esk_test_msi_error        t_msi_error;
     case (name)
       "smoke": begin
         t_smoke = new(env);
@@ -81,6 +90,22 @@ package esk_dv_test_pkg;
       "route": begin
         t_route = new(env);
         return t_route;
+      end
+      "stable_lines": begin
+        t_stable_lines = new(env);
+        return t_stable_lines;
+      end
+      "isolation": begin
+        t_isolation = new(env);
+        return t_isolation;
+      end
+      "no_hol": begin
+        t_no_hol = new(env);
+        return t_no_hol;
+      end
+      "msi_error": begin
+        t_msi_error = new(env);
+        return t_msi_error;
       end
       default: return null;
     endcase

@@ -1,13 +1,19 @@
 // esk_axi_sub_driver: AXI4 subordinate responder for the block's MSI manager port.
 //
 // Function: accepts AW and W with random ready, pairs each write's last W beat with its AW (in
-// order, W may come first), and returns an OKAY B for it after a random delay, in completion
-// order. Reads are not expected on this port: each AR is answered with one DECERR beat per
-// beat of the burst (the monitor's subscribers see the AR and report it). It records every
-// completed write (AW and its beats) in writes for tests that look at the raw traffic; the
-// scoreboard takes the writes from the monitor.
+// order, W may come first), and returns a B for it after a random delay: OKAY, or the next
+// entry of resp_q (a test's forced responses), or SLVERR / DECERR with slverr_pct / decerr_pct
+// percent; in completion order, or (b_ooo) any write whose ID has no older write waiting (out of
+// order across IDs, in order within one ID, as AXI requires). Reads are not expected on this
+// port: each AR is answered with one DECERR beat per beat of the burst (the monitor's
+// subscribers see the AR and report it). It records every completed write (AW and its beats)
+// in writes for tests that look at the raw traffic; the scoreboard takes the writes from the
+// monitor.
 // Knobs: awready_pct and wready_pct (chance per cycle that AW and W ready are high), b_max_delay
-// (cycles from the write's completion to B valid, uniform in 0..b_max_delay).
+// (cycles from the write's completion to B valid, uniform in 0..b_max_delay), stall_pct and
+// stall_max (chance per B of a long stall of up to stall_max cycles before it), hold_aw (AW and
+// W ready held low: the target takes nothing) and hold_b (no B leaves: every write stays
+// outstanding) while set. Every B sent is recorded with its write (b_sent, b_sent_resp).
 // Timing: drives on the rising clock edge with nonblocking assignments.
 class esk_axi_sub_driver;
 
@@ -15,9 +21,19 @@ class esk_axi_sub_driver;
   int unsigned awready_pct;
   int unsigned wready_pct;
   int unsigned b_max_delay;
+  int unsigned slverr_pct;
+  int unsigned decerr_pct;
+  int unsigned stall_pct;
+  int unsigned stall_max;
+  bit b_ooo;
+  bit hold_aw;
+  bit hold_b;
+  logic [1:0] resp_q[$];  // forced responses of the next B, oldest first
   esk_pkg::axi_ax_chan_t aw_q[$];  // AW handshaken, W not complete
   int unsigned w_orphans;  // W bursts completed before their AW
-  esk_pkg::axi_id_t b_q[$];  // writes complete, B not yet sent
+  esk_pkg::axi_ax_chan_t b_q[$];  // writes complete, B not yet sent
+  esk_pkg::axi_ax_chan_t b_sent[$];  // writes whose B was handshaken, in that order
+  logic [1:0] b_sent_resp[$];
   esk_pkg::axi_ax_chan_t writes[$];  // every completed write, for tests
   esk_pkg::axi_ax_chan_t ar_q[$];
 
@@ -26,6 +42,13 @@ class esk_axi_sub_driver;
     awready_pct = 70;
     wready_pct  = 70;
     b_max_delay = 6;
+    slverr_pct  = 0;
+    decerr_pct  = 0;
+    stall_pct   = 0;
+    stall_max   = 0;
+    b_ooo       = 1'b0;
+    hold_aw     = 1'b0;
+    hold_b      = 1'b0;
     w_orphans   = 0;
   endfunction
 
@@ -47,15 +70,15 @@ class esk_axi_sub_driver;
     while (w_orphans != 0 && aw_q.size() != 0) begin
       w_orphans--;
       writes.push_back(aw_q[0]);
-      b_q.push_back(aw_q[0].id);
+      b_q.push_back(aw_q[0]);
       void'(aw_q.pop_front());
     end
   endfunction
 
   task aw_w_loop();
     forever begin
-      vif.rsp.aw_ready <= ($urandom_range(99) < awready_pct);
-      vif.rsp.w_ready  <= ($urandom_range(99) < wready_pct);
+      vif.rsp.aw_ready <= !hold_aw && ($urandom_range(99) < awready_pct);
+      vif.rsp.w_ready  <= !hold_aw && ($urandom_range(99) < wready_pct);
       vif.rsp.ar_ready <= 1'b1;
       @(posedge vif.clk_i);
       if (vif.rst_ni !== 1'b1) begin
@@ -69,7 +92,7 @@ class esk_axi_sub_driver;
         if (vif.req.w_valid === 1'b1 && vif.rsp.w_ready === 1'b1 && vif.req.w.last === 1'b1) begin
           if (aw_q.size() > w_orphans) begin
             writes.push_back(aw_q[w_orphans]);
-            b_q.push_back(aw_q[w_orphans].id);
+            b_q.push_back(aw_q[w_orphans]);
             aw_q.delete(w_orphans);
           end else begin
             w_orphans++;
@@ -80,18 +103,55 @@ class esk_axi_sub_driver;
     end
   endtask
 
+  // The write whose B goes next: the oldest, or with b_ooo a random one whose ID has no older
+  // write waiting.
+  function int unsigned pick_b();
+    int unsigned cand  [$];
+    bit          older;
+    if (!b_ooo) return 0;
+    foreach (b_q[k]) begin
+      older = 1'b0;
+      for (int unsigned j = 0; j < k; j++) if (b_q[j].id == b_q[k].id) older = 1'b1;
+      if (!older) cand.push_back(k);
+    end
+    return cand[$urandom_range(cand.size()-1)];
+  endfunction
+
+  function logic [1:0] pick_resp();
+    int unsigned r;
+    if (resp_q.size() != 0) return resp_q.pop_front();
+    r = $urandom_range(99);
+    if (r < slverr_pct) return esk_pkg::AxiRespSlverr;
+    if (r < slverr_pct + decerr_pct) return esk_pkg::AxiRespDecerr;
+    return esk_pkg::AxiRespOkay;
+  endfunction
+
   task b_loop();
-    esk_pkg::axi_id_t id;
+    esk_pkg::axi_ax_chan_t       aw;
+    int unsigned                 k;
+    logic                  [1:0] resp;
     forever begin
       vif.rsp.b_valid <= 1'b0;
       @(posedge vif.clk_i);
-      if (b_q.size() != 0 && vif.rst_ni === 1'b1) begin
-        id = b_q.pop_front();
+      if (b_q.size() != 0 && vif.rst_ni === 1'b1 && !hold_b) begin
         repeat ($urandom_range(b_max_delay)) @(posedge vif.clk_i);
-        vif.rsp.b.id    <= id;
-        vif.rsp.b.resp  <= esk_pkg::AxiRespOkay;
+        if (stall_max != 0 && $urandom_range(99) < stall_pct) begin
+          repeat ($urandom_range(stall_max)) @(posedge vif.clk_i);
+        end
+        while (hold_b && vif.rst_ni === 1'b1) @(posedge vif.clk_i);
+        if (b_q.size() == 0) continue;  // dropped by a reset
+        k  = pick_b();
+        aw = b_q[k];
+        b_q.delete(k);
+        resp = pick_resp();
+        vif.rsp.b.id    <= aw.id;
+        vif.rsp.b.resp  <= resp;
         vif.rsp.b_valid <= 1'b1;
         do @(posedge vif.clk_i); while (vif.req.b_ready !== 1'b1 && vif.rst_ni === 1'b1);
+        if (vif.rst_ni === 1'b1) begin
+          b_sent.push_back(aw);
+          b_sent_resp.push_back(resp);
+        end
       end
     end
   endtask

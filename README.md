@@ -157,7 +157,9 @@ fail on it.
 - Corner cases not tested until the power controller exists: QREQn arriving mid-burst while a
   wake races in, and a cluster powering down with a claim crossing.
 - The MSI manager port drops a message whose write answers SLVERR or DECERR (the AXI master's
-  unit page); no status register records it, and the top-level responder never answers an error.
+  unit page); no status register records it (test msi_error). The reference model does not
+  model an error answer at the MSI manager port, so only msi_error (scoreboard held, port
+  oracle) makes the responder answer errors; the random test's responder answers OKAY.
 - A claim takes effect at its Clear in the file bank, three fabric cycles after the answer at an
   idle bank and up to the CSR starvation guard (32 cycles) later under saturating set traffic; a
   set of the claimed identity applied in that window is consumed by the claim (the hart CSR
@@ -169,6 +171,13 @@ fail on it.
   at bring-up guests 2 and 3 of hart 0 land on hart 1, guests 4 and above leave through the MSI
   manager port, hart indices 2 and 3 alias onto harts 0 and 1, a genmsi to a hart index that does
   not fit is delivered, and a sourcecfg write with D = 1 in the leaf domain keeps SM.
+- test stable_lines: a line falls for some cycles on every claim, eie or eip write and threshold
+  change while the file's top is recomputed, although a deliverable identity remains.
+- test no_hol: internal messages and genmsi wait for the notifier's tags, which external messages
+  hold until their B: a stalled external target stops internal delivery.
+- test msi_error: the control and status page (msierrstatus, the address and count registers,
+  msitimeout) does not exist; an external write answered SLVERR or DECERR is dropped and its
+  source not re-pended.
 - Timing is known only before placement (`make synth`): no wire delay, ideal clocks, no
   recovery/removal checks, and the platform's SRAM macro libraries exist only at the typical
   corner; `make pnr` (place, route, both corners, hold) has not been run. The tightest paths are
