@@ -4,8 +4,9 @@
 //
 // Tests: smoke, aplic_regs, errors, src_modes, delegation, random, and the corner cases
 // claim_race, level_drop and cfg_race, reset_traffic, and the directed tests of delivery
-// judged at the ports: route, stable_lines, isolation, no_hol, msi_error (see each file's
-// header).
+// judged at the ports: route, stable_lines, isolation, no_hol, msi_error; and the tests of
+// access shapes and stalls: aperture_lanes, aplic_access, ext_backpressure, dropped_msgs (see
+// each file's header).
 // Timing: each test runs in the testbench's main process until its verdict.
 package esk_dv_test_pkg;
 
@@ -28,6 +29,10 @@ package esk_dv_test_pkg;
   `include "esk_test_isolation.svh"
   `include "esk_test_no_hol.svh"
   `include "esk_test_msi_error.svh"
+  `include "esk_test_aperture_lanes.svh"
+  `include "esk_test_aplic_access.svh"
+  `include "esk_test_ext_backpressure.svh"
+  `include "esk_test_dropped_msgs.svh"
 
   // The test named name, or null when there is none.
   function automatic esk_test_base make_test(string name, esk_env env);
@@ -46,6 +51,10 @@ package esk_dv_test_pkg;
     esk_test_isolation        t_isolation;
     esk_test_no_hol           t_no_hol;
     esk_test_msi_error        t_msi_error;
+    esk_test_aperture_lanes   t_aperture_lanes;
+    esk_test_aplic_access     t_aplic_access;
+    esk_test_ext_backpressure t_ext_backpressure;
+    esk_test_dropped_msgs     t_dropped_msgs;
     case (name)
       "smoke": begin
         t_smoke = new(env);
@@ -106,6 +115,22 @@ package esk_dv_test_pkg;
       "msi_error": begin
         t_msi_error = new(env);
         return t_msi_error;
+      end
+      "aperture_lanes": begin
+        t_aperture_lanes = new(env);
+        return t_aperture_lanes;
+      end
+      "aplic_access": begin
+        t_aplic_access = new(env);
+        return t_aplic_access;
+      end
+      "ext_backpressure": begin
+        t_ext_backpressure = new(env);
+        return t_ext_backpressure;
+      end
+      "dropped_msgs": begin
+        t_dropped_msgs = new(env);
+        return t_dropped_msgs;
       end
       default: return null;
     endcase
