@@ -2,6 +2,8 @@
 #   make lint   [CONFIG=tensor|bringup|all]  Verilator -Wall, slang, Verible format check
 #   make elab   [CONFIG=...]                 Yosys: no latch, loop, undriven or multiple driver
 #   make test   [CONFIG=...] [TESTS=a,b]     the tests in dv/tests.list
+#   make soak   [CONFIG=...] [SOAK_SEEDS=a-b] [SOAK_TXNS=n]  the random test over many seeds
+#                                            (not in CI); prints the checked transactions
 #   make formal                              the SymbiYosys proofs in dv/formal/*.sby
 #   make synth  [CONFIG=...]                 ASAP7 synthesis (OpenROAD flow), slow-corner timing
 #   make clean                               remove the outputs of these targets
@@ -10,9 +12,15 @@ CONFIG    ?= all
 TESTS     ?=
 BUILD_DIR ?= build
 PYTHON    ?= python3
+# make soak: seeds 1..40 of the random test at each configuration, SOAK_TXNS stimulus
+# transactions per run, the run-time plusargs SOAK_PLUSARGS (the strict line rule), one hour per
+# run at most.
+SOAK_SEEDS    ?= 1-40
+SOAK_TXNS     ?= 30000
+SOAK_PLUSARGS ?= +strict_lines
 export BUILD_DIR
 
-.PHONY: help lint elab test formal synth clean
+.PHONY: help lint elab test soak formal synth clean
 
 help:
 	@sed -n 's/^#   //p' Makefile
@@ -26,6 +34,11 @@ elab:
 test:
 	$(PYTHON) dv/run_tests.py --config $(CONFIG) --tests "$(TESTS)" --build-dir $(BUILD_DIR)/test
 
+soak:
+	$(PYTHON) dv/run_tests.py --config $(CONFIG) --tests random --soak --seeds $(SOAK_SEEDS) \
+	  --plusarg +txns=$(SOAK_TXNS) $(addprefix --plusarg ,$(SOAK_PLUSARGS)) --timeout 3600 \
+	  --build-dir $(BUILD_DIR)/soak
+
 formal:
 	bash dv/run_formal.sh
 
@@ -34,4 +47,4 @@ synth:
 
 clean:
 	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/elab $(BUILD_DIR)/test $(BUILD_DIR)/formal \
-	       $(BUILD_DIR)/synth
+	       $(BUILD_DIR)/synth $(BUILD_DIR)/soak

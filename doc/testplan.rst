@@ -79,12 +79,66 @@ test               stimulus
 ``random``         constrained-random traffic on all ports with backpressure and error bursts,
                    then exact checks of all state; internal and external MSIs
 ``reset_traffic``  a whole-block reset in the middle of random traffic, three times
-``claim_race``     a claim and an MSI re-setting the same identity, the set swept -3..+3 cycles
-                   around the claim's Clear at the bank
+``claim_race``     a claim and an MSI re-setting the claimed identity under load (one aperture
+                   write per cycle to the same bank, other harts' back-to-back CSR accesses), the
+                   MSI's launch swept cycle by cycle from before the claim request to after its
+                   answer, on machine, supervisor and guest files; port-level oracle from the
+                   handshake times: a set accepted after the hart took the answer must stay
+                   pending, a set whose B came before the claim request must be consumed, in
+                   between either (the model takes the outcome read at the port)
 ``level_drop``     a level source falling at each cycle between the notifier's scan and its commit
 ``cfg_race``       re-delegation and domain disable written at each cycle around the issue of a
                    message in flight
+``route``          targets that do not fit the block's files, judged at the ports (scoreboard held):
+                   guest indices NumGuests+1..63 masked or refused, never on another hart or the
+                   MSI manager port; hart indices that do not fit LHXW/HHXW refused from both
+                   domains; an in-aperture address naming no file (tensor-array) refused; every
+                   refusal counted in routeerrcount and routeerrlast; external targets beyond the
+                   block's files sent to the address of the MSI address formula; more refused
+                   genmsi than messages in flight, then a good one; sourcecfg D = 1 in a leaf
+                   domain reads 0
+``stable_lines``   the file's line sampled at every hart clock edge through back-to-back claims,
+                   eie and eip writes and threshold changes that leave a deliverable identity: it
+                   must never fall
+``isolation``      claims of one hart while the aperture runs one write per cycle and every other
+                   hart issues back-to-back CSR accesses: claim answer within 8 H and the next
+                   topei answer within 8 H + 12 F of it (enforced at tensor-array, printed at
+                   bring-up as PERF claim_response_loaded and next_top_at_port_loaded), a watchdog
+                   on every access; hart clock 2.22 ns
+``no_hol``         the external target stalled (B held, then AW held): internal messages and genmsi
+                   must still be delivered while it stalls, and afterwards every external message
+                   appears exactly once (scoreboard held, port oracle)
+``msi_error``      SLVERR, DECERR (twice: OVF), a B timeout and a genmsi error at the MSI manager
+                   port: the control and status page's msierrstatus, address, count and timeout
+                   registers, the source pending again, no retry storm, the recovery by V = 1 and
+                   a target rewrite (scoreboard held, port oracle)
+``aperture_lanes`` every strobe pattern of a 64-bit aperture beat with different little- and
+                   big-endian identities, 32-bit beats at offset 4, the reserved word at offset 8;
+                   every eip register read back (model)
+``aplic_access``   APLIC word registers, numbers and targets written from every domain, owning or
+                   not, with 32-bit beats, 64-bit beats over two registers and multi-beat INCR
+                   bursts with partial and empty strobes; every range read back in bursts (model)
+``ext_backpressure``  external MSIs of every domain while the external target holds AW and W,
+                   holds B, answers out of order with long stalls, or is slow: each matched once
+``dropped_msgs``   more route-refused genmsi and masked sources than messages in flight, then good
+                   messages, which must still be delivered (model)
 =================  ================================================================================
+
+The tests ``route``, ``stable_lines``, ``isolation``, ``no_hol`` and ``msi_error`` judge the
+block with oracles typed from the specification at the ports; the scoreboard's ``hold_*`` knobs
+take those ports' events out of the model for them (``route``, ``no_hol``, ``msi_error``), or the
+test checks in addition to the scoreboard (``stable_lines``, ``isolation``, ``claim_race``). The
+register offsets the tests use are typed from the register specification in ``esk_dv_pkg``, not
+taken from the design's package.
+
+Soak
+====
+
+``make soak`` (not in CI) runs the test ``random`` over seeds ``SOAK_SEEDS`` (default 1-40) at
+each configuration of ``CONFIG`` with ``+txns=SOAK_TXNS`` (default 30,000 stimulus transactions
+a run) and prints, per configuration and in total, the runs, the checked transactions (the
+scoreboard's comparisons with the reference model, summed from each run's ``SCOREBOARD`` line)
+and the mismatches. A run without its ``SCOREBOARD`` line fails.
 
 Performance
 ===========
@@ -106,6 +160,64 @@ drop relative to scan and commit, and the phase of a configuration write relativ
 flight. ``random`` reaches the configuration-write phases but not the claim/set offsets nor the
 level-drop phases other than idle; those are reached only by their directed tests.
 
+Deliberate test bugs (mutants)
+==============================
+
+Each row below is a deliberate test bug: a one-line fault applied to a copy of the design in a
+temporary build folder, never to the design itself and never behind a switch, to show that a
+test observes the behaviour of that line. They cover the behaviours that an earlier mutation
+probe found unobserved by every test. Each copy was run at bring-up against the test named
+(``dv/run_tests.py --config bringup --tests <test>`` in the copy, seeds 1 and 2), which passes
+on the design as it is.
+
+.. list-table::
+   :header-rows: 1
+
+   * - line
+     - old text
+     - new text
+     - result
+   * - ``esk_msi_ingress.sv`` 192 (seteipnum_be strobes)
+     - ``(w_head.strb[7:4] == '1)``
+     - ``(w_head.strb[7] == 1'b1)``
+     - ``aperture_lanes`` fails (172 and 182 mismatches: eip after partial upper strobes)
+   * - ``esk_delivery_router.sv`` 74 (accept_ext)
+     - ``msg_valid_i & ~msg_i.internal & ext_push_ready;``
+     - ``msg_valid_i & ~msg_i.internal;``
+     - survives ``ext_backpressure`` (AW held: the external queue full). Not observable at the
+       block's ports today: ``accept_ext`` feeds only the router's busy bits, which feed only
+       its ``idle_o``, read by no unit until the power controller is built (argued, not
+       proved; listed in the README's known issues)
+   * - ``esk_msi_notifier_tags.sv`` 112 (tag release of a dropped message)
+     - ``in_use_d[drop_tag_i] = 1'b0;``
+     - ``in_use_d[drop_tag_i] = 1'b1;``
+     - ``dropped_msgs`` fails (1,018 mismatches: genmsi Busy stays set, later messages lost)
+   * - ``esk_msi_notifier.sv`` 109 (previous domain configuration)
+     - ``prev_dom_q       <= dom_cfg_wr_i;``
+     - ``prev_dom_q       <= '0;``
+     - survives ``cfg_race``, ``level_drop``, ``random``, ``dropped_msgs``,
+       ``ext_backpressure``, ``smoke`` and ``delegation`` (19 runs). Argued equivalent at the
+       block's ports, not proved: a candidate whose summary is one cycle older than a domain
+       configuration write is launched instead of scanned again, but the issue stage re-checks
+       that cycle's eligibility, IE and DM, and the address is formed after the write has taken
+       effect, so the same message (or none) leaves. Listed in the README's known issues
+   * - ``esk_aplic_axi.sv`` 214 (beats left of a write burst)
+     - ``len_d     = len_q - 8'd1;``
+     - ``len_d     = '0;``
+     - ``aplic_access`` fails: the APLIC slave answers B before the burst's last W beat and
+       takes the next beats as new bursts (protocol mismatches from 4 us), then hangs, ended by
+       the testbench's cycle watchdog (``+watchdog_cycles=300000``; the test takes about
+       9,500 cycles)
+   * - ``esk_aplic_src.sv`` 119 (domain ownership of a register operation)
+     - ``(owner_q[i] == op_dom_i) & (sm_q[i] != SmInactive);``
+     - ``(sm_q[i] != SmInactive);``
+     - ``aplic_access`` fails (3 and 10 mismatches: a non-owning domain's setie/setip writes
+       take effect)
+   * - ``esk_aplic_regs.sv`` 474 (registered word select)
+     - ``op_word_sel_d[idx_q[WordW-1:0]] = 1'b1;``
+     - ``op_word_sel_d[0] = 1'b1;``
+     - ``aplic_access`` fails (16 mismatches: word registers above word 0 written into word 0)
+
 Not covered yet
 ===============
 
@@ -113,6 +225,11 @@ Not covered yet
   cover points, and no test of "QREQn arriving mid-burst while a wake races in" or "a cluster
   powering down with a claim crossing".
 * Direct delivery mode (the IDCs) does not exist; domains are tested in MSI mode only.
-* The MSI manager port's responder answers OKAY only; error responses there are not tested.
+* The reference model has no rule for an error answer at the MSI manager port: the random test's
+  responder answers OKAY (out of order, with stalls); errors are tested only by ``msi_error``,
+  with its own oracle.
+* CSR accesses and MSIs to the same file at the same time: the scoreboard applies a CSR access at
+  its request handshake, the block between request and response, so the random test keeps the
+  CSR hart's files free of MSIs; only ``claim_race`` races them, with its port-level oracle.
 * Line, branch and toggle coverage of the RTL are not collected by ``make test``; the covergroup
   counts are read with ``verilator_coverage`` from a ``--coverage-user`` build by hand.

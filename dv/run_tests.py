@@ -32,7 +32,15 @@ build/test/coverage.dat (the coverage database); a merge that fails is a failure
 A run passes only if it exits with status 0, prints a line that is exactly PASS, and prints no
 line that starts with FAIL, %Error or %Fatal, also after a time stamp "[<time>] " as Verilator
 prints assertion failures. A time-out is a failure. A build error is one
-failure of that test and configuration, whose seeds then do not run.
+failure of that test and configuration, whose seeds then do not run. The tensor-array builds
+are queued first (they take longest); results are reported in list order.
+
+Soak (make soak): --seeds <a>-<b> replaces the seeds of every selected test, --plusarg adds a
+run-time plusarg to every run, and --soak sums, over the runs of each test and configuration,
+the last "SCOREBOARD checks: ..." line each run printed (the scoreboard's counts of comparisons
+against the reference model, and its mismatches), then prints
+    SOAK <name>.<config>: <runs> runs, <checked> checked transactions, <mismatches> mismatches
+and, last before the count line, the totals. A run without a SCOREBOARD line is a failure.
 
 Known issues: README.md, section "## Known issues", lines "- test <name>[.<config>]: <reason>"
 (without .<config> the line covers every configuration). A failure of a listed test is
@@ -77,6 +85,8 @@ NAME_RE = re.compile(r"^[A-Za-z_][A-Za-z0-9_]*$")
 KNOWN_RE = re.compile(r"^- test ([A-Za-z_][A-Za-z0-9_]*)(?:\.([A-Za-z0-9_]+))?: (\S.*)$")
 BAD_LINE_RE = re.compile(r"^(\[[^\]]*\] *)?(FAIL|%Error|%Fatal)")
 LOG_TAIL = 15  # lines of a failing log shown on the console
+SB_RE = re.compile(r"^SCOREBOARD checks: B (\d+), R (\d+), CSR (\d+), external MSI (\d+), "
+                   r"line (\d+); mismatches (\d+)$")
 
 _active = set()  # process groups still running, killed on interrupt
 _active_lock = threading.Lock()
@@ -280,6 +290,9 @@ class Runner:
         with open(log, encoding="utf-8", errors="replace") as f:
             lines = f.read().splitlines()
         perf = [line for line in lines if line.startswith("PERF ")]
+        sb = [SB_RE.match(line) for line in lines if line.startswith("SCOREBOARD ")]
+        sb = [m for m in sb if m]
+        counts = (sum(int(g) for g in sb[-1].groups()[:5]), int(sb[-1].group(6))) if sb else None
         bad = next((line for line in lines if BAD_LINE_RE.match(line)), None)
         if status is None:
             reason = f"timed out after {self.args.timeout} s"
@@ -293,7 +306,9 @@ class Runner:
             reason = "no PASS line"
         else:
             reason = None
-        return reason, secs, log, perf
+        if self.args.soak and counts is None and reason is None:
+            reason = "no SCOREBOARD line (soak counts)"
+        return reason, secs, log, (perf, counts)
 
 
 def main():
@@ -307,6 +322,9 @@ def main():
     ap.add_argument("--timeout", type=int, default=300, help="seconds per run (default 300)")
     ap.add_argument("--build-timeout", type=int, default=1800, help="seconds per build")
     ap.add_argument("--jobs", type=int, default=0, help="parallel runs (default nproc/2)")
+    ap.add_argument("--seeds", default="", help="a-b: these seeds for every selected test")
+    ap.add_argument("--plusarg", action="append", default=[], help="extra run-time plusarg")
+    ap.add_argument("--soak", action="store_true", help="sum the scoreboard counts of the runs")
     args = ap.parse_args()
 
     try:
@@ -334,6 +352,17 @@ def main():
                     for c in t.configs if c == ANY or args.config in ("all", c)]
         if not selected:
             raise SetupError("no test selected")
+        if args.seeds:
+            m = re.match(r"^(\d+)-(\d+)$", args.seeds)
+            if not m or int(m.group(1)) < 1 or int(m.group(2)) < int(m.group(1)):
+                raise SetupError(f"--seeds must be <a>-<b> with 1 <= a <= b, not '{args.seeds}'")
+            for t in tests:
+                t.seeds = list(range(int(m.group(1)), int(m.group(2)) + 1))
+        for arg in args.plusarg:
+            if not is_plusarg(arg):
+                raise SetupError(f"--plusarg {arg} is not a run-time plusarg")
+            for t in tests:
+                t.plusargs.append(arg)
     except SetupError as e:
         print(f"ERROR: {e}")
         print("0 passed, 1 failed")
@@ -344,10 +373,16 @@ def main():
     print(f"test: {len(selected)} builds, {sum(len(t.seeds) for t, _ in selected)} runs; "
           f"builds {runner.build_workers} at a time with -j {runner.build_jobs}, "
           f"{runner.run_jobs} runs at a time; CONFIG={args.config}", flush=True)
-    builds = [(t, c, runner.build_pool.submit(runner.build, t, c)) for t, c in selected]
+    # The tensor-array builds take longest: they are queued first so that they start at once;
+    # the results are still reported in list order.
+    futures = {}
+    for t, c in sorted(selected, key=lambda tc: tc[1] != "tensor"):
+        futures[(t.name, c)] = runner.build_pool.submit(runner.build, t, c)
+    builds = [(t, c, futures[(t.name, c)]) for t, c in selected]
 
     counts = {"PASS": 0, "FAIL": 0, "XFAIL": 0, "XPASS": 0}
     executed, perf_lines, cov_files = 0, [], []
+    soak = {}  # test.config: [runs, checked, mismatches]
     by_issue = {}  # known-issue key: [runs passed, runs or builds failed]
 
     def report(status, ident, detail, log, key=None):
@@ -373,8 +408,14 @@ def main():
             continue
         print(f"BUILD {ident} ({secs:.0f} s)", flush=True)
         for seed, rfut in runs:
-            reason, secs, rlog, perf = rfut.result()
+            reason, secs, rlog, (perf, sbc) = rfut.result()
             executed += 1
+            if args.soak:
+                entry = soak.setdefault(ident, [0, 0, 0])
+                entry[0] += 1
+                if sbc:
+                    entry[1] += sbc[0]
+                    entry[2] += sbc[1]
             perf_lines += [f"{ident}.{seed}: {p}" for p in perf]
             cov = os.path.join(os.path.dirname(rlog), f"coverage.{test.name}.{seed}.dat")
             if COVERAGE_FLAG in test.extra and os.path.isfile(cov):
@@ -413,6 +454,13 @@ def main():
             line = f"- test {name}" + (f".{cfg}" if cfg else "")
             print(f"*** XPASS: every selected run under the known issue '{line}' passed: "
                   "the line can go once every configuration and seed passes ***")
+    if args.soak:
+        total = [0, 0, 0]
+        for ident, (runs, checked, mism) in soak.items():
+            print(f"SOAK {ident}: {runs} runs, {checked} checked transactions, {mism} mismatches")
+            total = [total[0] + runs, total[1] + checked, total[2] + mism]
+        print(f"SOAK total: {total[0]} runs, {total[1]} checked transactions, "
+              f"{total[2]} mismatches")
     print(f"XFAIL: {counts['XFAIL']}")
     print(f"XPASS: {counts['XPASS']}")
     print(f"{counts['PASS'] + counts['XPASS']} passed, {counts['FAIL'] + counts['XFAIL']} failed")

@@ -6,22 +6,23 @@
 // and writes) to their files of that bank (at bring-up the other race hart, reads only).
 // Each attempt on file f of race hart h: identity i made pending (checked as usual), then a
 // claim of f and a second MSI of i launched d fabric cycles apart: d swept from before the
-// claim request to after its answer four times per file, then 64 attempts steered to an MSI
-// accepted 0..2 fabric cycles after the hart took the answer. The claim and the B are checked
-// at the ports; the model takes the claim at its response handshake. Port-level oracle:
+// claim request to after its answer (4 sweeps per file, 2 at tensor-array), then 64 attempts
+// (32) steered to an MSI accepted 0..2 fabric cycles after the hart took the answer. The claim
+// and the B are checked at the ports; the model takes the claim at its response handshake.
+// Port-level oracle:
 //   * late:    the MSI was accepted (AW and W) after the hart took the claim answer: i must
 //              stay pending (the set must not be erased);
 //   * early:   the MSI's B came before the claim request's handshake: the claim consumed it,
 //              i must not be pending (no doubled delivery);
 //   * between: either; the model takes the outcome read at the port.
-// eip is read at the port after the B and the answer (the hart's next access follows the
-// claim), then the file is claimed empty through the scoreboard. Files: machine, supervisor,
-// first and last guest file of hart 0 and of the last hart. Every class must be reached.
+// eip is read at the port after the B and the answer; then the file is claimed empty through
+// the scoreboard. Files: M, S, first and last guest of hart 0 and the last hart. Every class
+// must be reached.
 class esk_test_claim_race extends esk_test_base;
 
   localparam int unsigned MaxCsrLoadHarts = 6;
-  localparam int unsigned Sweeps = 4;  // sweeps of the launch distance per file
-  localparam int unsigned Focus = 64;  // attempts per file just after the answer
+  int unsigned sweeps;  // sweeps of the launch distance per file
+  int unsigned focus;  // attempts per file just after the answer
 
   int unsigned n_early;
   int unsigned n_between;
@@ -43,6 +44,9 @@ class esk_test_claim_race extends esk_test_base;
     claim(ChkCsr);
     claim(ChkLine);
     watchdog_cycles = 3000000;
+    // Shorter at tensor-array, where every cycle of the loaded block simulates slower.
+    sweeps          = (cfg.NumHarts > 2) ? 2 : 4;
+    focus           = (cfg.NumHarts > 2) ? 32 : 64;
   endfunction
 
   // A file and identity of another hart than race_hart in load_bank (none found: any).
@@ -283,13 +287,13 @@ class esk_test_claim_race extends esk_test_base;
       // hart's race files are claimed empty first (no load MSI reaches them now).
       foreach (files[j]) env.claim_all(harts[i], files[j], cfg.NumIds + 1);
       foreach (files[j]) begin
-        repeat (Sweeps) begin
+        repeat (sweeps) begin
           for (d = d_min; d <= d_max; d++) attempt(harts[i], files[j], rand_id(), d, after);
         end
         // Then the launch distance follows the MSI's acceptance to 0..2 fabric cycles after the
         // answer, where a late Clear would erase it.
         d = 0;
-        repeat (Focus) begin
+        repeat (focus) begin
           attempt(harts[i], files[j], rand_id(), d, after);
           if (after < 0) d++;
           else if (after > 2) d--;

@@ -4,9 +4,11 @@
 // Each round:
 //   1. Configuration (nothing else running): the root's msiaddrcfg aimed at the block's own
 //      files, or (odd rounds) the machine-level base moved outside the aperture so that the
-//      root domain's MSIs leave through the MSI manager port; up to 16 random sources, each
+//      root domain's MSIs leave through the MSI manager port, and every fourth round the
+//      supervisor-level base too; up to 16 random sources, each
 //      owned by a random domain (delegated from the root), in a random mode, aimed at a random
-//      file of a random hart of its domain (one in ten unreachable: the route check masks it),
+//      file of a random hart of its domain (one in ten unreachable: a hart outside the domain,
+//      an EIID out of range, or a guest page of the hart that is no file),
 //      most enabled; every domain IE 1 and DM 1 (sometimes a child with DM 0); every file's
 //      eidelivery, eithreshold, enables and every hart's hgeie random. One hart is chosen as
 //      the CSR hart: no source targets it in this round.
@@ -26,10 +28,20 @@
 //   3. Quiesce, then exact checks: every pending, enable and input word, sourcecfg and target
 //      of the round's sources; genmsi in every domain in MSI mode (Busy polled); every file of
 //      every hart read through topei and claimed until empty, in parallel over the harts.
+// The external target (MSI manager port) answers OKAY, out of order across IDs, with random
+// ready and now and then a long B stall.
+// Size: 4 rounds, or +txns=<n> (about n stimulus transactions) or +rounds=<n>.
+// +strict_lines: the CSR hart's lines must stay high through every CSR access that leaves a
+// deliverable identity (the line rule), judged at its port (the scoreboard lets a line move
+// while a CSR write may start a rescan).
 // Checks: B, R, CSR, external MSIs and line levels against the model.
 class esk_test_random extends esk_test_base;
 
   int unsigned rounds;
+  int unsigned txns;
+  bit line_low[];  // per file of the CSR hart: its port line was low since the last mark
+  int unsigned strict_checks;  // CSR accesses judged by the strict line rule
+  bit strict_lines;  // +strict_lines: judge the CSR hart's lines by the strict rule
   int unsigned ap_writes;  // aperture transactions per round
   int unsigned aplic_ops;  // APLIC transactions per round
   int unsigned wire_ops;  // wire changes per round
@@ -47,13 +59,24 @@ class esk_test_random extends esk_test_base;
     claim(ChkCsr);
     claim(ChkLine);
     claim(ChkMsiOut);
-    rounds          = 4;
-    ap_writes       = (cfg.NumHarts > 4) ? 400 : 200;
-    aplic_ops       = 120;
-    wire_ops        = 120;
-    csr_ops         = 150;
+    rounds    = 4;
+    ap_writes = (cfg.NumHarts > 4) ? 400 : 200;
+    aplic_ops = 120;
+    wire_ops  = 120;
+    csr_ops   = 150;
+    // +txns=<n>: about n stimulus transactions in all (rounds of the mix above); +rounds=<n>
+    // sets the number of rounds directly.
+    if ($value$plusargs("txns=%d", txns)) begin
+      rounds = (txns + ap_writes + aplic_ops + wire_ops + csr_ops - 1) /
+          (ap_writes + aplic_ops + wire_ops + csr_ops);
+      if (rounds == 0) rounds = 1;
+    end
+    void'($value$plusargs("rounds=%d", rounds));
     watchdog_cycles = 6000000;
     free_at         = new[cfg.NumSources + 1];
+    line_low        = new[cfg.NumGuests + 2];
+    strict_checks   = 0;
+    strict_lines    = $test$plusargs("strict_lines");
     cool_ps         = 400 * env_in.fabric_ps;
     add_holes();
   endfunction
@@ -68,6 +91,14 @@ class esk_test_random extends esk_test_base;
       if (cfg.DomainHarts[d][h] && h != csr_hart) return h;
     end
     return cfg.NumHarts;  // no hart but the CSR hart: unreachable
+  endfunction
+
+  // A hart outside domain d's hart set and not the CSR hart, or h when there is none.
+  function int unsigned pick_other_hart(int unsigned d, int unsigned h);
+    for (int unsigned k = 0; k < cfg.NumHarts; k++) begin
+      if (!cfg.DomainHarts[d][k] && k != csr_hart) return k;
+    end
+    return h;
   endfunction
 
   function int unsigned pick_file_not_csr(output int unsigned hart);
@@ -102,12 +133,15 @@ class esk_test_random extends esk_test_base;
     int unsigned      eiid;
     esk_pkg::esk_sm_e sm;
     bit               taken[];
+    string            what;
     taken    = new[cfg.NumSources + 1];
     csr_hart = rnd(cfg.NumHarts - 1);
-    $display("[%0t ps] round %0d: CSR hart %0d, %s", $time, r, csr_hart,
-             r[0] ? "machine-level MSIs external" : "MSIs internal");
+    what     = r[0] ? "machine-level MSIs external" : "MSIs internal";
+    if (r % 4 == 3) what = {what, ", supervisor-level MSIs external"};
+    $display("[%0t ps] round %0d of %0d: CSR hart %0d, %s", $time, r, rounds, csr_hart, what);
     env.msiaddr_own();
     if (r[0]) env.aplic_write(0, OffMmsiaddrcfg, 32'h0008_0000);  // 0x8000_0000
+    if (r % 4 == 3) env.aplic_write(0, OffSmsiaddrcfg, 32'h0009_0000);  // 0x9000_0000
     n = (cfg.NumSources < 16) ? cfg.NumSources : 16;
     srcs.delete();
     while (srcs.size() < n) begin
@@ -140,9 +174,23 @@ class esk_test_random extends esk_test_base;
       if (rnd(9) == 0) begin
         sel = rnd(2);
         case (sel)
-          0:       h = rnd(cfg.NumHarts - 1);
-          1:       eiid = (rnd(1) != 0) ? 0 : cfg.NumIds + 1 + rnd(100);
-          default: g = cfg.NumGuests + 1;
+          // A hart outside the domain's hart set where there is one (never the CSR hart, whose
+          // files take no message).
+          0: h = pick_other_hart(d, h);
+          1: eiid = (rnd(1) != 0) ? 0 : cfg.NumIds + 1 + rnd(100);
+          default: begin
+            // A guest index naming a page of the hart's own guest field that is no file (none
+            // at bring-up, where the field has no spare page: there an EIID out of range). A
+            // guest index beyond the field is the route test's: it must not carry into the hart
+            // bits, which could reach the CSR hart's files.
+            if ((1 << esk_pkg::guest_sel_w(
+                    cfg
+                )) - 1 > cfg.NumGuests && !cfg.DomainIsMachine[d]) begin
+              g = cfg.NumGuests + 1 + rnd((1 << esk_pkg::guest_sel_w(cfg)) - 2 - cfg.NumGuests);
+            end else begin
+              eiid = cfg.NumIds + 1 + rnd(100);
+            end
+          end
         endcase
       end
       env.aplic_write(d, OffTarget + 4 * (s - 1), msi_target(h, g, eiid));
@@ -322,6 +370,52 @@ class esk_test_random extends esk_test_base;
     end
   endtask
 
+  // Lines of the CSR hart at its port (with +strict_lines): a watcher notes every low sample of
+  // each file's line; csr_checked() judges each access of the CSR hart to a file whose model
+  // line is 1 before and after the access (a deliverable identity remains): the port line must
+  // not have been low at any hart clock edge from the access's start to its response (a line
+  // stays asserted while a deliverable identity exists, also during a rescan). The CSR hart's
+  // files receive no MSI and no APLIC message, so the model's state is exact there.
+  function bit port_line(int unsigned f);
+    if (f == esk_pkg::FileM) return env.lines_vifs[csr_hart].meip;
+    if (f == esk_pkg::FileS) return env.lines_vifs[csr_hart].seip;
+    return env.lines_vifs[csr_hart].geip[f-esk_pkg::FileS-1];
+  endfunction
+
+  task line_watcher();
+    forever begin
+      @(posedge env.lines_vifs[csr_hart].clk_i);
+      for (int unsigned f = 0; f < files_per_hart(); f++) begin
+        if (port_line(f) !== 1'b1) line_low[f] = 1'b1;
+      end
+    end
+  endtask
+
+  task csr_checked(esk_pkg::esk_csr_op_e op, esk_pkg::esk_csr_reg_e r, int unsigned file,
+                   logic [11:0] isel, logic [63:0] wdata);
+    esk_pkg::csr_rsp_t rsp;
+    bit                held_line;
+    held_line      = env.sb.model.file_of(csr_hart, file).line() && port_line(file) === 1'b1;
+    line_low[file] = 1'b0;
+    env.csr_access(csr_hart, op, r, env.file_priv(file), env.file_vgein(file), isel, wdata, rsp);
+    if (strict_lines && held_line && env.sb.model.file_of(csr_hart, file).line()) begin
+      strict_checks++;
+      if (line_low[file]) begin
+        env.sb.mismatch($sformatf(
+                        {
+                          "hart %0d file %0d line fell during a CSR access (op %0d csr %0d ",
+                          "isel 0x%03h) that left a deliverable identity"
+                        },
+                        csr_hart,
+                        file,
+                        op,
+                        r,
+                        isel
+                        ));
+      end
+    end
+  endtask
+
   task csr_thread();
     int unsigned                 sel;
     esk_pkg::csr_rsp_t           rsp;
@@ -347,9 +441,7 @@ class esk_test_random extends esk_test_base;
       endcase
       sel = rnd(9);
       case (sel)
-        0, 1, 2:
-        env.csr_access(csr_hart, esk_pkg::esk_csr_op_e'(rnd(1)), esk_pkg::CsrRegTopei,
-                       env.file_priv(file), env.file_vgein(file), '0, '0, rsp);
+        0, 1, 2: csr_checked(esk_pkg::esk_csr_op_e'(rnd(1)), esk_pkg::CsrRegTopei, file, '0, '0);
         3:
         env.csr_access(csr_hart, esk_pkg::CsrOpRead, esk_pkg::CsrRegHgeip, esk_pkg::PrivM, 0, '0,
                        '0, rsp);
@@ -357,8 +449,7 @@ class esk_test_random extends esk_test_base;
         default: begin
           if (isel == 12'h0) isel = esk_pkg::IselEip0;
           if (rnd(1) != 0) wdata = 64'(rand_id());
-          env.csr_access(csr_hart, op, esk_pkg::CsrRegIreg, env.file_priv(file), env.file_vgein(file
-                         ), isel, wdata, rsp);
+          csr_checked(op, esk_pkg::CsrRegIreg, file, isel, wdata);
         end
       endcase
     end
@@ -452,16 +543,25 @@ class esk_test_random extends esk_test_base;
     env.msi.drv.awready_pct  = 50;
     env.msi.drv.wready_pct   = 50;
     env.msi.drv.b_max_delay  = 20;
+    // The external target answers out of order across IDs, with now and then a long stall.
+    env.msi.drv.b_ooo        = 1'b1;
+    env.msi.drv.stall_pct    = 3;
+    env.msi.drv.stall_max    = 200;
     foreach (env.csr[h]) env.csr[h].drv.rsp_ready_pct = 50;
   endfunction
 
   virtual task body();
     set_backpressure();
+    fork
+      line_watcher();
+    join_none
     for (int unsigned r = 0; r < rounds; r++) begin
       configure(r);
       traffic();
       exact_checks();
     end
+    $display("TEST random: %0d rounds, %0d CSR accesses judged by the strict line rule", rounds,
+             strict_checks);
   endtask
 
   function void add_holes();

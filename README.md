@@ -98,6 +98,7 @@ Verilog, Python 3, make and a C++ compiler.
 make lint   [CONFIG=tensor|bringup|all]   # Verilator -Wall, slang, Verible format check
 make elab   [CONFIG=tensor|bringup|all]   # Yosys: no latch, loop, undriven or multiple driver
 make test   [CONFIG=tensor|bringup|all] [TESTS=name1,name2]
+make soak   [CONFIG=...] [SOAK_SEEDS=1-40] [SOAK_TXNS=30000] [SOAK_PLUSARGS=+strict_lines]
 make formal                               # SymbiYosys proofs in dv/formal/
 make synth  [CONFIG=tensor|bringup|all]   # ASAP7 synthesis and slow-corner timing (not in CI)
 make help
@@ -109,6 +110,9 @@ measured (also in `build/test/perf.txt`) and last `N passed, M failed`; the cove
 the top-level tests go into the coverage database `build/test/coverage.dat` (read it with
 `verilator_coverage`). The test plan is `doc/testplan.rst`. CI runs `bash .ci/run`,
 which checks the tools and runs `make lint`, `make elab`, `make formal` and `make test`.
+`make soak` (not in CI) runs the test `random` over the seeds `SOAK_SEEDS` with `+txns=SOAK_TXNS`
+stimulus transactions a run and prints, per configuration and in total, the runs, the checked
+transactions (the scoreboard's comparisons with the reference model) and the mismatches.
 
 ## Measured results
 
@@ -124,10 +128,14 @@ targets. Fabric clock 2.0 ns, hart clock 2.22 ns in that test.
 | wired edge to IMSIC pending, subsystem idle | 14 F | 12 F | `make test` (perf) |
 | claim response | 8 H | 6 H | `make test` (perf) |
 | next top identity valid after a claim | 12 F | 10 F | `make test` (perf) |
+| claim response, aperture one write per cycle and every other hart's CSR traffic | 8 H | not measured at tensor-array (see known issues) | `make test` (isolation) |
+| claim answer to the next topei answer at the port, same load | 8 H + 12 F (21 F) | not measured at tensor-array (see known issues) | `make test` (isolation) |
 | deep idle to QACTIVE on a wired edge | 3 always-on cycles | not measured | none (no power controller) |
 
 The unit testbenches print the same kinds of figures for their units (for example
-`PERF next_top` of `tb_esk_top_identity`).
+`PERF next_top` of `tb_esk_top_identity`). The test `isolation` measures at the hart port under
+load (`PERF claim_response_loaded`, `PERF next_top_at_port_loaded`); at bring-up (hart clock
+2.22 ns, seeds 1 and 2) it measured 7 H and 15 F.
 
 Synthesis with the OpenROAD flow on ASAP7 (`make synth`: synthesis, then static timing at the
 slow corner, before placement: ideal clocks, no wire delay), fabric 2000 ps, hart 2222 ps,
@@ -173,6 +181,9 @@ fail on it.
   not fit is delivered, and a sourcecfg write with D = 1 in the leaf domain keeps SM.
 - test stable_lines: a line falls for some cycles on every claim, eie or eip write and threshold
   change while the file's top is recomputed, although a deliverable identity remains.
+- test random_lines: the random test's strict line rule: a CSR hart's line falls during claims
+  and other CSR accesses while a deliverable identity remains (the same finding as
+  stable_lines, under random traffic).
 - test no_hol: internal messages and genmsi wait for the notifier's tags, which external messages
   hold until their B: a stalled external target stops internal delivery.
 - test msi_error: the control and status page (msierrstatus, the address and count registers,
@@ -185,6 +196,9 @@ fail on it.
   from the AW inputs (+649 ps).
 - CI stages not in place yet: coverage of lines and branches (90%) with the test plan's cover
   points, the mutant table, and `make pnr`.
+- The loaded claim figures of the test isolation at tensor-array (PERF claim_response_loaded,
+  next_top_at_port_loaded) and the run times of the new directed tests there have not been
+  measured: their tensor-array runs were not made.
 - The top-level tests aplic_regs, src_modes, random and reset_traffic run at bring-up only: at
   tensor-array (512 sources, 32 harts) each takes longer than the runner's 300 s limit per run.
   At tensor-array the top level runs smoke, errors, delegation, the three corner-case tests and
@@ -192,6 +206,10 @@ fail on it.
 - CI (`bash .ci/run` in a fresh clone, 8 cores) takes about 16 minutes against the ten-minute
   aim: `make lint` 61 s, `make elab` 48 s, `make formal` 3 s, `make test` 867 s, most of it the
   tensor-array builds of the top-level and performance testbenches (about 6 minutes each).
+- Two behaviours that a mutation probe found unobserved are not observed by any test (test plan,
+  section "Deliberate test bugs"): the delivery router's accept_ext (read only by its idle
+  output, which no unit reads until the power controller exists) and the notifier's record of
+  the previous cycle's domain configuration write (argued equivalent at the ports, not proved).
 - Weaknesses found by review, not by a failing test: the gateway's hand-over across a fabric
   clock stop assumes the fabric clock runs more than about twice the always-on clock; an
   internal message queued behind a stalled external one in the notifier's single message port
