@@ -5,7 +5,8 @@
 //   1. Configuration (nothing else running): the root's msiaddrcfg aimed at the block's own
 //      files, or (odd rounds) the machine-level base moved outside the aperture so that the
 //      root domain's MSIs leave through the MSI manager port, and every fourth round the
-//      supervisor-level base too; up to 16 random sources, each
+//      supervisor-level base too; rounds 1, 5, 9, ... random msiaddrcfg fields with both bases
+//      outside the aperture; up to 16 random sources, each
 //      owned by a random domain (delegated from the root), in a random mode, aimed at a random
 //      file of a random hart of its domain (one in ten unreachable: a hart outside the domain,
 //      an EIID out of range, or a guest page of the hart that is no file),
@@ -93,6 +94,21 @@ class esk_test_random extends esk_test_base;
     return cfg.NumHarts;  // no hart but the CSR hart: unreachable
   endfunction
 
+  // The root's msiaddrcfg with random fields (LHXW, HHXW, HHXS, both LHXS) and both bases
+  // above 0x8000_0000, so that every address the fields can form lies outside the aperture
+  // (register specification, section "msiaddrcfg registers").
+  task random_msiaddr();
+    logic [31:0] m_ppn;
+    logic [31:0] s_ppn;
+    m_ppn = 32'h0008_0000 + 32'(rnd(32'hFFFF));
+    s_ppn = 32'h0010_0000 + 32'(rnd(32'hFFFF));
+    env.aplic_write(0, OffMmsiaddrcfg, m_ppn);
+    env.aplic_write(0, OffSmsiaddrcfg, s_ppn);
+    env.aplic_write(0, OffSmsiaddrcfgh, {9'd0, 3'(rnd(7)), 20'd0});
+    env.aplic_write(0, OffMmsiaddrcfgh, {
+                    3'd0, 5'(rnd(7)), 1'b0, 3'(rnd(7)), 1'b0, 3'(rnd(3)), 4'(rnd(6)), 12'd0});
+  endtask
+
   // A hart outside domain d's hart set and not the CSR hart, or h when there is none.
   function int unsigned pick_other_hart(int unsigned d, int unsigned h);
     for (int unsigned k = 0; k < cfg.NumHarts; k++) begin
@@ -138,10 +154,12 @@ class esk_test_random extends esk_test_base;
     csr_hart = rnd(cfg.NumHarts - 1);
     what     = r[0] ? "machine-level MSIs external" : "MSIs internal";
     if (r % 4 == 3) what = {what, ", supervisor-level MSIs external"};
+    if (r % 4 == 1) what = "every MSI external, random msiaddrcfg fields";
     $display("[%0t ps] round %0d of %0d: CSR hart %0d, %s", $time, r, rounds, csr_hart, what);
     env.msiaddr_own();
     if (r[0]) env.aplic_write(0, OffMmsiaddrcfg, 32'h0008_0000);  // 0x8000_0000
     if (r % 4 == 3) env.aplic_write(0, OffSmsiaddrcfg, 32'h0009_0000);  // 0x9000_0000
+    if (r % 4 == 1) random_msiaddr();
     n = (cfg.NumSources < 16) ? cfg.NumSources : 16;
     srcs.delete();
     while (srcs.size() < n) begin
