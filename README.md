@@ -137,6 +137,11 @@ The unit testbenches print the same kinds of figures for their units (for exampl
 load (`PERF claim_response_loaded`, `PERF next_top_at_port_loaded`); at bring-up (hart clock
 2.22 ns, seeds 1 and 2) it measured 7 H and 15 F.
 
+Soak (`make soak CONFIG=bringup SOAK_PLUSARGS=`: the test `random` without its strict line rule,
+seeds 1 to 40, 30,000 stimulus transactions a run, 51 rounds each): 40 runs, 1,994,898 checked
+transactions, 0 mismatches at bring-up. Not run at tensor-array, and not run with the strict line
+rule, under which the design fails today (known issues, test random_lines).
+
 Synthesis with the OpenROAD flow on ASAP7 (`make synth`: synthesis, then static timing at the
 slow corner, before placement: ideal clocks, no wire delay), fabric 2000 ps, hart 2222 ps,
 always-on 10000 ps:
