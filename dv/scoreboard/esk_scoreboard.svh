@@ -47,7 +47,9 @@
 // Held stimulus: hold_imsic, hold_aplic, hold_wires and hold_csr[h] take a port's (or hart's)
 // events out of the scoreboard, hold_lines[h] stops checking a hart's lines, for the corner-case
 // tests that apply those events to the model in the order of the block's commit point and compare
-// the responses themselves; release_lines reopens every line window of a hart.
+// the responses themselves; release_lines reopens every line window of a hart. hold_reads[port]
+// and hold_msi_out do the same for reads and for the MSI manager port's writes (recorded in
+// held_msi_writes) for tests that judge those at the ports with their own oracles.
 // Counts: checks[] per kind (ChkAxiB, ChkAxiR, ChkCsr, ChkMsiOut, ChkLine); mismatches.
 class esk_scoreboard extends esk_dv_subscriber;
 
