@@ -43,6 +43,14 @@ class esk_test_route extends esk_test_port_base;
     watchdog_cycles = 3000000;
   endfunction
 
+  // The last hart of domain d's hart set.
+  function int unsigned last_hart(int unsigned d);
+    int unsigned h;
+    h = 0;
+    for (int unsigned k = 0; k < cfg.NumHarts; k++) if (cfg.DomainHarts[d][k]) h = k;
+    return h;
+  endfunction
+
   // Waits for the message, then judges the outcome. exp_k is the expected file index (ExpFile,
   // or the one file a masked guest names for ExpMaskOrRefuse, or -1 when masking names no
   // file); exp_addr the external address (ExpExternal).
@@ -147,8 +155,8 @@ class esk_test_route extends esk_test_port_base;
     env.sb.checks[ChkAxiB] += 6;
     // Reachable first: the case machinery sees a good message.
     source_case("machine file of hart 0", 0, 0, 0, ExpFile, esk_pkg::FileM, 0);
-    source_case("supervisor file of the last hart", 1, cfg.NumHarts - 1, 0, ExpFile,
-                (cfg.NumHarts - 1) * files_per_hart() + esk_pkg::FileS, 0);
+    source_case("supervisor file of the first child domain's last hart", 1, last_hart(1), 0,
+                ExpFile, last_hart(1) * files_per_hart() + esk_pkg::FileS, 0);
     source_case("last guest file of hart 0", 1, 0, cfg.NumGuests, ExpFile,
                 esk_pkg::FileS + cfg.NumGuests, 0);
     // Guest indices beyond the hart's guest files: masked to the guest field or refused.
