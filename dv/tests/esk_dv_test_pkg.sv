@@ -5,7 +5,10 @@
 // Tests: smoke, aplic_regs, errors, src_modes, delegation, random, and the corner cases
 // claim_race, level_drop and cfg_race, reset_traffic, driver (the sw/ driver through DPI-C);
 // the power tests pwr_qch, pwr_deny, pwr_edge, pwr_burst, pwr_deep (and pwr_deep_wired, the
-// same without MSIs), pwr_wake, pwr_claim_reset and pwr_random (see each file's header).
+// same without MSIs), pwr_wake, pwr_claim_reset and pwr_random; the directed tests of delivery
+// judged at the ports: route, stable_lines, isolation, no_hol, msi_error; and the tests of
+// access shapes and stalls: aperture_lanes, aplic_access, ext_backpressure, dropped_msgs (see
+// each file's header).
 // Timing: each test runs in the testbench's main process until its verdict.
 package esk_dv_test_pkg;
 
@@ -32,28 +35,47 @@ package esk_dv_test_pkg;
   `include "esk_test_pwr_claim_reset.svh"
   `include "esk_test_pwr_random.svh"
   `include "esk_test_driver.svh"
+  `include "esk_test_port_base.svh"
+  `include "esk_test_route.svh"
+  `include "esk_test_stable_lines.svh"
+  `include "esk_test_isolation.svh"
+  `include "esk_test_no_hol.svh"
+  `include "esk_test_msi_error.svh"
+  `include "esk_test_aperture_lanes.svh"
+  `include "esk_test_aplic_access.svh"
+  `include "esk_test_ext_backpressure.svh"
+  `include "esk_test_dropped_msgs.svh"
 
   // The test named name, or null when there is none.
   function automatic esk_test_base make_test(string name, esk_env env);
-    esk_test_smoke           t_smoke;
-    esk_test_aplic_regs      t_aplic_regs;
-    esk_test_errors          t_errors;
-    esk_test_src_modes       t_src_modes;
-    esk_test_delegation      t_delegation;
-    esk_test_random          t_random;
-    esk_test_claim_race      t_claim_race;
-    esk_test_level_drop      t_level_drop;
-    esk_test_cfg_race        t_cfg_race;
-    esk_test_reset_traffic   t_reset_traffic;
-    esk_test_pwr_qch         t_pwr_qch;
-    esk_test_pwr_deny        t_pwr_deny;
-    esk_test_pwr_edge        t_pwr_edge;
-    esk_test_pwr_burst       t_pwr_burst;
-    esk_test_pwr_deep        t_pwr_deep;
-    esk_test_pwr_wake        t_pwr_wake;
-    esk_test_pwr_claim_reset t_pwr_claim_reset;
-    esk_test_pwr_random      t_pwr_random;
-    esk_test_driver          t_driver;
+    esk_test_smoke            t_smoke;
+    esk_test_aplic_regs       t_aplic_regs;
+    esk_test_errors           t_errors;
+    esk_test_src_modes        t_src_modes;
+    esk_test_delegation       t_delegation;
+    esk_test_random           t_random;
+    esk_test_claim_race       t_claim_race;
+    esk_test_level_drop       t_level_drop;
+    esk_test_cfg_race         t_cfg_race;
+    esk_test_reset_traffic    t_reset_traffic;
+    esk_test_pwr_qch          t_pwr_qch;
+    esk_test_pwr_deny         t_pwr_deny;
+    esk_test_pwr_edge         t_pwr_edge;
+    esk_test_pwr_burst        t_pwr_burst;
+    esk_test_pwr_deep         t_pwr_deep;
+    esk_test_pwr_wake         t_pwr_wake;
+    esk_test_pwr_claim_reset  t_pwr_claim_reset;
+    esk_test_pwr_random       t_pwr_random;
+    esk_test_driver           t_driver;
+    esk_test_route            t_route;
+    esk_test_stable_lines     t_stable_lines;
+    esk_test_isolation        t_isolation;
+    esk_test_no_hol           t_no_hol;
+    esk_test_msi_error        t_msi_error;
+    esk_test_aperture_lanes   t_aperture_lanes;
+    esk_test_aplic_access     t_aplic_access;
+    esk_test_ext_backpressure t_ext_backpressure;
+    esk_test_dropped_msgs     t_dropped_msgs;
     case (name)
       "smoke": begin
         t_smoke = new(env);
@@ -134,6 +156,42 @@ package esk_dv_test_pkg;
       "driver": begin
         t_driver = new(env);
         return t_driver;
+      end
+      "route": begin
+        t_route = new(env);
+        return t_route;
+      end
+      "stable_lines": begin
+        t_stable_lines = new(env);
+        return t_stable_lines;
+      end
+      "isolation": begin
+        t_isolation = new(env);
+        return t_isolation;
+      end
+      "no_hol": begin
+        t_no_hol = new(env);
+        return t_no_hol;
+      end
+      "msi_error": begin
+        t_msi_error = new(env);
+        return t_msi_error;
+      end
+      "aperture_lanes": begin
+        t_aperture_lanes = new(env);
+        return t_aperture_lanes;
+      end
+      "aplic_access": begin
+        t_aplic_access = new(env);
+        return t_aplic_access;
+      end
+      "ext_backpressure": begin
+        t_ext_backpressure = new(env);
+        return t_ext_backpressure;
+      end
+      "dropped_msgs": begin
+        t_dropped_msgs = new(env);
+        return t_dropped_msgs;
       end
       default: return null;
     endcase

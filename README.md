@@ -106,6 +106,7 @@ Verilog, Python 3, make, a C compiler and a C++ compiler.
 make lint   [CONFIG=tensor|bringup|all]   # Verilator -Wall, slang, Verible format, C compile
 make elab   [CONFIG=tensor|bringup|all]   # Yosys: no latch, loop, undriven or multiple driver
 make test   [CONFIG=tensor|bringup|all] [TESTS=name1,name2]
+make soak   [CONFIG=...] [SOAK_SEEDS=1-40] [SOAK_TXNS=30000] [SOAK_PLUSARGS=+strict_lines]
 make formal                               # SymbiYosys proofs in dv/formal/
 make synth  [CONFIG=tensor|bringup|all]   # ASAP7 synthesis and slow-corner timing (not in CI)
 make help
@@ -117,6 +118,9 @@ measured (also in `build/test/perf.txt`) and last `N passed, M failed`; the cove
 the top-level tests go into the coverage database `build/test/coverage.dat` (read it with
 `verilator_coverage`). The test plan is `doc/testplan.rst`. CI runs `bash .ci/run`,
 which checks the tools and runs `make lint`, `make elab`, `make formal` and `make test`.
+`make soak` (not in CI) runs the test `random` over the seeds `SOAK_SEEDS` with `+txns=SOAK_TXNS`
+stimulus transactions a run and prints, per configuration and in total, the runs, the checked
+transactions (the scoreboard's comparisons with the reference model) and the mismatches.
 
 ## Measured results
 
@@ -134,9 +138,18 @@ targets. Fabric clock 2.0 ns, hart clock 2.22 ns in that test.
 | next top identity valid after a claim | 12 F | 10 F | `make test` (perf) |
 | deep idle to QACTIVE on a wired edge | 3 always-on cycles | 3 A at bring-up (seeds 1 to 3); tensor-array not run | `make test` (pwr_edge) |
 | MSI handshake to wake request, sleeping cluster | 6 F + 4 A (power controller unit page) | not measured (pwr_wake fails, see known issues) | `make test` (pwr_wake) |
+| claim response, aperture one write per cycle and every other hart's CSR traffic | 8 H | not measured at tensor-array (see known issues) | `make test` (isolation) |
+| claim answer to the next topei answer at the port, same load | 8 H + 12 F (21 F) | not measured at tensor-array (see known issues) | `make test` (isolation) |
 
 The unit testbenches print the same kinds of figures for their units (for example
-`PERF next_top` of `tb_esk_top_identity`).
+`PERF next_top` of `tb_esk_top_identity`). The test `isolation` measures at the hart port under
+load (`PERF claim_response_loaded`, `PERF next_top_at_port_loaded`); at bring-up (hart clock
+2.22 ns, seeds 1 and 2) it measured 7 H and 15 F.
+
+Soak (`make soak CONFIG=bringup SOAK_PLUSARGS=`: the test `random` without its strict line rule,
+seeds 1 to 40, 30,000 stimulus transactions a run, 51 rounds each): 40 runs, 1,994,898 checked
+transactions, 0 mismatches at bring-up. Not run at tensor-array, and not run with the strict line
+rule, under which the design fails today (known issues, test random_lines).
 
 Synthesis with the OpenROAD flow on ASAP7 (`make synth`: synthesis with each top-level unit kept
 as its own module, then static timing at the slow corner before placement: ideal clocks, no wire
@@ -206,6 +219,23 @@ fail on it.
   idle bank and up to the CSR starvation guard (32 cycles) later under saturating set traffic; a
   set of the claimed identity applied in that window is consumed by the claim (the hart CSR
   channel's unit page).
+- test claim_race: a set of the claimed identity whose write is accepted after the hart took the
+  claim answer is erased by the claim's later Clear (at bring-up under load 59 and 112 of about
+  700 such sets with hart clocks of 2.73 and 1.79 ns; none with 3.31 ns, seed 3, which passes).
+- test route: the control and status page (routeerrcount, routeerrlast) does not exist (DECERR);
+  at bring-up guests 2 and 3 of hart 0 land on hart 1, guests 4 and above leave through the MSI
+  manager port, hart indices 2 and 3 alias onto harts 0 and 1, a genmsi to a hart index that does
+  not fit is delivered, and a sourcecfg write with D = 1 in the leaf domain keeps SM.
+- test stable_lines: a line falls for some cycles on every claim, eie or eip write and threshold
+  change while the file's top is recomputed, although a deliverable identity remains.
+- test random_lines: the random test's strict line rule: a CSR hart's line falls during claims
+  and other CSR accesses while a deliverable identity remains (the same finding as
+  stable_lines, under random traffic).
+- test no_hol: internal messages and genmsi wait for the notifier's tags, which external messages
+  hold until their B: a stalled external target stops internal delivery.
+- test msi_error: the control and status page (msierrstatus, the address and count registers,
+  msitimeout) does not exist; an external write answered SLVERR or DECERR is dropped and its
+  source not re-pended.
 - Timing is known only before placement (`make synth`): no wire delay, ideal clocks, no
   recovery/removal checks, and the platform's SRAM macro libraries exist only at the typical
   corner; `make pnr` (place, route, both corners, hold) has not been run. The tightest paths
@@ -215,6 +245,9 @@ fail on it.
   synthesized as separate modules, so a tie-off at the top level is not propagated into a unit.
 - CI stages not in place yet: coverage of lines and branches (90%) with the test plan's cover
   points, the mutant table, and `make pnr`.
+- The loaded claim figures of the test isolation at tensor-array (PERF claim_response_loaded,
+  next_top_at_port_loaded) and the run times of the new directed tests there have not been
+  measured: their tensor-array runs were not made.
 - The top-level tests aplic_regs, src_modes, random and reset_traffic run at bring-up only: at
   tensor-array (512 sources, 32 harts) each takes longer than the runner's 300 s limit per run.
   At tensor-array the top level runs smoke, errors, delegation, the three corner-case tests and
@@ -222,6 +255,10 @@ fail on it.
 - CI (`bash .ci/run` in a fresh clone, 8 cores) takes about 16 minutes against the ten-minute
   aim: `make lint` 61 s, `make elab` 48 s, `make formal` 3 s, `make test` 867 s, most of it the
   tensor-array builds of the top-level and performance testbenches (about 6 minutes each).
+- Two behaviours that a mutation probe found unobserved are not observed by any test (test plan,
+  section "Deliberate test bugs"): the delivery router's accept_ext (read only by its idle
+  output, which no unit reads until the power controller exists) and the notifier's record of
+  the previous cycle's domain configuration write (argued equivalent at the ports, not proved).
 - Weaknesses found by review, not by a failing test: the gateway's hand-over across a fabric
   clock stop assumes the fabric clock runs more than about twice the always-on clock; the
   notifier offers one candidate per domain every two cycles; the notifier's commit round trip
