@@ -44,26 +44,36 @@ What is built and runs at the top level, each part checked by the tests that `ma
   committed, in AXI order per ID; one write accepted per fabric cycle.
 - Interrupt files (`file_bank`): eip and eie of the machine, supervisor and guest files of every
   hart in single-port 64-bit RAM rows behind the RAM wrapper, eight banks at tensor-array, a
-  three-stage read-modify-write pipeline per bank with forwarding, a scheduler that never lets CSR
-  traffic hold up set traffic (a 32-cycle starvation guard serves CSR operations), a direct
-  channel port with credits, and a post-reset clear of the RAMs.
+  three-stage read-modify-write pipeline per bank with forwarding; a claim is one atomic
+  read-and-clear operation of the bank, ordered against every set of its row and answered at its
+  capture; one round-robin CSR row port per bank and a claim port with a stated wait bound, so
+  no hart's traffic blocks another's claims; starvation guards for CSR operations and sets; a
+  direct channel port with credits; a post-reset clear of the RAMs; a clock request for light
+  idle.
 - Top identities (`top_identity`): per-file row summaries and a cached top identity updated on
-  every row event, a rescan that reads one marked row, eidelivery and eithreshold, meip, seip and
-  the guest lines (hgeip).
+  every row event, a rescan that reads one marked row, eidelivery (0, 1, and 0x40000000 on the M
+  and S files of IDC harts, which hands meip/seip to the APLIC's direct-mode domain) and
+  eithreshold; meip, seip and the guest lines (hgeip), which stay asserted across a rescan while
+  a deliverable identity remains.
 - Hart CSR port (`csr_channel`): per hart an asynchronous request/response crossing, the indirect
   registers behind miselect/siselect/vsiselect (eidelivery, eithreshold, eip, eie at XLEN 32 and
   64), mtopei/stopei/vstopei reads and claims, hgeip and hgeie, the error answer for every
   illegal or unimplemented select; meip, seip, the guest vector and SGEIP through synchronizers
-  in the hart's clock.
+  in the hart's clock; per-cluster quiesce (drain, rollback of a claim whose answer the hart did
+  not take, reset of both halves of the crossings) for cluster power-down.
 - Wired sources (`gateway`): every source through two-flop synchronizers, the AIA source modes
   (inactive, detached, Edge1, Edge0, Level1, Level0), rectified inputs and edges, and the
   always-on slice with saturating transition counters and the hand-over protocol across a
-  fabric-clock stop (tested in the gateway's own testbench; nothing at the top drives it yet).
+  fabric-clock stop, driven by the power controller.
 - APLIC (`aplic`): a root machine domain and the supervisor child domains of the configuration's
   domain tree, each with its AXI4 region; domaincfg, sourcecfg with delegation, the target array
   in RAM, setip/setipnum/in_clrip/clripnum/setie/setienum/clrie/clrienum, setipnum_le/_be,
-  mmsiaddrcfg/h and smsiaddrcfg/h with the lock, genmsi; MSI delivery mode; the APLIC side of
-  direct delivery mode (see the known issues); the decode of the control and status page.
+  mmsiaddrcfg/h and smsiaddrcfg/h with the lock, genmsi; MSI and direct delivery modes (DM
+  writable in the domains that hold an IDC hart), the direct-mode pending and target rules, the
+  ratified register rules; the decode of the control and status page.
+- Interrupt delivery controllers (`idc`): one IDC per IDC hart (harts 0..3 at tensor-array) in
+  each direct-mode domain, with idelivery, iforce, ithreshold, topi and claimi; a cached top per
+  IDC and a pipelined word-by-word rescan, no single-cycle search over the sources.
 - MSI notifier (`msi_notifier`): a per-domain round-robin scan over a 64-bit word summary,
   address formation, a route check that refuses (masks) a bad configuration instead of misrouting
   it (hart or guest indices that do not fit the address formula, aperture addresses that name no
@@ -78,6 +88,17 @@ What is built and runs at the top level, each part checked by the tests that `ma
   every AXI output from a flop, no path from a port input to a port output, one transfer per
   cycle per channel; a hold input and a request-pending flag at the two subordinate ports for
   the power controller.
+- Power and quiesce controller (`power`): the Q-channel device state machine in the always-on
+  clock, QACTIVE from a flop within 3 always-on cycles of a wired edge in deep idle, a race-free
+  quiesce handshake with the fabric (ports held, every unit idle, deny causes recorded), light
+  idle (clock gates of the file bank, the notifier and each cluster's engines on their clock
+  requests), deep idle (Q_STOPPED), cluster sleep with the four-phase wake pair per cluster.
+- Control and status page (`csp`, at AplicBase + 0x2_0000): identification and configuration,
+  power status and light-idle enable, the MSI master's error record and timeout, the MSI write
+  attributes, the route-refusal record, cluster sleep control and status.
+- Software (`sw/`): a C register header and a bare-metal driver (APLIC init in MSI and direct
+  mode, source and file setup, claim loops, genmsi, cluster sleep), compiled under -Wall -Wextra
+  -Werror by `make lint` and run on the RTL by the test `driver` through DPI-C.
 
 The specification is in `doc/`: `architecture.rst` (units, interfaces, throughput argument,
 latency budgets), `registers.rst` (every register and its interpretations), `units/` (one page
