@@ -4,7 +4,9 @@
 // map") and the register specification (msiaddrcfg, target[i], "MSI address", genmsi), not from
 // the RTL. The testbench plays the APLIC (eligibility per domain, a target RAM answering in order
 // after a random latency, msiaddrcfg, IE and DM, configuration pulses, genmsi, pending cleared on
-// msi_sent) and the router (msg_ready backpressure, msg_done after a random latency, any order).
+// msi_sent) and the router (msg_ready backpressure on internal messages only, since the router
+// always takes an external one; msg_done of internal tags and the AXI master's B of external
+// entries after a random latency, any order).
 // Its own reference forms every message (internal flag, hart, file, identity; MSI address and
 // data for external targets) and the route check from the target and msiaddrcfg.
 // Checks: content of every message; the commit point (CommitLag below) for eligibility and for
@@ -33,6 +35,11 @@ module tb_esk_msi_notifier #(
   localparam int NumSources = Cfg.NumSources;
   localparam int NumDomains = Cfg.NumDomains;
   localparam int NumInFlight = Cfg.MsiInFlight;
+  // Internal messages carry a notifier tag (below MsiInFlight), external ones their external
+  // entry (below AxiMstOutstanding): two tag spaces, kept here as slots 0..NumInFlight-1 and
+  // NumInFlight..NumSlots-1 (architecture specification, "Notifier to router").
+  localparam int NumExt = Cfg.AxiMstOutstanding;
+  localparam int NumSlots = NumInFlight + NumExt;
   localparam int NumHarts = Cfg.NumHarts;
   localparam int NumGuests = Cfg.NumGuests;
   localparam int NumIds = Cfg.NumIds;
@@ -100,31 +107,33 @@ module tb_esk_msi_notifier #(
   // ---------------------------------------------------------------------------------------------
   // Design under test
   // ---------------------------------------------------------------------------------------------
-  logic                                     clk;
-  logic                                     rst_n;
-  logic                   [   NumSources:0] msi_pend         [NumDomains];
-  esk_tgt_rd_req_t                          tgt_rd_req;
-  logic                                     tgt_rd_valid;
-  logic                                     tgt_rd_ready;
-  esk_tgt_rd_rsp_t                          tgt_rd_rsp;
-  logic                                     tgt_rd_rsp_valid;
-  esk_pkg::msi_addr_cfg_t                   acfg_drv;
-  logic                   [ NumDomains-1:0] dom_ie_drv;
-  logic                   [ NumDomains-1:0] dom_dm_drv;
-  logic                                     src_cfg_wr_valid;
-  logic                   [       SrcW-1:0] src_cfg_wr_src;
-  logic                   [ NumDomains-1:0] dom_cfg_wr;
-  esk_genmsi_req_t                          genmsi_req;
-  logic                                     genmsi_valid;
-  logic                                     genmsi_ready;
-  logic                   [ NumDomains-1:0] genmsi_done;
-  logic                                     msi_sent_valid;
-  logic                   [       SrcW-1:0] msi_sent_src;
-  esk_msg_t                                 msg;
-  logic                                     msg_valid;
-  logic                                     msg_ready;
-  logic                   [NumInFlight-1:0] msg_done;
-  logic                                     idle;
+  // msg_done: per slot (internal tag or external entry), the message completes
+  logic                                    clk;
+  logic                                    rst_n;
+  logic                   [  NumSources:0] msi_pend         [NumDomains];
+  esk_tgt_rd_req_t                         tgt_rd_req;
+  logic                                    tgt_rd_valid;
+  logic                                    tgt_rd_ready;
+  esk_tgt_rd_rsp_t                         tgt_rd_rsp;
+  logic                                    tgt_rd_rsp_valid;
+  esk_pkg::msi_addr_cfg_t                  acfg_drv;
+  logic                   [NumDomains-1:0] dom_ie_drv;
+  logic                   [NumDomains-1:0] dom_dm_drv;
+  logic                                    src_cfg_wr_valid;
+  logic                   [      SrcW-1:0] src_cfg_wr_src;
+  logic                   [NumDomains-1:0] dom_cfg_wr;
+  esk_genmsi_req_t                         genmsi_req;
+  logic                                    genmsi_valid;
+  logic                                    genmsi_ready;
+  logic                   [NumDomains-1:0] genmsi_done;
+  logic                                    msi_sent_valid;
+  logic                   [      SrcW-1:0] msi_sent_src;
+  esk_msg_t                                msg;
+  logic                                    msg_valid;
+  logic                                    msg_ready;
+  logic                   [  NumSlots-1:0] msg_done;
+  logic                                    msg_ready_rnd;
+  logic                                    idle;
 
   esk_msi_notifier #(
       .Cfg         (Cfg),
@@ -174,23 +183,25 @@ module tb_esk_msi_notifier #(
       .idle_o            (idle)
   );
 
-  // Port hookup of the external completion path: the router model below completes every
-  // message on msg_done; the notifier takes an external message's completion from the AXI
-  // master's port, so the done of a tag whose last message was external goes there (OKAY, one
-  // per cycle, lowest tag first).
-  logic [   NumInFlight-1:0] hk_ext_q;
-  logic [   NumInFlight-1:0] hk_cpl_q;
-  logic [   NumInFlight-1:0] hk_cpl_pick;
+  // Port hookup of the completion paths: the router model below completes every message on
+  // msg_done by slot; an internal tag's done goes to msg_done_i, an external entry's completion
+  // to the AXI master's port (OKAY, one per cycle, lowest entry first).
+  logic [        NumExt-1:0] hk_cpl_q;
+  logic [        NumExt-1:0] hk_cpl_pick;
   logic [   NumInFlight-1:0] msg_done_int;
   logic                      ext_cpl_valid;
   logic [$bits(msg.tag)-1:0] ext_cpl_tag;
 
+  // The router always takes an external message (architecture specification, "Notifier to
+  // router"); internal messages see the random backpressure of the direct channel's credits.
+  assign msg_ready = msg_ready_rnd || (msg_valid && !msg.internal);
+
   always_comb begin : p_hk_cpl
-    msg_done_int  = msg_done & ~hk_ext_q;
+    msg_done_int  = msg_done[NumInFlight-1:0];
     hk_cpl_pick   = '0;
     ext_cpl_valid = 1'b0;
     ext_cpl_tag   = '0;
-    for (int t = 0; t < NumInFlight; t++) begin
+    for (int t = 0; t < NumExt; t++) begin
       if (hk_cpl_q[t] && !ext_cpl_valid) begin
         hk_cpl_pick[t] = 1'b1;
         ext_cpl_valid  = 1'b1;
@@ -201,11 +212,9 @@ module tb_esk_msi_notifier #(
 
   always @(posedge clk) begin : p_hk_reg
     if (!rst_n) begin
-      hk_ext_q <= '0;
       hk_cpl_q <= '0;
     end else begin
-      hk_cpl_q <= (hk_cpl_q & ~hk_cpl_pick) | (msg_done & hk_ext_q);
-      if (msg_valid && msg_ready) hk_ext_q[msg.tag] <= !msg.internal;
+      hk_cpl_q <= (hk_cpl_q & ~hk_cpl_pick) | msg_done[NumSlots-1:NumInFlight];
     end
   end
 
@@ -215,6 +224,7 @@ module tb_esk_msi_notifier #(
   int n_src;
   int n_dom;
   int n_if;
+  int n_slot;
   int n_hart;
   bit trace;
 
@@ -267,6 +277,15 @@ module tb_esk_msi_notifier #(
     r      = '0;
     r.addr = a;
     r.data = 32'(eiid);
+    // Fit (register specification, "Interpretations", items 9 and 10): a hart index with a set
+    // bit at or above LHXW + HHXW, or in a supervisor-level domain a guest index not below
+    // 2^sLHXS, is refused whatever the address (never masked onto another hart or guest).
+    if ((64'(hi) >> (int'(c.lhxw) + int'(c.hhxw))) != 0 || (sup && (64'(gi) >> c.s_lhxs) != 0))
+    begin
+      r.good     = 1'b0;
+      r.internal = 1'b0;
+      return r;
+    end
     if (!in_m && !in_s) begin
       r.good     = 1'b1;
       r.internal = 1'b0;
@@ -376,14 +395,15 @@ module tb_esk_msi_notifier #(
   int                            repend_at      [NumSources+1];
 
   // Messages by tag
-  bit                            tag_busy       [ NumInFlight];
-  bit                            tag_gm         [ NumInFlight];
-  int                            tag_dom        [ NumInFlight];
-  int                            tag_issue      [ NumInFlight];
-  int                            tag_done_at    [ NumInFlight];
+  bit                            tag_busy       [    NumSlots];
+  bit                            tag_gm         [    NumSlots];
+  int                            tag_dom        [    NumSlots];
+  int                            tag_issue      [    NumSlots];
+  int                            tag_done_at    [    NumSlots];
   bit                            msg_hold;
   esk_msg_t                      msg_q;
   int                            n_out;
+  int                            n_ext_out;
   int                            max_out;
 
   // Target RAM responses
@@ -601,14 +621,15 @@ module tb_esk_msi_notifier #(
     end
     acfg   = '0;
     acfg_p = '0;
-    for (int t = 0; t < n_if; t++) begin
+    for (int t = 0; t < n_slot; t++) begin
       tag_busy[t]    = 1'b0;
       tag_done_at[t] = NoCycle;
     end
-    msg_hold = 1'b0;
-    rd_wait  = 1'b0;
-    rd_pres  = NoCycle;
-    n_out    = 0;
+    msg_hold  = 1'b0;
+    rd_wait   = 1'b0;
+    rd_pres   = NoCycle;
+    n_out     = 0;
+    n_ext_out = 0;
     rsp_q.delete();
     last_due     = NoCycle;
     gm_drv_valid = 1'b0;
@@ -786,11 +807,12 @@ module tb_esk_msi_notifier #(
     int tag;
     int busy_cnt;
     // Completions driven in this cycle
-    for (int t = 0; t < n_if; t++) begin
+    for (int t = 0; t < n_slot; t++) begin
       if (msg_done[t]) begin
         tag_busy[t]    = 1'b0;
         tag_done_at[t] = NoCycle;
-        n_out--;
+        if (t < n_if) n_out--;
+        else n_ext_out--;
       end
     end
     // genmsi completion
@@ -807,7 +829,7 @@ module tb_esk_msi_notifier #(
           fail($sformatf("genmsi_done of domain %0d before its message committed", d));
         end
         ref_cyc = gm_issued[d] ? gm_issue[d] : gm_accept[d];
-        for (int t = 0; t < n_if; t++) begin
+        for (int t = 0; t < n_slot; t++) begin
           if (tag_busy[t] && !tag_gm[t] && tag_dom[t] == d && tag_issue[t] < ref_cyc) begin
             fail($sformatf(
                  "genmsi_done of domain %0d before message tag %0d %s %0d committed",
@@ -834,17 +856,29 @@ module tb_esk_msi_notifier #(
     if (msi_sent_valid && !newmsg) fail("msi_sent_valid_o without a new message");
     if (newmsg) begin
       tag = int'(msg.tag);
-      if (tag >= NumInFlight) fail($sformatf("tag %0d out of range", tag));
-      if (tag_busy[tag]) fail($sformatf("tag %0d reused before its msg_done", tag));
-      busy_cnt = 0;
-      for (int t = 0; t < n_if; t++) busy_cnt += int'(tag_busy[t]);
-      if (busy_cnt + 1 > NumInFlight) fail("more than MsiInFlight messages issued and not done");
+      if (msg.internal) begin
+        if (tag >= NumInFlight) fail($sformatf("internal tag %0d out of range", tag));
+        if (tag_busy[tag]) fail($sformatf("internal tag %0d reused before its msg_done", tag));
+        busy_cnt = 0;
+        for (int t = 0; t < n_if; t++) busy_cnt += int'(tag_busy[t]);
+        if (busy_cnt + 1 > NumInFlight) begin
+          fail("more than MsiInFlight internal messages issued and not done");
+        end
+        n_out++;
+        if (n_out > max_out) max_out = n_out;
+        if (n_out > NumInFlight) fail($sformatf("%0d internal messages in flight", n_out));
+      end else begin
+        if (tag >= NumExt) fail($sformatf("external entry %0d out of range", tag));
+        if (tag_busy[NumInFlight+tag]) begin
+          fail($sformatf("external entry %0d reused before its completion", tag));
+        end
+        n_ext_out++;
+        if (n_ext_out > NumExt) fail($sformatf("%0d external messages in flight", n_ext_out));
+        tag = NumInFlight + tag;
+      end
       tag_busy[tag]    = 1'b1;
       tag_issue[tag]   = cyc;
       tag_done_at[tag] = NoCycle;
-      n_out++;
-      if (n_out > max_out) max_out = n_out;
-      if (n_out > NumInFlight) fail($sformatf("%0d messages in flight", n_out));
       cnt_msg++;
       if (msi_sent_valid) begin
         if (msi_sent_src == 0 || int'(msi_sent_src) > NumSources) begin
@@ -858,7 +892,7 @@ module tb_esk_msi_notifier #(
     end
     // Handshake: schedule the completion
     if (msg_valid && msg_ready) begin
-      tag              = int'(msg.tag);
+      tag              = msg.internal ? int'(msg.tag) : NumInFlight + int'(msg.tag);
       tag_done_at[tag] = cyc + $urandom_range(done_lat_min, done_lat_max);
       msg_hold         = 1'b0;
     end else begin
@@ -915,7 +949,7 @@ module tb_esk_msi_notifier #(
     end
     // idle_o: never high with a message or a target read older than one cycle outstanding
     if (idle) begin
-      for (int t = 0; t < n_if; t++) begin
+      for (int t = 0; t < n_slot; t++) begin
         if (tag_busy[t] && tag_issue[t] <= cyc - 2) begin
           fail($sformatf("idle_o high with message tag %0d in flight", t));
         end
@@ -1114,11 +1148,11 @@ module tb_esk_msi_notifier #(
   end
 
   // Next values of the driven inputs, built with blocking assignments and driven whole.
-  logic [   NumSources:0] pw;
-  logic [NumInFlight-1:0] dn;
-  logic [ NumDomains-1:0] iev;
-  logic [ NumDomains-1:0] dmv;
-  logic [ NumDomains-1:0] dwv;
+  logic [  NumSources:0] pw;
+  logic [  NumSlots-1:0] dn;
+  logic [NumDomains-1:0] iev;
+  logic [NumDomains-1:0] dmv;
+  logic [NumDomains-1:0] dwv;
 
   initial
     forever begin : p_engine
@@ -1143,7 +1177,7 @@ module tb_esk_msi_notifier #(
         dom_cfg_wr       <= '0;
         genmsi_valid     <= 1'b0;
         genmsi_req       <= '0;
-        msg_ready        <= 1'b0;
+        msg_ready_rnd    <= 1'b0;
         msg_done         <= '0;
         continue;
       end
@@ -1213,10 +1247,10 @@ module tb_esk_msi_notifier #(
         tgt_rd_rsp_valid <= 1'b0;
         tgt_rd_rsp       <= '0;
       end
-      tgt_rd_ready <= rnd_ready(tgt_ready_pct, tgt_stall_max, tgt_stall);
-      msg_ready    <= rnd_ready(msg_ready_pct, msg_stall_max, msg_stall);
+      tgt_rd_ready  <= rnd_ready(tgt_ready_pct, tgt_stall_max, tgt_stall);
+      msg_ready_rnd <= rnd_ready(msg_ready_pct, msg_stall_max, msg_stall);
       dn = '0;
-      for (int t = 0; t < n_if; t++) begin
+      for (int t = 0; t < n_slot; t++) begin
         if (tag_busy[t] && tag_done_at[t] == cyc) dn[t] = 1'b1;
       end
       msg_done <= dn;
@@ -1304,7 +1338,7 @@ module tb_esk_msi_notifier #(
 
   function automatic bit quiet();
     if (cmd_q.size() != 0 || gm_drv_valid || rsp_q.size() != 0 || msg_valid) return 1'b0;
-    for (int t = 0; t < n_if; t++) if (tag_busy[t]) return 1'b0;
+    for (int t = 0; t < n_slot; t++) if (tag_busy[t]) return 1'b0;
     for (int d = 0; d < n_dom; d++) if (gm_busy[d]) return 1'b0;
     for (int s = 1; s <= n_src; s++) if (repend_at[s] != NoCycle) return 1'b0;
     return n_pending_good() == 0;
@@ -1938,6 +1972,7 @@ module tb_esk_msi_notifier #(
     n_src          = NumSources;
     n_dom          = NumDomains;
     n_if           = NumInFlight;
+    n_slot         = NumSlots;
     n_hart         = NumHarts;
     trace          = $test$plusargs("trace");
     cyc            = 0;
@@ -1978,7 +2013,7 @@ module tb_esk_msi_notifier #(
     dom_cfg_wr       = '0;
     genmsi_valid     = 1'b0;
     genmsi_req       = '0;
-    msg_ready        = 1'b0;
+    msg_ready_rnd    = 1'b0;
     msg_done         = '0;
     $display("tb_esk_msi_notifier: %0d sources, %0d domains, %0d in flight, %0d harts, %s %0d",
              NumSources, NumDomains, NumInFlight, NumHarts, "CommitLag", CommitLag);
