@@ -7,8 +7,11 @@
 // Each attempt on file f of race hart h: identity i made pending (checked as usual), then a
 // claim of f and a second MSI of i launched d fabric cycles apart: d swept from before the
 // claim request to after its answer (4 sweeps per file, 2 at tensor-array), then 64 attempts
-// (32) steered to an MSI accepted 0..2 fabric cycles after the hart took the answer. The claim
-// and the B are checked at the ports; the model takes the claim at its response handshake.
+// (32) steered to an MSI accepted 0..2 fabric cycles after the hart took the answer, then 8
+// attempts whose claim is launched 0..2 fabric cycles after the MSI's B (the edge of the early
+// class, which the sweep's earliest launch no longer reaches when the B takes longer than its
+// lead under load). The claim and the B are checked at the ports; the model takes the claim at
+// its response handshake.
 // Port-level oracle:
 //   * late:    the MSI was accepted (AW and W) after the hart took the claim answer: i must
 //              stay pending (the set must not be erased);
@@ -23,6 +26,7 @@ class esk_test_claim_race extends esk_test_base;
   localparam int unsigned MaxCsrLoadHarts = 6;
   int unsigned sweeps;  // sweeps of the launch distance per file
   int unsigned focus;  // attempts per file just after the answer
+  localparam int unsigned EarlyFocus = 8;  // attempts per file with the claim just after the B
 
   int unsigned n_early;
   int unsigned n_between;
@@ -113,8 +117,10 @@ class esk_test_claim_race extends esk_test_base;
   endfunction
 
   // One attempt: claim of file f of hart h and an MSI of identity id launched d fabric cycles
-  // after the claim (d < 0: before it).
-  task attempt(int unsigned h, int unsigned f, int unsigned id, int d, output int after_f);
+  // after the claim (d < 0: before it); with after_b, the claim is launched d fabric cycles
+  // after the MSI's B instead (d >= 0).
+  task attempt(int unsigned h, int unsigned f, int unsigned id, int d, output int after_f,
+               input bit after_b = 1'b0);
     esk_axi_item                        msi;
     esk_csr_item                        clm;
     esk_pkg::csr_rsp_t                  rsp_exp;
@@ -145,13 +151,18 @@ class esk_test_claim_race extends esk_test_base;
     env.sb.hold_csr[h] = 1'b1;
     fork
       begin
-        if (d < 0) env.wait_fabric(-d);
+        if (after_b) begin
+          while (!msi.done) @(posedge env.imsic_vif.clk_i);
+          if (d > 0) env.wait_fabric(d);
+        end else if (d < 0) begin
+          env.wait_fabric(-d);
+        end
         env.csr[h].access(clm);
         // The claim takes effect for the model when the hart takes its answer.
         rsp_exp = env.sb.model.csr_access(h, clm.req);
       end
       begin
-        if (d > 0) env.wait_fabric(d);
+        if (d > 0 && !after_b) env.wait_fabric(d);
         env.axi(PortImsic, msi);
       end
     join
@@ -301,6 +312,9 @@ class esk_test_claim_race extends esk_test_base;
           if (d < d_min) d = d_min;
           if (d > d_max) d = d_max;
         end
+        // Last, the claim launched just after the MSI's B: the set committed before the claim's
+        // request, so the claim must consume it.
+        repeat (EarlyFocus) attempt(harts[i], files[j], rand_id(), int'(rnd(2)), after, 1'b1);
       end
     end
     load_on = 1'b0;
