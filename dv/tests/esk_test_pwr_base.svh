@@ -6,7 +6,12 @@
 // scoreboard's latency bounds assume a running fabric clock), waits in always-on cycles, the
 // check of a port-level oracle (a failed one is a scoreboard mismatch), and the control and
 // status page registers through the APLIC port (register specification, "Control and status
-// page": AplicBase + 0x2_0000).
+// page": AplicBase + 0x2_0000). From a SLEEP = 1 write until ASLEEP has fallen after SLEEP = 0
+// the line checks of the cluster's harts are held: the cluster's crossings, and with their hart
+// halves its line synchronizers, are held in reset there (architecture specification, "Power and
+// quiesce interfaces"; the hart CSR channel's unit page, "Clocks, resets, quiesce and
+// rollback"), so the hart port's lines read 0 whatever the files hold; they are reopened from
+// the model when ASLEEP has fallen.
 // Bounds (always-on cycles A, from the power controller unit page, "Cycle budgets", with
 // margin for the synchronizers and the reference clock ratio of the testbench): an idle block
 // answers a request within AcceptBound, returns to Q_RUN within LeaveBound of QREQn rising.
@@ -20,8 +25,11 @@ class esk_test_pwr_base extends esk_test_base;
   localparam int unsigned OffPwrstatus = 32'h010;
   localparam int unsigned PollLimit = 64;  // clstatus reads while waiting for ASLEEP
 
+  bit cluster_asleep[esk_pkg::MaxHarts];  // SLEEP written 1 and ASLEEP not yet seen low again
+
   function new(esk_env env_in, string name_in);
     super.new(env_in, name_in);
+    foreach (cluster_asleep[c]) cluster_asleep[c] = 1'b0;
   endfunction
 
   function void check(bit ok, string what);
@@ -54,8 +62,11 @@ class esk_test_pwr_base extends esk_test_base;
     for (int unsigned h = 0; h < cfg.NumHarts; h++) env.sb.hold_lines[h] = 1'b1;
   endtask
 
+  // Reopens the line checks of every hart whose cluster is not asleep.
   task release_lines();
-    for (int unsigned h = 0; h < cfg.NumHarts; h++) env.sb.release_lines(h, env.sb.aplic_bound());
+    for (int unsigned h = 0; h < cfg.NumHarts; h++) begin
+      if (!cluster_asleep[h/cfg.HartsPerCluster]) env.sb.release_lines(h, env.sb.aplic_bound());
+    end
   endtask
 
   // Requests and waits for the answer; checks the bound of an idle block when idle is set.
@@ -142,13 +153,23 @@ class esk_test_pwr_base extends esk_test_base;
   endtask
 
   task sleep(int unsigned c);
+    cluster_asleep[c] = 1'b1;
+    for (int unsigned j = 0; j < cfg.HartsPerCluster; j++) begin
+      env.sb.hold_lines[c*cfg.HartsPerCluster+j] = 1'b1;
+    end
     csp_write(OffClctrl + 8 * c, 32'd1);
     wait_asleep(c, 1'b1);
   endtask
 
+  // SLEEP = 0, ASLEEP awaited low; then the line checks of the cluster's harts are reopened
+  // (their synchronizers have left reset; a few hart cycles until they show the lines).
   task wake_up(int unsigned c);
     csp_write(OffClctrl + 8 * c, 32'd0);
     wait_asleep(c, 1'b0);
+    cluster_asleep[c] = 1'b0;
+    for (int unsigned j = 0; j < cfg.HartsPerCluster; j++) begin
+      env.sb.release_lines(c * cfg.HartsPerCluster + j, env.sb.csr_bound());
+    end
   endtask
 
   // Every legal transition of the Q-channel state diagram happened at least once.
