@@ -44,8 +44,10 @@ test                   what it checks
                        12 fabric cycles after a claim (``PERF next_top``)
 ``tb_esk_msi_notifier``  scan fairness (a bound on any source's wait), the in-flight limit, the
                        commit point swept cycle by cycle for a pending fall and for six kinds of
-                       configuration write, bad targets masked until rewritten, genmsi busy, MSI
-                       address formation
+                       configuration write, bad targets (also hart or guest indices that do not
+                       fit the address formula) held until rewritten, genmsi busy, MSI address
+                       formation; internal tags and external entries counted apart, external
+                       messages never stalled by the router model
 ``tb_esk_gateway``     every source mode's rectified level and rise, F1 to F3, and the hand-over
                        across a stopped fabric clock: every edge counted once, swept against arm,
                        clock stop, restart, resume and freeze; always-on activity by A3
@@ -99,7 +101,8 @@ test               stimulus
 ``claim_race``     a claim and an MSI re-setting the claimed identity under load (one aperture
                    write per cycle to the same bank, other harts' back-to-back CSR accesses), the
                    MSI's launch swept cycle by cycle from before the claim request to after its
-                   answer, on machine, supervisor and guest files; port-level oracle from the
+                   answer, then steered just after the answer, then claims launched just after
+                   the MSI's B, on machine, supervisor and guest files; port-level oracle from the
                    handshake times: a set accepted after the hart took the answer must stay
                    pending, a set whose B came before the claim request must be consumed, in
                    between either (the model takes the outcome read at the port)
@@ -195,7 +198,9 @@ test                  stimulus and oracle
                       sleep period, a wake for an interrupt pending at sleep, a wake from deep idle
                       (``PERF pwr_wake_msi``, budget 6 F + 4 A)
 ``pwr_claim_reset``   a cluster reset 0..23 hart cycles into a claim: the identity claimed once if
-                      the answer was taken, pending again otherwise
+                      the answer was taken more than the stated confirmation delay (synchronizer
+                      plus two fabric cycles) before the reset, pending again if it was not taken,
+                      either (and nothing else) within that delay
 ``pwr_random``        the traffic of ``pwr_deep`` with Q-channel requests and cluster sleep,
                       power-down and wake periods mixed in
 ====================  =============================================================================
