@@ -1,23 +1,22 @@
 `default_nettype none
-// tb_esk_top_identity: self-checking unit test of esk_top_identity, written from the
-// architecture specification (sections "Interfaces", "Top identity", "Hart CSR channel and
-// claims", "Latency budgets") and the register specification (eidelivery, eithreshold, topei,
-// interrupt outputs).
-//
-// The testbench plays the file bank and the CSR engines. It keeps a behavioural eip/eie store per
-// (hart, file, row), applies random sets, CSR row writes and claim Clears to it and emits one row
-// event per bank per cycle with the row's pending-and-enabled state after each operation; it
-// answers rescan reads in order per bank after a random latency under random ready backpressure,
-// and drives claim notices and eidelivery/eithreshold accesses with one access outstanding per
-// hart. The reference (lowest pending-and-enabled identity, eithreshold, eidelivery) comes from
-// the store. Checks: top_id_o and the lines equal the reference two cycles after each change
-// whenever top_busy_o is low, and lines are low while it is high; top_busy_o is high from the
-// cycle after a claim notice until the Clear's event and every rescan read in flight are done;
-// the interrupt-register response comes one cycle after the request with the old value; rescan
-// valid and payload hold until ready; rescan reads are bounded by clearing operations; the next
-// top after a claim at an idle bank is measured (PERF line, target 12 fabric cycles).
-// Directed scenarios, then constrained-random phases with a reset under traffic.
-// Ends with PASS, or FAIL: reason and a non-zero exit. Seed: +verilator+seed+<n>.
+// tb_esk_top_identity: self-checking unit test of esk_top_identity, written from the architecture
+// specification ("Interfaces", "Top identity", "Hart CSR channel and claims", "Latency budgets")
+// and the register specification (eidelivery, eithreshold, topei, interrupt outputs).
+// The testbench plays the file bank, the CSR engines and the IDC: a behavioural eip/eie store per
+// (hart, file, row) takes random sets, CSR row writes and claim Clears and emits one row event per
+// bank per cycle; rescan reads are answered in order per bank after a random latency under ready
+// backpressure; claim notices and eidelivery/eithreshold accesses keep one access outstanding per
+// hart; idc_meip_i/idc_seip_i are random. The reference (top, eithreshold, eidelivery) is the
+// store's. Checks: top_id_o two cycles after each change whenever top_busy_o is low; the stable
+// line (high while a deliverable identity exists with eidelivery 1, two cycles after the row event
+// that made it so, or by the fall of top_busy_o after an interrupt-register write; rising only with
+// one; exact while top_busy_o is low; low two cycles after eidelivery 0; changing only at clock
+// edges); with eidelivery 0x40000000 the IDC line one cycle later, and 0 read back where it does
+// not exist; top_busy_o through claims and rescans; the interrupt-register response; rescan
+// valid and payload held until ready; rescan reads bounded by clearing operations; the next top
+// after a claim at an idle bank (PERF next_top, target 12 fabric cycles). Directed scenarios,
+// then constrained-random phases with a reset under traffic. Ends with PASS, or FAIL: reason and
+// a non-zero exit. Seed: +verilator+seed+<n>.
 `include "esk_typedef.svh"
 `include "esk_cfg_default.svh"
 
@@ -52,6 +51,14 @@ module tb_esk_top_identity;
   // (the crossing round trip is longer than the engine's two-cycle output lag).
   localparam int HartGap = 3;
   localparam int NumHot = 3;
+  localparam int NumIdcHarts = int'(Cfg.NumIdcHarts);
+  localparam int NumIdcPorts = (NumIdcHarts > 0) ? NumIdcHarts : 1;
+  // eidelivery value that selects the IDC line (register specification, eidelivery).
+  localparam logic [31:0] EidelIdc = 32'h4000_0000;
+  // An IDC line driven at clock edge q is in meip_o/seip_o sampled at edge q + IdcLag (one cycle).
+  localparam int IdcLag = 2;
+  // Depth of the per-cycle history rings (at least Lag + 2).
+  localparam int Ring = 8;
 
   // ---------------------------------------------------------------------------------------------
   // DUT
@@ -76,6 +83,8 @@ module tb_esk_top_identity;
   logic            [NumHarts-1:0]                         seip;
   logic            [NumHarts-1:0][NumGuests-1:0]          geip;
   logic                                                   idle;
+  logic            [NumIdcPorts-1:0]                      idc_meip;
+  logic            [NumIdcPorts-1:0]                      idc_seip;
 
   esk_top_identity #(
       .Cfg         (Cfg),
@@ -98,8 +107,8 @@ module tb_esk_top_identity;
       .ireg_valid_i    (ireg_valid),
       .ireg_rsp_o      (ireg_rsp),
       .ireg_rsp_valid_o(ireg_rsp_valid),
-      .idc_meip_i      ('0),
-      .idc_seip_i      ('0),
+      .idc_meip_i      (idc_meip),
+      .idc_seip_i      (idc_seip),
       .top_id_o        (top_id),
       .top_busy_o      (top_busy),
       .meip_o          (meip),
@@ -138,11 +147,31 @@ module tb_esk_top_identity;
   logic [63:0] eip_s          [NumFiles] [NumRows];
   logic [63:0] eie_s          [NumFiles] [NumRows];
   bit          del_m          [NumFiles];
+  // eidelivery is 0x40000000 (only in the M and S files of IDC harts)
+  bit          apl_m          [NumFiles];
   int          thr_m          [NumFiles];
   int          cur_top        [NumFiles];
+  // eidelivery 1 and a deliverable identity (pending, enabled, passes eithreshold)
   bit          cur_line       [NumFiles];
-  int          snap_top       [NumFiles] [      4];
-  bit          snap_line      [NumFiles] [      4];
+  // This cycle, an eidelivery or eithreshold write made the file deliverable.
+  bit          ireg_rise      [NumFiles];
+  int          snap_top       [NumFiles] [   Ring];
+  bit          snap_line      [NumFiles] [   Ring];
+  bit          snap_del       [NumFiles] [   Ring];
+  bit          snap_apl       [NumFiles] [   Ring];
+  bit          snap_ireg_rise [NumFiles] [   Ring];
+  // IDC lines as driven at each clock edge
+  logic [NumIdcPorts-1:0] idc_m_hist [Ring];
+  logic [NumIdcPorts-1:0] idc_s_hist [Ring];
+  logic [NumIdcPorts-1:0] idc_m_drv;
+  logic [NumIdcPorts-1:0] idc_s_drv;
+  // Line monitor: line seen at the previous edge as the file's own line (eidelivery 1), the
+  // current deliverable run began with an interrupt-register write and the line has not been
+  // high in it yet, and the number of cycles the line has stayed high after the last
+  // deliverable identity went.
+  bit          prev_own       [NumFiles];
+  bit          late_ok        [NumFiles];
+  int          stale_run      [NumFiles];
   // Row summary as told by the events (what the engine can know)
   bit          ev_ne          [NumFiles] [NumRows];
   bit          ev_ne_prev     [NumFiles] [NumRows];
@@ -225,6 +254,7 @@ module tb_esk_top_identity;
   int              k_csr_lat;
   int              k_hot_pm;
   int              k_low_id_pm;
+  int              k_idc_pm;
   int              hot            [NumHot];
 
   // Statistics (a check that never ran is a failure at the end)
@@ -244,6 +274,16 @@ module tb_esk_top_identity;
   int              n_answer_empty;
   int              n_not_lowest;
   int              n_multi_evt;
+  int              n_line_busy_hi;
+  int              n_line_late_fall;
+  int              n_line_late_rise;
+  int              stale_worst;
+  int              n_apl_checks;
+  int              n_apl_hi;
+  int              n_apl_lo;
+  int              n_apl_rd;
+  int              n_apl_refused;
+  realtime         t_edge;
 
   int              cyc;
   bit              in_reset;
@@ -297,6 +337,28 @@ module tb_esk_top_identity;
     return geip[h][f-2];
   endfunction
 
+  // eidelivery 0x40000000 exists in the M and S files of harts 0..NumIdcHarts-1 (register
+  // specification, eidelivery).
+  function automatic bit idc_file(int fi);
+    int f;
+    f = fi % Fph;
+    return (fi / Fph) < NumIdcHarts && (f == esk_pkg::FileM || f == esk_pkg::FileS);
+  endfunction
+
+  function automatic logic [31:0] eidel_read(int fi);
+    if (apl_m[fi]) return EidelIdc;
+    return 32'(del_m[fi]);
+  endfunction
+
+  // The IDC line of an IDC file as driven at the edge whose history slot is k.
+  function automatic bit idc_line_at(int fi, int k);
+    int h;
+    h = fi / Fph;
+    if (!idc_file(fi)) return 1'b0;
+    if (fi % Fph == esk_pkg::FileM) return idc_m_hist[k][h];
+    return idc_s_hist[k][h];
+  endfunction
+
   function automatic int rnd(int n);  // 0..n-1
     return (n <= 1) ? 0 : int'($urandom_range(n - 1));
   endfunction
@@ -343,13 +405,21 @@ module tb_esk_top_identity;
         ev_ne_prev[fi][r] = 1'b0;
         ev_ne_time[fi][r] = 0;
       end
-      del_m[fi]    = 1'b0;
-      thr_m[fi]    = 0;
-      cur_top[fi]  = 0;
-      cur_line[fi] = 1'b0;
-      for (int k = 0; k < 4; k++) begin
-        snap_top[fi][k]  = 0;
-        snap_line[fi][k] = 1'b0;
+      del_m[fi]     = 1'b0;
+      apl_m[fi]     = 1'b0;
+      thr_m[fi]     = 0;
+      cur_top[fi]   = 0;
+      cur_line[fi]  = 1'b0;
+      ireg_rise[fi] = 1'b0;
+      prev_own[fi]  = 1'b0;
+      late_ok[fi]   = 1'b0;
+      stale_run[fi] = 0;
+      for (int k = 0; k < Ring; k++) begin
+        snap_top[fi][k]       = 0;
+        snap_line[fi][k]      = 1'b0;
+        snap_del[fi][k]       = 1'b0;
+        snap_apl[fi][k]       = 1'b0;
+        snap_ireg_rise[fi][k] = 1'b0;
       end
       claim_open[fi]      = 1'b0;
       claim_from[fi]      = 0;
@@ -528,10 +598,88 @@ module tb_esk_top_identity;
              ireg_exp_q[0].hart,
              ireg_exp_q[0].rdata
              ));
+      if (ireg_exp_q[0].rdata == EidelIdc) n_apl_rd++;
       void'(ireg_exp_q.pop_front());
       n_ireg_rsp++;
     end else if (ireg_rsp_valid) begin
       fail("interrupt-register response without a request");
+    end
+  endfunction
+
+  // The line of one file at this edge against the reference of Lag edges ago (stable-line rule,
+  // architecture "Top identity" and the unit's "Threshold, delivery and the stable line").
+  function automatic void check_line(int fi, bit busy, bit line);
+    int k;
+    int kp;
+    bit dlv;
+    bit dlv_prev;
+    k        = (cyc - Lag) % Ring;
+    kp       = (cyc - Lag - 1) % Ring;
+    dlv      = snap_line[fi][k];
+    dlv_prev = snap_line[fi][kp];
+    if (snap_apl[fi][k]) begin
+      // eidelivery 0x40000000: the IDC's line, one cycle after it was driven, in every cycle.
+      n_apl_checks++;
+      if (line != idc_line_at(fi, (cyc - IdcLag) % Ring))
+        fail($sformatf(
+             "file %0d: eidelivery 0x40000000: line %0b, IDC line %0b one cycle earlier",
+             fi,
+             line,
+             idc_line_at(
+                 fi, (cyc - IdcLag) % Ring
+             )
+             ));
+      if (line) n_apl_hi++;
+      else n_apl_lo++;
+      prev_own[fi]  = 1'b0;
+      late_ok[fi]   = 1'b0;
+      stale_run[fi] = 0;
+    end else if (!snap_del[fi][k]) begin
+      // eidelivery 0: low two cycles after the write, whatever the file holds.
+      if (line) fail($sformatf("file %0d: line high two cycles after eidelivery 0", fi));
+      prev_own[fi]  = 1'b0;
+      late_ok[fi]   = 1'b0;
+      stale_run[fi] = 0;
+    end else begin
+      // A deliverable run that began with an eithreshold or eidelivery write may find the engine
+      // in a search or claim window that does not know the identity: the line may then rise
+      // late, at the latest when top_busy_o falls (checked below as the exact rule).
+      if (dlv && !dlv_prev) late_ok[fi] = snap_ireg_rise[fi][k];
+      if (!dlv) late_ok[fi] = 1'b0;
+      if (dlv && !line) begin
+        if (!(late_ok[fi] && busy))
+          fail($sformatf(
+               "file %0d: line low while a deliverable identity exists (top %0d, top_busy_o %0b)",
+               fi,
+               snap_top[fi][k],
+               busy
+               ));
+        n_line_late_rise++;
+      end
+      if (line && !prev_own[fi] && !dlv)
+        fail($sformatf("file %0d: line rose without a deliverable identity", fi));
+      if (!busy && line != dlv)
+        fail($sformatf(
+             "file %0d (hart %0d file %0d): line %0b, expected %0b with top_busy_o low",
+             fi,
+             fi / Fph,
+             fi % Fph,
+             line,
+             dlv
+             ));
+      if (line && dlv) late_ok[fi] = 1'b0;
+      if (line && !dlv) begin
+        n_line_late_fall++;
+        stale_run[fi]++;
+        if (stale_run[fi] > stale_worst) stale_worst = stale_run[fi];
+        if (stale_run[fi] > BusyLimit)
+          fail($sformatf(
+               "file %0d: line high %0d cycles after the last deliverable identity", fi, BusyLimit));
+      end else begin
+        stale_run[fi] = 0;
+      end
+      if (busy && line) n_line_busy_hi++;
+      prev_own[fi] = line;
     end
   endfunction
 
@@ -540,7 +688,6 @@ module tb_esk_top_identity;
       int h;
       int f;
       int exp_top;
-      bit exp_line;
       bit busy;
       bit line;
       bit must;
@@ -549,8 +696,8 @@ module tb_esk_top_identity;
       f = fi % Fph;
       busy = top_busy[h][f];
       line = line_of(fi);
-      exp_top = snap_top[fi][(cyc-Lag)%4];
-      exp_line = snap_line[fi][(cyc-Lag)%4];
+      exp_top = snap_top[fi][(cyc-Lag)%Ring];
+      check_line(fi, busy, line);
       must = (claim_open[fi] && cyc >= claim_from[fi]) || (rsc_open[fi] > 0 && cyc >= rsc_from[fi])
           || (cyc <= must_busy_until[fi]);
       if (must && !busy)
@@ -558,7 +705,6 @@ module tb_esk_top_identity;
              "file %0d (hart %0d file %0d): top_busy_o low during a claim or rescan", fi, h, f));
       if (busy) begin
         n_busy_hi++;
-        if (line) fail($sformatf("file %0d: line high while top_busy_o is high", fi));
         busy_run[fi]++;
         if (busy_run[fi] > BusyLimit)
           fail($sformatf("file %0d: top_busy_o high for %0d cycles", fi, BusyLimit));
@@ -574,10 +720,7 @@ module tb_esk_top_identity;
                top_id[h][f],
                exp_top
                ));
-        if (line != exp_line)
-          fail($sformatf(
-               "file %0d (hart %0d file %0d): line %0b, expected %0b", fi, h, f, line, exp_line));
-        if (line) n_line_hi++;
+        if (line && !snap_apl[fi][(cyc-Lag)%Ring]) n_line_hi++;
         if (perf_pend[fi] && cyc >= perf_p[fi] + 2) begin
           lat = cyc - perf_p[fi];
           if (perf_meas[fi]) begin
@@ -658,7 +801,14 @@ module tb_esk_top_identity;
     a.sel  = chance(500) ? esk_pkg::IregEidelivery : esk_pkg::IregEithreshold;
     a.we   = chance(600);
     if (a.sel == esk_pkg::IregEidelivery) begin
-      a.wdata = chance(800) ? 32'(chance(750)) : $urandom;
+      case (rnd(
+          20
+      ))
+        0, 1, 2: a.wdata = EidelIdc;
+        3:       a.wdata = EidelIdc | 32'(rnd(2));
+        4, 5:    a.wdata = $urandom;
+        default: a.wdata = 32'(chance(750));
+      endcase
     end else begin
       case (rnd(
           4
@@ -735,12 +885,22 @@ module tb_esk_top_identity;
         ireg_d.wdata = a.wdata;
         x.due        = cyc + 2;
         x.hart       = HartW'(h);
-        x.rdata      = (a.sel == esk_pkg::IregEidelivery) ? 32'(del_m[fi]) : 32'(thr_m[fi]);
+        x.rdata      = (a.sel == esk_pkg::IregEidelivery) ? eidel_read(fi) : 32'(thr_m[fi]);
         ireg_exp_q.push_back(x);
         if (a.we) begin
-          if (a.sel == esk_pkg::IregEidelivery) del_m[fi] = a.wdata[0];
-          else thr_m[fi] = int'(a.wdata[IdW-1:0]);
+          bit was_line;
+          was_line = cur_line[fi];
+          if (a.sel == esk_pkg::IregEidelivery) begin
+            // Exactly 0x40000000 selects the IDC line where it exists; any other value is
+            // stored as its bit 0, so 0x40000000 elsewhere reads back 0.
+            apl_m[fi] = idc_file(fi) && a.wdata == EidelIdc;
+            del_m[fi] = a.wdata[0];
+            if (a.wdata == EidelIdc && !idc_file(fi)) n_apl_refused++;
+          end else begin
+            thr_m[fi] = int'(a.wdata[IdW-1:0]);
+          end
           update_ref(fi);
+          if (!was_line && cur_line[fi]) ireg_rise[fi] = 1'b1;
         end
         h_ready[h] = cyc + HartGap + rnd(3);
         return 1'b1;
@@ -852,6 +1012,13 @@ module tb_esk_top_identity;
       end
     end
     ready_drv = k_perf ? 1'b1 : chance(k_ready_pm);
+    // IDC lines: random levels that hold for a few cycles, changing on some edges.
+    for (int i = 0; i < NumIdcPorts; i++) begin
+      if (chance(k_idc_pm)) idc_m_drv[i] = !idc_m_drv[i];
+      if (chance(k_idc_pm)) idc_s_drv[i] = !idc_s_drv[i];
+    end
+    idc_meip      <= idc_m_drv;
+    idc_seip      <= idc_s_drv;
     row_evt       <= evt_d;
     row_evt_valid <= evt_v_d;
     claim_valid   <= claim_v_d;
@@ -864,14 +1031,21 @@ module tb_esk_top_identity;
 
   function automatic void snapshot();
     for (int fi = 0; fi < NumFiles; fi++) begin
-      snap_top[fi][cyc%4]  = cur_top[fi];
-      snap_line[fi][cyc%4] = cur_line[fi];
+      snap_top[fi][cyc%Ring]       = cur_top[fi];
+      snap_line[fi][cyc%Ring]      = cur_line[fi];
+      snap_del[fi][cyc%Ring]       = del_m[fi];
+      snap_apl[fi][cyc%Ring]       = apl_m[fi];
+      snap_ireg_rise[fi][cyc%Ring] = ireg_rise[fi];
+      ireg_rise[fi]                = 1'b0;
     end
+    idc_m_hist[cyc%Ring] = idc_m_drv;
+    idc_s_hist[cyc%Ring] = idc_s_drv;
   endfunction
 
   // Every rising edge: sample and check the outputs of the cycle that ended, then drive the next
   // cycle's inputs. The scenarios below change queues and knobs at falling edges only.
   always @(posedge clk) begin : p_cycle
+    t_edge = $realtime;
     cyc++;
     if (cyc >= WatchdogCycles) fail("watchdog: cycle limit reached");
     if (in_reset) begin
@@ -881,6 +1055,8 @@ module tb_esk_top_identity;
       ireg_valid    <= 1'b0;
       rescan_ready  <= 1'b0;
       ready_drv = 1'b0;
+      idc_meip <= idc_m_drv;
+      idc_seip <= idc_s_drv;
     end else begin
       if (checking) begin
         check_rescan_port();
@@ -890,6 +1066,12 @@ module tb_esk_top_identity;
       stimulus();
     end
     snapshot();
+  end
+
+  // The lines are flops: outside reset they change only at a rising clock edge.
+  always @(meip or seip or geip) begin : p_line_edges
+    if (checking && rst_n && !in_reset && $realtime != t_edge)
+      fail("an interrupt line changed between clock edges");
   end
 
   task automatic tick();
@@ -940,12 +1122,6 @@ module tb_esk_top_identity;
     run(n);
     rst_n = 1'b1;
     model_reset();
-    for (int fi = 0; fi < NumFiles; fi++) begin
-      for (int k = 0; k < 4; k++) begin
-        snap_top[fi][k]  = 0;
-        snap_line[fi][k] = 1'b0;
-      end
-    end
     in_reset = 1'b0;
   endtask
 
@@ -964,6 +1140,7 @@ module tb_esk_top_identity;
     k_csr_lat   = 0;
     k_hot_pm    = 0;
     k_low_id_pm = 500;
+    k_idc_pm    = 150;
     for (int i = 0; i < NumHot; i++) hot[i] = i;
   endfunction
 
@@ -1266,6 +1443,52 @@ module tb_esk_top_identity;
       d_clear_all(fi);
       wait_quiet("clear all 4");
     end
+
+    // eidelivery 0x40000000 on every file: the M and S files of IDC harts read it back, every
+    // other file reads 0 (the value is stored as its bit 0).
+    begin
+      bit del_keep[NumFiles];
+      for (int i = 0; i < NumFiles; i++) begin
+        del_keep[i] = del_m[i];
+        d_ireg(i, esk_pkg::IregEidelivery, 1'b1, EidelIdc);
+        d_ireg(i, esk_pkg::IregEidelivery, 1'b0, 32'd0);
+      end
+      wait_quiet("eidelivery 0x40000000 everywhere");
+      // On an IDC file with a deliverable identity: the line follows the IDC input while
+      // eidelivery is 0x40000000 (also across a claim), is the file's own line with 1, and is low
+      // with 0 or with 0x40000000 written with a low bit set (that value is stored as 1).
+      if (NumIdcHarts > 0) begin
+        for (int f = 0; f < 2; f++) begin
+          fi = (NumIdcHarts - 1) * Fph + f;
+          d_row(fi, 0, 1'b1, esk_pkg::BankFuncWrite, '1);
+          d_set(fi, 4);
+          d_set(fi, 9);
+          run(150);
+          d_ireg(fi, esk_pkg::IregEidelivery, 1'b1, 32'd1);
+          wait_quiet("IDC file, eidelivery 1");
+          expect_top(fi, 4, 1'b1, "IDC file, eidelivery 1");
+          d_ireg(fi, esk_pkg::IregEidelivery, 1'b1, EidelIdc);
+          run(150);
+          d_claim(fi);
+          run(150);
+          d_ireg(fi, esk_pkg::IregEidelivery, 1'b1, 32'd0);
+          wait_quiet("IDC file, eidelivery 0");
+          expect_top(fi, 9, 1'b0, "IDC file, eidelivery 0");
+          d_ireg(fi, esk_pkg::IregEidelivery, 1'b1, EidelIdc | 32'd1);
+          d_ireg(fi, esk_pkg::IregEidelivery, 1'b0, 32'd0);  // reads 1
+          wait_quiet("IDC file, eidelivery 0x40000001");
+          expect_top(fi, 9, 1'b1, "IDC file, eidelivery 0x40000001");
+          d_ireg(fi, esk_pkg::IregEidelivery, 1'b1, EidelIdc);
+          run(100);
+          d_clear_all(fi);
+          run(100);
+        end
+      end
+      for (int i = 0; i < NumFiles; i++) begin
+        d_ireg(i, esk_pkg::IregEidelivery, 1'b1, 32'(del_keep[i]));
+      end
+      wait_quiet("eidelivery restored");
+    end
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -1329,6 +1552,9 @@ module tb_esk_top_identity;
         hot[2]      = hot[0];
       end
     endcase
+    // Phases 0 and 2 make an M or S file of an IDC hart hot, so that eidelivery 0x40000000 meets
+    // claims, rescans and line holds there.
+    if (NumIdcHarts > 0 && (phase % 4 == 0 || phase % 4 == 2)) hot[0] = rnd(NumIdcHarts) * Fph + rnd(2);
     // Enable the hot files so that sets give tops.
     for (int i = 0; i < NumHot; i++) begin
       for (int r = 0; r < NumRows; r++) d_row(hot[i], r, 1'b1, esk_pkg::BankFuncWrite, '1);
@@ -1366,6 +1592,22 @@ module tb_esk_top_identity;
     reset_edge     = 0;
     last_rsc_fi    = -1;
     last_rsc_row   = -1;
+    n_line_busy_hi   = 0;
+    n_line_late_fall = 0;
+    n_line_late_rise = 0;
+    stale_worst      = 0;
+    n_apl_checks     = 0;
+    n_apl_hi         = 0;
+    n_apl_lo         = 0;
+    n_apl_rd         = 0;
+    n_apl_refused    = 0;
+    t_edge           = 0;
+    idc_m_drv        = '0;
+    idc_s_drv        = '0;
+    for (int k = 0; k < Ring; k++) begin
+      idc_m_hist[k] = '0;
+      idc_s_hist[k] = '0;
+    end
     n_events       = 0;
     n_claims       = 0;
     n_top_checks   = 0;
@@ -1395,6 +1637,8 @@ module tb_esk_top_identity;
     ireg_req      = '0;
     ireg_valid    = 1'b0;
     rescan_ready  = 1'b0;
+    idc_meip      = '0;
+    idc_seip      = '0;
     in_reset      = 1'b1;
     #100ps;
     rst_n = 1'b0;
@@ -1426,6 +1670,12 @@ module tb_esk_top_identity;
     $display("top checks %0d (line high %0d), busy samples %0d, backpressured offers %0d,",
              n_top_checks, n_line_hi, n_busy_hi, n_bp);
     $display("cycles with several events to one file %0d", n_multi_evt);
+    $display("line high while top_busy_o high %0d, high after the last deliverable identity %0d",
+             n_line_busy_hi, n_line_late_fall);
+    $display("(longest run %0d cycles), low while deliverable after an interrupt-register write %0d",
+             stale_worst, n_line_late_rise);
+    $display("eidelivery 0x40000000: line checks %0d (high %0d, low %0d), read back %0d, refused %0d",
+             n_apl_checks, n_apl_hi, n_apl_lo, n_apl_rd, n_apl_refused);
     $display("NOTE rescan reads of rows not marked in the summary: %0d", n_unmarked);
     $display("NOTE rescan reads not of the lowest marked row: %0d", n_not_lowest);
     $display("NOTE rescan answers with no pending-and-enabled bit: %0d", n_answer_empty);
@@ -1437,6 +1687,11 @@ module tb_esk_top_identity;
     if (n_claims < 200 || n_top_checks < 10000 || n_line_hi < 1000 || n_ireg_rsp < 200
         || n_busy_hi < 100 || n_resets < 3)
       fail("a check ran too rarely (see the counts above)");
+    if (n_line_busy_hi < 100 || n_apl_refused < 1)
+      fail("the stable line or the eidelivery refusal was checked too rarely");
+    if (NumIdcHarts > 0 && (n_apl_checks < 1000 || n_apl_hi < 100 || n_apl_lo < 100
+        || n_apl_rd < 2 * NumIdcHarts))
+      fail("eidelivery 0x40000000 was checked too rarely (see the counts above)");
     if (NumRows > 1 && (n_rescans < 50 || n_multi_evt < 20 || n_bp < 20))
       fail("too few rescan reads or multi-bank cycles");
     $display("PASS");
