@@ -40,8 +40,16 @@ test                   what it checks
                        post-reset clear; every row event, CSR response and done bit
 ``tb_esk_top_identity``  cached top identity and lines against the AIA rules computed from a
                        behavioural file bank: sets, eie and threshold changes, claims, rescans with
-                       backpressure, several banks' events to one file in a cycle; next top within
-                       12 fabric cycles after a claim (``PERF next_top``)
+                       backpressure, several banks' events to one file in a cycle; the stable line
+                       in every cycle against the bank's reference: high two cycles after the row
+                       event that makes an identity deliverable and while one remains, rising only
+                       with one, exact while ``top_busy`` is low (so falling by then), low two
+                       cycles after eidelivery 0, changing only at clock edges; after an
+                       eithreshold or eidelivery write during a search it may rise late, by the
+                       fall of ``top_busy``; eidelivery 0x40000000 on the M and S files of IDC
+                       harts (line = random IDC input one cycle later) and its refusal elsewhere
+                       (reads back 0); next top within 12 fabric cycles after a claim
+                       (``PERF next_top``)
 ``tb_esk_msi_notifier``  scan fairness (a bound on any source's wait), the in-flight limit, the
                        commit point swept cycle by cycle for a pending fall and for six kinds of
                        configuration write, bad targets masked until rewritten, genmsi busy, MSI

@@ -63,28 +63,28 @@ module tb_esk_top_identity;
   // ---------------------------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------------------------
-  logic                                                   clk;
-  logic                                                   rst_n;
-  esk_row_evt_t    [NumBanks-1:0]                         row_evt;
-  logic            [NumBanks-1:0]                         row_evt_valid;
-  esk_rescan_req_t                                        rescan_req;
-  logic                                                   rescan_valid;
-  logic                                                   rescan_ready;
-  logic                                                   claim_valid;
-  logic            [   HartW-1:0]                         claim_hart;
-  logic            [   FileW-1:0]                         claim_file;
-  esk_ireg_req_t                                          ireg_req;
-  logic                                                   ireg_valid;
-  esk_ireg_rsp_t                                          ireg_rsp;
-  logic                                                   ireg_rsp_valid;
-  logic            [NumHarts-1:0][      Fph-1:0][IdW-1:0] top_id;
-  logic            [NumHarts-1:0][      Fph-1:0]          top_busy;
-  logic            [NumHarts-1:0]                         meip;
-  logic            [NumHarts-1:0]                         seip;
-  logic            [NumHarts-1:0][NumGuests-1:0]          geip;
-  logic                                                   idle;
-  logic            [NumIdcPorts-1:0]                      idc_meip;
-  logic            [NumIdcPorts-1:0]                      idc_seip;
+  logic                                                      clk;
+  logic                                                      rst_n;
+  esk_row_evt_t    [   NumBanks-1:0]                         row_evt;
+  logic            [   NumBanks-1:0]                         row_evt_valid;
+  esk_rescan_req_t                                           rescan_req;
+  logic                                                      rescan_valid;
+  logic                                                      rescan_ready;
+  logic                                                      claim_valid;
+  logic            [      HartW-1:0]                         claim_hart;
+  logic            [      FileW-1:0]                         claim_file;
+  esk_ireg_req_t                                             ireg_req;
+  logic                                                      ireg_valid;
+  esk_ireg_rsp_t                                             ireg_rsp;
+  logic                                                      ireg_rsp_valid;
+  logic            [   NumHarts-1:0][      Fph-1:0][IdW-1:0] top_id;
+  logic            [   NumHarts-1:0][      Fph-1:0]          top_busy;
+  logic            [   NumHarts-1:0]                         meip;
+  logic            [   NumHarts-1:0]                         seip;
+  logic            [   NumHarts-1:0][NumGuests-1:0]          geip;
+  logic                                                      idle;
+  logic            [NumIdcPorts-1:0]                         idc_meip;
+  logic            [NumIdcPorts-1:0]                         idc_seip;
 
   esk_top_identity #(
       .Cfg         (Cfg),
@@ -138,57 +138,57 @@ module tb_esk_top_identity;
     int                      ready;  // earliest clock edge at which the event is driven
   } op_t;
 
-  op_t         set_q          [NumBanks] [      $];
-  op_t         csr_q          [NumBanks] [      $];
-  op_t         rsc_q          [NumBanks] [      $];
-  int          rsc_last_ready [NumBanks];
+  op_t                    set_q          [NumBanks] [      $];
+  op_t                    csr_q          [NumBanks] [      $];
+  op_t                    rsc_q          [NumBanks] [      $];
+  int                     rsc_last_ready [NumBanks];
 
   // Store and interrupt registers (the reference state)
-  logic [63:0] eip_s          [NumFiles] [NumRows];
-  logic [63:0] eie_s          [NumFiles] [NumRows];
-  bit          del_m          [NumFiles];
+  logic [           63:0] eip_s          [NumFiles] [NumRows];
+  logic [           63:0] eie_s          [NumFiles] [NumRows];
+  bit                     del_m          [NumFiles];
   // eidelivery is 0x40000000 (only in the M and S files of IDC harts)
-  bit          apl_m          [NumFiles];
-  int          thr_m          [NumFiles];
-  int          cur_top        [NumFiles];
+  bit                     apl_m          [NumFiles];
+  int                     thr_m          [NumFiles];
+  int                     cur_top        [NumFiles];
   // eidelivery 1 and a deliverable identity (pending, enabled, passes eithreshold)
-  bit          cur_line       [NumFiles];
+  bit                     cur_line       [NumFiles];
   // This cycle, an eidelivery or eithreshold write made the file deliverable.
-  bit          ireg_rise      [NumFiles];
-  int          snap_top       [NumFiles] [   Ring];
-  bit          snap_line      [NumFiles] [   Ring];
-  bit          snap_del       [NumFiles] [   Ring];
-  bit          snap_apl       [NumFiles] [   Ring];
-  bit          snap_ireg_rise [NumFiles] [   Ring];
+  bit                     ireg_rise      [NumFiles];
+  int                     snap_top       [NumFiles] [   Ring];
+  bit                     snap_line      [NumFiles] [   Ring];
+  bit                     snap_del       [NumFiles] [   Ring];
+  bit                     snap_apl       [NumFiles] [   Ring];
+  bit                     snap_ireg_rise [NumFiles] [   Ring];
   // IDC lines as driven at each clock edge
-  logic [NumIdcPorts-1:0] idc_m_hist [Ring];
-  logic [NumIdcPorts-1:0] idc_s_hist [Ring];
+  logic [NumIdcPorts-1:0] idc_m_hist     [    Ring];
+  logic [NumIdcPorts-1:0] idc_s_hist     [    Ring];
   logic [NumIdcPorts-1:0] idc_m_drv;
   logic [NumIdcPorts-1:0] idc_s_drv;
   // Line monitor: line seen at the previous edge as the file's own line (eidelivery 1), the
   // current deliverable run began with an interrupt-register write and the line has not been
   // high in it yet, and the number of cycles the line has stayed high after the last
   // deliverable identity went.
-  bit          prev_own       [NumFiles];
-  bit          late_ok        [NumFiles];
-  int          stale_run      [NumFiles];
+  bit                     prev_own       [NumFiles];
+  bit                     late_ok        [NumFiles];
+  int                     stale_run      [NumFiles];
   // Row summary as told by the events (what the engine can know)
-  bit          ev_ne          [NumFiles] [NumRows];
-  bit          ev_ne_prev     [NumFiles] [NumRows];
-  int          ev_ne_time     [NumFiles] [NumRows];
+  bit                     ev_ne          [NumFiles] [NumRows];
+  bit                     ev_ne_prev     [NumFiles] [NumRows];
+  int                     ev_ne_time     [NumFiles] [NumRows];
 
   // Per-file check state
-  bit          claim_open     [NumFiles];
-  int          claim_from     [NumFiles];
-  int          rsc_open       [NumFiles];
-  int          rsc_from       [NumFiles];
-  int          must_busy_until[NumFiles];
-  int          busy_run       [NumFiles];
-  int          clears         [NumFiles];
-  int          reads          [NumFiles];
-  bit          perf_pend      [NumFiles];
-  int          perf_p         [NumFiles];
-  bit          perf_meas      [NumFiles];
+  bit                     claim_open     [NumFiles];
+  int                     claim_from     [NumFiles];
+  int                     rsc_open       [NumFiles];
+  int                     rsc_from       [NumFiles];
+  int                     must_busy_until[NumFiles];
+  int                     busy_run       [NumFiles];
+  int                     clears         [NumFiles];
+  int                     reads          [NumFiles];
+  bit                     perf_pend      [NumFiles];
+  int                     perf_p         [NumFiles];
+  bit                     perf_meas      [NumFiles];
 
   // CSR engines, one access outstanding per hart
   typedef enum logic [1:0] {
@@ -229,7 +229,7 @@ module tb_esk_top_identity;
     logic [31:0]      rdata;
   } ireg_exp_t;
 
-  ireg_exp_t       ireg_exp_q     [     $];
+  ireg_exp_t       ireg_exp_q       [     $];
 
   // Rescan port monitor
   bit              last_valid;
@@ -255,7 +255,7 @@ module tb_esk_top_identity;
   int              k_hot_pm;
   int              k_low_id_pm;
   int              k_idc_pm;
-  int              hot            [NumHot];
+  int              hot              [NumHot];
 
   // Statistics (a check that never ran is a failure at the end)
   int              n_events;
@@ -674,7 +674,8 @@ module tb_esk_top_identity;
         if (stale_run[fi] > stale_worst) stale_worst = stale_run[fi];
         if (stale_run[fi] > BusyLimit)
           fail($sformatf(
-               "file %0d: line high %0d cycles after the last deliverable identity", fi, BusyLimit));
+               "file %0d: line high %0d cycles after the last deliverable identity", fi, BusyLimit
+               ));
       end else begin
         stale_run[fi] = 0;
       end
@@ -692,10 +693,10 @@ module tb_esk_top_identity;
       bit line;
       bit must;
       int lat;
-      h = fi / Fph;
-      f = fi % Fph;
-      busy = top_busy[h][f];
-      line = line_of(fi);
+      h       = fi / Fph;
+      f       = fi % Fph;
+      busy    = top_busy[h][f];
+      line    = line_of(fi);
       exp_top = snap_top[fi][(cyc-Lag)%Ring];
       check_line(fi, busy, line);
       must = (claim_open[fi] && cyc >= claim_from[fi]) || (rsc_open[fi] > 0 && cyc >= rsc_from[fi])
@@ -1554,7 +1555,8 @@ module tb_esk_top_identity;
     endcase
     // Phases 0 and 2 make an M or S file of an IDC hart hot, so that eidelivery 0x40000000 meets
     // claims, rescans and line holds there.
-    if (NumIdcHarts > 0 && (phase % 4 == 0 || phase % 4 == 2)) hot[0] = rnd(NumIdcHarts) * Fph + rnd(2);
+    if (NumIdcHarts > 0 && (phase % 4 == 0 || phase % 4 == 2))
+      hot[0] = rnd(NumIdcHarts) * Fph + rnd(2);
     // Enable the hot files so that sets give tops.
     for (int i = 0; i < NumHot; i++) begin
       for (int r = 0; r < NumRows; r++) d_row(hot[i], r, 1'b1, esk_pkg::BankFuncWrite, '1);
@@ -1586,12 +1588,12 @@ module tb_esk_top_identity;
 
   initial begin : p_main
     int cycles;
-    cyc            = 0;
-    in_reset       = 1'b0;
-    checking       = 1'b0;
-    reset_edge     = 0;
-    last_rsc_fi    = -1;
-    last_rsc_row   = -1;
+    cyc              = 0;
+    in_reset         = 1'b0;
+    checking         = 1'b0;
+    reset_edge       = 0;
+    last_rsc_fi      = -1;
+    last_rsc_row     = -1;
     n_line_busy_hi   = 0;
     n_line_late_fall = 0;
     n_line_late_rise = 0;
@@ -1672,10 +1674,12 @@ module tb_esk_top_identity;
     $display("cycles with several events to one file %0d", n_multi_evt);
     $display("line high while top_busy_o high %0d, high after the last deliverable identity %0d",
              n_line_busy_hi, n_line_late_fall);
-    $display("(longest run %0d cycles), low while deliverable after an interrupt-register write %0d",
-             stale_worst, n_line_late_rise);
-    $display("eidelivery 0x40000000: line checks %0d (high %0d, low %0d), read back %0d, refused %0d",
-             n_apl_checks, n_apl_hi, n_apl_lo, n_apl_rd, n_apl_refused);
+    $display(
+        "(longest run %0d cycles), low while deliverable after an interrupt-register write %0d",
+        stale_worst, n_line_late_rise);
+    $display(
+        "eidelivery 0x40000000: line checks %0d (high %0d, low %0d), read back %0d, refused %0d",
+        n_apl_checks, n_apl_hi, n_apl_lo, n_apl_rd, n_apl_refused);
     $display("NOTE rescan reads of rows not marked in the summary: %0d", n_unmarked);
     $display("NOTE rescan reads not of the lowest marked row: %0d", n_not_lowest);
     $display("NOTE rescan answers with no pending-and-enabled bit: %0d", n_answer_empty);
