@@ -28,13 +28,15 @@
 //     domain may not reach, an EIID 0 or above NumIds for an internal target. A genmsi refusal
 //     records SRC 0 and GENMSI 1. A masked source is not retried, so one refusal counts once
 //     until a write lifts the mask.
-//   * The IPRIO of a source is target bits IprioBits-1:0 (0 read as 1); a target stored under
-//     DM = 1 and read under DM = 0 takes its priority from those bits the same way. ithreshold
-//     holds IprioBits bits. The IDC of a domain in MSI mode (DM = 1) has topi 0 and adds nothing
-//     to the hart's line; its registers still read and write.
-//   * An external MSI that fails re-pends its source only if the source is still owned by the
-//     domain that sent it and active; a timeout alone does not re-pend (the write may still
-//     complete); a genmsi message that fails is only recorded.
+//   * The IPRIO of a source is the stored target bits IprioBits-1:0 (0 read as 1); a target is
+//     stored under the format of the DM at the time of its write and read in the format of the
+//     current DM (register specification, section "target[i]"). ithreshold holds IprioBits
+//     bits. The IDC of a domain in MSI mode (DM = 1) has topi 0 and adds nothing to the hart's
+//     line; its registers still read and write.
+//   * An external MSI that fails re-pends its source by the setipnum rule of the source's owner
+//     domain at the time of the error (register specification, "Interpretations", re-pend); a
+//     timeout alone does not re-pend (the write may still complete); a genmsi message that fails
+//     is only recorded.
 //   * In a domain with no children a sourcecfg write with D = 1 is taken as a write of 0 (the
 //     source becomes Inactive, clearing its pending bit, enable and target).
 //   * The route check judges the formed address: with msiaddrcfg values other than the block's
@@ -344,11 +346,18 @@ class esk_aplic_model;
       // Hart Index 31:18, Guest Index 17:12 (supervisor level only), EIID 10:0
       target[i] = w & (is_machine(d) ? 32'hFFFC_07FF : 32'hFFFF_F7FF);
     end else begin
-      // Hart Index 31:18, IPRIO 7:0 WARL to IprioBits (0 is stored as 1)
-      target[i] = w & (32'hFFFC_0000 | ((32'd1 << cfg.IprioBits) - 32'd1));
-      if (target[i][7:0] == 8'd0) target[i][0] = 1'b1;
+      // Hart Index 31:18, zeros in 17:8, bits 7:0 as written (0 stored as 1); the IPRIO rule
+      // (IprioBits implemented bits) applies when the value is read or used in direct mode.
+      target[i] = {w[31:18], 10'd0, (w[7:0] == 8'd0) ? 8'd1 : w[7:0]};
     end
     masked[i] = 1'b0;
+  endfunction
+
+  // A target reads in the format of the domain's current DM: in MSI mode the stored bits, in
+  // direct mode Hart Index, zeros in 17:8 and the IPRIO that the IDCs use.
+  function logic [31:0] read_target(int unsigned d, int unsigned i);
+    if (dm[d]) return target[i];
+    return {target[i][31:18], 10'd0, 8'(prio(i))};
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -447,14 +456,15 @@ class esk_aplic_model;
   endfunction
 
   function logic [31:0] read_msiaddrcfg(int unsigned d, logic [14:0] off);
-    bit m_view;  // the machine-level registers are visible
+    bit m_view;  // the root's registers are visible (the root or a machine-level child)
     bit l_bit;
+    // A supervisor-level child has none of the four registers: they read zero.
     m_view = (d == 0) || is_machine(d);
     l_bit  = (d == 0) ? locked : 1'b1;
+    if (!m_view) return '0;
     case (off)
-      MOffMmsiaddrcfg: return m_view ? acfg.m_ppn[31:0] : '0;
+      MOffMmsiaddrcfg: return acfg.m_ppn[31:0];
       MOffMmsiaddrcfgh: begin
-        if (!m_view) return '0;
         return {
           l_bit, 2'b00, acfg.hhxs, 1'b0, acfg.m_lhxs, 1'b0, acfg.hhxw, acfg.lhxw, acfg.m_ppn[43:32]
         };
@@ -557,7 +567,7 @@ class esk_aplic_model;
     end else if (off == MOffGenmsi) begin
       v = {genmsi_hart[d], 7'd0, genmsi_eiid[d]};
     end else if (in_range(off, MOffTarget1, MOffTargetEnd)) begin
-      if (owned_active(d, i)) v = target[i];
+      if (owned_active(d, i)) v = read_target(d, i);
     end else if (in_range(off, MOffIdc, MOffIdcEnd)) begin
       v = idc_read(d, off);
     end
@@ -569,9 +579,11 @@ class esk_aplic_model;
   // ---------------------------------------------------------------------------------------------
   // The external message msg was answered SLVERR or DECERR: its source is pending again by the
   // rule of a setipnum write of the sending domain and held (masked) until a write lifts it.
+  // The re-pend names only the source: it acts in the source's owner domain at the time of the
+  // error (an inactive source is not changed, and the hold ends with its next sourcecfg write).
   function void msi_failed(esk_model_msg_t msg);
-    if (msg.genmsi || !owned_active(msg.dom, msg.src)) return;
-    set_req(msg.dom, msg.src);
+    if (msg.genmsi || !valid_src(msg.src)) return;
+    set_req(owner[msg.src], msg.src);
     masked[msg.src] = 1'b1;
   endfunction
 
