@@ -6,11 +6,11 @@
 //      files, or (odd rounds) the machine-level base moved outside the aperture so that the
 //      root domain's MSIs leave through the MSI manager port, and every fourth round the
 //      supervisor-level base too; rounds 1, 5, 9, ... random msiaddrcfg fields with both bases
-//      outside the aperture; up to 16 random sources, each
-//      owned by a random domain (delegated from the root), in a random mode, aimed at a random
-//      file of a random hart of its domain (one in ten unreachable: a hart outside the domain,
-//      an EIID out of range, or a guest page of the hart that is no file),
-//      most enabled; every domain IE 1 and DM 1 (sometimes a child with DM 0); every file's
+//      outside the aperture; every domain's DM first, with IE 0 (DM 1, sometimes a child with
+//      DM 0); up to 16 random sources, each owned by a random domain (delegated from the root),
+//      in a random mode, aimed at a random file of a random hart of its domain (one in ten
+//      unreachable: a hart outside the domain, an EIID out of range, or a guest page of the
+//      hart that is no file), most enabled; then every domain IE 1; every file's
 //      eidelivery, eithreshold, enables and every hart's hgeie random. One hart is chosen as
 //      the CSR hart: no source targets it in this round.
 //   2. Traffic, all at once with random valid gaps and backpressure on every port:
@@ -148,9 +148,11 @@ class esk_test_random extends esk_test_base;
     int unsigned      g;
     int unsigned      eiid;
     esk_pkg::esk_sm_e sm;
-    bit               taken[];
+    bit               taken [];
+    bit               dom_dm[];
     string            what;
     taken    = new[cfg.NumSources + 1];
+    dom_dm   = new[cfg.NumDomains];
     csr_hart = rnd(cfg.NumHarts - 1);
     what     = r[0] ? "machine-level MSIs external" : "MSIs internal";
     if (r % 4 == 3) what = {what, ", supervisor-level MSIs external"};
@@ -160,6 +162,13 @@ class esk_test_random extends esk_test_base;
     if (r[0]) env.aplic_write(0, OffMmsiaddrcfg, 32'h0008_0000);  // 0x8000_0000
     if (r % 4 == 3) env.aplic_write(0, OffSmsiaddrcfg, 32'h0009_0000);  // 0x9000_0000
     if (r % 4 == 1) random_msiaddr();
+    // The delivery mode is set before any target is written, as an operating system does: a
+    // target is stored in the format of the DM at the time of its write (register
+    // specification, section "target[i]"). IE stays 0 until the sources are configured.
+    for (int unsigned dd = 0; dd < cfg.NumDomains; dd++) begin
+      dom_dm[dd] = (dd == 0) || (rnd(7) != 0);
+      domaincfg(dd, 1'b0, dom_dm[dd]);
+    end
     n = (cfg.NumSources < 16) ? cfg.NumSources : 16;
     srcs.delete();
     while (srcs.size() < n) begin
@@ -216,7 +225,7 @@ class esk_test_random extends esk_test_base;
       free_at[s] = 0;
     end
     for (int unsigned dd = 0; dd < cfg.NumDomains; dd++) begin
-      domaincfg(dd, 1'b1, (dd == 0) || (rnd(7) != 0));
+      domaincfg(dd, 1'b1, dom_dm[dd]);
     end
     env.wait_quiet();
     // The guard process makes wait fork wait for these processes only, not for the agents'
