@@ -58,7 +58,8 @@
 // the source.
 // hold_reads[port]
 // and hold_msi_out do the same for reads and for the MSI manager port's writes (recorded in
-// held_msi_writes) for tests that judge those at the ports with their own oracles.
+// held_msi_writes) for tests that judge those at the ports with their own oracles; log_msi_out
+// records the MSI manager port's writes there while they are matched against the model.
 // Counts: checks[] per kind (ChkAxiB, ChkAxiR, ChkCsr, ChkMsiOut, ChkLine); mismatches.
 //
 // Public methods and knobs for tests (besides the subscriber's event methods):
@@ -163,9 +164,11 @@ class esk_scoreboard extends esk_dv_subscriber;
   // Port-event bookkeeping for tests with their own port-level oracles (no expected values
   // here): while hold_reads[port] is set, reads of that subordinate port are neither applied to
   // the model nor compared (their R beats are skipped); while hold_msi_out is set, writes of the
-  // MSI manager port are not matched against the model but recorded in held_msi_writes.
+  // MSI manager port are not matched against the model but recorded in held_msi_writes; while
+  // log_msi_out is set, they are matched and also recorded there.
   bit hold_reads[2];
   bit hold_msi_out;
+  bit log_msi_out;
   esk_pkg::axi_ax_chan_t held_msi_writes[$];
   esk_pkg::axi_w_chan_t held_msi_data[$];
   esk_pkg::axi_id_t held_r[2][$];
@@ -246,6 +249,7 @@ class esk_scoreboard extends esk_dv_subscriber;
     hold_wires   = 1'b0;
     hold_reads   = '{1'b0, 1'b0};
     hold_msi_out = 1'b0;
+    log_msi_out  = 1'b0;
     hold_csr     = new[cfg_in.NumHarts];
     hold_lines   = new[cfg_in.NumHarts];
     held_csr_out = new[cfg_in.NumHarts];
@@ -560,6 +564,10 @@ class esk_scoreboard extends esk_dv_subscriber;
           held_msi_data.push_back(w);
         end else if (n == 0) begin
           match_external_msi(aw, w);
+          if (log_msi_out) begin
+            held_msi_writes.push_back(aw);
+            held_msi_data.push_back(w);
+          end
         end
       end
     endcase

@@ -4,8 +4,11 @@
 // status page": msierrstatus, msierraddrlo/hi, msierrcount, msitimeout; architecture
 // specification, section "Notifier to APLIC: re-pend").
 //
-// The scoreboard holds every port; the oracle is at the ports, with the register layout typed
-// from the specification. The first child domain's messages go to an external base.
+// The scoreboard holds no port: every B, R (the page registers included), external MSI and line
+// is compared with the reference model, which holds the page and the error record. Beside it the
+// test judges at the ports with its own oracle, the register layout typed from the
+// specification, and counts the writes of each message at the MSI manager port (the scoreboard
+// records them, log_msi_out). The first child domain's messages go to an external base.
 //   1. SLVERR: one write at the MSI manager port and no second one for 1,000 cycles;
 //      msierrstatus V, RESP 2, DOM 1, SRC; the address registers hold the write's address;
 //      msierrcount one higher; the source's setip bit is 1. Recovery: writing V = 1 clears the
@@ -16,6 +19,8 @@
 //   3. Timeout: msitimeout 64, the B held: V, TO, RESP 0 after the timeout while the write is
 //      still outstanding; the B then completes it normally, with no new record and no resend.
 //   4. genmsi answered SLVERR: V, GENMSI, RESP 2, DOM 1; Busy clears.
+//   5. No failed message reached a file of the block: topei of every file of every hart is read
+//      at the hart ports and compared with the model.
 class esk_test_msi_error extends esk_test_port_base;
 
   int unsigned next_src;
@@ -23,9 +28,11 @@ class esk_test_msi_error extends esk_test_port_base;
 
   function new(esk_env env_in);
     super.new(env_in, "msi_error");
-    claim(ChkCsr);
+    claim(ChkAxiB);
     claim(ChkAxiR);
+    claim(ChkCsr);
     claim(ChkLine);
+    claim(ChkMsiOut);
     watchdog_cycles = 2000000;
   endfunction
 
@@ -50,10 +57,36 @@ class esk_test_msi_error extends esk_test_port_base;
     end
   endfunction
 
+  // A page register read that the scoreboard applies to the model and compares; it must answer
+  // OKAY.
+  task page_rd(int unsigned off, output logic [31:0] value);
+    esk_axi_item        it;
+    esk_pkg::axi_addr_t a;
+    a  = cfg.AplicBase + CspPage + 64'(off);
+    it = esk_axi_item::new_read(env.rand_id(), a, 8'd0, 3'd2, esk_pkg::AxiBurstIncr);
+    env.axi(PortAplic, it);
+    value = a[2] ? it.rdata[0][63:32] : it.rdata[0][31:0];
+    if (it.rresp[0] != esk_pkg::AxiRespOkay) begin
+      env.sb.mismatch($sformatf("msi_error: page read 0x%03h: resp %0d", off, it.rresp[0]));
+    end
+  endtask
+
+  // A page register write that the scoreboard applies to the model; it must answer OKAY.
+  task page_wr(int unsigned off, logic [31:0] value);
+    esk_axi_item        it;
+    esk_pkg::axi_addr_t a;
+    a = cfg.AplicBase + CspPage + 64'(off);
+    it = esk_axi_item::new_write1(env.rand_id(), a, 3'd2, a[2] ? {value, 32'd0} : {32'd0, value},
+                                  a[2] ? 8'hF0 : 8'h0F);
+    env.axi(PortAplic, it);
+    if (it.bresp != esk_pkg::AxiRespOkay) begin
+      env.sb.mismatch($sformatf("msi_error: page write 0x%03h: resp %0d", off, it.bresp));
+    end
+  endtask
+
   task expect_reg(int unsigned off, logic [31:0] mask, logic [31:0] value, string what);
     logic [31:0] v;
-    csp_read(off, v);
-    env.sb.checks[ChkAxiR]++;
+    page_rd(off, v);
     if ((v & mask) != (value & mask)) begin
       env.sb.mismatch($sformatf(
                       {
@@ -97,16 +130,16 @@ class esk_test_msi_error extends esk_test_port_base;
     int unsigned            e5;
     logic            [31:0] count0;
     longint unsigned        a;
-    next_src  = 1;
-    next_eiid = 1;
-    own_ports();
+    next_src           = 1;
+    next_eiid          = 1;
+    env.sb.log_msi_out = 1'b1;
     domaincfg(0, 1'b1, 1'b1);
     domaincfg(1, 1'b1, 1'b1);
     msiaddr(cfg.ImsicMBase >> 12, 64'h9_0000, cfg.HartIdxBits, cfg.GroupBits, cfg.GroupShift, 0,
             esk_pkg::guest_sel_w(cfg));
     a = msi_addr(1'b1, 0, 0);
     env.msi.drv.resp_q.delete();
-    csp_read(CspMsiErrCount, count0);
+    page_rd(CspMsiErrCount, count0);
     // 1. SLVERR
     s1 = take_src();
     e1 = take_eiid();
@@ -125,7 +158,7 @@ class esk_test_msi_error extends esk_test_port_base;
     expect_reg(CspMsiErrCount, '1, count0 + 1, "SLVERR");
     expect_pending(1, s1, 1'b1, "SLVERR");
     // Recovery: clear the record, then rewrite the target.
-    csp_write(CspMsiErrStatus, 32'd1);
+    page_wr(CspMsiErrStatus, 32'd1);
     expect_reg(CspMsiErrStatus, '1, 32'd0, "SLVERR after V cleared");
     expect_reg(CspMsiErrCount, '1, count0 + 1, "SLVERR after V cleared");
     reg_wr(1, OffTarget + 4 * (s1 - 1), msi_target(0, 0, e1));
@@ -160,12 +193,12 @@ class esk_test_msi_error extends esk_test_port_base;
     if (writes_of(e2, a) != 1 || writes_of(e3, a) != 1) begin
       env.sb.mismatch("msi_error DECERR: each message must be written exactly once");
     end
-    csp_write(CspMsiErrStatus, 32'd1);
+    page_wr(CspMsiErrStatus, 32'd1);
     expect_reg(CspMsiErrStatus, '1, 32'd0, "DECERR after V cleared");
     reg_wr(1, OffClripnum, 32'(s2));
     reg_wr(1, OffClripnum, 32'(s3));
     // 3. Timeout of a held B.
-    csp_write(CspMsiTimeout, 32'd64);
+    page_wr(CspMsiTimeout, 32'd64);
     expect_reg(CspMsiTimeout, 32'h00FF_FFFF, 32'd64, "timeout register");
     s4 = take_src();
     e4 = take_eiid();
@@ -188,8 +221,8 @@ class esk_test_msi_error extends esk_test_port_base;
           $sformatf("msi_error timeout: %0d writes of the message, expected 1", writes_of(e4, a)));
     end
     expect_reg(CspMsiErrCount, '1, count0 + 4, "timeout after the B");
-    csp_write(CspMsiErrStatus, 32'd1);
-    csp_write(CspMsiTimeout, 32'd0);
+    page_wr(CspMsiErrStatus, 32'd1);
+    page_wr(CspMsiTimeout, 32'd0);
     reg_wr(1, OffClripnum, 32'(s4));
     // 4. genmsi answered SLVERR.
     e5 = take_eiid();
@@ -199,8 +232,16 @@ class esk_test_msi_error extends esk_test_port_base;
     expect_reg(CspMsiErrStatus, 32'h0000_033F, status(0, 0, 1, esk_pkg::AxiRespSlverr, 1, 0),
                "genmsi SLVERR");
     expect_reg(CspMsiErrCount, '1, count0 + 5, "genmsi SLVERR");
-    csp_write(CspMsiErrStatus, 32'd1);
-    release_ports();
+    page_wr(CspMsiErrStatus, 32'd1);
+    // 5. Every file of every hart empty, as the model has it.
+    env.wait_quiet();
+    for (int unsigned h = 0; h < cfg.NumHarts; h++) begin
+      for (int unsigned f = 0; f < files_per_hart(); f++) begin
+        int unsigned id;
+        env.topei(h, f, 1'b0, id);
+      end
+    end
+    env.sb.log_msi_out = 1'b0;
   endtask
 
 endclass
