@@ -458,9 +458,10 @@ offset    register     reset  rule
                               input); a read returning 0 clears iforce; writes ignored
 ========  ===========  =====  ==============================================================
 
-The hart's machine external interrupt is the line of the root domain's IDC, its supervisor
-external interrupt that of its supervisor-level domain, combined with the IMSIC lines when the
-IDCs are built (integration is specified with the IDC unit).
+The IDC lines reach the hart through its interrupt files: with eidelivery 0x40000000 in the
+hart's machine file, meip is the OR of the IDC lines of the hart's machine-level direct-mode
+domains, and with it in the supervisor file, seip that of its supervisor-level direct-mode
+domains (section "Interrupt outputs"); with eidelivery 1 the file's own line drives them.
 
 Bus rules of the APLIC slave
 ----------------------------
@@ -737,7 +738,9 @@ specification.
    (architecture specification, section "Notifier to APLIC: re-pend"), source i is set pending
    again by the rule of a setipnum write of its owner domain: edge and detached sources become
    pending; a level source in MSI mode only while its rectified input is high; an inactive
-   source, or a level source in direct mode, is not changed.
+   source, or a level source in direct mode, is not changed. The re-pend names the source only:
+   it acts in the source's owner domain at the time of the error, whichever domain sent the
+   message.
 #. (added) External MSI write errors. An external MSI write answered SLVERR or DECERR is not
    lost: the block records it in the control and status page (msierrstatus with V, RESP, SRC,
    DOM, GENMSI; msierraddrlo/hi; msierrcount), sets the source's pending bit again by the rule of
@@ -755,3 +758,18 @@ specification.
    unprivileged, non-secure, data; MsiAwCache 0b0000: device non-bufferable, so the B comes from
    the endpoint; MsiAwQos 0) are safe for a non-secure interrupt target; a secure target needs
    software to write AWPROT[1] = 0.
+#. (added) Route refusals are counted whatever their kind: a target that does not fit the address
+   formula (item 9), an aperture hole, a hart outside the domain's hart set, a file of the other
+   level, an EIID 0 or above NumIds for an aperture address. Each adds one to routeerrcount and
+   is recorded in routeerrlast; a genmsi refusal records SRC 0 with GENMSI 1. A refused source
+   is held (item 10) and not checked again until a write releases it, so one refusal of a held
+   source counts once.
+#. (added) An IDC of a domain in MSI delivery mode (DM = 1) has no eligible source: topi and
+   claimi read 0, and the IDC adds nothing to its hart's line, with iforce 1 too. Its registers
+   still read and write, and take effect when DM returns to 0.
+#. (added) msitimeout counts fabric cycles from the AXI MSI master's acceptance of the message
+   (at or before its AW valid); a timeout only records (TO 1, RESP 0, counted in msierrcount):
+   the source is neither re-pended nor held, and the write completes with its B.
+#. (added) msierrstatus: only a write with bit 0 (V) set clears the record (V, OVF and the
+   fields); other written bits are ignored. msierrcount counts every recorded error and timeout,
+   also one that came while V was set (which sets OVF and is not recorded).

@@ -94,7 +94,8 @@ test               stimulus
 ``src_modes``      every source mode in MSI delivery mode, edges and levels, rectified inputs
 ``delegation``     static delegation to each child domain, ownership, read-zero in other domains
 ``random``         constrained-random traffic on all ports with backpressure and error bursts,
-                   then exact checks of all state; internal and external MSIs
+                   then exact checks of all state; internal and external MSIs; each domain's DM
+                   written before its targets
 ``reset_traffic``  a whole-block reset in the middle of random traffic, three times
 ``claim_race``     a claim and an MSI re-setting the claimed identity under load (one aperture
                    write per cycle to the same bank, other harts' back-to-back CSR accesses), the
@@ -133,7 +134,8 @@ test               stimulus
 ``msi_error``      SLVERR, DECERR (twice: OVF), a B timeout and a genmsi error at the MSI manager
                    port: the control and status page's msierrstatus, address, count and timeout
                    registers, the source pending again, no retry storm, the recovery by V = 1 and
-                   a target rewrite (scoreboard held, port oracle)
+                   a target rewrite, every file empty at the end (model, and a port oracle beside
+                   it)
 ``aperture_lanes`` every strobe pattern of a 64-bit aperture beat with different little- and
                    big-endian identities, 32-bit beats at offset 4, the reserved word at offset 8;
                    every eip register read back (model)
@@ -148,8 +150,8 @@ test               stimulus
 
 The tests ``route``, ``stable_lines``, ``isolation``, ``no_hol`` and ``msi_error`` judge the
 block with oracles typed from the specification at the ports; the scoreboard's ``hold_*`` knobs
-take those ports' events out of the model for them (``route``, ``no_hol``, ``msi_error``), or the
-test checks in addition to the scoreboard (``stable_lines``, ``isolation``, ``claim_race``). The
+take those ports' events out of the model for them (``route``, ``no_hol``), or the test checks in
+addition to the scoreboard (``stable_lines``, ``isolation``, ``claim_race``, ``msi_error``). The
 register offsets the tests use are typed from the register specification in ``esk_dv_pkg``, not
 taken from the design's package.
 
