@@ -168,6 +168,7 @@ class esk_test_random extends esk_test_base;
     for (int unsigned dd = 0; dd < cfg.NumDomains; dd++) begin
       dom_dm[dd] = (dd == 0) || (rnd(7) != 0);
       domaincfg(dd, 1'b0, dom_dm[dd]);
+      if (!dom_dm[dd]) $display("[%0t ps] round %0d: domain %0d in direct mode", $time, r, dd);
     end
     n = (cfg.NumSources < 16) ? cfg.NumSources : 16;
     srcs.delete();
