@@ -432,7 +432,7 @@ module tb_esk_model;
     ar(1, 'h14, 32'h5);
     ar(1, 'h1C00, 32'h0);
     ar(1, 'h1E00, 32'h0);
-    ar(1, 'h3014, 32'h0);
+    ar(1, 'h3014, 32'h1);  // never written, direct mode: IPRIO 1
     aw(1, 'h1EDC, 32'd5);
     aw(1, 'h1CDC, 32'd5);
     aw(1, 'h3014, 32'h0004_0007);
@@ -449,7 +449,7 @@ module tb_esk_model;
     ar(1, 'h1C00, 32'h0);
     ar(0, 'h1C00, 32'h0);
     ar(0, 'h1E00, 32'h0);
-    ar(0, 'h3014, 32'h0);
+    ar(0, 'h3014, 32'h1);  // never written, direct mode: IPRIO 1
     // Delegation of a source the root owns and has made active: the child sees it inactive.
     aw(0, 'h1EDC, 32'd5);
     aw(0, 'h1CDC, 32'd5);
@@ -824,11 +824,12 @@ module tb_esk_model;
     ar(0, 'h1BC8, 32'hFFFF_FFFF);
     aw(0, 'h1BCC, 32'hFFFF_FFFF);
     ar(0, 'h1BCC, 32'h0070_0FFF);
+    // A supervisor-level child has none of the four registers: all read zero.
     ar(1, 'h1BC0, 32'h0);
     ar(1, 'h1BC4, 32'h0);
-    ar(1, 'h1BC8, 32'hFFFF_FFFF);
-    ar(1, 'h1BCC, 32'h0070_0FFF);
-    ar(3, 'h1BCC, 32'h0070_0FFF);
+    ar(1, 'h1BC8, 32'h0);
+    ar(1, 'h1BCC, 32'h0);
+    ar(3, 'h1BCC, 32'h0);
     aw(1, 'h1BC8, 32'h0);
     aw(1, 'h1BC0, 32'h0);
     aw(1, 'h1BC4, 32'h8000_0000);
