@@ -11,6 +11,9 @@ dv/tb/tb.vlt
 +incdir+dv/agents/lines
 +incdir+dv/agents/probe
 +incdir+dv/agents/reset
++incdir+dv/agents/clock
++incdir+dv/agents/qchannel
++incdir+dv/agents/wake
 +incdir+dv/scoreboard
 +incdir+dv/coverage
 +incdir+dv/env
@@ -20,6 +23,10 @@ dv/agents/wires/esk_wires_if.sv
 dv/agents/csr/esk_csr_if.sv
 dv/agents/lines/esk_lines_if.sv
 dv/agents/probe/esk_probe_if.sv
+dv/agents/probe/esk_pwr_if.sv
 dv/agents/reset/esk_rst_if.sv
+dv/agents/clock/esk_clk_if.sv
+dv/agents/qchannel/esk_qch_if.sv
+dv/agents/wake/esk_wake_if.sv
 dv/env/esk_dv_pkg.sv
 dv/scoreboard/tb_esk_scoreboard.sv
