@@ -259,8 +259,9 @@ clears iforce.
 Line
 ----
 
-``line = IE && idelivery && (iforce || deliv)``, where ``deliv`` is the stable form of "topi !=
-0":
+``line = IE && !DM && idelivery && (iforce || deliv)``, where IE and DM are the domain's
+domaincfg bits (a domain in MSI mode signals nothing through its IDCs, iforce included) and
+``deliv`` is the stable form of "topi != 0":
 
 * ``deliv`` rises, or stays high, when topi != 0 and no trigger is present (the cached source is
   eligible now, so the line never rises for a source that is gone);

@@ -35,8 +35,9 @@ module esk_idc #(
     input  logic     [ NumDomains-1:0][ NumSrc:0] idc_pend_i,
     input  logic     [       NumSrc:0][ IdcW-1:0] idc_hart_i,
     input  logic     [       NumSrc:0][PrioW-1:0] idc_prio_i,
-    // domaincfg.IE per domain
+    // domaincfg.IE and domaincfg.DM per domain
     input  logic     [ NumDomains-1:0]            dom_ie_i,
+    input  logic     [ NumDomains-1:0]            dom_dm_i,
     // Configuration pulses: a source's sourcecfg or target, a domain's domaincfg or msiaddrcfg
     input  logic                                  src_cfg_wr_valid_i,
     input  logic     [       SrcW-1:0]            src_cfg_wr_src_i,
@@ -223,7 +224,8 @@ module esk_idc #(
           .pend_i      (idc_pend_i[d]),
           .hart_i      (idc_hart_i),
           .prio_i      (idc_prio_i),
-          .ie_i        (dom_ie_i[d]),
+          // A domain in MSI mode signals nothing through its IDCs, iforce included.
+          .ie_i        (dom_ie_i[d] && !dom_dm_i[d]),
           .rescan_all_i(src_cfg_wr_valid_i || dom_cfg_wr_i[d]),
           .claim_i     (claim),
           .idel_we_i   (idel_we),
@@ -249,7 +251,7 @@ module esk_idc #(
       logic            unused_ie;
       logic            unused_cfg;
       assign unused_pend       = idc_pend_i[d];
-      assign unused_ie         = dom_ie_i[d];
+      assign unused_ie         = dom_ie_i[d] ^ dom_dm_i[d];
       assign unused_cfg        = dom_cfg_wr_i[d];
       assign dom_busy[d]       = '0;
       assign dom_merge_wait[d] = 1'b0;

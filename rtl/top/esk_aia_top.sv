@@ -638,6 +638,7 @@ module esk_aia_top #(
       .idc_hart_i        (idc_hart),
       .idc_prio_i        (idc_prio),
       .dom_ie_i          (dom_ie),
+      .dom_dm_i          (dom_dm),
       .src_cfg_wr_valid_i(src_cfg_wr_valid),
       .src_cfg_wr_src_i  (src_cfg_wr_src),
       .dom_cfg_wr_i      (dom_cfg_wr),
