@@ -287,8 +287,8 @@ S1 at tensor-array (IDCs of harts 0..3 in each), the root and S1 at bring-up (ID
   the claim; the claimed source leaves ``idc_pend`` in the next cycle.
 * Lines (IDC to top-identity engine, registered): ``idc_meip[NumIdcHarts]`` the OR of the lines
   of every machine-level direct-mode domain's IDC of that hart, ``idc_seip[NumIdcHarts]`` the OR
-  over the supervisor-level domains. An IDC's line is ``IE and idelivery and (iforce or topi !=
-  0)``.
+  over the supervisor-level domains. An IDC's line is ``IE and not DM and idelivery and (iforce
+  or topi != 0)``.
 * Status: ``idc_idle`` (no rescan pending or in flight).
 
 The top-identity engine drives meip of an IDC hart from ``idc_meip`` while the machine file's

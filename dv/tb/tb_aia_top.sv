@@ -303,7 +303,10 @@ module tb_aia_top;
       .rst_aon_ni(rst_aon_n)
   );
 
-  esk_wake_if i_wake_if (.clk_aon_i(clk_aon));
+  esk_wake_if i_wake_if (
+      .clk_aon_i (clk_aon),
+      .rst_aon_ni(rst_aon_n)
+  );
 
   esk_pwr_if i_pwr_probe_if (.clk_i(clk_fabric));
 

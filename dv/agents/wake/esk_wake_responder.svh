@@ -109,14 +109,18 @@ class esk_wake_responder;
     bit fell;
     forever begin
       @(posedge vif.clk_aon_i);
-      if (vif.wake_req[c] !== 1'b1) continue;
+      // Before and during the always-on reset the request flop holds no protocol state.
+      if (vif.rst_aon_ni !== 1'b1 || vif.wake_req[c] !== 1'b1) continue;
       rise_time[c]  = longint'($time);
       rise_cycle[c] = aon_cycles;
       if (vif.wake_ack[c] !== 1'b0) error(c, "the wake request rose while the acknowledge is high");
       if (cov != null) cov.sample_cluster(esk_pwr_coverage::ClWake, cov.claim_in_flight(c));
       #($urandom_range(ack_max * aon_ps) + 1);
       if (!powered[c]) power_up(c);
-      if (vif.wake_req[c] !== 1'b1) error(c, "the wake request fell before the acknowledge");
+      // An always-on reset in the wait clears the request: no protocol error.
+      if (vif.rst_aon_ni === 1'b1 && vif.wake_req[c] !== 1'b1) begin
+        error(c, "the wake request fell before the acknowledge");
+      end
       vif.wake_ack[c] = 1'b1;
       fell            = 1'b0;
       for (int unsigned n = 0; n < req_fall_limit; n++) begin
