@@ -76,6 +76,7 @@ package esk_dv_pkg;
   `include "esk_rst_driver.svh"
   `include "esk_clk_ctrl.svh"
   `include "esk_pwr_coverage.svh"
+  `include "esk_idc_coverage.svh"
   `include "esk_qch_monitor.svh"
   `include "esk_qch_driver.svh"
   `include "esk_qch_agent.svh"

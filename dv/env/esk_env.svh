@@ -34,6 +34,7 @@ class esk_env;
   esk_lines_monitor    lines;
   esk_scoreboard       sb;
   esk_coverage         cov;
+  esk_idc_coverage     idc_cov;
   esk_race_monitor     race;
   esk_rst_driver       rst;
   // While set, the stimulus methods (axi, axi_send, csr_access, the wire methods) return at once
@@ -99,6 +100,7 @@ class esk_env;
   function void build();
     sb        = new(cfg, fabric_ps, hart_ps);
     cov       = new(cfg, sb.model);
+    idc_cov   = new(cfg, sb.model);
     imsic     = new(imsic_vif, PortImsic, "imsic");
     aplic     = new(aplic_vif, PortAplic, "aplic");
     msi       = new(msi_vif, PortMsi, "msi");
@@ -111,16 +113,19 @@ class esk_env;
     for (int unsigned h = 0; h < cfg.NumHarts; h++) begin
       csr[h] = new(csr_vifs[h], h);
       csr[h].mon.add_subscriber(cov);
+      csr[h].mon.add_subscriber(idc_cov);
       csr[h].mon.add_subscriber(sb);
       lines.set_vif(h, lines_vifs[h]);
     end
     imsic.mon.add_subscriber(cov);
     imsic.mon.add_subscriber(sb);
     aplic.mon.add_subscriber(cov);
+    aplic.mon.add_subscriber(idc_cov);
     aplic.mon.add_subscriber(sb);
     msi.mon.add_subscriber(cov);
     msi.mon.add_subscriber(sb);
     wires_mon.add_subscriber(cov);
+    wires_mon.add_subscriber(idc_cov);
     wires_mon.add_subscriber(sb);
     lines.add_subscriber(sb);
     clk     = new(clk_vif, cfg.NumClusters);
