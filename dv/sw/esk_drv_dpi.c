@@ -37,7 +37,14 @@ enum {
   JOB_CLAIM = 8,       /* a0: hart, a1: file, a2: max */
   JOB_GENMSI = 9,      /* a0: domain, a1: hart, a2: EIID */
   JOB_SEND = 10,       /* a0: hart, a1: file, a2: identity */
-  JOB_SET_PENDING = 11 /* a0: domain, a1: source */
+  JOB_SET_PENDING = 11, /* a0: domain, a1: source */
+  /* Direct delivery and the control and status page (esk_test_direct_driver.svh). */
+  JOB_DIRECT_INIT = 12,   /* a0: domain, a1: IDC hart mask, a2: threshold */
+  JOB_SOURCE_DIRECT = 13, /* a0: domain, a1: source, a2: mode, a3: hart, a4: IPRIO */
+  JOB_IDC_CLAIM = 14,     /* a0: domain, a1: IDC hart, a2: max; handler (hart, domain, source) */
+  JOB_HWCFG = 15,         /* the hwcfg counts against the configuration: 0 or a field mask */
+  JOB_CLUSTER_SLEEP = 16, /* a0: cluster */
+  JOB_CLUSTER_WAKE = 17   /* a0: cluster */
 };
 
 /* The posted access and its result */
@@ -111,6 +118,26 @@ static void dpi_handler(void *arg, unsigned hart, unsigned file, unsigned id) {
 
 static const esk_aia_ops_t dpi_ops = {dpi_read32, dpi_write32, dpi_csr};
 
+/* hwcfg read by the driver against the configuration it was given: a negative driver code, 0
+ * when every count matches, else a mask with one bit per mismatching field. */
+static int hwcfg_check(void) {
+  esk_aia_cfg_t c = drv.cfg;
+  int rc = esk_aia_read_hwcfg(&drv, &c);
+  int mask = 0;
+  if (rc != ESK_OK) return rc;
+  if (c.num_harts != drv.cfg.num_harts) mask |= 1 << 0;
+  if (c.num_guests != drv.cfg.num_guests) mask |= 1 << 1;
+  if (c.num_domains != drv.cfg.num_domains) mask |= 1 << 2;
+  if (c.num_idc_harts != drv.cfg.num_idc_harts) mask |= 1 << 3;
+  if (c.num_clusters != drv.cfg.num_clusters) mask |= 1 << 4;
+  if (c.num_ids != drv.cfg.num_ids) mask |= 1 << 5;
+  if (c.num_sources != drv.cfg.num_sources) mask |= 1 << 6;
+  if (c.harts_per_cluster != drv.cfg.harts_per_cluster) mask |= 1 << 7;
+  if (c.hart_xlen != drv.cfg.hart_xlen) mask |= 1 << 8;
+  if (c.s_lhxs != drv.cfg.s_lhxs) mask |= 1 << 9;
+  return mask;
+}
+
 static int run_job(void) {
   const int *a = job_arg;
   switch (job) {
@@ -140,6 +167,21 @@ static int run_job(void) {
       return esk_imsic_send(&drv, (unsigned)a[0], (unsigned)a[1], (unsigned)a[2]);
     case JOB_SET_PENDING:
       return esk_aplic_set_pending(&drv, (unsigned)a[0], (unsigned)a[1]);
+    case JOB_DIRECT_INIT:
+      return esk_aplic_direct_init(&drv, (unsigned)a[0], (uint32_t)(unsigned)a[1],
+                                   (unsigned)a[2]);
+    case JOB_SOURCE_DIRECT:
+      return esk_aplic_source_config(&drv, (unsigned)a[0], (unsigned)a[1], (unsigned)a[2],
+                                     ESK_APLIC_TARGET_DIRECT((unsigned)a[3], (unsigned)a[4]));
+    case JOB_IDC_CLAIM:
+      return esk_idc_claim_loop(&drv, (unsigned)a[0], (unsigned)a[1], dpi_handler, NULL,
+                                (unsigned)a[2]);
+    case JOB_HWCFG:
+      return hwcfg_check();
+    case JOB_CLUSTER_SLEEP:
+      return esk_cluster_sleep(&drv, (unsigned)a[0]);
+    case JOB_CLUSTER_WAKE:
+      return esk_cluster_wake(&drv, (unsigned)a[0]);
     default:
       return ESK_ERR_ARG;
   }

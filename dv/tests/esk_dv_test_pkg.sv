@@ -5,7 +5,8 @@
 // Tests: smoke, aplic_regs, errors, src_modes, delegation, random, and the corner cases
 // claim_race, level_drop and cfg_race, reset_traffic, driver (the sw/ driver through DPI-C);
 // the power tests pwr_qch, pwr_deny, pwr_edge, pwr_burst, pwr_deep (and pwr_deep_wired, the
-// same without MSIs), pwr_wake, pwr_claim_reset and pwr_random (see each file's header).
+// same without MSIs), pwr_wake, pwr_claim_reset and pwr_random; direct delivery: idc_regs,
+// idc_handoff, idc_perf, direct_switch, direct_random and direct_driver (see each file's header).
 // Timing: each test runs in the testbench's main process until its verdict.
 package esk_dv_test_pkg;
 
@@ -32,6 +33,13 @@ package esk_dv_test_pkg;
   `include "esk_test_pwr_claim_reset.svh"
   `include "esk_test_pwr_random.svh"
   `include "esk_test_driver.svh"
+  `include "esk_test_idc_base.svh"
+  `include "esk_test_idc_regs.svh"
+  `include "esk_test_idc_handoff.svh"
+  `include "esk_test_idc_perf.svh"
+  `include "esk_test_direct_switch.svh"
+  `include "esk_test_direct_random.svh"
+  `include "esk_test_direct_driver.svh"
 
   // The test named name, or null when there is none.
   function automatic esk_test_base make_test(string name, esk_env env);
@@ -54,6 +62,12 @@ package esk_dv_test_pkg;
     esk_test_pwr_claim_reset t_pwr_claim_reset;
     esk_test_pwr_random      t_pwr_random;
     esk_test_driver          t_driver;
+    esk_test_idc_regs        t_idc_regs;
+    esk_test_idc_handoff     t_idc_handoff;
+    esk_test_idc_perf        t_idc_perf;
+    esk_test_direct_switch   t_direct_switch;
+    esk_test_direct_random   t_direct_random;
+    esk_test_direct_driver   t_direct_driver;
     case (name)
       "smoke": begin
         t_smoke = new(env);
@@ -134,6 +148,30 @@ package esk_dv_test_pkg;
       "driver": begin
         t_driver = new(env);
         return t_driver;
+      end
+      "idc_regs": begin
+        t_idc_regs = new(env);
+        return t_idc_regs;
+      end
+      "idc_handoff": begin
+        t_idc_handoff = new(env);
+        return t_idc_handoff;
+      end
+      "idc_perf": begin
+        t_idc_perf = new(env);
+        return t_idc_perf;
+      end
+      "direct_switch": begin
+        t_direct_switch = new(env);
+        return t_direct_switch;
+      end
+      "direct_random": begin
+        t_direct_random = new(env);
+        return t_direct_random;
+      end
+      "direct_driver": begin
+        t_direct_driver = new(env);
+        return t_direct_driver;
       end
       default: return null;
     endcase
