@@ -267,8 +267,10 @@ class esk_test_direct_driver extends esk_test_idc_base;
     end
     drv_ok("cluster sleep", JobClusterSleep, int'(cfg.NumClusters - 1));
     drv_ok("cluster wake", JobClusterWake, int'(cfg.NumClusters - 1));
-    $display("direct_driver: %0d sources, %0d edges claimed through the driver, %0d errors",
-             srcs.size(), num_edges, errors);
+    mask = 0;
+    foreach (claimed[s]) mask += claimed[s];
+    $display("direct_driver: %0d sources, %0d edges, %0d claims through the driver, %0d errors",
+             srcs.size(), num_edges, mask, errors);
   endtask
 
   task configure_sources();

@@ -22,14 +22,15 @@ class esk_test_direct_switch extends esk_test_idc_base;
 
   int unsigned rounds;
   int unsigned src_of_key[int unsigned];  // (hart, file, identity) to source
-  int unsigned srcs                                                                      [$];
+  int unsigned srcs[$];
   int unsigned src_hart[int unsigned];
   int unsigned src_id[int unsigned];
   int unsigned lost;
   int unsigned twice;
   int unsigned delivered_msi;
   int unsigned delivered_idc;
-  int unsigned cancelled;  // edges of a switch to direct mode whose message was not sent
+  int unsigned unsent;  // edges of a window to direct mode whose message was not issued before it
+  int unsigned sent_before;  // edges of a window to direct mode sent as MSIs before the switch
 
   function new(esk_env env_in);
     super.new(env_in, "direct_switch");
@@ -43,7 +44,8 @@ class esk_test_direct_switch extends esk_test_idc_base;
     twice         = 0;
     delivered_msi = 0;
     delivered_idc = 0;
-    cancelled     = 0;
+    unsent        = 0;
+    sent_before   = 0;
   endfunction
 
   function int unsigned key(int unsigned h, int unsigned file, int unsigned id);
@@ -55,8 +57,12 @@ class esk_test_direct_switch extends esk_test_idc_base;
     for (int unsigned d = 0; d < cfg.NumDomains; d++) begin
       if (has_idc(d)) run_domain(d);
     end
-    $display("direct_switch: %0d delivered as MSIs, %0d through claimi, %0d cancelled at a switch",
-             delivered_msi, delivered_idc, cancelled);
+    $display("%s", $sformatf({"direct_switch: %0d delivered as MSIs, %0d through claimi; in the ",
+                              "windows to direct mode %0d edges sent before the switch, %0d not"},
+                               delivered_msi, delivered_idc, sent_before, unsent));
+    if (sent_before == 0 || unsent == 0) begin
+      env.sb.mismatch("direct_switch: the windows to direct mode did not fall on both sides");
+    end
     if (delivered_msi == 0 || delivered_idc == 0) begin
       env.sb.mismatch("direct_switch: the rounds did not deliver through both paths");
     end
@@ -171,6 +177,7 @@ class esk_test_direct_switch extends esk_test_idc_base;
       s = edge_srcs[k];
       if (env.race.sent_count[s] != sent0[s] && env.race.last_sent[s] < notice) begin
         env.sb.model.wire_set(s, 1'b1);
+        if (dm) sent_before++;
       end
     end
     b_exp = env.sb.model.aplic_write32(a, value);
@@ -178,7 +185,7 @@ class esk_test_direct_switch extends esk_test_idc_base;
       s = edge_srcs[k];
       if (!(env.race.sent_count[s] != sent0[s] && env.race.last_sent[s] < notice)) begin
         env.sb.model.wire_set(s, 1'b1);
-        if (dm) cancelled += (env.race.sent_count[s] == sent0[s]) ? 1 : 0;
+        if (dm) unsent += (env.race.sent_count[s] == sent0[s]) ? 1 : 0;
       end
     end
     checks_done++;
