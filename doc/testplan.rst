@@ -106,6 +106,30 @@ test               stimulus
                    source and file setup, random edges serviced by the driver's claim loop on
                    the lines, genmsi and aperture MSIs; each interrupt claimed exactly once with
                    its identity, nothing pending at the end
+``idc_regs``       every IDC register and rule from the register specification: DM writable only
+                   in domains with IDC harts, IDC structures of other harts and reserved words
+                   read zero, idelivery/iforce/ithreshold WARL, iforce (line with topi 0, cleared
+                   by a claimi that returns 0), topi order (lowest IPRIO, ties to the lowest
+                   source, across source words) under ithreshold, the claimi loop, Level1
+                   (pending follows the input) and Detached sources, target IPRIO WARL; the line
+                   at the hart port and every value read also against the test's own values
+``idc_handoff``    eidelivery 0x40000000 kept only in the M and S files of IDC harts; meip/seip
+                   from the file under 1, from the IDC under 0x40000000, low under 0, for all
+                   four combinations of the two sides; eight switches between 1 and 0x40000000
+                   with both sides high (then both low) sampled on every hart clock edge: no
+                   glitch
+``idc_perf``       PERF lines of direct delivery: wired edge to meip at the hart port, claimi to
+                   the next topi at the APLIC port (section "Performance")
+``direct_switch``  DM switched both ways with sources pending and edges in flight around the
+                   domaincfg write (the window applied to the model in the order the race
+                   monitor saw); drained through claimi and topei; every interrupt claimed
+                   exactly once
+``direct_driver``  the ``sw/`` driver's direct-mode sequence: hwcfg read, esk_aplic_direct_init,
+                   direct-mode source configuration and enables, random edges serviced by
+                   esk_idc_claim_loop on the lines at the hart port; each edge claimed exactly
+                   once by its source number; the driver's cluster sleep and wake
+``direct_random``  random direct-mode domains beside MSI-mode ones, random source modes, targets
+                   and IPRIOs, wire bursts, register operations and service rounds kept apart
 =================  ================================================================================
 
 Power tests (``dv/tests/esk_test_pwr_*.svh``) use three more agents: the Q-channel agent
@@ -166,6 +190,12 @@ drop relative to scan and commit, and the phase of a configuration write relativ
 flight. ``random`` reaches the configuration-write phases but not the claim/set offsets nor the
 level-drop phases other than idle; those are reached only by their directed tests.
 
+``dv/coverage/esk_idc_coverage.svh``, sampled by the APLIC port, CSR and wire monitors ahead of
+the scoreboard: delivery mode crossed with source mode and owner domain (per wire change,
+setipnum write and claimed source), the IDC's ithreshold class crossed with iforce, with
+idelivery and with "topi found a source" (per topi or claimi read), and each eidelivery value
+written (0, 1, 0x40000000, other) crossed with the file kind and whether the hart has IDCs.
+
 ``dv/coverage/esk_pwr_coverage.svh``, sampled by the Q-channel monitor, the wake responder and
 the block's fabric clock: every Q-channel state and transition, accept and deny by the recorded
 denial cause, QACTIVE rises by state, each light-idle clock gate closing (file bank, notifier,
@@ -182,7 +212,10 @@ Not covered yet
   port hold (``pwr_deep``) or the CSR channel's cluster quiesce (``pwr_claim_reset``) fail in
   the known way listed in the README. The reference model has no power states: the power
   oracles are port-level, from the power controller unit page.
-* Direct delivery mode (the IDCs) does not exist; domains are tested in MSI mode only.
+* Direct delivery: a claimi read racing an edge or a DM switch is not tested (the untimed model
+  takes a read at its AR; the tests keep such reads apart from wire changes), nor two
+  direct-mode domains sharing a hart's line at one privilege level (no shipped configuration
+  has two). The random direct-mode test does not switch DM (``direct_switch`` does).
 * The MSI manager port's responder answers OKAY only; error responses there are not tested.
 * Line, branch and toggle coverage of the RTL are not collected by ``make test``; the covergroup
   counts are read with ``verilator_coverage`` from a ``--coverage-user`` build by hand.

@@ -63,7 +63,12 @@ What is built and runs at the top level, each part checked by the tests that `ma
   domain tree, each with its AXI4 region; domaincfg, sourcecfg with delegation, the target array
   in RAM, setip/setipnum/in_clrip/clripnum/setie/setienum/clrie/clrienum, setipnum_le/_be,
   mmsiaddrcfg/h and smsiaddrcfg/h with the lock, genmsi; MSI delivery mode; the APLIC side of
-  direct delivery mode (see the known issues); the decode of the control and status page.
+  direct delivery mode; the decode of the control and status page.
+- Direct delivery (`idc`): an IDC per IDC hart of each domain that can run in direct mode, with
+  idelivery, iforce, ithreshold, topi and claimi, the hart lines through eidelivery 0x40000000
+  of the M and S files, and domaincfg.DM switches in both directions (tests idc_regs,
+  idc_handoff, direct_switch, direct_driver, direct_random, idc_perf; run at bring-up only so
+  far, see the known issues).
 - MSI notifier (`msi_notifier`): a per-domain round-robin scan over a 64-bit word summary,
   address formation, a route check that masks a bad configuration instead of misrouting it, up to
   MsiInFlight messages in flight, the commit point and cancel rules of the architecture
@@ -119,7 +124,10 @@ which checks the tools and runs `make lint`, `make elab`, `make formal` and `mak
 
 Cycle counts printed by `make test` (the `PERF` lines of the test `perf`, `dv/perf/tb_aia_perf.sv`,
 at tensor-array, worst case over its repetitions and seeds 1 to 3), against the requirements'
-targets. Fabric clock 2.0 ns, hart clock 2.22 ns in that test.
+targets. Fabric clock 2.0 ns, hart clock 2.22 ns in that test. The direct-delivery rows come
+from the top-level test idc_perf (worst of 8 repetitions per seed; the hart clock follows the
+seed) and have as targets the design values of the IDC unit page, since the requirements give
+no figure for direct delivery.
 
 | figure | target | measured | make target |
 |--------|--------|----------|-------------|
@@ -130,6 +138,8 @@ targets. Fabric clock 2.0 ns, hart clock 2.22 ns in that test.
 | claim response | 8 H | 6 H | `make test` (perf) |
 | next top identity valid after a claim | 12 F | 10 F | `make test` (perf) |
 | deep idle to QACTIVE on a wired edge | 3 always-on cycles | 3 A at bring-up (seeds 1 to 3); tensor-array not run | `make test` (pwr_edge) |
+| wired edge to meip at the hart port, direct mode (IDC unit page budget) | 10 F + 3 H | bring-up, seeds 1 to 3: 24,899 ps against 25,370 ps (hart 1.79 ns), 28,112 against 28,190 (2.73 ns), 28,319 against 29,930 (3.31 ns); tensor-array not run | `make test` (idc_perf) |
+| claimi to the next topi at the APLIC port (IDC unit page budget NumWords + 5) | 6 F at bring-up, 14 F at tensor-array | 10 F at bring-up (the slave's read-to-read spacing, see the known issues); tensor-array not run | `make test` (idc_perf) |
 | MSI handshake to wake request, sleeping cluster | 6 F + 4 A (power controller unit page) | not measured (pwr_wake fails, see known issues) | `make test` (pwr_wake) |
 
 The unit testbenches print the same kinds of figures for their units (for example
@@ -166,12 +176,20 @@ fail on it.
   MSI for a hart that is off raises no wake request, and deep idle is never entered.
 - Deep idle to QACTIVE on a wired edge (target 3 always-on cycles): measured 3 always-on cycles
   by pwr_edge at bring-up only; the tensor-array run of the power tests has not been made.
-- Direct delivery mode not built (the IDCs): the APLIC's direct-mode side is built (DM
-  writable in the domains with IDC harts, the direct-mode pending and target rules, the
-  eligibility, hart and priority outputs, the IDC register port, the claim input), but no IDC
-  unit is instantiated: the top level answers the IDC register port with zeros, so the IDC area
-  reads zero and ignores writes, no claim is made, and a domain with domaincfg.DM = 0 holds its
-  sources' pending bits but delivers nothing.
+- test idc_perf.bringup: idc_claim_next_topi is 10 fabric cycles at the APLIC port against the
+  IDC unit page's budget of NumWords + 5 = 6: the APLIC slave answers two back-to-back reads of
+  one IDC 10 cycles apart even when the IDC never holds the second one (idc_claim_next_read, an
+  idelivery read after the claimi, is also 10), so at bring-up the port figure is the slave's
+  read spacing and the IDC's own rescan wait is not visible there (a measurement at the block's
+  port of a unit-level budget; no requirement figure exists for it).
+- Direct delivery at tensor-array: the direct-delivery tests (idc_regs, idc_handoff, idc_perf,
+  direct_switch, direct_driver, direct_random) have run at bring-up only; their tensor-array
+  run (four IDCs per domain, nine source words) has not been made, so neither PERF figure of
+  direct delivery is measured at tensor-array.
+- Direct delivery, not tested: a claimi read racing a wired edge or a DM switch (the untimed
+  model takes a read at its AR handshake; the tests keep such reads apart from wire changes),
+  and two direct-mode domains sharing one hart line at one privilege level (no shipped
+  configuration has two).
 - The notifier's re-pend of an undelivered external message is not connected: the APLIC's
   re-pend input is tied low at the top level.
 - test pwr_wake: the reference model in the tree does not hold the control and status page
@@ -228,9 +246,9 @@ fail on it.
 - The AXI4 register slice's formal proof (`make formal`) covers the channel slice
   (`esk_axi_slice_chan`) only: the hold, the owed-W count and `req_pending_o` of `esk_axi_slice`
   are checked in simulation only (`tb_esk_axi_slice`, and the power tests at the top level).
-- Driver functions not run on the design (`sw/README.md`): direct mode and the IDC claim loop
-  (no IDCs), and the hwcfg read and cluster sleep/wake (the APLIC slave does not yet steer
-  accesses to the control and status page); the test `driver` runs the MSI-mode functions only.
+- Driver functions run at bring-up only: direct mode, the IDC claim loop, the hwcfg read and
+  cluster sleep/wake are run by the test direct_driver, which has not run at tensor-array yet;
+  the test `driver` runs the MSI-mode functions.
 
 ## Repository layout
 
