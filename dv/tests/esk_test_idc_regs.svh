@@ -8,7 +8,7 @@
 // at eidelivery 0x40000000: reset values; idelivery, iforce and ithreshold WARL; iforce (a line
 // with topi 0, under IE and idelivery, cleared by a claimi that returns 0); five Edge1 sources
 // aimed at h with IPRIOs 4, 2, 2, 6 and 2 (the last at the domain's highest source number) set
-// by setipnum: topi and the line under ithreshold 0, 3, 2 and the maximum; the claimi loop
+// by setipnum: topi and the line under ithreshold 0, 3, 2, 1 and the maximum; the claimi loop
 // (lowest IPRIO first, ties to the lowest source); a Level1 source (pending follows the input:
 // claimi, clripnum and setipnum do not change it); a Detached source (setipnum, claimi clears);
 // the target's IPRIO WARL (0 read as 1, IprioBits bits, bits 17:8 zero).
@@ -123,6 +123,7 @@ class esk_test_idc_regs extends esk_test_idc_base;
     idc_expect(d, h, IdcTopi, 32'd0, "topi under iforce");
     idc_write(d, h, IdcIdelivery, 32'd0);
     line_expect(h, m, 1'b0, "iforce 1, idelivery 0");
+    idc_expect(d, h, IdcTopi, 32'd0, "topi under iforce 1, idelivery 0");
     idc_write(d, h, IdcIdelivery, 32'd1);
     line_expect(h, m, 1'b1, "iforce 1, idelivery 1 again");
     domaincfg(d, 1'b0, 1'b0);
@@ -147,6 +148,9 @@ class esk_test_idc_regs extends esk_test_idc_base;
     idc_expect(d, h, IdcTopi, topi_value(s[1], 2), "ithreshold 3");
     idc_write(d, h, IdcIthreshold, 32'd2);
     idc_expect(d, h, IdcTopi, 32'd0, "ithreshold 2 excludes IPRIO 2 and above");
+    idc_write(d, h, IdcIthreshold, 32'd1);
+    idc_expect(d, h, IdcTopi, 32'd0, "ithreshold 1 excludes every IPRIO");
+    line_expect(h, m, 1'b0, "ithreshold 1");
     line_expect(h, m, 1'b0, "every source at or above ithreshold");
     idc_write(d, h, IdcIthreshold, iprio_max());
     idc_expect(d, h, IdcTopi, topi_value(s[1], 2), "ithreshold at its maximum");

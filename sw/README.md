@@ -45,12 +45,11 @@ Bring-up order in MSI mode (the order the top-level test `driver` runs on the RT
 Also: `esk_aplic_genmsi` (waits for Busy to clear before and after), `esk_imsic_send` (an MSI
 through the aperture, for example an inter-processor interrupt), `esk_aplic_set_pending`.
 
-## Not yet run on the design
+## Run on the design
 
-These functions are written from the register specification and compile, but the block in this
-repository cannot run them yet, so no test calls them:
-
-* `esk_aplic_direct_init` and `esk_idc_claim_loop` (direct delivery mode): the IDCs are not
-  built; the IDC area reads zero.
-* `esk_aia_read_hwcfg`, `esk_cluster_sleep` and `esk_cluster_wake`: the control and status page
-  exists, but the APLIC slave does not yet steer accesses to it.
+The test `driver` (`dv/tests/esk_test_driver.svh`) runs the MSI-mode functions above on the
+block. The test `direct_driver` (`dv/tests/esk_test_direct_driver.svh`) runs
+`esk_aia_read_hwcfg` (its counts compared with the configuration), `esk_aplic_direct_init`,
+`esk_aplic_source_config` with `ESK_APLIC_TARGET_DIRECT(hart, iprio)`, `esk_aplic_delegate`,
+`esk_aplic_source_enable`, `esk_idc_claim_loop` on the hart lines, and `esk_cluster_sleep` and
+`esk_cluster_wake`; so far at bring-up only (README, known issues).
