@@ -67,8 +67,8 @@ What is built and runs at the top level, each part checked by the tests that `ma
 - Direct delivery (`idc`): an IDC per IDC hart of each domain that can run in direct mode, with
   idelivery, iforce, ithreshold, topi and claimi, the hart lines through eidelivery 0x40000000
   of the M and S files, and domaincfg.DM switches in both directions (tests idc_regs,
-  idc_handoff, direct_switch, direct_driver, direct_random, idc_perf; run at bring-up only so
-  far, see the known issues).
+  idc_handoff, direct_switch, direct_driver, direct_random, idc_perf; passing at bring-up,
+  failures at tensor-array in the known issues).
 - MSI notifier (`msi_notifier`): a per-domain round-robin scan over a 64-bit word summary,
   address formation, a route check that masks a bad configuration instead of misrouting it, up to
   MsiInFlight messages in flight, the commit point and cancel rules of the architecture
@@ -138,8 +138,8 @@ no figure for direct delivery.
 | claim response | 8 H | 6 H | `make test` (perf) |
 | next top identity valid after a claim | 12 F | 10 F | `make test` (perf) |
 | deep idle to QACTIVE on a wired edge | 3 always-on cycles | 3 A at bring-up (seeds 1 to 3); tensor-array not run | `make test` (pwr_edge) |
-| wired edge to meip at the hart port, direct mode (IDC unit page budget) | 10 F + 3 H | bring-up, seeds 1 to 3: 24,899 ps against 25,370 ps (hart 1.79 ns), 28,112 against 28,190 (2.73 ns), 28,319 against 29,930 (3.31 ns); tensor-array not run | `make test` (idc_perf) |
-| claimi to the next topi at the APLIC port (IDC unit page budget NumWords + 5) | 6 F at bring-up, 14 F at tensor-array | 10 F at bring-up (the slave's read-to-read spacing, see the known issues); tensor-array not run | `make test` (idc_perf) |
+| wired edge to meip at the hart port, direct mode (IDC unit page budget) | 10 F + 3 H | bring-up, seeds 1 to 3: 24,899 ps against 25,370 ps (hart 1.79 ns), 28,112 against 28,190 (2.73 ns), 28,319 against 29,930 (3.31 ns); tensor-array: 25,359 against 25,370, 28,112 against 28,190, 28,709 against 29,930 | `make test` (idc_perf) |
+| claimi to the next topi at the APLIC port (IDC unit page budget NumWords + 5) | 6 F at bring-up, 14 F at tensor-array | 10 F at bring-up (the slave's read-to-read spacing, see the known issues); 14 F at tensor-array, seeds 1 to 3 | `make test` (idc_perf) |
 | MSI handshake to wake request, sleeping cluster | 6 F + 4 A (power controller unit page) | not measured (pwr_wake fails, see known issues) | `make test` (pwr_wake) |
 
 The unit testbenches print the same kinds of figures for their units (for example
@@ -182,10 +182,27 @@ fail on it.
   idelivery read after the claimi, is also 10), so at bring-up the port figure is the slave's
   read spacing and the IDC's own rescan wait is not visible there (a measurement at the block's
   port of a unit-level budget; no requirement figure exists for it).
-- Direct delivery at tensor-array: the direct-delivery tests (idc_regs, idc_handoff, idc_perf,
-  direct_switch, direct_driver, direct_random) have run at bring-up only; their tensor-array
-  run (four IDCs per domain, nine source words) has not been made, so neither PERF figure of
-  direct delivery is measured at tensor-array.
+- test idc_regs.tensor: once per IDC, meip or seip falls 0.1 to 3 ns after the scoreboard's
+  APLIC-path bound (40 F + 4 F per sendable source + 6 H) following a claim or configuration
+  write; the IDC unit page allows the line to fall late by one rescan plus one drain snapshot
+  (up to 2 x (NumWords + 4) fabric cycles after the last trigger, 26 at tensor-array), which
+  that bound does not cover (analysed as the test's bound, not confirmed against the RTL).
+- test idc_handoff.tensor: 10 to 14 line mismatches per seed (meip or seip high past the bound,
+  as in idc_regs, and meip or seip leaving level 1 while the model predicts a deliverable
+  source); not analysed yet.
+- test smoke.tensor: seed 2 fails with "protocol wake 2: the wake request fell before the
+  acknowledge" 39 ns into the run (before any direct-delivery stimulus); every top-level test
+  run at tensor-array seed 2 in the same build (direct_driver, direct_random, direct_switch,
+  idc_perf) fails with this one mismatch; not analysed yet (the wake protocol of the power
+  controller and the wake responder).
+- test direct_driver.tensor: seed 2 fails with the wake-protocol mismatch of smoke.tensor;
+  seeds 1 and 3 pass.
+- test direct_random.tensor: seed 2 fails with the wake-protocol mismatch of smoke.tensor;
+  seeds 1 and 3 pass.
+- test direct_switch.tensor: seed 2 fails with the wake-protocol mismatch of smoke.tensor;
+  seeds 1 and 3 pass.
+- test idc_perf.tensor: seed 2 fails with the wake-protocol mismatch of smoke.tensor;
+  seeds 1 and 3 pass.
 - Direct delivery, not tested: a claimi read racing a wired edge or a DM switch (the untimed
   model takes a read at its AR handshake; the tests keep such reads apart from wire changes),
   and two direct-mode domains sharing one hart line at one privilege level (no shipped
@@ -246,8 +263,8 @@ fail on it.
 - The AXI4 register slice's formal proof (`make formal`) covers the channel slice
   (`esk_axi_slice_chan`) only: the hold, the owed-W count and `req_pending_o` of `esk_axi_slice`
   are checked in simulation only (`tb_esk_axi_slice`, and the power tests at the top level).
-- Driver functions run at bring-up only: direct mode, the IDC claim loop, the hwcfg read and
-  cluster sleep/wake are run by the test direct_driver, which has not run at tensor-array yet;
+- Driver functions: direct mode, the IDC claim loop, the hwcfg read and cluster sleep/wake are
+  run by the test direct_driver (bring-up seeds 1 to 3 and tensor-array seeds 1 and 3 pass);
   the test `driver` runs the MSI-mode functions.
 
 ## Repository layout

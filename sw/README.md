@@ -52,4 +52,4 @@ block. The test `direct_driver` (`dv/tests/esk_test_direct_driver.svh`) runs
 `esk_aia_read_hwcfg` (its counts compared with the configuration), `esk_aplic_direct_init`,
 `esk_aplic_source_config` with `ESK_APLIC_TARGET_DIRECT(hart, iprio)`, `esk_aplic_delegate`,
 `esk_aplic_source_enable`, `esk_idc_claim_loop` on the hart lines, and `esk_cluster_sleep` and
-`esk_cluster_wake`; so far at bring-up only (README, known issues).
+`esk_cluster_wake` (README, known issues, for its tensor-array seed 2).
