@@ -147,7 +147,10 @@ transactions (the scoreboard's comparisons with the reference model) and the mis
 
 Cycle counts printed by `make test` (the `PERF` lines of the test `perf`, `dv/perf/tb_aia_perf.sv`,
 at tensor-array, worst case over its repetitions and seeds 1 to 3), against the requirements'
-targets. Fabric clock 2.0 ns, hart clock 2.22 ns in that test.
+targets. Fabric clock 2.0 ns, hart clock 2.22 ns in that test. The direct-delivery rows come
+from the top-level test idc_perf (worst of 8 repetitions per seed; the hart clock follows the
+seed) and have as targets the design values of the IDC unit page, since the requirements give
+no figure for direct delivery.
 
 | figure | target | measured | make target |
 |--------|--------|----------|-------------|
@@ -158,6 +161,8 @@ targets. Fabric clock 2.0 ns, hart clock 2.22 ns in that test.
 | claim response | 8 H | 6 H | `make test` (perf) |
 | next top identity valid after a claim | 12 F | 10 F | `make test` (perf) |
 | deep idle to QACTIVE on a wired edge | 3 always-on cycles | 3 A at bring-up (seeds 1 to 3); tensor-array not run | `make test` (pwr_edge) |
+| wired edge to meip at the hart port, direct mode (IDC unit page budget) | 10 F + 3 H | bring-up, seeds 1 to 3: 24,899 ps against 25,370 ps (hart 1.79 ns), 28,112 against 28,190 (2.73 ns), 28,319 against 29,930 (3.31 ns); tensor-array: 25,359 against 25,370, 28,112 against 28,190, 28,709 against 29,930 | `make test` (idc_perf) |
+| claimi to the next topi at the APLIC port (IDC unit page budget NumWords + 5) | 6 F at bring-up, 14 F at tensor-array | 10 F at bring-up (the slave's read-to-read spacing, see the known issues); 14 F at tensor-array, seeds 1 to 3 | `make test` (idc_perf) |
 | MSI handshake to wake request, sleeping cluster | 6 F + 4 A (power controller unit page) | not measured (pwr_wake fails, see known issues) | `make test` (pwr_wake) |
 | claim response, aperture one write per cycle and every other hart's CSR traffic | 8 H | not measured at tensor-array (see known issues) | `make test` (isolation) |
 | claim answer to the next topei answer at the port, same load | 8 H + 12 F (21 F) | not measured at tensor-array (see known issues) | `make test` (isolation) |
@@ -212,6 +217,24 @@ fail on it.
   MSI for a hart that is off raises no wake request, and deep idle is never entered.
 - Deep idle to QACTIVE on a wired edge (target 3 always-on cycles): measured 3 always-on cycles
   by pwr_edge at bring-up only; the tensor-array run of the power tests has not been made.
+- test idc_perf.bringup: idc_claim_next_topi is 10 fabric cycles at the APLIC port against the
+  IDC unit page's budget of NumWords + 5 = 6: the APLIC slave answers two back-to-back reads of
+  one IDC 10 cycles apart even when the IDC never holds the second one (idc_claim_next_read, an
+  idelivery read after the claimi, is also 10), so at bring-up the port figure is the slave's
+  read spacing and the IDC's own rescan wait is not visible there (a measurement at the block's
+  port of a unit-level budget; no requirement figure exists for it).
+- test idc_regs.tensor: once per IDC, meip or seip falls 0.1 to 3 ns after the scoreboard's
+  APLIC-path bound (40 F + 4 F per sendable source + 6 H) following a claim or configuration
+  write; the IDC unit page allows the line to fall late by one rescan plus one drain snapshot
+  (up to 2 x (NumWords + 4) fabric cycles after the last trigger, 26 at tensor-array), which
+  that bound does not cover (analysed as the test's bound, not confirmed against the RTL).
+- test idc_handoff.tensor: 10 to 14 line mismatches per seed (meip or seip high past the bound,
+  as in idc_regs, and meip or seip leaving level 1 while the model predicts a deliverable
+  source); not analysed yet.
+- Direct delivery, not tested: a claimi read racing a wired edge or a DM switch (the untimed
+  model takes a read at its AR handshake; the tests keep such reads apart from wire changes),
+  and two direct-mode domains sharing one hart line at one privilege level (no shipped
+  configuration has two).
 - test pwr_wake: the reference model in the tree does not hold the control and status page
   yet (it expects DECERR there), so the page accesses of the sleep and wake sequence mismatch.
 - test pwr_random: as pwr_wake, its cluster sleep periods read and write the page, which the
@@ -291,9 +314,9 @@ fail on it.
 - The AXI4 register slice's formal proof (`make formal`) covers the channel slice
   (`esk_axi_slice_chan`) only: the hold, the owed-W count and `req_pending_o` of `esk_axi_slice`
   are checked in simulation only (`tb_esk_axi_slice`, and the power tests at the top level).
-- Driver functions not run on the design (`sw/README.md`): direct mode and the IDC claim loop
-  (no IDCs), and the hwcfg read and cluster sleep/wake (the APLIC slave does not yet steer
-  accesses to the control and status page); the test `driver` runs the MSI-mode functions only.
+- Driver functions: direct mode, the IDC claim loop, the hwcfg read and cluster sleep/wake are
+  run by the test direct_driver (bring-up seeds 1 to 3 and tensor-array seeds 1 and 3 pass);
+  the test `driver` runs the MSI-mode functions.
 
 ## Repository layout
 
