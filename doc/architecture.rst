@@ -442,8 +442,8 @@ Scheduling rule
 Each cycle, each bank issues at most one operation into S1, if the slot is not reserved for a
 write, chosen in this order:
 
-1. a claim, from the cycle after its capture (the arming cycle, which lets the claim notice lead
-   the claim's row event by three cycles); while a claim is held no set issues in its bank;
+1. a claim, from the cycle after its capture (the claim notice leaves in that cycle and leads the
+   claim's row event by two cycles); while a claim is held no set issues in its bank;
 2. a CSR row operation that has waited 32 cycles (the CSR starvation guard);
 3. set traffic that has waited 8 cycles (the set starvation guard);
 4. a rescan read (at most one per claim, eie clear or eip clear; it bounds the next-top latency);
@@ -567,7 +567,7 @@ than a bounded time:
   holds only the harts waiting for that bank.
 * Claims have their own port: round-robin over the harts, one capture per cycle. A claim waits
   at most NumHarts - 1 captures of other harts' claims, and for each capture at most 10 cycles
-  for its bank's claim register (at most four cycles until the held claim issues, plus a guard
+  for its bank's claim register (at most three cycles until the held claim issues, plus a guard
   owed in the bank): at most ``(NumHarts - 1) * 11 + 10`` cycles (351 at tensor-array, 21 at
   bring-up), asserted in the RTL. CSR row operations of other harts never delay a claim.
 * A rescan read waits in its bank behind at most an armed claim, a guarded CSR operation and a
@@ -817,17 +817,18 @@ A+1         engine: registered decode
 A+2         engine: execute, top_id read, claim request registered
 A+3         claim port: round robin, the bank captures the claim (X = A+3); the answer is
             loaded into the crossing's response register, response toggle flips
-A+4         claim notice; top_busy from A+5
-A+5         claim at bank S1 (armed); A+7 its row event and claim done
+A+4         claim notice; top_busy from A+5; the claim at bank S1; A+6 its row event and claim
+            done
 2 to 3 H    response toggle synchronized into the hart clock; response valid at the port
 ==========  ===============================================================================
 
 With 2.0 ns and 2.22 ns periods the response reaches the port 7 to 8 hart cycles after H0, one
-fabric cycle later than an answer from the execute cycle. After the answer in X: the notice in
-X+1, the claim's row event in X+4, and the next top with ``top_busy`` low in X+6 when the row is
-still nonempty or nothing is left; when the engine must read one row through the rescan port the
-next top is there in X+10. Each reserved write slot that the claim or the rescan read meets in
-its bank adds one cycle.
+fabric cycle later than an answer from the execute cycle. After the answer in X: the notice and
+the claim's read in X+1, the claim's row event in X+3, and the next top with ``top_busy`` low in
+X+5 when the row is still nonempty or nothing is left; when the engine must read one row through
+the rescan port (offered in X+5 and read by that row's bank in the same cycle) the next top is
+there in X+9, 8 cycles after the notice. Each reserved write slot that the claim or the rescan
+read meets in its bank adds one cycle; each meets at most two.
 
 Wired edge to the hart line in direct mode (no requirement figure)
 ------------------------------------------------------------------

@@ -35,7 +35,7 @@ module                      function
 ``esk_file_bank_bank``      one bank: port-0 and port-1 set queues, the claim, CSR and rescan
                             holding registers, the CSR response buffer, the scheduler and the
                             pipeline
-``esk_file_bank_sched``     issue choice of one bank: armed claim, the two starvation guards,
+``esk_file_bank_sched``     issue choice of one bank: held claim, the two starvation guards,
                             rescan, set round-robin, CSR
 ``esk_file_bank_rmw``       S1 read, S2 forward and modify, S3 write back; the bank's eip and
                             eie RAMs
@@ -111,7 +111,8 @@ port                    dir    meaning
 ``csr_rsp_valid_o``     out    response valid, one per CSR operation; no backpressure
 ``rescan_req_i``        in     rescan read ``{hart, file, row}``
 ``rescan_valid_i``      in     rescan valid; held with a stable payload until ready
-``rescan_ready_o``      out    the target bank's rescan holding register is free
+``rescan_ready_o``      out    the target bank's rescan holding register is free; a read
+                               offered then issues in that cycle when granted (bypass)
 ``row_evt_o[b]``        out    row event of bank b ``{hart, file, row, rescan, csr, nonempty,
                                first}``
 ``row_evt_valid_o[b]``  out    row event valid, one per operation in S3; no backpressure
@@ -165,7 +166,7 @@ Pipeline
                   |  credit pulse per entry leaving                                          |
    claim  ---------------------------------------> per-bank claim holding register ----------+
    CSR[b] ---------------------------------------> bank b's CSR holding register ------------+
-   rescan ---------------------------------------> per-bank rescan holding register ---------+
+   rescan ---------------------------------------> per-bank rescan holding register (bypass) +
                                                                                              |
                                                      scheduler (slot free? priority, RR) <---+
                                                                    |
@@ -190,15 +191,18 @@ Stage by stage:
   fall-through, so a request reaching an empty queue is its head in the same cycle and can
   issue then. A port-1 request goes into the direct FIFO. The FIFO has registered outputs, so
   its head appears one cycle later and moves into its bank's port-1 queue (also fall-through)
-  when that queue has room. One credit pulse goes out in that cycle. A CSR or rescan request is
-  captured in its bank's holding register and can issue from the next cycle. A claim is
-  captured in its bank's claim holding register and is armed one cycle later; from its capture
-  until it issues, no set issues in the bank.
+  when that queue has room. One credit pulse goes out in that cycle. A CSR request is captured in
+  its bank's holding register and can issue from the next cycle. A rescan read offered while
+  its bank's holding register is empty can issue in the same cycle; it is captured only when it
+  is not granted then (the holding register is bypassed, like an empty set queue). A claim is
+  captured in its bank's claim holding register and can issue from the next cycle; from its
+  capture until it issues, no set issues in the bank.
 * S1 (``esk_file_bank_sched``, ``esk_file_bank_rmw``). When the bank's port is free, the
   scheduler grants at most one operation (see "Scheduling"). Its hart, file and row give the
   bank address, which drives both RAMs as a read. A granted set is popped from its queue in the
-  same cycle. A granted rescan frees its holding register. A granted CSR operation stays in its
-  holding register until S2, where its function, data and mask are read. S1 also compares its
+  same cycle. A granted rescan frees its holding register (or, bypassed, is never captured). A
+  granted CSR operation stays in its holding register until S2, where its function, data and
+  mask are read. S1 also compares its
   address with the address of the operation now in S2 and registers the result as S2's
   forwarding flag.
 * S2. The stage takes the RAM data, or S3's rows when the forwarding flag is set. It turns the
@@ -222,10 +226,11 @@ event                                             cycle
 port-0 set valid in t (empty queue)               S1 in t, row event and done in t + 2
 port-1 set valid in t (empty FIFO and queue)      S1 in t + 1, row event and done in t + 3,
                                                   credit pulse in t + 1
-claim captured in t                               S1 in t + 2 (armed), row event and claim
-                                                  done in t + 4; two reserved write slots add
-                                                  at most two cycles
-CSR or rescan request accepted in t               S1 in t + 1, row event in t + 3
+claim captured in t                               S1 in t + 1, row event and claim done in
+                                                  t + 3; two reserved write slots add at most
+                                                  two cycles
+rescan read offered in t (empty holding register)  S1 in t, row event in t + 2
+CSR request accepted in t                         S1 in t + 1, row event in t + 3
 CSR response                                      t + 3, later only while other banks'
                                                   responses are taken first
 ================================================  =========================================
@@ -246,7 +251,7 @@ Scheduling
 
 In each cycle with a free slot, ``esk_file_bank_sched`` grants one operation, in this order:
 
-1. an armed claim (held since the previous cycle or longer);
+1. a held claim (captured in the previous cycle or earlier);
 2. a CSR operation that has waited ``CsrWaitLimit`` (32) cycles, the CSR starvation guard. Its
    wait counter counts every cycle the operation is pending without a grant and saturates at the
    limit. The guard acts only while the bank's response buffer is empty;
@@ -257,11 +262,11 @@ In each cycle with a free slot, ``esk_file_bank_sched`` grants one operation, in
    when both wait. The pointer moves only when a set issues;
 6. a CSR operation, when nothing above waits, and only while the response buffer is empty.
 
-No set issues while a claim is held, armed or not (``a_no_set_while_claim_held``). While either
+No set issues while a claim is held (``a_no_set_while_claim_held``). While either
 guard is owed (``guard_owed``, from the counters only), ``claim_ready_o`` of the bank is low, so
 no new claim is captured until the guarded operation has issued: a guarded operation waits at
-most for the one claim already held (at most four cycles) and two reserved slots. A held claim
-issues within four cycles of its capture (``a_claim_issue_bounded``): the arming cycle and at
+most for the one claim already held (at most three cycles) and two reserved slots. A held claim
+issues within three cycles of its capture (``a_claim_issue_bounded``): the capture cycle and at
 most two reserved write slots, since it goes first.
 
 The scheduler is work-conserving: a free slot with anything eligible always issues
@@ -330,12 +335,13 @@ Assertions
   credits plus entries equal DirectDepth, a credit pulse only with a pop, head stable, known
   outputs.
 * ``esk_file_bank_bank``: holding-register protocol (capture only when free, pending implies
-  busy, release after issue, grant only while pending, held stable), a claim not issued in its
-  capture cycle and issued within four cycles, claim identities in range, CSR wait bounded by
+  busy, release after issue, grant only while pending or offered, an offered rescan read
+  issued or captured, held stable), a claim not issued in its capture cycle and issued within
+  three cycles, claim identities in range, CSR wait bounded by
   ``CsrWaitLimit + NumBanks + 6`` cycles, queue counts, response buffer never overwritten and
   stable while waiting, known outputs.
 * ``esk_file_bank_sched``: one-hot grants, issue is their OR, grants only with a slot and a
-  request, work conservation, an armed claim first, no set while a claim is held, an urgent CSR
+  request, work conservation, a held claim first, no set while a claim is held, an urgent CSR
   operation next, rescan before young set traffic, set before a young CSR operation, an owed
   set is queued, wait counters in range.
 * ``esk_file_bank_rmw``: one RAM access per cycle, no read of the row being written, the
@@ -391,6 +397,6 @@ Verification status
 ``dv/unit/file_bank/tb_esk_file_bank.sv`` (test list lines ``tb_esk_file_bank`` and
 ``tb_esk_file_bank_tensor``) is a unit testbench written from the specification. It drives one
 CSR stream, which its hookup routes to the per-bank CSR ports; it does not drive the claim port
-(claims are CSR Clears of one bit there), so the claim port, the arming and the set guard are
+(claims are CSR Clears of one bit there), so the claim port, the claim's issue and the set guard are
 exercised only by the top-level tests. The timing statements on this page come from the
 logic's structure.

@@ -331,25 +331,27 @@ Claim handling
 ``top_busy`` is also high during a search started by an eip or eie clear without a claim (the
 architecture's "a claim or rescan is in progress").
 
-Next top after a claim at an idle bank (C = F+1 of the architecture's budget, counted from the
-notice):
+Next top after a claim at idle banks, counted from the notice C (the cycle after the bank
+captured the claim):
 
-================== ============================= ==================================
-event              top's row still nonempty      top's row emptied, another row set
-================== ============================= ==================================
-claim notice       C                             C
-Clear in S1        C+1                           C+1
-Clear's row event  C+3                           C+3
-cache              C+4                           search from C+4, read issued C+4
-rescan read        --                            offered and taken C+5
-answer event       --                            C+7
-cache              --                            C+8
-``top_busy_o`` low C+5 (F+6)                     C+9 (F+10)
-================== ============================= ==================================
+=================== ============================= ==================================
+event               top's row still nonempty      top's row emptied, another row set
+=================== ============================= ==================================
+claim notice        C                             C
+claim in S1         C                             C
+claim's row event   C+2                           C+2
+cache               C+3                           search from C+3, request ``req_q``
+rescan read         --                            issue register, offered C+4; the
+                                                  other row's bank reads it in C+4
+answer event        --                            C+6
+cache               --                            C+7
+``top_busy_o`` low  C+4                           C+8
+=================== ============================= ==================================
 
-The claim of the last pending identity ends like the first column, with ``top_id_o = 0``. When
-the bank emits each event one cycle later (a pipelined first-set), the rescan case ends at C+11
-(F+12). The requirement is 12 fabric cycles.
+The claim of the last pending identity ends like the first column, with ``top_id_o = 0``. Each
+reserved write slot that the claim or the rescan read meets in its bank adds one cycle; each
+waits for at most two, so the rescan case ends by C+12 with no starvation guard owed in either
+bank. The requirement is 12 fabric cycles.
 
 
 Threshold, delivery and the stable line
@@ -371,7 +373,7 @@ registers' view of the bank: every row event up to the previous cycle) and passe
 So the line never falls while a deliverable identity exists, rises only when one exists, and
 never glitches (it is a flop). It may fall late, by at most the time the file's cache is not
 exact: it is exact in every cycle in which ``top_busy_o`` is low, so it falls at the latest in
-the cycle ``top_busy_o`` falls. At an idle bank that is 5 cycles after a claim notice, 9 when the
+the cycle ``top_busy_o`` falls. At idle banks that is 4 cycles after a claim notice, 8 when the
 claim needs one rescan read, and after an eip or eie clear that empties the top's row the
 emptying event plus one rescan read (about 7 cycles); under load a search is bounded as in
 section "Rescan sequence" (one read per clearing operation, each granted within ``NumHarts *
@@ -414,7 +416,9 @@ takes effect at the end of the request cycle.
 Latency
 -------
 
-Design values at tensor-array and bring-up (by construction; no make target measures them yet):
+Design values at tensor-array and bring-up (by construction; of these only the claim notice to
+the next top is measured by a make target: ``make test`` runs ``perf`` and ``perf_loaded``, which
+report it as ``next_top`` and ``next_top_loaded``):
 
 =============================================== ==========================================
 path                                            cycles
@@ -422,10 +426,11 @@ path                                            cycles
 row event to cache register                     1
 row event to ``top_id_o`` and line              2 (MSI event at F3, line at F5)
 claim notice to ``top_busy_o`` high             1
-claim notice to next top, row still nonempty    5 (Clear event at notice + 3)
-claim notice to next top, one rescan read       9 (11 with a pipelined first-set in the bank)
+claim notice to next top, row still nonempty    4 (claim's row event at notice + 2)
+claim notice to next top, one rescan read       8
 emptying event to ``rescan_valid_o``            2
-rescan handshake to answer event                2 at an idle bank (the bank's S1 to S3)
+rescan handshake to answer event                2 at an idle bank (read in the handshake
+                                                cycle, the bank's S1 to S3)
 answer event to ``top_busy_o`` low              2
 eithreshold or eidelivery write to line         2
 IDC line input to ``meip_o``/``seip_o``         1

@@ -9,8 +9,9 @@
 // captured in their bank's holding register; CSR row operations come on one port per bank. CSR
 // responses of several banks are arbitrated round-robin.
 // Latency (idle bank): set at port 0 in t: S1 in t, row event and done in t + 2; port 1: S1 in
-// t + 1, event and done in t + 3, credit in t + 1. Claim captured in t: S1 in t + 2, event and
-// claim done in t + 4. CSR or rescan accepted in t: S1 in t + 1, event and CSR response in t + 3.
+// t + 1, event and done in t + 3, credit in t + 1. Claim captured in t: S1 in t + 1, event and
+// claim done in t + 3. Rescan offered in t: S1 in t, event in t + 2. CSR accepted in t: S1 in
+// t + 1, event and CSR response in t + 3.
 // Handshakes: set0 and rescan valid/ready, ready of the request's bank (registers through the
 // bank multiplexer), low until init_done_o. A claim is sent only while claim_ready_o of its bank
 // is high (registers), so it is captured in its cycle. csr[b] valid/ready per bank. Port 1 is

@@ -1,20 +1,20 @@
 `default_nettype none
-// esk_file_bank_bank: one bank of the interrupt file bank: input queues, holding registers,
+// esk_file_bank_bank: one bank of the interrupt file bank: queues, holding registers,
 // scheduler and the read-modify-write pipeline (esk_file_bank_rmw) with the bank's RAMs.
-//
-// Function: a port-0 and a port-1 set queue (BankQueueDepth entries each, bypassed when empty),
+// Function: port-0 and port-1 set queues (BankQueueDepth entries, bypassed when empty) and
 // one-entry claim, CSR and rescan holding registers feed the scheduler (esk_file_bank_sched),
-// which issues at most one operation per cycle into S1 while the bank's port is free. A claim
-// is armed in the cycle after its capture and issues first; no set issues while a claim is
-// held, so every set issued after the capture cycle is applied after the claim. The CSR holding
-// register stays occupied until its operation leaves S2 (S2 reads its data, mask and function).
-// A CSR response that the top's arbiter does not take in its S3 cycle waits in a one-entry
-// buffer; the bank issues no CSR operation while the buffer is full.
+// which issues at most one operation per cycle into S1 while the bank's port is free. A held
+// claim issues first, from the cycle after its capture; no set issues while a claim is held, so
+// every set issued after the capture cycle is applied after the claim. A rescan read reaching an
+// empty holding register can issue in its own cycle. The CSR holding register stays occupied
+// until its operation leaves S2. A CSR response that the top's arbiter does not take in its S3
+// cycle waits in a one-entry buffer; no CSR operation issues while the buffer is full.
 // Latency: a set pushed into an empty queue is read in the same cycle (S1); its row event and
-// done leave two cycles later (S3). A claim captured in cycle t is read at t + 2 (at most two
-// reserved write slots later); its row event and claim done leave at t + 4. A CSR or rescan
-// operation captured in t is read at t + 1 at the earliest; its row event, and its CSR response
-// unless another bank's response is taken first, leave at t + 3.
+// done leave two cycles later (S3). A claim captured in cycle t is read at t + 1 (at most two
+// reserved write slots later); its row event and claim done leave at t + 3. A rescan read
+// offered in t is read in t at the earliest, its row event at t + 2. A CSR operation captured in
+// t is read at t + 1 at the earliest; its row event, and its CSR response unless another bank's
+// response is taken first, leave at t + 3.
 // Handshakes: pushes and captures are valid/ready with ready from registers only (queue not
 // full, holding register free; claim_ready_o also low while a starvation guard is owed); the
 // row event, the dones and the CSR response are valid-only; csr_rsp_gnt_i takes the offered
@@ -140,14 +140,13 @@ module esk_file_bank_bank #(
   // ---------------------------------------------------------------------------------------------
   // Holding registers and the response buffer
   // ---------------------------------------------------------------------------------------------
-  // Claim: held from capture until issued, armed from the cycle after the capture (the claim
-  // notice leaves in that cycle, at least three cycles before the claim's row event).
+  // Claim: held from capture until issued; it issues from the cycle after the capture, when the
+  // claim notice leaves, so the notice comes at least two cycles before the claim's row event.
+  // Sets issued in the capture cycle are applied before the claim (forwarding from S3 to S2).
   claim_req_t    claim_hold_d;
   claim_req_t    claim_hold_q;
   logic          claim_busy_d;
   logic          claim_busy_q;
-  logic          claim_armed_d;
-  logic          claim_armed_q;
   logic          claim_capture;
   logic          guard_owed;
   // CSR: busy from capture until the operation leaves S2, pending from capture until issued.
@@ -159,12 +158,15 @@ module esk_file_bank_bank #(
   logic          csr_pend_q;
   logic          csr_capture;
   logic          csr_release;
-  // Rescan: busy from capture until issued.
+  // Rescan: a read offered while the holding register is empty issues in its own cycle when the
+  // scheduler grants it (bypass) and is captured otherwise; busy from capture until issued.
   rescan_req_t   rescan_hold_d;
   rescan_req_t   rescan_hold_q;
   logic          rescan_busy_d;
   logic          rescan_busy_q;
+  logic          rescan_offer;
   logic          rescan_capture;
+  rescan_req_t   rescan_head;
   // CSR response that lost the top's arbitration in its S3 cycle.
   bank_csr_rsp_t rsp_buf_d;
   bank_csr_rsp_t rsp_buf_q;
@@ -186,7 +188,9 @@ module esk_file_bank_bank #(
   assign csr_ready_o    = ~csr_busy_q;
   assign rescan_ready_o = ~rescan_busy_q;
   assign csr_capture    = csr_valid_i & ~csr_busy_q;
-  assign rescan_capture = rescan_valid_i & ~rescan_busy_q;
+  assign rescan_offer   = rescan_valid_i & ~rescan_busy_q;
+  assign rescan_capture = rescan_offer & ~gnt_rescan;
+  assign rescan_head    = rescan_busy_q ? rescan_hold_q : rescan_req_i;
 
   always_comb begin : p_csr_hold_next
     csr_hold_d = csr_hold_q;
@@ -207,18 +211,13 @@ module esk_file_bank_bank #(
   end
 
   always_comb begin : p_claim_hold_next
-    claim_hold_d  = claim_hold_q;
-    claim_busy_d  = claim_busy_q;
-    claim_armed_d = claim_armed_q;
+    claim_hold_d = claim_hold_q;
+    claim_busy_d = claim_busy_q;
     if (claim_capture) begin
-      claim_hold_d  = claim_req_i;
-      claim_busy_d  = 1'b1;
-      claim_armed_d = 1'b0;
+      claim_hold_d = claim_req_i;
+      claim_busy_d = 1'b1;
     end else if (gnt_claim) begin
-      claim_busy_d  = 1'b0;
-      claim_armed_d = 1'b0;
-    end else if (claim_busy_q) begin
-      claim_armed_d = 1'b1;
+      claim_busy_d = 1'b0;
     end
   end
 
@@ -260,9 +259,8 @@ module esk_file_bank_bank #(
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .slot_free_i   (slot_free),
-      .claim_valid_i (claim_busy_q & claim_armed_q),
-      .claim_held_i  (claim_busy_q),
-      .rescan_valid_i(rescan_busy_q),
+      .claim_valid_i (claim_busy_q),
+      .rescan_valid_i(rescan_busy_q | rescan_offer),
       .set0_valid_i  (q0_valid),
       .set1_valid_i  (q1_valid),
       .csr_valid_i   (csr_pend_q),
@@ -303,9 +301,9 @@ module esk_file_bank_bank #(
       s1_bit  = claim_hold_q.id[BitW-1:0];
     end else if (gnt_rescan) begin
       s1_we   = 1'b0;
-      s1_hart = rescan_hold_q.hart;
-      s1_file = rescan_hold_q.file;
-      s1_row  = rescan_hold_q.row;
+      s1_hart = rescan_head.hart;
+      s1_file = rescan_head.file;
+      s1_row  = rescan_head.row;
     end else if (gnt_csr) begin
       s1_we   = csr_hold_q.func != esk_pkg::BankFuncRead;
       s1_hart = csr_hold_q.hart;
@@ -375,14 +373,12 @@ module esk_file_bank_bank #(
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_ctrl_regs
     if (!rst_ni) begin
       claim_busy_q    <= 1'b0;
-      claim_armed_q   <= 1'b0;
       csr_busy_q      <= 1'b0;
       csr_pend_q      <= 1'b0;
       rescan_busy_q   <= 1'b0;
       rsp_buf_valid_q <= 1'b0;
     end else begin
       claim_busy_q    <= claim_busy_d;
-      claim_armed_q   <= claim_armed_d;
       csr_busy_q      <= csr_busy_d;
       csr_pend_q      <= csr_pend_d;
       rescan_busy_q   <= rescan_busy_d;
@@ -436,16 +432,17 @@ module esk_file_bank_bank #(
     end
   end
 
-  // Claims: captured only when free, armed one cycle after capture, issued within four cycles
-  // of the capture (the arming cycle and at most two reserved write slots), stable while held.
+  // Claims: captured only when free, not issued in the capture cycle, issued within three cycles
+  // of the capture (at most two reserved write slots: the writes of the operations issued in
+  // the two cycles before), stable while held.
   a_claim_capture_free :
   assert property (claim_capture |-> !claim_busy_q);
   a_claim_not_at_capture :
-  assert property (claim_capture |=> !gnt_claim);
+  assert property (claim_capture |-> !gnt_claim);
   a_claim_grant_held :
-  assert property (gnt_claim |-> claim_busy_q && claim_armed_q);
+  assert property (gnt_claim |-> claim_busy_q);
   a_claim_issue_bounded :
-  assert property (32'(claim_age_q) <= 3);
+  assert property (32'(claim_age_q) <= 2);
   a_claim_hold_stable :
   assert property (claim_busy_q && !gnt_claim |=> $stable(claim_hold_q));
   a_claim_id_nonzero :
@@ -470,8 +467,12 @@ module esk_file_bank_bank #(
   // new one is captured while the guard is owed) and two reserved slots.
   a_csr_wait_bounded :
   assert property (32'(csr_age_q) <= CsrWaitLimit + Cfg.NumBanks + 6);
+  // A rescan grant takes the held read, or else the offered one (bypass); an offered read is
+  // either issued or captured.
   a_rescan_grant_pending :
-  assert property (gnt_rescan |-> rescan_busy_q);
+  assert property (gnt_rescan |-> rescan_busy_q || rescan_offer);
+  a_rescan_offer_taken :
+  assert property (rescan_offer |-> gnt_rescan || rescan_capture);
   a_rescan_hold_stable :
   assert property (rescan_busy_q |=> $stable(rescan_hold_q));
   // Queue bounds (the queues check their own pointers)

@@ -3,11 +3,12 @@
 //
 // Function: grants at most one operation per cycle into S1 (the read of the eip and eie rows)
 // while the bank's port is free (slot_free_i: no init sweep and no S3 write in this cycle).
-// Order: an armed claim; a CSR operation that has waited CsrWaitLimit cycles (its starvation
+// Order: a held claim; a CSR operation that has waited CsrWaitLimit cycles (its starvation
 // guard); set traffic that has waited SetWaitLimit cycles (the set starvation guard); a rescan
 // read; set traffic, the heads of the port-0 and port-1 queues, round-robin when both wait; a
-// CSR operation when nothing above waits. No set issues while a claim is held (claim_held_i),
-// armed or not: a claim's place among the sets of its row is fixed when the bank captures it.
+// CSR operation when nothing above waits. No set issues while a claim is held: a claim's place
+// among the sets of its row is fixed when the bank captures it (the claim issues from the next
+// cycle).
 // A CSR operation is eligible only while csr_allowed_i is high (the bank's response buffer is
 // free); its wait counter runs while it is pending, eligible or not. guard_owed_o (a guard has
 // fired) tells the bank to capture no new claim until the guarded operation has issued.
@@ -27,8 +28,7 @@ module esk_file_bank_sched #(
     // Bank port state
     input  logic slot_free_i,
     // Pending operations
-    input  logic claim_valid_i,   // a claim is held and armed
-    input  logic claim_held_i,    // a claim is held (armed or not)
+    input  logic claim_valid_i,   // a claim is held
     input  logic rescan_valid_i,
     input  logic set0_valid_i,
     input  logic set1_valid_i,
@@ -70,7 +70,7 @@ module esk_file_bank_sched #(
   assign set_owed     = set_wait_q == SetWaitW'(SetWaitLimit);
   assign guard_owed_o = set_owed | csr_urgent;
   // Sets wait behind a held claim.
-  assign set_ok       = set_any & ~claim_held_i;
+  assign set_ok       = set_any & ~claim_valid_i;
 
   always_comb begin : p_grant
     gnt_claim_o = slot_free_i & claim_valid_i;
@@ -158,14 +158,12 @@ module esk_file_bank_sched #(
   a_work_conserving :
   assert property (slot_free_i && (claim_valid_i || rescan_valid_i || set_ok || csr_ready)
                    |-> issue_o);
-  // Priority: an armed claim first; no set while a claim is held; the guards before a rescan;
+  // Priority: a held claim first; no set while a claim is held; the guards before a rescan;
   // a rescan before young set traffic, which goes before a young CSR operation.
   a_claim_first :
   assert property (slot_free_i && claim_valid_i |-> gnt_claim_o);
   a_no_set_while_claim_held :
-  assert property (claim_held_i |-> !gnt_set0_o && !gnt_set1_o);
-  a_claim_armed_is_held :
-  assert property (claim_valid_i |-> claim_held_i);
+  assert property (claim_valid_i |-> !gnt_set0_o && !gnt_set1_o);
   a_rescan_before_young_set :
   assert property (rescan_valid_i && !csr_urgent && !set_owed |-> !gnt_set0_o && !gnt_set1_o);
   a_set_before_young_csr :
