@@ -156,7 +156,8 @@ targets. Fabric clock 2.0 ns, hart clock 2.22 ns in that test.
 | MSI handshake (at the block's port, through the AXI register slice) to meip/seip at the hart port | 6 F + 3 H | 5 F + 2 H | `make test` (perf) |
 | wired edge to IMSIC pending, subsystem idle | 14 F | 12 F | `make test` (perf) |
 | claim response | 8 H | 6 H | `make test` (perf) |
-| next top identity valid after a claim | 12 F | 10 F | `make test` (perf) |
+| next top identity valid after a claim | 12 F | 8 F | `make test` (perf) |
+| the same, aperture one write per cycle to random files and every other hart's CSR traffic | 12 F | 11 F | `make test` (perf_loaded) |
 | deep idle to QACTIVE on a wired edge | 3 always-on cycles | 3 A at bring-up (seeds 1 to 3); tensor-array not run | `make test` (pwr_edge) |
 | MSI handshake to wake request, sleeping cluster | 6 F + 4 A (power controller unit page) | not measured (pwr_wake fails, see known issues) | `make test` (pwr_wake) |
 | claim response, aperture one write per cycle and every other hart's CSR traffic | 8 H | not measured at tensor-array (see known issues) | `make test` (isolation) |
@@ -194,9 +195,6 @@ fail on it.
   transaction in flight" (0 of 3 resets cut one): with the claim answered at its capture in the
   file bank and the per-bank CSR ports, that seed's random cut points fall in idle gaps; seeds 2
   and 3 pass and no mismatch against the model is reported.
-- test perf_loaded.tensor: next_top_loaded is 13 fabric cycles at seed 2 against the target of
-  12 (11 at seeds 1 and 3): under the loaded stream a claim and the rescan read after it each wait
-  for reserved write slots of their banks, on top of the 10 cycles measured idle.
 - test random: its reference model forms MSI addresses with `esk_pkg::msi_address`, which ORs a
   guest index into the hart bits, and its targets use guest index NumGuests + 1; it expects the
   misrouted delivery to the next hart's file, which the notifier now refuses (register
