@@ -178,7 +178,7 @@ Claim notice (CSR engine to top-identity engine)
 
 ``claim_valid, claim_hart, claim_file`` (registered): a claim of file f of hart h was captured by
 the file bank in the previous cycle (and answered then); at most one notice per cycle; the notice
-comes at least three cycles before that claim's row event. The engine raises ``top_busy[h][f]``
+comes at least two cycles before that claim's row event (the engine needs one). The engine raises ``top_busy[h][f]``
 from the next cycle until the claim has produced its row event (``csr`` set) and any rescan it
 starts has finished.
 

@@ -665,8 +665,8 @@ module esk_csr_channel #(
   assert property (claim_valid_o |-> !top_busy_i[claim_hart_o][claim_file_o]);
   a_claim_nonzero :
   assert property (claim_valid_o |-> top_id_i[claim_hart_o][claim_file_o] != 0);
-  // A claim's done comes only for a claim in flight (the file bank checks that the claim issues
-  // no earlier than two cycles after its capture, so its row event follows the notice by three);
+  // A claim's done comes only for a claim in flight (the file bank issues a claim from the cycle
+  // after its capture, so its row event follows the notice by at least two cycles);
   // each hart's row operation is offered to one bank port only.
   for (genvar h = 0; h < NumHarts; h++) begin : gen_assert_hart_fab
     logic                inflight_q;

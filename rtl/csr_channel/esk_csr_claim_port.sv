@@ -9,8 +9,8 @@
 // NumHarts - 1 captures of other harts' claims (esk_rr_arb's fairness) plus, per capture, the
 // time the bank's claim holding register takes to become ready again (at most ClaimReadyWait
 // cycles). The notice {valid, hart, file} is registered: it leaves in the cycle after the
-// capture, one per cycle, and the bank arms the claim one cycle after the capture, so the
-// notice comes at least three cycles before the claim's row event.
+// capture, one per cycle, and the bank issues the claim from the cycle after the capture, so
+// the notice comes at least two cycles before the claim's row event.
 // Latency: a request held in cycle t is captured in t when it is granted and its bank is ready;
 // notice in t + 1.
 // Handshakes: requests held with a stable payload until req_taken_o (one-hot0);
