@@ -196,31 +196,12 @@ One line each for a failing test, a missed target and a feature not yet built. A
 is written `- test <name>[.<config>]: <reason>`; `make test` reports it as XFAIL and does not
 fail on it.
 
-- test reset_traffic.bringup: seed 1 fails its own stimulus check "no reset found a
-  transaction in flight" (0 of 3 resets cut one): with the claim answered at its capture in the
-  file bank and the per-bank CSR ports, that seed's random cut points fall in idle gaps; seeds 2
-  and 3 pass and no mismatch against the model is reported.
-- test random: its reference model forms MSI addresses with `esk_pkg::msi_address`, which ORs a
-  guest index into the hart bits, and its targets use guest index NumGuests + 1; it expects the
-  misrouted delivery to the next hart's file, which the notifier now refuses (register
-  specification, section "Interpretations", items 9 and 10). Seeds 1 and 3 fail at bring-up.
-- test tb_esk_msi_notifier: its reference masks a genmsi hart index that does not fit LHXW +
-  HHXW (it draws 0..16383) where the notifier now refuses it, and it counts internal and
-  external messages in one tag space and stalls external messages in its router model, while
-  internal messages now have their own tags and the router always takes an external message
-  (architecture specification, section "APLIC-to-file message path").
-- Power and quiesce controller not built: `qacceptn_o` is held 1 and `qdeny_o` follows the
-  synchronized `qreqn_i` (every quiesce request is denied), `qactive_o` is held 1, `wake_req_o` is
-  held 0, the gateway's arm, freeze and resume inputs are tied 0, and no clock is gated. So an
-  MSI for a hart that is off raises no wake request, and deep idle is never entered.
-- Deep idle to QACTIVE on a wired edge (target 3 always-on cycles): measured 3 always-on cycles
-  by pwr_edge at bring-up only; the tensor-array run of the power tests has not been made.
 - test idc_perf.bringup: idc_claim_next_topi is 10 fabric cycles at the APLIC port against the
   IDC unit page's budget of NumWords + 5 = 6: the APLIC slave answers two back-to-back reads of
   one IDC 10 cycles apart even when the IDC never holds the second one (idc_claim_next_read, an
   idelivery read after the claimi, is also 10), so at bring-up the port figure is the slave's
-  read spacing and the IDC's own rescan wait is not visible there (a measurement at the block's
-  port of a unit-level budget; no requirement figure exists for it).
+  read spacing and the IDC's own rescan wait is not visible there (a unit-level budget measured
+  at the block's port; no requirement figure exists for it).
 - test idc_regs.tensor: once per IDC, meip or seip falls 0.1 to 3 ns after the scoreboard's
   APLIC-path bound (40 F + 4 F per sendable source + 6 H) following a claim or configuration
   write; the IDC unit page allows the line to fall late by one rescan plus one drain snapshot
@@ -229,92 +210,49 @@ fail on it.
 - test idc_handoff.tensor: 10 to 14 line mismatches per seed (meip or seip high past the bound,
   as in idc_regs, and meip or seip leaving level 1 while the model predicts a deliverable
   source); not analysed yet.
+- The top-level tests aplic_regs, src_modes, random, random_lines, reset_traffic and pwr_random
+  run at bring-up only: at tensor-array each takes longer than the runner's 300 s limit per run.
+  `make soak` has run at bring-up only, before the last changes of the random test (figures in
+  "Measured results").
+- Timing is known only before placement (`make synth`): no wire delay, ideal clocks, no
+  recovery/removal checks, the platform's SRAM macro libraries exist only at the typical corner;
+  `make pnr` (place, route, both corners, hold) has not been run. The tightest path at bring-up
+  is the notifier's clock-gate enable (a configuration-write pulse from the APLIC's register
+  pipeline through the notifier's clock request into the gate's latch, 17 logic levels, +77.6 ps
+  at the slow corner); the enable paths of the other gates follow (+304 ps file bank).
+- CI stages not in place yet: coverage of lines and branches (90%) with the test plan's cover
+  points, the mutant table, and `make pnr`.
+- A claim whose answer the hart took within about four fabric cycles before its cluster's reset
+  (rst_hart_ni, or the quiesce of a sleeping cluster) is rolled back anyway: the identity is
+  pending again and is delivered a second time, never lost (the fabric learns of the take
+  through a synchronizer; hart CSR channel unit page, section "Owed answers and rollback").
+- IDC: a topi or claimi read waits while its IDC rescans, with no bound when triggers for that
+  IDC never stop (for example a level source toggling faster than a rescan), so such a read can
+  hold the APLIC slave; the IDC's register ready is combinational from the eligibility inputs
+  (about a dozen logic levels, not yet timed in isolation); after the last source is claimed the
+  IDC line stays high until the rescan ends (13 fabric cycles at tensor-array).
 - Direct delivery, not tested: a claimi read racing a wired edge or a DM switch (the untimed
   model takes a read at its AR handshake; the tests keep such reads apart from wire changes),
   and two direct-mode domains sharing one hart line at one privilege level (no shipped
   configuration has two).
-- test pwr_wake: the reference model in the tree does not hold the control and status page
-  yet (it expects DECERR there), so the page accesses of the sleep and wake sequence mismatch.
-- test pwr_random: as pwr_wake, its cluster sleep periods read and write the page, which the
-  reference model in the tree does not hold yet.
-- test pwr_claim_reset: the CSR channel's cluster quiesce (drain, claim rollback, reset of both
-  halves) is not connected: a reset of a cluster's hart domain 6 to 8 hart cycles after a claim's
-  request handshake, before its answer was taken, loses the claimed identity (topei reads 0).
-- Power tests not yet written: the page registers (pwrstatus and the denial cause, pwrctrl,
-  clctrl, clstatus, blkid, hwcfg), the deny cause Wake and the cluster reset through SLEEP in each
-  stage of a claim (both need the page). The light-idle clock gates never close while the units'
-  clock requests are tied high, so no test reaches them; the reference model has no power states
-  (the power checks are port-level oracles from the power controller unit page).
-- test aplic_regs.bringup: the reference model still holds the APLIC rules that the register
-  specification replaced with the ratified ones: it keeps the SM of a D = 1 sourcecfg write in a
-  leaf domain (the register is now left 0), stores and reads an 8-bit IPRIO (now IprioBits, 3
-  at bring-up), and reads the root's smsiaddrcfg/h in a supervisor-level child (now zero).
-- test errors: the test expects DECERR from the APLIC slave at AplicBase + 0x2_0000 (its
-  "domain 4"), where the control and status page now lies; the slave answers the page OKAY.
-- test reset_traffic.bringup: the reference model reads a target in direct mode as stored with
-  an 8-bit IPRIO (register specification: direct-mode format, IprioBits bits); seeds 1 and 3
-  pass, seed 2 reads such targets.
-- test random.bringup: the reference model reads a target in direct mode as stored with an
-  8-bit IPRIO, where the register specification now shows it in the direct-mode format (bits
-  17:8 zero, IPRIO in IprioBits bits); seeds 1 and 2 pass, seed 3 reads such targets.
-- A claim takes effect at its Clear in the file bank, three fabric cycles after the answer at an
-  idle bank and up to the CSR starvation guard (32 cycles) later under saturating set traffic; a
-  set of the claimed identity applied in that window is consumed by the claim (the hart CSR
-  channel's unit page).
-- test claim_race: a set of the claimed identity whose write is accepted after the hart took the
-  claim answer is erased by the claim's later Clear (at bring-up under load 59 and 112 of about
-  700 such sets with hart clocks of 2.73 and 1.79 ns; none with 3.31 ns, seed 3, which passes).
-- test route: the control and status page (routeerrcount, routeerrlast) does not exist (DECERR);
-  at bring-up guests 2 and 3 of hart 0 land on hart 1, guests 4 and above leave through the MSI
-  manager port, hart indices 2 and 3 alias onto harts 0 and 1, a genmsi to a hart index that does
-  not fit is delivered, and a sourcecfg write with D = 1 in the leaf domain keeps SM.
-- test stable_lines: a line falls for some cycles on every claim, eie or eip write and threshold
-  change while the file's top is recomputed, although a deliverable identity remains.
-- test random_lines: the random test's strict line rule: a CSR hart's line falls during claims
-  and other CSR accesses while a deliverable identity remains (the same finding as
-  stable_lines, under random traffic).
-- test no_hol: internal messages and genmsi wait for the notifier's tags, which external messages
-  hold until their B: a stalled external target stops internal delivery.
-- test msi_error: the control and status page (msierrstatus, the address and count registers,
-  msitimeout) does not exist; an external write answered SLVERR or DECERR is dropped and its
-  source not re-pended.
-- Timing is known only before placement (`make synth`): no wire delay, ideal clocks, no
-  recovery/removal checks, and the platform's SRAM macro libraries exist only at the typical
-  corner; `make pnr` (place, route, both corners, hold) has not been run. The tightest paths
-  (`make synth`, both configurations) are the MSI manager port's `aw_ready` input into its
-  register slice (+733.2 ps with half a period of input delay) and, inside the block, the APLIC's
-  domain-write to eligibility path (+751.9 ps at tensor-array, 29 logic levels). The units are
-  synthesized as separate modules, so a tie-off at the top level is not propagated into a unit.
-- CI stages not in place yet: coverage of lines and branches (90%) with the test plan's cover
-  points, the mutant table, and `make pnr`.
-- The loaded claim figures of the test isolation at tensor-array (PERF claim_response_loaded,
-  next_top_at_port_loaded) and the run times of the new directed tests there have not been
-  measured: their tensor-array runs were not made.
-- The top-level tests aplic_regs, src_modes, random and reset_traffic run at bring-up only: at
-  tensor-array (512 sources, 32 harts) each takes longer than the runner's 300 s limit per run.
-  At tensor-array the top level runs smoke, errors, delegation, the three corner-case tests and
-  the performance test.
-- CI (`bash .ci/run` in a fresh clone, 8 cores) takes about 16 minutes against the ten-minute
-  aim: `make lint` 61 s, `make elab` 48 s, `make formal` 3 s, `make test` 867 s, most of it the
-  tensor-array builds of the top-level and performance testbenches (about 6 minutes each).
-- Two behaviours that a mutation probe found unobserved are not observed by any test (test plan,
-  section "Deliberate test bugs"): the delivery router's accept_ext (read only by its idle
-  output, which no unit reads until the power controller exists) and the notifier's record of
-  the previous cycle's domain configuration write (argued equivalent at the ports, not proved).
-- Weaknesses found by review, not by a failing test: the gateway's hand-over across a fabric
-  clock stop assumes the fabric clock runs more than about twice the always-on clock; the
-  notifier offers one candidate per domain every two cycles; the notifier's commit round trip
-  (the APLIC's `msi_pend` registers through the issue-stage re-check and `msi_sent` into the
-  APLIC's pending registers) is still one cycle by the commit-point rule (MSI notifier unit page,
-  section "Timing"); no test drives external write errors, timeouts or a stalled external target
-  yet, so the error path, the external entries and the deferral are checked only by the
-  assertions.
+- The notifier's commit round trip (the APLIC's `msi_pend` registers through the issue-stage
+  re-check and `msi_sent` into the APLIC's pending registers) is still one cycle by the
+  commit-point rule (MSI notifier unit page, section "Timing"); the notifier offers one candidate
+  per domain every two cycles; each external completion releases every deferred source.
+- Power: the gateway's hand-over across a fabric clock stop and the pwrstatus crossing assume the
+  fabric clock runs more than about twice the always-on clock; a fabric reset alone in the middle
+  of a quiesce handshake hangs the exit sequence (integration rule: assert it with the always-on
+  reset, or in Q_RUN); no test reads pwrstatus and its denial cause, or covers the deny cause
+  Wake.
+- Two behaviours that a mutation probe found unobserved are not shown observed by a test (test
+  plan, section "Deliberate test bugs"): the delivery router's accept_ext and the notifier's
+  record of the previous cycle's domain configuration write (argued equivalent at the ports,
+  not proved).
 - The AXI4 register slice's formal proof (`make formal`) covers the channel slice
   (`esk_axi_slice_chan`) only: the hold, the owed-W count and `req_pending_o` of `esk_axi_slice`
   are checked in simulation only (`tb_esk_axi_slice`, and the power tests at the top level).
-- Driver functions: direct mode, the IDC claim loop, the hwcfg read and cluster sleep/wake are
-  run by the test direct_driver (bring-up seeds 1 to 3 and tensor-array seeds 1 and 3 pass);
-  the test `driver` runs the MSI-mode functions.
+- The random test does not yet mix CSR accesses and MSIs on one file or race claims against
+  sets (claim_race and isolation do, directed).
 
 ## Repository layout
 
