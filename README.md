@@ -155,23 +155,23 @@ no figure for direct delivery.
 | figure | target | measured | make target |
 |--------|--------|----------|-------------|
 | AW/W utilization, 10,000 single-beat writes from 8 IDs to random files | at least 95% | 99.98% | `make test` (perf) |
-| the same with CSR traffic on every hart | at least 95% | 99.92% | `make test` (perf) |
+| the same with CSR traffic on every hart | at least 95% | 99.90% | `make test` (perf) |
+| the same with claims on every hart | at least 95% | 99.92% | `make test` (perf) |
 | MSI handshake (at the block's port, through the AXI register slice) to meip/seip at the hart port | 6 F + 3 H | 5 F + 2 H | `make test` (perf) |
 | wired edge to IMSIC pending, subsystem idle | 14 F | 12 F | `make test` (perf) |
-| claim response | 8 H | 6 H | `make test` (perf) |
+| claim response | 8 H | 7 H | `make test` (perf) |
 | next top identity valid after a claim | 12 F | 8 F | `make test` (perf) |
-| the same, aperture one write per cycle to random files and every other hart's CSR traffic | 12 F | 11 F | `make test` (perf_loaded) |
-| deep idle to QACTIVE on a wired edge | 3 always-on cycles | 3 A at bring-up (seeds 1 to 3); tensor-array not run | `make test` (pwr_edge) |
+| the same, aperture one write per cycle to random files and every other hart's CSR traffic | 12 F | 11 F (9, 9, 11 at seeds 1 to 3) | `make test` (perf_loaded) |
+| deep idle to QACTIVE on a wired edge | 3 always-on cycles | 3 A (both configurations, seeds 1 to 3) | `make test` (pwr_edge) |
 | wired edge to meip at the hart port, direct mode (IDC unit page budget) | 10 F + 3 H | bring-up, seeds 1 to 3: 24,899 ps against 25,370 ps (hart 1.79 ns), 28,112 against 28,190 (2.73 ns), 28,319 against 29,930 (3.31 ns); tensor-array: 25,359 against 25,370, 28,112 against 28,190, 28,709 against 29,930 | `make test` (idc_perf) |
 | claimi to the next topi at the APLIC port (IDC unit page budget NumWords + 5) | 6 F at bring-up, 14 F at tensor-array | 10 F at bring-up (the slave's read-to-read spacing, see the known issues); 14 F at tensor-array, seeds 1 to 3 | `make test` (idc_perf) |
-| MSI handshake to wake request, sleeping cluster | 6 F + 4 A (power controller unit page) | not measured (pwr_wake fails, see known issues) | `make test` (pwr_wake) |
-| claim response, aperture one write per cycle and every other hart's CSR traffic | 8 H | not measured at tensor-array (see known issues) | `make test` (isolation) |
-| claim answer to the next topei answer at the port, same load | 8 H + 12 F (21 F) | not measured at tensor-array (see known issues) | `make test` (isolation) |
+| MSI handshake to wake request, sleeping cluster | 6 F + 4 A = 52,000 ps (power controller unit page) | 51,980 ps worst at bring-up (seeds 1 to 3: 44,950, 43,712, 51,980) | `make test` (pwr_wake) |
+| claim response, aperture one write per cycle and every other hart's CSR traffic | 8 H | 7 H (perf_loaded); 8 H at the hart port at bring-up (isolation) | `make test` (perf_loaded, isolation) |
+| claim answer to the next topei answer at the port, same load | 8 H + 12 F (21 F) | 10 F at bring-up (isolation) | `make test` (isolation) |
 
 The unit testbenches print the same kinds of figures for their units (for example
 `PERF next_top` of `tb_esk_top_identity`). The test `isolation` measures at the hart port under
-load (`PERF claim_response_loaded`, `PERF next_top_at_port_loaded`); at bring-up (hart clock
-2.22 ns, seeds 1 and 2) it measured 7 H and 15 F.
+load (`PERF claim_response_loaded`, `PERF next_top_at_port_loaded`; hart clock 2.22 ns).
 
 Soak (`make soak CONFIG=bringup SOAK_PLUSARGS=`: the test `random` without its strict line rule,
 seeds 1 to 40, 30,000 stimulus transactions a run, 51 rounds each): 40 runs, 1,994,898 checked
@@ -210,6 +210,11 @@ fail on it.
 - test idc_handoff.tensor: 10 to 14 line mismatches per seed (meip or seip high past the bound,
   as in idc_regs, and meip or seip leaving level 1 while the model predicts a deliverable
   source); not analysed yet.
+- test pwr_deep.tensor: seeds 1 to 3 fail the test's own reach check "no request was accepted
+  with the clock stopped": with CSR reads from all 32 harts, each every 2 to 32 always-on cycles,
+  a CSR request is nearly always waiting, so every quiesce request is denied (correctly); the
+  stimulus needs quiet windows at tensor-array. No mismatch against the model.
+- test pwr_deep_wired.tensor: seed 2 fails the same reach check as pwr_deep.tensor.
 - The top-level tests aplic_regs, src_modes, random, random_lines, reset_traffic and pwr_random
   run at bring-up only: at tensor-array each takes longer than the runner's 300 s limit per run.
   `make soak` has run at bring-up only, before the last changes of the random test (figures in
