@@ -2,17 +2,17 @@
 // both configurations.
 //
 // Each round:
-//   1. Configuration (nothing else running): the root's msiaddrcfg aimed at the block's own
-//      files, or (odd rounds) the machine-level base moved outside the aperture so that the
-//      root domain's MSIs leave through the MSI manager port, and every fourth round the
-//      supervisor-level base too; rounds 1, 5, 9, ... random msiaddrcfg fields with both bases
-//      outside the aperture; every domain's DM first, with IE 0 (DM 1, sometimes a child with
-//      DM 0); up to 16 random sources, each owned by a random domain (delegated from the root),
-//      in a random mode, aimed at a random file of a random hart of its domain (one in ten
-//      unreachable: a hart outside the domain, an EIID out of range, or a guest page of the
-//      hart that is no file), most enabled; then every domain IE 1; every file's
-//      eidelivery, eithreshold, enables and every hart's hgeie random. One hart is chosen as
-//      the CSR hart: no source targets it in this round.
+//   1. Configuration (nothing else running): every domain disabled (IE 0), then the root's
+//      msiaddrcfg aimed at the block's own files, or (odd rounds) the machine-level base moved
+//      outside the aperture so that the root domain's MSIs leave through the MSI manager port,
+//      and every fourth round the supervisor-level base too; rounds 1, 5, 9, ... random
+//      msiaddrcfg fields with both bases outside the aperture; every domain's DM first, with
+//      IE 0 (DM 1, sometimes a child with DM 0); up to 16 random sources, each owned by a
+//      random domain (delegated from the root), in a random mode, aimed at a random file of a
+//      random hart of its domain (one in ten unreachable: a hart outside the domain, an EIID
+//      out of range, or a guest page of the hart that is no file), most enabled; then every
+//      domain IE 1; every file's eidelivery, eithreshold, enables and every hart's hgeie
+//      random. One hart is chosen as the CSR hart: no source targets it in this round.
 //   2. Traffic, all at once with random valid gaps and backpressure on every port:
 //      * the aperture: random MSIs (little- and big-endian, both registers, partial strobes,
 //        identities 0 and above NumIds) to every hart but the CSR hart, INCR bursts, WRAP,
@@ -140,17 +140,18 @@ class esk_test_random extends esk_test_base;
   // 1. Configuration
   // ---------------------------------------------------------------------------------------------
   task configure(int unsigned r);
-    int unsigned      sel;
-    int unsigned      n;
-    int unsigned      s;
-    int unsigned      d;
-    int unsigned      h;
-    int unsigned      g;
-    int unsigned      eiid;
-    esk_pkg::esk_sm_e sm;
-    bit               taken [];
-    bit               dom_dm[];
-    string            what;
+    int unsigned             sel;
+    int unsigned             n;
+    int unsigned             s;
+    int unsigned             d;
+    int unsigned             h;
+    int unsigned             g;
+    int unsigned             eiid;
+    esk_pkg::esk_sm_e        sm;
+    bit                      taken [];
+    bit                      dom_dm[];
+    string                   what;
+    logic             [31:0] dcfg;
     taken    = new[cfg.NumSources + 1];
     dom_dm   = new[cfg.NumDomains];
     csr_hart = rnd(cfg.NumHarts - 1);
@@ -158,6 +159,16 @@ class esk_test_random extends esk_test_base;
     if (r % 4 == 3) what = {what, ", supervisor-level MSIs external"};
     if (r % 4 == 1) what = "every MSI external, random msiaddrcfg fields";
     $display("[%0t ps] round %0d of %0d: CSR hart %0d, %s", $time, r, rounds, csr_hart, what);
+    // Every domain is disabled (IE 0, DM kept) before msiaddrcfg changes. A source of the last
+    // round that is still pending and enabled (held by the route check, which every msiaddrcfg
+    // write releases) would otherwise be sent between the four msiaddrcfg writes, from whichever
+    // mix of old and new fields the block's issue stage meets; a write before the issue stage
+    // cancels the message and the source is sent again from the next mix, while the reference
+    // model commits at the write, so the two would name different addresses.
+    for (int unsigned dd = 0; dd < cfg.NumDomains; dd++) begin
+      env.aplic_read(dd, OffDomaincfg, dcfg);
+      domaincfg(dd, 1'b0, dcfg[2]);
+    end
     env.msiaddr_own();
     if (r[0]) env.aplic_write(0, OffMmsiaddrcfg, 32'h0008_0000);  // 0x8000_0000
     if (r % 4 == 3) env.aplic_write(0, OffSmsiaddrcfg, 32'h0009_0000);  // 0x9000_0000
