@@ -575,43 +575,50 @@ The units stay separate modules in the netlist, so every cell is counted in its 
 square micrometres, the SRAM macros included.
 
 Totals (``make synth CONFIG=tensor`` and ``make synth CONFIG=bringup``; cell, flop and macro
-counts of the netlist, flops without the macros):
+counts of the netlist, flops without the macros). The tensor-array figures were measured on the
+design before its last change of the file bank's claim issue and rescan bypass (a few cells per
+bank); the bring-up figures on the design as it is:
 
 =============  ==========  =======  ======  =========================  ============================
 configuration  area (um2)  cells    flops   SRAM macros                worst setup slack, fabric /
                                                                        hart / always-on (ps)
 =============  ==========  =======  ======  =========================  ============================
-tensor-array   51,748.0    290,697  47,126  18: 16 x 256x64 (file      +733.2 / +817.5 / +4883.6
+tensor-array   68,311.1    421,727  60,349  18: 16 x 256x64 (file      0.0 / +817.5 / +4859.3
                                             bank), 2 x 256x32 (APLIC
                                             target array)
-bring-up       6,973.7     48,047   9,330   none                       +733.2 / +832.3 / +4883.6
+bring-up       8,336.3     57,037   11,216  none                       +77.6 / +902.0 / +4851.0
 =============  ==========  =======  ======  =========================  ============================
 
 Both configurations: no failing endpoint at any clock, and no path from an input port to an
-output port. The worst fabric path of both starts at the MSI manager port's ``aw_ready`` input
-(half a period of input delay) and ends at the skid register of that port's AW slice (six
-levels: the handshake, the load enable and its buffers); the worst path inside the block is in
-the APLIC (+751.9 ps at tensor-array, 29 levels, from the register pipeline's domain write to
-the eligibility register). The always-on slack is that of the output delays (half of 10 ns).
+output port. The worst fabric paths of both end at the latch of a clock gate of the power
+controller: the file bank's clock request (22 logic levels at tensor-array, from the bank's
+reset-sweep flag and its queues) arrives at the gate's latch in its transparent phase and
+borrows time (slack 0.0 ps reported at tensor-array), and the notifier's (a configuration-write
+pulse of the APLIC through the notifier's request, +80.6 ps at tensor-array, +77.6 ps at
+bring-up). Inside the units the worst register-to-register slack at tensor-array is +656.5 ps
+(the file bank's claim holding register). The always-on slack is that of the output delays.
 
 Per unit (top-level instance):
 
 ========================  ========  =======  =======  ========  =======  =======  =======
 instance                  T area    T cells  T flops  T macros  B area   B cells  B flops
 ========================  ========  =======  =======  ========  =======  =======  =======
-``i_imsic_axi_slice``     480.6     3,196    721      0         480.6    3,196    721
-``i_aplic_axi_slice``     480.6     3,196    721      0         480.6    3,196    721
-``i_msi_axi_slice``       260.2     1,823    371      0         260.2    1,823    371
-``i_msi_ingress``         1,005.4   6,773    1,284    0         451.3    3,173    561
-``i_file_bank``           15,252.4  31,559   4,691    16        1,804.5  12,725   2,290
-``i_top_identity``        8,793.0   69,449   8,283    0         128.6    918      174
-``i_csr_channel``         8,431.2   58,928   11,230   0         534.8    3,580    744
-``i_gateway``             6,264.3   36,971   10,262   0         405.7    2,376    662
-``i_aplic``               6,863.9   46,515   7,121    2         1,616.7  11,126   2,165
-``i_msi_notifier``        3,538.8   29,693   1,901    0         486.9    3,734    467
-``i_delivery_router``     190.3     1,231    286      0         159.7    1,045    237
-``i_axi_master``          183.8     1,339    249      0         160.7    1,134    211
-top level, synchronizers  3.3       24       6        0         3.1      21       6
+``i_imsic_axi_slice``     489.9     3,403    729      0         489.9    3,403    729
+``i_aplic_axi_slice``     489.9     3,403    729      0         489.9    3,403    729
+``i_msi_axi_slice``       265.0     1,870    379      0         265.0    1,870    379
+``i_msi_ingress``         1,012.0   6,841    1,284    0         451.3    3,173    561
+``i_file_bank``           15,504.1  33,651   4,875    16        1,845.3  12,860   2,318
+``i_top_identity``        9,767.8   79,817   8,300    0         132.5    943      179
+``i_csr_channel``         13,277.9  98,573   12,842   0         658.1    4,259    915
+``i_gateway``             6,259.0   36,647   10,262   0         413.8    2,434    662
+``i_aplic``               9,914.6   66,819   11,734   2         1,721.4  11,624   2,395
+``i_idc``                 4,864.0   42,236   3,108    0         471.2    3,480    522
+``i_msi_notifier``        5,106.0   39,061   4,227    0         766.1    5,408    952
+``i_delivery_router``     186.7     1,201    278      0         162.2    1,036    235
+``i_axi_master``          857.2     6,219    1,134    0         223.0    1,565    286
+``i_power``               127.5     724      230      0         71.8     419      124
+``i_csp``                 187.4     1,248    234      0         172.4    1,146    226
+top level, synchronizers  2.3       14       4        0         2.3      14       4
 ========================  ========  =======  =======  ========  =======  =======  =======
 
 T: tensor-array, B: bring-up; areas in square micrometres. The instances are the three AXI
@@ -621,8 +628,7 @@ synchronizers.
 
 How to read the figures: they are before placement (no wire delay, ideal clocks), and every unit
 is optimized on its own, so an input that the top level ties off is not propagated into the unit
-(the gateway's always-on slice, for example, is kept whole although the power controller that
-drives it is not built). The file bank's area is dominated by its 16 SRAM macros; the
+(a unit's input that is constant at the top is not simplified inside the unit). The file bank's area is dominated by its 16 SRAM macros; the
 top-identity engine and the CSR channel scale with the 192 files and 32 harts of tensor-array.
 
 Known limits
@@ -631,12 +637,11 @@ Known limits
 * Timing is known only before placement: no wire delay, ideal clocks, no recovery or removal
   checks; the SRAM macro libraries of the platform exist only at the typical corner. ``make pnr``
   (placement, routing, both corners, hold) has not been run.
-* Not built yet, with what the top level drives in their place (README, known issues): the power
-  and quiesce controller (the Q-channel denies every request, ``qactive_o`` is 1, no wake request
-  is raised, no clock is gated), the IDCs (direct mode delivers nothing) and the control and
-  status page.
-* The AXI ports' ``hold`` inputs (for the quiesce handshake) are tied off until the power
-  controller exists.
+* The clock-gate enables of the file bank and the notifier are combinational clock requests that
+  reach the gates' latches late in the cycle (section "Synthesized area and timing"); they need
+  attention in layout.
+* A claim answer that the hart took within about four fabric cycles before its cluster's reset
+  is rolled back: the identity is delivered again (never lost).
 * Interrupt state is not protected by ECC (planned for the next release, with SECDED on the
   file and domain RAMs).
 * The README's known-issues list has every failing test, missed target and feature not yet

@@ -187,8 +187,11 @@ input port to an output port. The per-unit breakdown is in the integration guide
 
 | configuration | area | cells | flops | SRAM macros | worst setup slack, fabric / hart / always-on | make target |
 |---------------|------|-------|-------|-------------|----------------------------------------------|-------------|
-| tensor | 51,748 um2 | 290,697 | 47,126 | 18: 16 x 256x64, 2 x 256x32 | +733.2 / +817.5 / +4883.6 ps | `make synth CONFIG=tensor` |
-| bringup | 6,974 um2 | 48,047 | 9,330 | none | +733.2 / +832.3 / +4883.6 ps | `make synth CONFIG=bringup` |
+| tensor | 68,311 um2 | 421,727 | 60,349 | 18: 16 x 256x64, 2 x 256x32 | 0.0 (clock-gate latch, time borrowed) / +817.5 / +4859.3 ps | `make synth CONFIG=tensor` |
+| bringup | 8,336 um2 | 57,037 | 11,216 | none | +77.6 / +902.0 / +4851.0 ps | `make synth CONFIG=bringup` |
+
+The tensor-array synthesis ran on the design before its last change of the file bank's claim
+issue and rescan bypass; the bring-up synthesis on the design as it is.
 
 ## Known issues
 
@@ -221,10 +224,10 @@ fail on it.
   "Measured results").
 - Timing is known only before placement (`make synth`): no wire delay, ideal clocks, no
   recovery/removal checks, the platform's SRAM macro libraries exist only at the typical corner;
-  `make pnr` (place, route, both corners, hold) has not been run. The tightest path at bring-up
-  is the notifier's clock-gate enable (a configuration-write pulse from the APLIC's register
-  pipeline through the notifier's clock request into the gate's latch, 17 logic levels, +77.6 ps
-  at the slow corner); the enable paths of the other gates follow (+304 ps file bank).
+  `make pnr` (place, route, both corners, hold) has not been run. The tightest paths are the
+  clock-gate enables of the power controller: the file bank's clock request (22 logic levels at
+  tensor-array) borrows time through the gate's latch (0.0 ps reported), the notifier's is
+  +80.6 ps; a clock request from registered terms would remove them from the critical paths.
 - CI stages not in place yet: coverage of lines and branches (90%) with the test plan's cover
   points, the mutant table, and `make pnr`.
 - A claim whose answer the hart took within about four fabric cycles before its cluster's reset
