@@ -213,6 +213,12 @@ fail on it.
 - test idc_handoff.tensor: 10 to 14 line mismatches per seed (meip or seip high past the bound,
   as in idc_regs, and meip or seip leaving level 1 while the model predicts a deliverable
   source); not analysed yet.
+- test claim_race.tensor: every seed ends at the runner's 300 s time limit per run (killed, no
+  verdict): its sweeps over every cycle offset, with saturating MSIs and other harts' CSR traffic,
+  are sized for bring-up; at tensor-array the stimulus needs fewer sweeps per file or the run a
+  longer limit.
+- test aplic_access.tensor: both seeds end at the runner's 300 s time limit per run (its
+  per-source register writes and burst read-backs over 512 sources and four domains).
 - test pwr_deep.tensor: seeds 1 to 3 fail the test's own reach check "no request was accepted
   with the clock stopped": with CSR reads from all 32 harts, each every 2 to 32 always-on cycles,
   a CSR request is nearly always waiting, so every quiesce request is denied (correctly); the
