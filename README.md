@@ -30,8 +30,10 @@ and a direct internal message channel from the APLIC to the interrupt files.
     | channel         |
     +-----------------+
 
-  direct-mode delivery controllers (IDCs)      power and quiesce controller:
-                                               Q-channel, wake request/acknowledge per cluster
+  direct-mode delivery controllers (IDCs),      power and quiesce controller:
+  beside the APLIC domains, lines to the        Q-channel, clock gates, wake request/acknowledge
+  top-identity engine (eidelivery 0x40000000)   per cluster; control and status page
+  An AXI4 register slice sits at each of the three AXI ports.
 ```
 
 ## Features
