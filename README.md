@@ -175,10 +175,9 @@ The unit testbenches print the same kinds of figures for their units (for exampl
 `PERF next_top` of `tb_esk_top_identity`). The test `isolation` measures at the hart port under
 load (`PERF claim_response_loaded`, `PERF next_top_at_port_loaded`; hart clock 2.22 ns).
 
-Soak (`make soak CONFIG=bringup SOAK_PLUSARGS=`: the test `random` without its strict line rule,
-seeds 1 to 40, 30,000 stimulus transactions a run, 51 rounds each): 40 runs, 1,994,898 checked
-transactions, 0 mismatches at bring-up. Not run at tensor-array, and not run with the strict line
-rule, under which the design fails today (known issues, test random_lines).
+Soak (`make soak CONFIG=bringup`: the test `random` with its strict line rule, seeds 1 to 40,
+30,000 stimulus transactions a run, 51 rounds each): 40 runs, 2,013,941 checked transactions, 0
+mismatches. Not run at tensor-array.
 
 Synthesis with the OpenROAD flow on ASAP7 (`make synth`: synthesis with each top-level unit kept
 as its own module, then static timing at the slow corner before placement: ideal clocks, no wire
@@ -228,8 +227,7 @@ fail on it.
 - test pwr_deep_wired.tensor: seed 2 fails the same reach check as pwr_deep.tensor.
 - The top-level tests aplic_regs, src_modes, random, random_lines, reset_traffic and pwr_random
   run at bring-up only: at tensor-array each takes longer than the runner's 300 s limit per run.
-  `make soak` has run at bring-up only, before the last changes of the random test (figures in
-  "Measured results").
+  `make soak` has run at bring-up only (figures in "Measured results").
 - Timing is known only before placement (`make synth`): no wire delay, ideal clocks, no
   recovery/removal checks, the platform's SRAM macro libraries exist only at the typical corner;
   `make pnr` (place, route, both corners, hold) has not been run. The tightest paths are the
