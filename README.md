@@ -266,7 +266,9 @@ fail on it.
   (`esk_axi_slice_chan`) only: the hold, the owed-W count and `req_pending_o` of `esk_axi_slice`
   are checked in simulation only (`tb_esk_axi_slice`, and the power tests at the top level).
 - The random test does not yet mix CSR accesses and MSIs on one file or race claims against
-  sets (claim_race and isolation do, directed).
+  sets (claim_race and isolation do, directed), and no test judges an msiaddrcfg write that lands
+  while a message is between scan and issue (the design cancels it through dom_cfg_wr; cfg_race
+  sweeps domaincfg and sourcecfg writes only).
 
 ## Repository layout
 
