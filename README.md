@@ -218,8 +218,9 @@ fail on it.
   verdict): its sweeps over every cycle offset, with saturating MSIs and other harts' CSR traffic,
   are sized for bring-up; at tensor-array the stimulus needs fewer sweeps per file or the run a
   longer limit.
-- test aplic_access.tensor: both seeds end at the runner's 300 s time limit per run (its
-  per-source register writes and burst read-backs over 512 sources and four domains).
+- test aplic_access.tensor: its runs take close to the runner's 300 s limit per run (263 and
+  276 s in `bash .ci/run`; they timed out on a loaded machine): its per-source register writes and
+  burst read-backs over 512 sources and four domains need shorter stimulus at tensor-array.
 - test pwr_deep.tensor: seeds 1 to 3 fail the test's own reach check "no request was accepted
   with the clock stopped": with CSR reads from all 32 harts, each every 2 to 32 always-on cycles,
   a CSR request is nearly always waiting, so every quiesce request is denied (correctly); the
@@ -236,6 +237,10 @@ fail on it.
   +80.6 ps; a clock request from registered terms would remove them from the critical paths.
 - CI stages not in place yet: coverage of lines and branches (90%) with the test plan's cover
   points, the mutant table, and `make pnr`.
+- CI (`bash .ci/run` in a fresh clone, 8 cores) takes about 31 minutes: `make lint` 109 s,
+  `make elab` 83 s, `make formal` 5 s, `make test` 1631 s (278 runs, 262 passed, 16 listed
+  failures), against the requirements' aim of ten minutes for lint, test and elab; most of it is
+  the tensor-array build of the top-level testbench (464 s) and its 40-odd test runs.
 - A claim whose answer the hart took within about four fabric cycles before its cluster's reset
   (rst_hart_ni, or the quiesce of a sleeping cluster) is rolled back anyway: the identity is
   pending again and is delivered a second time, never lost (the fabric learns of the take
