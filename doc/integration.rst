@@ -265,8 +265,7 @@ Gateway, fabric to always-on and back (``esk_sync``)
    them) into the fabric clock: one receiving period each.
 
 ``qreqn_i`` and ``wake_ack_i`` (``esk_sync``)
-   Asynchronous inputs into always-on synchronizers (``wake_ack_i`` is read by the power
-   controller, not built yet).
+   Asynchronous inputs into always-on synchronizers of the power controller.
 
 Reset inputs (``esk_rst_sync``)
    Asynchronous assertion: a false path from the raw input, which reaches only asynchronous reset
@@ -521,8 +520,7 @@ Notes:
   supervisor IMSIC, and the hypervisor gives each partition only its harts.
 * Direct mode (the IDCs of harts 0-3 in the root and S1): such a domain's node has
   ``interrupts-extended = <&cpu0_intc 11>, ... <&cpu3_intc 11>`` (9 for S1) instead of
-  ``msi-parent``. S2 and S3 have no IDC hart and run in MSI mode only. The IDCs are not built yet
-  (README, known issues).
+  ``msi-parent``. S2 and S3 have no IDC hart and run in MSI mode only.
 * The control and status page (0x0C02_0000, 4 KiB) is implementation-defined: no generic binding
   describes it; a vendor node with ``reg = <0x0 0x0c020000 0x0 0x1000>`` gives it to the
   platform firmware.

@@ -284,7 +284,7 @@ module esk_aia_top #(
   logic [SrcW-1:0] msi_sent_src;
   logic aplic_init_done;
   logic aplic_idle;
-  // Per-source state for the direct-mode delivery controllers, which are not built yet.
+  // Per-source state of the APLIC, unused: the IDCs take their eligibility from idc_pend_o.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NumSources:0] aplic_pending;
   logic [NumSources:0] aplic_enable;
