@@ -524,9 +524,9 @@ module esk_aia_top #(
   // here, the ports below are answered by the zero responders further down, the re-pend and
   // claim inputs are tied low, and the direct-mode outputs are unused.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         [                NumSources:0] aplic_idc_pend         [  NumDomains];
-  logic         [esk_pkg::idc_hart_w(Cfg)-1:0] aplic_idc_hart         [NumSources:0];
-  logic         [           Cfg.IprioBits-1:0] aplic_idc_prio         [NumSources:0];
+  logic         [                NumSources:0] aplic_idc_pend        [  NumDomains];
+  logic         [esk_pkg::idc_hart_w(Cfg)-1:0] aplic_idc_hart        [NumSources:0];
+  logic         [           Cfg.IprioBits-1:0] aplic_idc_prio        [NumSources:0];
   esk_idc_req_t                                aplic_idc_req;
   esk_csp_req_t                                aplic_csp_req;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -536,8 +536,6 @@ module esk_aia_top #(
   logic                                        aplic_idc_rsp_valid;
   logic                                        aplic_idc_claim_valid;
   logic         [                    SrcW-1:0] aplic_idc_claim_src;
-  logic                                        aplic_msi_repend_valid;
-  logic         [                    SrcW-1:0] aplic_msi_repend_src;
   logic                                        aplic_csp_valid;
   logic                                        aplic_csp_ready;
   esk_csp_rsp_t                                aplic_csp_rsp;
@@ -581,8 +579,9 @@ module esk_aia_top #(
       .genmsi_done_i     (genmsi_done),
       .msi_sent_valid_i  (msi_sent_valid),
       .msi_sent_src_i    (msi_sent_src),
-      .msi_repend_valid_i(aplic_msi_repend_valid),
-      .msi_repend_src_i  (aplic_msi_repend_src),
+      // The notifier re-pends the source of an external message the MSI master could not deliver.
+      .msi_repend_valid_i(msi_repend_valid),
+      .msi_repend_src_i  (msi_repend_src),
       .idc_pend_o        (aplic_idc_pend),
       .idc_hart_o        (aplic_idc_hart),
       .idc_prio_o        (aplic_idc_prio),
@@ -604,11 +603,6 @@ module esk_aia_top #(
       .init_done_o       (aplic_init_done),
       .idle_o            (aplic_idle)
   );
-
-  // The notifier re-pends the source of an external message that the MSI master could not
-  // deliver.
-  assign aplic_msi_repend_valid = msi_repend_valid;
-  assign aplic_msi_repend_src   = msi_repend_src;
 
   // ---------------------------------------------------------------------------------------------
   // Interrupt delivery controllers of the direct-mode domains
@@ -775,22 +769,10 @@ module esk_aia_top #(
   logic                                   pwr_light_idle;
   logic                                   pwr_denied;
   esk_pkg::esk_qdeny_e                    pwr_deny_cause;
-  esk_csp_req_t                           csp_req;
-  logic                                   csp_req_valid;
-  logic                                   csp_req_ready;
-  esk_csp_rsp_t                           csp_rsp;
-  logic                                   csp_rsp_valid;
   logic                 [           23:0] csp_msi_timeout;
   logic                 [            2:0] csp_msi_awprot;
   logic                 [            3:0] csp_msi_awcache;
   logic                 [            3:0] csp_msi_awqos;
-
-  // The page's bus port is the APLIC slave's page port.
-  assign csp_req             = aplic_csp_req;
-  assign csp_req_valid       = aplic_csp_valid;
-  assign aplic_csp_ready     = csp_req_ready;
-  assign aplic_csp_rsp       = csp_rsp;
-  assign aplic_csp_rsp_valid = csp_rsp_valid;
 
   esk_power #(
       .Cfg(Cfg)
@@ -859,11 +841,12 @@ module esk_aia_top #(
   ) i_csp (
       .clk_i             (clk_fabric_i),
       .rst_ni            (rst_fabric_n),
-      .req_i             (csp_req),
-      .req_valid_i       (csp_req_valid),
-      .req_ready_o       (csp_req_ready),
-      .rsp_o             (csp_rsp),
-      .rsp_valid_o       (csp_rsp_valid),
+      // The page's bus port is the APLIC slave's page port.
+      .req_i             (aplic_csp_req),
+      .req_valid_i       (aplic_csp_valid),
+      .req_ready_o       (aplic_csp_ready),
+      .rsp_o             (aplic_csp_rsp),
+      .rsp_valid_o       (aplic_csp_rsp_valid),
       .pwr_qstate_i      (pwr_qstate),
       .pwr_light_idle_i  (pwr_light_idle),
       .pwr_denied_i      (pwr_denied),
