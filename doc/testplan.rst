@@ -226,7 +226,11 @@ test                  stimulus and oracle
 ``pwr_burst``         QREQn in each beat of an 8-beat APLIC write and read burst and of a stream of
                       8 MSIs: an accept only after the whole burst or stream was answered
 ``pwr_deep_wired``    deep idle entered and left under random wired edges and CSR reads, the agent
-                      requesting at random; every interrupt claimed at the end against the model
+                      requesting at random; every interrupt claimed at the end against the model.
+                      The CSR reads come from at most 4 harts spread over the clusters, in bursts
+                      of 60 to 240 always-on cycles with pauses of 100 to 300, so that requests
+                      also meet a block with no CSR request waiting; at least one accept with the
+                      fabric clock stopped (reach check)
 ``pwr_deep``          the same with MSIs at random times, also while the block is in Q_STOPPED
 ``pwr_wake``          cluster sleep through the page, power-down, wake on an MSI, one wake per
                       sleep period, a wake for an interrupt pending at sleep, a wake from deep idle
@@ -236,7 +240,26 @@ test                  stimulus and oracle
                       plus two fabric cycles) before the reset, pending again if it was not taken,
                       either (and nothing else) within that delay
 ``pwr_random``        the traffic of ``pwr_deep`` with Q-channel requests and cluster sleep,
-                      power-down and wake periods mixed in
+                      power-down and wake periods mixed in; at tensor-array 16 rounds at gaps of at
+                      most 20 always-on cycles (40 rounds, gaps up to 40, at bring-up), sleep
+                      periods started sooner and waiting less for their wake
+``pwr_status``        pwrstatus read over the APLIC port after reset (light idle enabled and
+                      disabled), after accepts, and after a deny of each cause of the register
+                      specification, in Q_DENIED and again in Q_RUN: Busy (a B held back past the
+                      quiesce timeout), AxiImsic, AxiAplic and Edge (the held B keeps the fabric
+                      deciding; an MSI, an APLIC read or a wired edge once the request engaged),
+                      Csr (a CSR request held at the port by stopping its cluster clock), Wake
+                      (a sleeping cluster's wake request not acknowledged), Late (a CSR request
+                      swept in 1 ns steps over the accept; Csr or Late, Late at least once);
+                      clstatus asleep, with the wake request raised, after its handshake and
+                      after SLEEP = 0. Every read against the model, given the answers seen at
+                      the Q-channel port and the causes each step can provoke
+``pwr_fab_reset``     the fabric reset alone (rst_fabric_ni) in Q_REQUEST before the decision, in
+                      Q_STOPPED with the clock stopped and in Q_EXIT: the request answered and the
+                      Q-channel back in Q_RUN within the quiesce timeout (1024 F) plus the idle
+                      bounds of the release; an MSI and a wired edge claimed before and after each
+                      reset, then an idle request accepted and left; the model reset with the
+                      fabric. A step that hangs is reported and the whole block reset
 ====================  =============================================================================
 
 Performance
@@ -269,9 +292,10 @@ written (0, 1, 0x40000000, other) crossed with the file kind and whether the har
 the block's fabric clock: every Q-channel state and transition, accept and deny by the recorded
 denial cause, QACTIVE rises by state, each light-idle clock gate closing (file bank, notifier,
 cluster) in and out of Q_RUN, each entry into Q_STOPPED by clock stopped and each gate's state,
-and cluster sleep, wake and power-down crossed with a claim in flight. The gate bins stay empty
-while the units' clock requests are tied high at the top level, and the cluster bins while the
-page is not reachable (README, known issues).
+and cluster sleep, wake and power-down crossed with a claim in flight; each pwrstatus read that
+the model judged by state, "denied" and denial cause (every cause of the register
+specification, crossed with "denied"), and each judged clstatus read by ASLEEP, WAKE and
+PENDING (``pwr_status``).
 
 Deliberate test bugs (mutants)
 ==============================
@@ -334,11 +358,11 @@ on the design as it is.
 Not covered yet
 ===============
 
-* Power: the denial cause and the other page registers (pwrstatus, pwrctrl, clctrl, clstatus)
-  are not read by any test yet; the tests that need the page (``pwr_wake``, ``pwr_random``), the
-  port hold (``pwr_deep``) or the CSR channel's cluster quiesce (``pwr_claim_reset``) fail in
-  the known way listed in the README. The reference model has no power states: the power
-  oracles are port-level, from the power controller unit page.
+* Power: the reference model has no power states: the power oracles are port-level, from the
+  power controller unit page; pwrstatus and the ASLEEP and WAKE bits of clstatus are predicted
+  only from the Q-channel answers and handshakes that a test reports to the model
+  (``pwr_status``), and are not judged in the other tests. The light-idle bit is judged only with
+  the block idle (1 while enabled) and with light idle disabled (0).
 * Direct delivery mode (the IDCs) does not exist; domains are tested in MSI mode only.
 * The reference model has no rule for an error answer at the MSI manager port: the random test's
   responder answers OKAY (out of order, with stalls); errors are tested only by ``msi_error``,

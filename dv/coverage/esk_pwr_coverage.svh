@@ -11,7 +11,11 @@
 //   cg_deep       each entry into Q_STOPPED by whether the fabric clock was then stopped and by
 //                 the state of each unit's clock gate (open or closed) at the entry;
 //   cg_cluster    each cluster sleep (ASLEEP rising), wake (wake request rising) and power-down
-//                 crossed with a claim of a hart of the cluster in flight at the CSR port.
+//                 crossed with a claim of a hart of the cluster in flight at the CSR port;
+//   cg_status     each pwrstatus read over the APLIC port that the model judged: the state
+//                 field, "denied" and the denial cause (every cause of the register
+//                 specification), cause crossed with denied;
+//   cg_clstatus   each clstatus read with ASLEEP and WAKE judged: ASLEEP, WAKE and PENDING.
 // The cause and the gate enables are read through esk_pwr_if (coverage only).
 // Coverage is read from the Verilator coverage database (verilator_coverage), not from
 // get_coverage().
@@ -104,6 +108,35 @@ class esk_pwr_coverage;
     cp_claim: coverpoint cl_claim;
     x_event_claim: cross cp_event, cp_claim;
   endgroup
+
+  covergroup cg_status with function sample (
+      int unsigned st_state, bit st_denied, int unsigned st_cause
+  );
+    cp_state: coverpoint st_state {
+      bins run = {esk_pkg::QRun};
+      bins denied = {esk_pkg::QDenied};
+      bins other = {esk_pkg::QRequest, esk_pkg::QStopped, esk_pkg::QExit, esk_pkg::QContinue};
+    }
+    cp_denied: coverpoint st_denied;
+    cp_cause: coverpoint st_cause {
+      bins none = {esk_pkg::QDenyNone};
+      bins edge_ = {esk_pkg::QDenyEdge};
+      bins axi_imsic = {esk_pkg::QDenyAxiImsic};
+      bins axi_aplic = {esk_pkg::QDenyAxiAplic};
+      bins csr = {esk_pkg::QDenyCsr};
+      bins wake = {esk_pkg::QDenyWake};
+      bins busy = {esk_pkg::QDenyBusy};
+      bins late = {esk_pkg::QDenyLate};
+    }
+    x_cause_denied: cross cp_cause, cp_denied;
+  endgroup
+
+  covergroup cg_clstatus with function sample (bit cs_asleep, bit cs_wake, bit cs_pending);
+    cp_asleep: coverpoint cs_asleep;
+    cp_wake: coverpoint cs_wake;
+    cp_pending: coverpoint cs_pending;
+    x_asleep_pending: cross cp_asleep, cp_pending;
+  endgroup
   /* verilator lint_on VARHIDDEN */
 
   function new(virtual esk_pwr_if probe_in, int unsigned num_clusters_in,
@@ -120,6 +153,16 @@ class esk_pwr_coverage;
     cg_gate           = new();
     cg_deep           = new();
     cg_cluster        = new();
+    cg_status         = new();
+    cg_clstatus       = new();
+  endfunction
+
+  function void sample_status(int unsigned state, bit denied, int unsigned cause);
+    cg_status.sample(state, denied, cause);
+  endfunction
+
+  function void sample_clstatus(bit asleep, bit wake, bit pending);
+    cg_clstatus.sample(asleep, wake, pending);
   endfunction
 
   function void set_csr(esk_csr_agent agents[]);

@@ -17,8 +17,9 @@
 // errors in the control and status page and re-pends the failing source.
 // Power: clctrl SLEEP per cluster; a cluster is pending when one of its harts has meip, seip or
 // sgeip; wake_expected(c) is SLEEP and pending (register specification, "Control and status
-// page", cluster sleep). The model takes SLEEP = 1 as asleep: ASLEEP follows SLEEP after the
-// power controller's drain, which the untimed model does not have.
+// page", cluster sleep); clstatus WAKE is that until the sleep period's wake handshake ended.
+// The model takes SLEEP = 1 as asleep: ASLEEP follows SLEEP after the power controller's drain,
+// which the untimed model does not have.
 // Public methods: imsic_write/imsic_write1/imsic_read/imsic_read1 (aperture bursts),
 // aplic_write/aplic_write32/aplic_read/aplic_read32 (APLIC slave bursts, the page included),
 // aplic_decode (domain and offset of an address), csp_decode (offset in the control and status
@@ -196,7 +197,7 @@ class esk_aia_model;
     int c;
     c = csp.cluster_of(off);
     if (csp.is_clstatus(off)) begin
-      return (32'(cluster_pending(c)) << MClPending) | (32'(wake_expected(c)) << MClWake) |
+      return (32'(cluster_pending(c)) << MClPending) | (32'(cl_wake_status(c)) << MClWake) |
           (32'(csp.sleep[c]) << MClAsleep);
     end
     return csp.read(off);
@@ -428,6 +429,12 @@ class esk_aia_model;
   // The cluster asked to sleep and an interrupt is deliverable to one of its harts.
   function bit wake_expected(int unsigned c);
     return csp.sleep[c] && cluster_pending(c);
+  endfunction
+
+  // clstatus WAKE once the cluster's handshakes have settled: the wake is expected and this
+  // sleep period's wake handshake has not ended yet (one wake per sleep period).
+  function bit cl_wake_status(int unsigned c);
+    return wake_expected(c) && !csp.wake_done[c];
   endfunction
 
   // ---------------------------------------------------------------------------------------------

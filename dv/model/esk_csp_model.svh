@@ -7,43 +7,64 @@
 // (routeerrcount, routeerrlast) and each cluster's clctrl. clstatus needs the interrupt lines and
 // is composed by esk_aia_model. Offsets are byte offsets within the 4 KiB page.
 // Untimed: a record is made at the event that causes it (esk_aplic_model for a refusal,
-// esk_aia_model for an external write's response or timeout). pwrstatus and the ASLEEP and WAKE
-// bits of clstatus follow the power controller's timing and handshakes, which a transaction-level
-// model does not have: unchecked_mask() names those bits, and the model reads them as zero.
+// esk_aia_model for an external write's response or timeout).
+// Power status: pwrstatus and the ASLEEP and WAKE bits of clstatus follow the power
+// controller's timing and handshakes, which a transaction-level model does not have. A test that
+// judges them gives the model the Q-channel events it observed at the block's ports: pwr_state_set
+// (the state of the Q-channel at the port while the register is read), pwr_answer (an accept,
+// or a deny with the set of causes that the stimulus can have provoked, from the register
+// specification's list), pwr_idle_known (the block idle, so light idle is active when pwrctrl
+// enables it), cl_settle (the cluster's sleep handshake has ended: ASLEEP equals SLEEP) and
+// cl_wake_acked (the cluster's wake handshake of this sleep period has ended); the register
+// specification's rules give the fields from these. pwr_checked and cl_checked[c] say that the
+// test keeps them up to date; until then, and from each model reset or SLEEP write until the
+// next cl_settle, unchecked_mask() names those bits. A deny whose cause set has more than one
+// member leaves the cause field unchecked (pwr_cause_allowed() judges it).
 class esk_csp_model;
 
   // The configuration is kept whole; the page reads only its size and reset-value fields.
   /* verilator lint_off UNUSEDSIGNAL */
-  esk_pkg::esk_cfg_t        cfg;
+  esk_pkg::esk_cfg_t cfg;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  bit                       light_idle_en;  // pwrctrl bit 0
-  logic              [23:0] msi_timeout;
-  logic              [ 2:0] aw_prot;
-  logic              [ 3:0] aw_cache;
-  logic              [ 3:0] aw_qos;
+  bit light_idle_en;  // pwrctrl bit 0
+  logic [23:0] msi_timeout;
+  logic [2:0] aw_prot;
+  logic [3:0] aw_cache;
+  logic [3:0] aw_qos;
   // MSI master error record
-  bit                       err_v;
-  bit                       err_ovf;
-  bit                       err_to;
-  bit                       err_genmsi;
-  logic              [ 1:0] err_resp;
-  logic              [ 1:0] err_dom;
-  logic              [10:0] err_src;
-  logic              [63:0] err_addr;
-  logic              [31:0] err_count;
+  bit err_v;
+  bit err_ovf;
+  bit err_to;
+  bit err_genmsi;
+  logic [1:0] err_resp;
+  logic [1:0] err_dom;
+  logic [10:0] err_src;
+  logic [63:0] err_addr;
+  logic [31:0] err_count;
   // Route-refusal record
-  logic              [31:0] route_count;
-  bit                       route_v;
-  bit                       route_genmsi;
-  logic              [ 1:0] route_dom;
-  logic              [10:0] route_src;
+  logic [31:0] route_count;
+  bit route_v;
+  bit route_genmsi;
+  logic [1:0] route_dom;
+  logic [10:0] route_src;
   // Cluster sleep requests (clctrl SLEEP)
-  bit                       sleep                           [];
+  bit sleep[];
+  // Power status (pwrstatus), from the Q-channel events a test reports
+  bit pwr_checked;
+  int unsigned pwr_state;  // pwrstatus encoding (MQRun ...)
+  bit pwr_denied;
+  logic [15:0] pwr_causes;  // one bit per cause the most recent deny may have had
+  bit pwr_idle_known;  // the block is idle: light idle active if enabled
+  // Cluster status ASLEEP and WAKE, from the handshakes a test reports
+  bit cl_checked[];
+  bit wake_done[];  // this sleep period's wake ended
 
   function new(esk_pkg::esk_cfg_t cfg_in);
-    cfg   = cfg_in;
-    sleep = new[cfg_in.NumClusters];
+    cfg        = cfg_in;
+    sleep      = new[cfg_in.NumClusters];
+    cl_checked = new[cfg_in.NumClusters];
+    wake_done  = new[cfg_in.NumClusters];
     reset();
   endfunction
 
@@ -61,6 +82,66 @@ class esk_csp_model;
     route_dom    = '0;
     route_src    = '0;
     foreach (sleep[c]) sleep[c] = 1'b0;
+    // A reset of the whole block resets the power controller: Q_RUN, nothing denied.
+    pwr_checked    = 1'b0;
+    pwr_state      = MQRun;
+    pwr_denied     = 1'b0;
+    pwr_causes     = 16'(1) << MDenyNone;
+    pwr_idle_known = 1'b0;
+    foreach (cl_checked[c]) cl_checked[c] = 1'b0;
+    foreach (wake_done[c]) wake_done[c] = 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Power status events reported by a test (register specification, "Control and status page",
+  // pwrstatus and clstatus in detail)
+  // ---------------------------------------------------------------------------------------------
+  // The Q-channel state at the block's port (pwrstatus encoding) while the register is read.
+  function void pwr_state_set(int unsigned state);
+    pwr_state = state;
+  endfunction
+
+  // An answer to a quiesce request: an accept clears "denied" and keeps the cause; a deny sets
+  // "denied" and records a cause, one of the set causes (bit n for cause n).
+  function void pwr_answer(bit accepted, logic [15:0] causes = '0);
+    if (accepted) begin
+      pwr_denied = 1'b0;
+      return;
+    end
+    pwr_denied = 1'b1;
+    pwr_causes = causes;
+  endfunction
+
+  function bit pwr_cause_allowed(int unsigned cause);
+    return cause < 16 && pwr_causes[cause];
+  endfunction
+
+  // The lowest cause of the set (the only one when the cause field is compared).
+  function int unsigned pwr_cause();
+    for (int unsigned k = 0; k < 16; k++) begin
+      if (pwr_causes[k]) return k;
+    end
+    return MDenyNone;
+  endfunction
+
+  function logic [31:0] pwrstatus();
+    logic [31:0] v;
+    v                = 32'(pwr_state) & 32'h7;
+    v[MPwrLightIdle] = light_idle_en && pwr_idle_known;
+    v[MPwrDenied]    = pwr_denied;
+    v                = v | ((32'(pwr_cause()) << MPwrCauseLsb) & MPwrCauseMask);
+    return v;
+  endfunction
+
+  // The cluster's sleep handshake has ended (ASLEEP equals SLEEP from now on).
+  function void cl_settle(int unsigned c);
+    cl_checked[c] = 1'b1;
+  endfunction
+
+  // The wake handshake of cluster c's present sleep period has ended: WAKE reads 0 until the
+  // next sleep period (one wake per sleep period).
+  function void cl_wake_acked(int unsigned c);
+    wake_done[c] = 1'b1;
   endfunction
 
   function void clear_err();
@@ -141,6 +222,7 @@ class esk_csp_model;
       MCspHwcfg1: return hwcfg1();
       MCspHwcfg2: return hwcfg2();
       MCspPwrctrl: return 32'(light_idle_en);
+      MCspPwrstatus: return pwrstatus();
       MCspMsierrstatus: begin
         return {5'd0, err_src, 6'd0, err_dom, 2'd0, err_resp, err_genmsi, err_to, err_ovf, err_v};
       end
@@ -152,7 +234,7 @@ class esk_csp_model;
       MCspRouteerrcount: return route_count;
       MCspRouteerrlast:
       return {5'd0, route_src, 6'd0, route_dom, 4'd0, route_genmsi, 2'd0, route_v};
-      default: return '0;  // pwrstatus (see unchecked_mask) and reserved words
+      default: return '0;  // reserved words
     endcase
   endfunction
 
@@ -160,11 +242,19 @@ class esk_csp_model;
     int c;
     c = cluster_of(off);
     if (c >= 0) begin
-      if (!off[2]) sleep[c] = w[0];
+      if (!off[2]) begin
+        // ASLEEP follows after the handshake; a new sleep period starts at SLEEP = 0.
+        sleep[c]      = w[0];
+        cl_checked[c] = 1'b0;
+        if (!w[0]) wake_done[c] = 1'b0;
+      end
       return;
     end
     case (off)
-      MCspPwrctrl:      light_idle_en = w[0];
+      MCspPwrctrl: begin
+        light_idle_en  = w[0];
+        pwr_idle_known = 1'b0;
+      end
       MCspMsierrstatus: if (w[MErrV]) clear_err();
       MCspMsitimeout:   msi_timeout = w[23:0];
       MCspMsiaxattr: begin
@@ -176,11 +266,22 @@ class esk_csp_model;
     endcase
   endfunction
 
-  // Bits of the register at off that the model does not predict: pwrstatus, and clstatus ASLEEP
-  // and WAKE (their timing is the power controller's handshake).
+  // Bits of the register at off that the model does not predict now: pwrstatus until a test
+  // reports the Q-channel events (light idle active while enabled and the block not known idle;
+  // the cause while more than one is possible), and clstatus ASLEEP and WAKE while the
+  // cluster's handshake has not settled (their timing is the power controller's).
   function logic [31:0] unchecked_mask(logic [11:0] off);
-    if (off == MCspPwrstatus) return '1;
-    if (is_clstatus(off)) return (32'd1 << MClAsleep) | (32'd1 << MClWake);
+    logic [31:0] m;
+    if (off == MCspPwrstatus) begin
+      if (!pwr_checked) return '1;
+      m = '0;
+      if (light_idle_en && !pwr_idle_known) m[MPwrLightIdle] = 1'b1;
+      if ($countones(pwr_causes) != 1) m = m | MPwrCauseMask;
+      return m;
+    end
+    if (is_clstatus(off) && !cl_checked[cluster_of(off)]) begin
+      return (32'd1 << MClAsleep) | (32'd1 << MClWake);
+    end
     return '0;
   endfunction
 

@@ -135,6 +135,30 @@ localparam int unsigned MErrGenmsi = 3;
 localparam int unsigned MClAsleep = 0;
 localparam int unsigned MClWake = 1;
 localparam int unsigned MClPending = 2;
+// pwrstatus fields: Q-channel state 2:0, light idle active 4, last request denied 8, denial
+// cause 15:12
+localparam int unsigned MPwrStateLsb = 0;
+localparam int unsigned MPwrLightIdle = 4;
+localparam int unsigned MPwrDenied = 8;
+localparam int unsigned MPwrCauseLsb = 12;
+localparam logic [31:0] MPwrCauseMask = 32'h0000_F000;
+// Q-channel state encoding of pwrstatus 2:0
+localparam int unsigned MQRun = 0;
+localparam int unsigned MQRequest = 1;
+localparam int unsigned MQStopped = 2;
+localparam int unsigned MQExit = 3;
+localparam int unsigned MQDenied = 4;
+localparam int unsigned MQContinue = 5;
+// Denial cause encoding of pwrstatus 15:12 (8 to 15 reserved, never produced)
+localparam int unsigned MDenyNone = 0;
+localparam int unsigned MDenyEdge = 1;
+localparam int unsigned MDenyAxiImsic = 2;
+localparam int unsigned MDenyAxiAplic = 3;
+localparam int unsigned MDenyCsr = 4;
+localparam int unsigned MDenyWake = 5;
+localparam int unsigned MDenyBusy = 6;
+localparam int unsigned MDenyLate = 7;
+localparam int unsigned MNumDenyCauses = 8;
 
 // -----------------------------------------------------------------------------------------------
 // Derived values of a configuration (register specification, "IMSIC aperture")

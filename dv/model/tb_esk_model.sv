@@ -1316,6 +1316,46 @@ module tb_esk_model;
     cw('h108, 32'h0);
     cr('h10C, 32'h4);
     chk("wake(1) awake", 64'(m.wake_expected(1)), 0);
+    // clstatus ASLEEP and WAKE: unchecked from a SLEEP write until the handshake settled; WAKE
+    // ends with the sleep period's wake handshake and comes back in the next sleep period.
+    cw('h108, 32'h1);
+    chk("clstatus mask after SLEEP = 1", 64'(m.csp.unchecked_mask('h10C)), 64'h3);
+    m.csp.cl_settle(1);
+    chk("clstatus mask settled", 64'(m.csp.unchecked_mask('h10C)), 64'h0);
+    cr('h10C, 32'h7);
+    m.csp.cl_wake_acked(1);
+    cr('h10C, 32'h5);
+    cw('h108, 32'h0);
+    cr('h10C, 32'h4);
+    cw('h108, 32'h1);
+    cr('h10C, 32'h7);
+    cw('h108, 32'h0);
+    // pwrstatus from the Q-channel events a test reports: unchecked until then; after reset
+    // Q_RUN, nothing denied, cause None; a deny sets denied and the cause, an accept clears
+    // denied and keeps the cause; light idle active only while enabled and the block idle.
+    chk("pwrstatus mask, nothing reported", 64'(m.csp.unchecked_mask('h010)), 64'hFFFF_FFFF);
+    m.csp.pwr_checked = 1'b1;
+    chk("pwrstatus mask, light idle unknown", 64'(m.csp.unchecked_mask('h010)), 64'h10);
+    cr('h010, 32'h0);
+    m.csp.pwr_answer(1'b0, 16'h0040);
+    m.csp.pwr_state_set(4);
+    cr('h010, 32'h0000_6104);
+    m.csp.pwr_state_set(0);
+    m.csp.pwr_answer(1'b1);
+    cr('h010, 32'h0000_6000);
+    m.csp.pwr_idle_known = 1'b1;
+    chk("pwrstatus mask, idle", 64'(m.csp.unchecked_mask('h010)), 64'h0);
+    cr('h010, 32'h0000_6010);
+    cw('h014, 32'h0);
+    cr('h010, 32'h0000_6000);
+    m.csp.pwr_answer(1'b0, 16'h0090);
+    chk("pwrstatus mask, Csr or Late", 64'(m.csp.unchecked_mask('h010)), 64'hF000);
+    chk("cause Late allowed", 64'(m.csp.pwr_cause_allowed(7)), 1);
+    chk("cause Csr allowed", 64'(m.csp.pwr_cause_allowed(4)), 1);
+    chk("cause Busy allowed", 64'(m.csp.pwr_cause_allowed(6)), 0);
+    m.reset();
+    chk("pwrstatus mask after reset", 64'(m.csp.unchecked_mask('h010)), 64'hFFFF_FFFF);
+    cr('h010, 32'h0);
   endtask
 
   // ---------------------------------------------------------------------------------------------

@@ -5,8 +5,9 @@
 // Tests: smoke, aplic_regs, errors, src_modes, delegation, random, and the corner cases
 // claim_race, level_drop and cfg_race, reset_traffic, driver (the sw/ driver through DPI-C);
 // the power tests pwr_qch, pwr_deny, pwr_edge, pwr_burst, pwr_deep (and pwr_deep_wired, the
-// same without MSIs), pwr_wake, pwr_claim_reset and pwr_random; the directed tests of delivery
-// judged at the ports: route, stable_lines, isolation, no_hol, msi_error; the tests of access
+// same without MSIs), pwr_wake, pwr_claim_reset, pwr_random, pwr_status and pwr_fab_reset; the
+// directed tests of delivery judged at the ports: route, stable_lines, isolation, no_hol,
+// msi_error; the tests of access
 // shapes and stalls: aperture_lanes, aplic_access, ext_backpressure, dropped_msgs; direct
 // delivery: idc_regs, idc_handoff, idc_perf, direct_switch, direct_random and direct_driver (see
 // each file's header).
@@ -35,6 +36,8 @@ package esk_dv_test_pkg;
   `include "esk_test_pwr_wake.svh"
   `include "esk_test_pwr_claim_reset.svh"
   `include "esk_test_pwr_random.svh"
+  `include "esk_test_pwr_status.svh"
+  `include "esk_test_pwr_fab_reset.svh"
   `include "esk_test_driver.svh"
   `include "esk_test_port_base.svh"
   `include "esk_test_route.svh"
@@ -75,6 +78,8 @@ package esk_dv_test_pkg;
     esk_test_pwr_wake         t_pwr_wake;
     esk_test_pwr_claim_reset  t_pwr_claim_reset;
     esk_test_pwr_random       t_pwr_random;
+    esk_test_pwr_status       t_pwr_status;
+    esk_test_pwr_fab_reset    t_pwr_fab_reset;
     esk_test_driver           t_driver;
     esk_test_route            t_route;
     esk_test_stable_lines     t_stable_lines;
@@ -163,6 +168,14 @@ package esk_dv_test_pkg;
       "pwr_random": begin
         t_pwr_random = new(env);
         return t_pwr_random;
+      end
+      "pwr_status": begin
+        t_pwr_status = new(env);
+        return t_pwr_status;
+      end
+      "pwr_fab_reset": begin
+        t_pwr_fab_reset = new(env);
+        return t_pwr_fab_reset;
       end
       "pwr_deep_wired": begin
         t_pwr_deep = new(env, "pwr_deep_wired");

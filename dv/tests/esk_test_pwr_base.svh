@@ -118,6 +118,22 @@ class esk_test_pwr_base extends esk_test_base;
     env.check_lines();
   endtask
 
+  // An MSI write to hart 0's machine file whose B the manager does not take: the ingress stays
+  // busy until bready_pct is restored.
+  task hold_b(output esk_axi_item it);
+    env.imsic.drv.bready_pct = 0;
+    it = esk_axi_item::new_write1(env.rand_id(), env.file_addr(0, esk_pkg::FileM), 3'd2,
+                                  {32'd0, 32'(rand_id())}, 8'h0F);
+    env.axi_send(PortImsic, it);
+    while (env.imsic.drv.aw_q.size() != 0 || env.imsic.drv.w_q.size() != 0) env.wait_fabric(1);
+    env.wait_fabric(16);
+  endtask
+
+  task release_b(esk_axi_item it);
+    env.imsic.drv.bready_pct = 75;
+    while (!it.done) env.wait_fabric(1);
+  endtask
+
   // Control and status page: 32-bit registers at AplicBase + 0x2_0000 through the APLIC port.
   task csp_write(int unsigned off, logic [31:0] value);
     esk_axi_item        it;

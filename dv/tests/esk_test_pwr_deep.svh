@@ -4,11 +4,15 @@
 // Stimulus: sources 1..NumSrc in Edge1, MSI delivery mode, aimed at hart 0's machine file (one
 // identity each); every file of every hart open with every identity enabled. While the
 // Q-channel agent requests with random timing (the fabric clock stopped after every accept,
-// restarted on QACTIVE), for Rounds rounds: random wired edges (each level held at least four
-// always-on periods, timed against the always-on clock), with +pwr_msi=1 MSIs at random gaps
-// to the supervisor and guest files of random harts, and CSR reads of eidelivery and
-// eithreshold from every hart. Then the agent stops, the traffic drains, and every file is
-// claimed empty.
+// restarted on QACTIVE), for rounds rounds (Rounds): random wired edges (each level held at
+// least four always-on periods, timed against the always-on clock), with +pwr_msi=1 MSIs at
+// random gaps to the supervisor and guest files of random harts, and CSR reads of eidelivery and
+// eithreshold from at most CsrHarts harts spread over the clusters (every hart at bring-up).
+// The CSR traffic comes in bursts: it runs for CsrBusyMin..CsrBusyMax always-on cycles, then
+// pauses for CsrQuietMin..CsrQuietMax, so that the agent's requests also meet a block without
+// CSR requests waiting and deep idle is reached at every configuration (with a CSR request
+// nearly always waiting, every request is rightly denied). Then the agent stops, the traffic
+// drains, and every file is claimed empty.
 // Checks: every Q-channel handshake legal (monitor, bound checker); every B, R and CSR response
 // against the reference model while the traffic runs; every interrupt held across deep idle:
 // the lines at the model's level after the traffic, and each claim of the final drain returns
@@ -18,12 +22,23 @@ class esk_test_pwr_deep extends esk_test_pwr_base;
 
   localparam int unsigned Rounds = 40;
   localparam int unsigned NumSrc = 4;
+  localparam int unsigned CsrHarts = 4;
+  localparam int unsigned CsrBusyMin = 60;
+  localparam int unsigned CsrBusyMax = 240;
+  localparam int unsigned CsrQuietMin = 100;
+  localparam int unsigned CsrQuietMax = 300;
 
-  bit with_msi;
-  bit run_on;
+  bit          with_msi;
+  bit          run_on;
+  bit          csr_quiet;  // the CSR traffic pauses
+  int unsigned rounds;
+  int unsigned gap_max;  // always-on cycles between wired edges and between MSIs, at most
 
   function new(esk_env env_in, string name_in = "pwr_deep");
     super.new(env_in, name_in);
+    rounds    = Rounds;
+    gap_max   = 40;
+    csr_quiet = 1'b0;
     claim(ChkAxiB);
     claim(ChkCsr);
     claim(ChkLine);
@@ -31,29 +46,48 @@ class esk_test_pwr_deep extends esk_test_pwr_base;
 
   task wires_proc();
     int unsigned s;
-    for (int unsigned r = 0; r < Rounds; r++) begin
+    for (int unsigned r = 0; r < rounds; r++) begin
       s = 1 + rnd(NumSrc - 1);
       env.wire_set(s, !env.wires.level(s), 1'b1);
-      wait_aon(5 + rnd(40));
+      wait_aon(5 + rnd(gap_max));
     end
   endtask
 
   task msi_proc();
     int unsigned h;
     int unsigned f;
-    for (int unsigned r = 0; r < Rounds; r++) begin
+    for (int unsigned r = 0; r < rounds; r++) begin
       h = rnd(cfg.NumHarts - 1);
       f = esk_pkg::FileS + rnd(cfg.NumGuests);
       env.imsic_msi(h, f, rand_id());
-      wait_aon(3 + rnd(50));
+      wait_aon(3 + rnd(gap_max + 10));
     end
   endtask
+
+  // The CSR traffic's bursts and pauses, common to every hart.
+  task csr_phase_proc();
+    while (run_on) begin
+      csr_quiet = 1'b0;
+      wait_aon(CsrBusyMin + rnd(CsrBusyMax - CsrBusyMin));
+      csr_quiet = 1'b1;
+      wait_aon(CsrQuietMin + rnd(CsrQuietMax - CsrQuietMin));
+    end
+    csr_quiet = 1'b0;
+  endtask
+
+  // The harts with CSR traffic: every hart, or CsrHarts of them spread over the clusters.
+  function bit csr_hart(int unsigned h);
+    if (cfg.NumHarts <= CsrHarts) return 1'b1;
+    return (h % (cfg.NumHarts / CsrHarts)) == 0;
+  endfunction
 
   virtual task csr_proc(int unsigned h);
     logic [63:0] v;
     while (run_on) begin
-      env.ireg_read(h, esk_pkg::FileM, rnd(1) ? esk_pkg::IselEidelivery : esk_pkg::IselEithreshold,
-                    v);
+      if (!csr_quiet) begin
+        env.ireg_read(h, esk_pkg::FileM, rnd(1
+                      ) ? esk_pkg::IselEidelivery : esk_pkg::IselEithreshold, v);
+      end
       wait_aon(2 + rnd(30));
     end
   endtask
@@ -81,7 +115,11 @@ class esk_test_pwr_deep extends esk_test_pwr_base;
     env.qch.drv.gap_max   = 20;
     env.qch.start_auto();
     run_on = 1'b1;
+    fork
+      csr_phase_proc();
+    join_none
     for (int unsigned h = 0; h < cfg.NumHarts; h++) begin
+      if (!csr_hart(h)) continue;
       fork
         automatic int unsigned hh = h;
         csr_proc(hh);

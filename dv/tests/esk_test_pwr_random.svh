@@ -3,21 +3,43 @@
 // accept) and, per cluster, random sleep periods (SLEEP = 1 in the page, ASLEEP, power-down,
 // woken by the wake responder on an interrupt or left asleep for a while, SLEEP = 0).
 //
+// At tensor-array (more than BigHarts harts, where each simulated cycle costs far more) the run
+// is shorter and denser: BigRounds rounds of edges and MSIs at gaps of at most BigGap always-on
+// cycles, sleep periods started after at most BigSleepGap always-on cycles, each waiting at most
+// BigWakeWait for its wake; the same kinds of events as at bring-up.
 // Checks: those of pwr_deep, and the wake responder's and the bound checker's four-phase rules;
 // the CSR traffic of a cluster pauses while it sleeps (its port is held in reset).
 class esk_test_pwr_random extends esk_test_pwr_deep;
 
-  bit asleep[esk_pkg::MaxHarts];
+  localparam int unsigned BigHarts = 8;
+  localparam int unsigned BigRounds = 16;
+  localparam int unsigned BigGap = 20;
+  localparam int unsigned BigSleepGap = 60;
+  localparam int unsigned BigWakeWait = 120;
+  localparam int unsigned SleepGap = 200;
+  localparam int unsigned WakeWait = 300;
+
+  bit          asleep    [esk_pkg::MaxHarts];
+  int unsigned sleep_gap;
+  int unsigned wake_wait;
 
   function new(esk_env env_in);
     super.new(env_in, "pwr_random");
     foreach (asleep[c]) asleep[c] = 1'b0;
+    sleep_gap = SleepGap;
+    wake_wait = WakeWait;
+    if (cfg.NumHarts > BigHarts) begin
+      rounds    = BigRounds;
+      gap_max   = BigGap;
+      sleep_gap = BigSleepGap;
+      wake_wait = BigWakeWait;
+    end
   endfunction
 
   task sleep_proc(int unsigned c);
     int unsigned w0;
     while (run_on) begin
-      wait_aon(20 + rnd(200));
+      wait_aon(20 + rnd(sleep_gap));
       if (!run_on) break;
       asleep[c] = 1'b1;
       // The cluster's harts finish their accesses first (software quiesces the harts).
@@ -28,7 +50,7 @@ class esk_test_pwr_random extends esk_test_pwr_deep;
       w0 = env.wake.wakes[c];
       sleep(c);
       env.wake.power_down(c);
-      for (int unsigned n = 0; n < 300 && env.wake.wakes[c] == w0; n++) wait_aon(1);
+      for (int unsigned n = 0; n < wake_wait && env.wake.wakes[c] == w0; n++) wait_aon(1);
       if (!env.wake.powered[c]) env.wake.power_up(c);
       wake_up(c);
       for (int unsigned h = c * cfg.HartsPerCluster; h < (c + 1) * cfg.HartsPerCluster; h++) begin
@@ -41,7 +63,7 @@ class esk_test_pwr_random extends esk_test_pwr_deep;
   virtual task csr_proc(int unsigned h);
     logic [63:0] v;
     while (run_on) begin
-      if (!asleep[h/cfg.HartsPerCluster]) begin
+      if (!asleep[h/cfg.HartsPerCluster] && !csr_quiet) begin
         env.ireg_read(h, esk_pkg::FileM, esk_pkg::IselEidelivery, v);
       end
       wait_aon(2 + rnd(30));

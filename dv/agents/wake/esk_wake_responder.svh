@@ -11,7 +11,9 @@
 // cycles of it) and reports a broken rule to the subscribers. It counts the wakes of each
 // cluster and keeps the time and always-on cycle of the last request rise, and passes each
 // wake and power-down to the power coverage collector with "a claim of a hart of the cluster in
-// flight" (a topei write between request and response at a hart's port).
+// flight" (a topei write between request and response at a hart's port). hold_ack[c] set by a
+// test keeps cluster c's acknowledge low after the delay until it is cleared again (a cluster
+// power controller that is slow to take the request), so the request stays high meanwhile.
 // Timing: samples wake_req at the rising edges of clk_aon_i; drives wake_ack asynchronously.
 class esk_wake_responder;
 
@@ -27,6 +29,7 @@ class esk_wake_responder;
   int unsigned        ack_max;
   int unsigned        req_fall_limit;
   bit                 powered           [esk_pkg::MaxHarts];
+  bit                 hold_ack          [esk_pkg::MaxHarts];
   int unsigned        wakes             [esk_pkg::MaxHarts];
   longint unsigned    rise_time         [esk_pkg::MaxHarts];
   longint unsigned    aon_cycles;
@@ -49,6 +52,7 @@ class esk_wake_responder;
     aon_cycles        = 0;
     foreach (powered[c]) begin
       powered[c]    = 1'b1;
+      hold_ack[c]   = 1'b0;
       wakes[c]      = 0;
       rise_time[c]  = 0;
       rise_cycle[c] = 0;
@@ -116,6 +120,10 @@ class esk_wake_responder;
       if (vif.wake_ack[c] !== 1'b0) error(c, "the wake request rose while the acknowledge is high");
       if (cov != null) cov.sample_cluster(esk_pwr_coverage::ClWake, cov.claim_in_flight(c));
       #($urandom_range(ack_max * aon_ps) + 1);
+      if (hold_ack[c]) begin
+        while (hold_ack[c] && vif.rst_aon_ni === 1'b1) @(posedge vif.clk_aon_i);
+        #($urandom_range(aon_ps - 1) + 1);
+      end
       if (!powered[c]) power_up(c);
       // An always-on reset in the wait clears the request: no protocol error.
       if (vif.rst_aon_ni === 1'b1 && vif.wake_req[c] !== 1'b1) begin
