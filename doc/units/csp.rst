@@ -112,6 +112,8 @@ record pulse's payload known.
 Verification status
 -------------------
 
-No test reaches the unit yet: its request port is tied off at the top level until the APLIC
-slave steers page accesses to it, and its record inputs are tied to zero until the notifier and
-the AXI master drive them.
+The top-level tests reach the page through the APLIC port; the scoreboard compares the page
+reads that a test does not take out of it with the reference model. ``pwr_status`` judges pwrstatus (state, light idle active, denied and each
+denial cause of the register specification) and the ASLEEP, WAKE and PENDING bits of clstatus,
+with the model given the Q-channel answers and the handshakes seen at the ports; the other tests
+leave pwrstatus and the ASLEEP and WAKE bits unchecked (their timing is the power controller's).

@@ -259,10 +259,15 @@ fail on it.
   commit-point rule (MSI notifier unit page, section "Timing"); the notifier offers one candidate
   per domain every two cycles; each external completion releases every deferred source.
 - Power: the gateway's hand-over across a fabric clock stop and the pwrstatus crossing assume the
-  fabric clock runs more than about twice the always-on clock; a fabric reset alone in the middle
-  of a quiesce handshake hangs the exit sequence (integration rule: assert it with the always-on
-  reset, or in Q_RUN); no test reads pwrstatus and its denial cause, or covers the deny cause
-  Wake.
+  fabric clock runs more than about twice the always-on clock.
+- test pwr_fab_reset: a fabric reset alone (rst_fabric_ni without the always-on reset) in Q_EXIT
+  once the exit sequence has lowered its quiesce request (1 to 4 always-on cycles after QREQn
+  rose) leaves the Q-channel in Q_EXIT for good: the fabric half leaves reset idle and never
+  gives the gateway's resume (power controller unit page, "Known limits"; integration rule until
+  then: assert it with the always-on reset, or in Q_RUN). At bring-up seed 2 the gateway's
+  assertion a_resume_first (esk_gateway_fab) fails after such a reset. Resets in Q_REQUEST
+  before the decision, in Q_STOPPED and early in Q_EXIT complete. The test waits for the
+  fabric-reset rule in the RTL.
 - Two behaviours that a mutation probe found unobserved are not shown observed by a test (test
   plan, section "Deliberate test bugs"): the delivery router's accept_ext and the notifier's
   record of the previous cycle's domain configuration write (argued equivalent at the ports,
