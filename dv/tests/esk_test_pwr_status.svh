@@ -336,7 +336,7 @@ class esk_test_pwr_status extends esk_test_pwr_base;
     steps                    = (LateLeadPs + LateLagPs) / LateStepPs;
     for (int unsigned k = 0; k <= steps && n_late == 0; k++) begin
       longint unsigned off;
-      off = (lead > LateLeadPs ? lead - LateLeadPs : 0) + longint'(k) * LateStepPs;
+      off = (lead > 64'(LateLeadPs) ? lead - 64'(LateLeadPs) : 0) + longint'(k) * LateStepPs;
       env.wait_quiet();
       wait_qactive_low();
       wait_aon(10);
