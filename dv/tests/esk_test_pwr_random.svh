@@ -6,7 +6,8 @@
 // At tensor-array (more than BigHarts harts, where each simulated cycle costs far more) the run
 // is shorter and denser: BigRounds rounds of edges and MSIs at gaps of at most BigGap always-on
 // cycles, sleep periods started after at most BigSleepGap always-on cycles, each waiting at most
-// BigWakeWait for its wake; the same kinds of events as at bring-up.
+// BigWakeWait for its wake; the same kinds of events as at bring-up (+pwr_big_rounds=<n> sets
+// the number of rounds there).
 // Checks: those of pwr_deep, and the wake responder's and the bound checker's four-phase rules;
 // the CSR traffic of a cluster pauses while it sleeps (its port is held in reset).
 class esk_test_pwr_random extends esk_test_pwr_deep;
@@ -24,6 +25,7 @@ class esk_test_pwr_random extends esk_test_pwr_deep;
   int unsigned wake_wait;
 
   function new(esk_env env_in);
+    int unsigned v;
     super.new(env_in, "pwr_random");
     foreach (asleep[c]) asleep[c] = 1'b0;
     sleep_gap = SleepGap;
@@ -33,6 +35,7 @@ class esk_test_pwr_random extends esk_test_pwr_deep;
       gap_max   = BigGap;
       sleep_gap = BigSleepGap;
       wake_wait = BigWakeWait;
+      if ($value$plusargs("pwr_big_rounds=%d", v)) rounds = v;
     end
   endfunction
 
