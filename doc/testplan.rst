@@ -293,9 +293,9 @@ the block's fabric clock: every Q-channel state and transition, accept and deny 
 denial cause, QACTIVE rises by state, each light-idle clock gate closing (file bank, notifier,
 cluster) in and out of Q_RUN, each entry into Q_STOPPED by clock stopped and each gate's state,
 and cluster sleep, wake and power-down crossed with a claim in flight; each pwrstatus read that
-the model judged by state, "denied" and denial cause (every cause of the register
-specification, crossed with "denied"), and each judged clstatus read by ASLEEP, WAKE and
-PENDING (``pwr_status``).
+the model judged by state (Q_RUN, Q_DENIED), "denied", the cause of a denied request (every
+cause of the register specification) and the cause kept after a later accept (None and every
+cause), and each judged clstatus read by ASLEEP, WAKE and PENDING (``pwr_status``).
 
 Deliberate test bugs (mutants)
 ==============================

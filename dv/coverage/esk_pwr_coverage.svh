@@ -13,8 +13,9 @@
 //   cg_cluster    each cluster sleep (ASLEEP rising), wake (wake request rising) and power-down
 //                 crossed with a claim of a hart of the cluster in flight at the CSR port;
 //   cg_status     each pwrstatus read over the APLIC port that the model judged: the state
-//                 field, "denied" and the denial cause (every cause of the register
-//                 specification), cause crossed with denied;
+//                 field (Q_RUN or Q_DENIED: the other states hold the port or pass too fast to
+//                 be read), "denied", the denial cause (every cause of the register
+//                 specification) of a denied request, and each cause kept after a later accept;
 //   cg_clstatus   each clstatus read with ASLEEP and WAKE judged: ASLEEP, WAKE and PENDING.
 // The cause and the gate enables are read through esk_pwr_if (coverage only).
 // Coverage is read from the Verilator coverage database (verilator_coverage), not from
@@ -109,16 +110,23 @@ class esk_pwr_coverage;
     x_event_claim: cross cp_event, cp_claim;
   endgroup
 
+  // st_cause is the cause read with "denied" set, st_kept the cause read with it clear (after an
+  // accept), each NoCause otherwise.
   covergroup cg_status with function sample (
-      int unsigned st_state, bit st_denied, int unsigned st_cause
+      int unsigned st_state, bit st_denied, int unsigned st_cause, int unsigned st_kept
   );
-    cp_state: coverpoint st_state {
-      bins run = {esk_pkg::QRun};
-      bins denied = {esk_pkg::QDenied};
-      bins other = {esk_pkg::QRequest, esk_pkg::QStopped, esk_pkg::QExit, esk_pkg::QContinue};
-    }
+    cp_state: coverpoint st_state {bins run = {esk_pkg::QRun}; bins denied = {esk_pkg::QDenied};}
     cp_denied: coverpoint st_denied;
     cp_cause: coverpoint st_cause {
+      bins edge_ = {esk_pkg::QDenyEdge};
+      bins axi_imsic = {esk_pkg::QDenyAxiImsic};
+      bins axi_aplic = {esk_pkg::QDenyAxiAplic};
+      bins csr = {esk_pkg::QDenyCsr};
+      bins wake = {esk_pkg::QDenyWake};
+      bins busy = {esk_pkg::QDenyBusy};
+      bins late = {esk_pkg::QDenyLate};
+    }
+    cp_kept: coverpoint st_kept {
       bins none = {esk_pkg::QDenyNone};
       bins edge_ = {esk_pkg::QDenyEdge};
       bins axi_imsic = {esk_pkg::QDenyAxiImsic};
@@ -128,7 +136,6 @@ class esk_pwr_coverage;
       bins busy = {esk_pkg::QDenyBusy};
       bins late = {esk_pkg::QDenyLate};
     }
-    x_cause_denied: cross cp_cause, cp_denied;
   endgroup
 
   covergroup cg_clstatus with function sample (bit cs_asleep, bit cs_wake, bit cs_pending);
@@ -157,8 +164,10 @@ class esk_pwr_coverage;
     cg_clstatus       = new();
   endfunction
 
+  localparam int unsigned NoCause = 16;
+
   function void sample_status(int unsigned state, bit denied, int unsigned cause);
-    cg_status.sample(state, denied, cause);
+    cg_status.sample(state, denied, denied ? cause : NoCause, denied ? NoCause : cause);
   endfunction
 
   function void sample_clstatus(bit asleep, bit wake, bit pending);

@@ -15,8 +15,9 @@
 // over the cycles around the accept, one ns a step: the always-on synchronizer may miss a
 // request that the crossing takes at once, which the fabric then reports through its busy level
 // after its accept; power controller unit page, "Known limits"). After each answer pwrstatus is
-// read in Q_DENIED (before QREQn rises) and again in Q_RUN; during the wake step clstatus is read
-// asleep, with the wake request raised, after its handshake and after SLEEP = 0.
+// read in Q_DENIED (before QREQn rises), again in Q_RUN, and after the next accept (the cause
+// kept); during the wake step clstatus is read asleep, with the wake request raised, after its
+// handshake and after SLEEP = 0.
 // Checks: every pwrstatus and clstatus read against the model, which is given the answers seen
 // at the Q-channel port and the causes the step can have provoked (the cause of a Late step is
 // Csr or Late, judged as a set); every deny step ends in a deny, the idle requests in an accept;
@@ -399,9 +400,13 @@ class esk_test_pwr_status extends esk_test_pwr_base;
     deny_busy();
     accept_idle("after the deny Busy (the cause kept)");
     deny_race(RaceImsic);
+    accept_idle("after the deny AxiImsic");
     deny_race(RaceAplic);
+    accept_idle("after the deny AxiAplic");
     deny_race(RaceEdge);
+    accept_idle("after the deny Edge");
     deny_csr();
+    accept_idle("after the deny Csr");
     deny_wake();
     accept_idle("after the deny Wake");
     late_sweep();
