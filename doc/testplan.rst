@@ -240,9 +240,9 @@ test                  stimulus and oracle
                       plus two fabric cycles) before the reset, pending again if it was not taken,
                       either (and nothing else) within that delay
 ``pwr_random``        the traffic of ``pwr_deep`` with Q-channel requests and cluster sleep,
-                      power-down and wake periods mixed in; at tensor-array 16 rounds, wired edges
-                      at most 25 and MSIs at most 33 always-on cycles apart (40 rounds, 45 and 53
-                      at bring-up), sleep periods started sooner and waiting less for their wake
+                      power-down and wake periods mixed in; 40 rounds of edges and MSIs at
+                      bring-up, 80 at tensor-array (four clusters sleeping and waking in turn
+                      deny many requests; the longer traffic phase keeps the reach check met)
 ``pwr_status``        pwrstatus read over the APLIC port after reset (light idle enabled and
                       disabled), after accepts, and after a deny of each cause of the register
                       specification, in Q_DENIED and again in Q_RUN: Busy (a B held back past the
