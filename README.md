@@ -221,13 +221,8 @@ fail on it.
 - test aplic_access.tensor: its runs take close to the runner's 300 s limit per run (263 and
   276 s in `bash .ci/run`; they timed out on a loaded machine): its per-source register writes and
   burst read-backs over 512 sources and four domains need shorter stimulus at tensor-array.
-- test pwr_deep.tensor: seeds 1 to 3 fail the test's own reach check "no request was accepted
-  with the clock stopped": with CSR reads from all 32 harts, each every 2 to 32 always-on cycles,
-  a CSR request is nearly always waiting, so every quiesce request is denied (correctly); the
-  stimulus needs quiet windows at tensor-array. No mismatch against the model.
-- test pwr_deep_wired.tensor: seed 2 fails the same reach check as pwr_deep.tensor.
-- The top-level tests aplic_regs, src_modes, random, random_lines, reset_traffic and pwr_random
-  run at bring-up only: at tensor-array each takes longer than the runner's 300 s limit per run.
+- The top-level tests aplic_regs, src_modes, random, random_lines and reset_traffic run at
+  bring-up only: at tensor-array each takes longer than the runner's 300 s limit per run.
   `make soak` has run at bring-up only (figures in "Measured results").
 - Timing is known only before placement (`make synth`): no wire delay, ideal clocks, no
   recovery/removal checks, the platform's SRAM macro libraries exist only at the typical corner;
@@ -261,13 +256,13 @@ fail on it.
 - Power: the gateway's hand-over across a fabric clock stop and the pwrstatus crossing assume the
   fabric clock runs more than about twice the always-on clock.
 - test pwr_fab_reset: a fabric reset alone (rst_fabric_ni without the always-on reset) in Q_EXIT
-  once the exit sequence has lowered its quiesce request (1 to 4 always-on cycles after QREQn
-  rose) leaves the Q-channel in Q_EXIT for good: the fabric half leaves reset idle and never
+  about 1 to 4 always-on cycles after QREQn rose (once the exit sequence has lowered its quiesce
+  request) leaves the Q-channel in Q_EXIT for good: the fabric half leaves reset idle and never
   gives the gateway's resume (power controller unit page, "Known limits"; integration rule until
-  then: assert it with the always-on reset, or in Q_RUN). At bring-up seed 2 the gateway's
-  assertion a_resume_first (esk_gateway_fab) fails after such a reset. Resets in Q_REQUEST
-  before the decision, in Q_STOPPED and early in Q_EXIT complete. The test waits for the
-  fabric-reset rule in the RTL.
+  then: assert it with the always-on reset, or in Q_RUN); in some runs the gateway's assertion
+  a_resume_first (esk_gateway_fab) fails right after such a reset, which ends the run
+  (tensor-array seeds 2 and 3, bring-up seed 2). Resets in Q_REQUEST before the decision, in
+  Q_STOPPED and later in Q_EXIT complete. The test waits for the fabric-reset rule in the RTL.
 - Two behaviours that a mutation probe found unobserved are not shown observed by a test (test
   plan, section "Deliberate test bugs"): the delivery router's accept_ext and the notifier's
   record of the previous cycle's domain configuration write (argued equivalent at the ports,
