@@ -223,7 +223,15 @@ the hart half of that cluster's CSR crossings: assert it only while the cluster'
 CSR access outstanding, and assert the fabric reset together with every cluster reset (the
 crossing's halves are reset together: the per-cluster reset request is the AND of
 ``rst_fabric_ni`` and ``rst_hart_ni[c]``, released in each clock; the common-cell page gives the
-rule). After the fabric reset the file bank and the APLIC target array clear their RAMs (the
+rule). The fabric reset may also be asserted alone (without ``rst_aon_ni``) at any moment, in any
+Q-channel state, with the fabric clock running or stopped: the power controller abandons a
+quiesce handshake in progress and completes it on the Q-channel (a request in Q_REQUEST is
+denied, Q_EXIT and Q_CONTINUE return to Q_RUN; power controller unit page, section "Fabric
+reset during a handshake"), raises ``qactive_o`` until the fabric half has left the reset (the
+fabric clock must run for the reset to end), and denies every request made until then. The
+fabric reset clears every interrupt state of the block (source modes, pending bits, interrupt
+files); events that the always-on slice recorded before it are discarded with that state.
+After the fabric reset the file bank and the APLIC target array clear their RAMs (the
 file bank one row per bank per cycle, 256 cycles at tensor-array); the AXI ports hold their
 requests until then (ready low at the unit; the port's slice takes two transfers per channel
 and then holds ready low).

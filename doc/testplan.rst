@@ -59,6 +59,18 @@ test                   what it checks
 ``tb_esk_gateway``     every source mode's rectified level and rise, F1 to F3, and the hand-over
                        across a stopped fabric clock: every edge counted once, swept against arm,
                        clock stop, restart, resume and freeze; always-on activity by A3
+``tb_esk_power``       the power controller with the real gateway, the testbench as clock
+                       controller: a quiesce and a wired edge in deep idle (QACTIVE within 4
+                       always-on cycles, the edge delivered once); a fabric reset alone, pulses
+                       below one fabric period to a few and of 20 to 60 always-on cycles,
+                       asserted at each of 200 fabric-cycle offsets from the QREQn fall (through
+                       Q_REQUEST, Q_STOPPED with the fabric clock running or stopped, and the
+                       exit): every handshake answered and back in Q_RUN within a bound, a
+                       request made while the reset is held denied, the port hold released, then
+                       a clean quiesce accepted and a wired edge delivered exactly once in run and
+                       across deep idle; the unit's assertions (Q-channel rules,
+                       ``a_response_bounded``) throughout; fabric-to-always-on clock ratios 5,
+                       2.3 and 30
 ``tb_esk_csr_channel``  every CSR select at XLEN 32 and 64 against a register model, errors,
                        claims, line synchronizers, at several unrelated hart/fabric clock ratios
                        with random phase (``PERF claim_response``)

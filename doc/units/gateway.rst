@@ -341,6 +341,16 @@ The rules the power and quiesce controller must follow, in its always-on and fab
    always-on edge that raises the frozen flag, one more with a late synchronizer), then lower
    ``aon_freeze_i`` and ``aon_arm_i`` together.
 
+7. A fabric reset ends an arming wherever it stands: the power controller lowers
+   ``aon_arm_i`` and ``aon_freeze_i`` together without the resume and the done pulse, within a
+   few always-on cycles of the reset's assertion (power controller unit page, section "Fabric
+   reset during a handshake"). The always-on slice drops its counts (StIdle). The fabric slice,
+   reset to StRun, may hold again on the arming it still sees through its synchronizer (with
+   the frozen flag already high) until the disarm arrives, and then returns to StRun and detects
+   from its current samples. The recorded events are discarded, not taken: the fabric reset has
+   cleared every source mode and pending bit that they would have reached, so the sources are
+   re-sampled when software configures them again.
+
 An entry that is abandoned before the clock stops (a denied quiesce request, a racing wake)
 follows rules 4 to 6 without the restart. Lowering ``aon_arm_i`` without the resume and the done
 pulse is not part of the protocol: the fabric then resumes from its frozen reference, and a pulse
@@ -395,7 +405,8 @@ outputs after reset in both domains.
 ``esk_gateway_fab``: a rise only for an edge mode or a level mode with a high level; no rise
 while held outside sources whose mode changed; the take only from a frozen always-on slice, after
 StHeld, and for one cycle; ``fab_resume_i`` only while held and once; the resume asked for no
-later than the first cycle in which the frozen flag is seen; the done flag a single-cycle pulse;
+later than the first cycle in which the frozen flag is seen (from the first disarm seen after a
+fabric reset on, rule 7); the done flag a single-cycle pulse;
 the held flag equals "state is not StRun"; the changed-while-held bits clear outside the hold;
 known outputs after reset.
 

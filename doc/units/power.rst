@@ -197,14 +197,17 @@ qacceptn high, qdeny low and qactive low; the clock controller holds ``qreqn_i``
 ``rst_aon_ni`` is asserted and until two always-on cycles after its release (integration
 guide).
 
-Engagement. In Q_REQUEST, once the gateway's arm has been low for ``ArmGap`` always-on cycles and
-no deny term holds, the always-on half raises, in one flop edge, the gateway's ``aon_arm_i`` and
-the quiesce request ``pq_req`` to the fabric (the request is then "engaged"). A request denied
-before it engaged has nothing to undo.
+Engagement. In Q_REQUEST, once the gateway's arm has been low for ``ArmGap`` always-on cycles,
+every synchronized fabric level (accept, the three deny levels, resumed) is low and no deny term
+holds, the always-on half raises, in one flop edge, the gateway's ``aon_arm_i`` and the quiesce
+request ``pq_req`` to the fabric (the request is then "engaged"). A request denied before it
+engaged has nothing to undo.
 
 Deny terms, checked in every Q_REQUEST cycle, with the cause recorded (first match in this
 order, ``esk_pkg::esk_qdeny_e``):
 
+#. ``QDenyBusy``: the fabric half is recovering from a fabric reset (section "Fabric reset
+   during a handshake");
 #. the fabric denied: ``QDenyAxiImsic`` or ``QDenyAxiAplic`` (a new AW or AR waited at that held
    port), ``QDenyBusy`` (the units did not become idle within ``QuiesceTimeout``);
 #. ``QDenyEdge``: the gateway's always-on slice saw a transition of an active source while armed
@@ -214,7 +217,8 @@ order, ``esk_pkg::esk_qdeny_e``):
 #. ``QDenyWake``: a cluster wake is in progress (a wake state machine is in WReq or WAck, or its
    synchronized wake condition is high while it is in WIdle);
 #. ``QDenyLate``: the fabric's busy level is high after the fabric's accept has been seen (work
-   came in after the decision; possible only while the port hold is not in place, see "Known
+   came in after the decision: the slave ports are held, so in practice a CSR access that a
+   hart half took after the decision and that the always-on synchronizer missed, see "Known
    limits").
 
 Accept condition: the fabric's accept level has been seen in this and the previous always-on
@@ -247,9 +251,67 @@ the done.
 QACTIVE. ``qactive_o`` is one flop, loaded every always-on cycle with the OR of:
 ``gw_activity_next_i`` (the D input of the gateway's own activity flop, so that the two rise at
 the same edge), the four synchronized raw AXI valids, the synchronized hart CSR valids, the
-synchronized fabric busy level, and the wake-in-progress term of the deny list. It is glitch-free
+synchronized fabric busy level, the wake-in-progress term of the deny list, and the recovery
+term of section "Fabric reset during a handshake" (the fabric needs its clock to leave its
+reset and finish the recovery). It is glitch-free
 (a flop) in every state. While the block is idle in Q_RUN it is low, so the clock controller may
 ask for a quiesce; in Q_STOPPED it is the device's request to leave.
+
+
+Fabric reset during a handshake
+-------------------------------
+
+The fabric reset (``rst_fabric_ni``) may be asserted without the always-on reset at any moment,
+in any Q-channel state and at any step of the engagement or the exit sequence. It clears the
+fabric half (its state machine returns to PIdle, every answer level and ``resumed`` fall), the
+gateway's fabric slice and every unit whose state the gateway would hand its recorded events to:
+the APLIC's source modes are Inactive and its pending bits clear after a fabric reset. The
+always-on half learns of it through a level of its own handshake and abandons what the fabric
+half can no longer complete:
+
+* ``fresh`` is a fabric flop that the fabric reset sets asynchronously. It falls when the fabric
+  sees the always-on acknowledge ``fresh_ack`` high; ``fresh_ack`` is an always-on flop loaded
+  every cycle with the synchronized ``fresh``. The pair is a four-phase handshake: ``fresh``
+  rises (reset), ``fresh_ack`` rises, ``fresh`` falls, ``fresh_ack`` falls. Because ``fresh`` is
+  set by the reset's asynchronous assertion, the always-on half sees it within 3 always-on
+  cycles of the assertion, however short the reset pulse is and whether or not the fabric clock
+  runs.
+* Recovery, always-on: ``recover`` = synchronized ``fresh`` OR ``fresh_ack``. While ``recover``
+  is high the always-on half does not engage; an engaged request is abandoned at once: ``pq_req``,
+  the gateway's arm and its freeze fall in one edge (whatever step the exit sequence had
+  reached, and without the age rule); in Q_REQUEST the deny term ``QDenyBusy`` holds. Q_EXIT and
+  Q_CONTINUE then finish at once (the arm is low, and every fabric level is low once the reset
+  has cleared it); Q_STOPPED and Q_DENIED wait for ``qreqn_i`` as always. ``recover`` is a term
+  of QACTIVE.
+* Recovery, fabric: ``recovering`` = ``fresh`` OR the synchronized ``fresh_ack``. While it is
+  high PIdle does not take a quiesce request, so a ``pq_req`` that is still high from before the
+  reset (the always-on half has not yet seen ``fresh``) never starts a decision; a request that
+  engages after the recovery is taken when the synchronized ``fresh_ack`` has fallen.
+
+Every handshake therefore completes after a fabric reset: a request in Q_REQUEST is denied
+(``QDenyBusy``) within about 4 always-on cycles of the reset's assertion, an exit in Q_EXIT or
+Q_CONTINUE returns to Q_RUN within about 6; a request in Q_STOPPED or Q_DENIED is answered by
+the controller's QREQn rise as usual and then leaves at once; a request made while the fabric
+half is still recovering is denied. After the reset has been released and ``fresh_ack`` has
+fallen, the next request is handled as from reset.
+
+The gateway: the abandonment lowers ``aon_arm_i`` without the resume and the done pulse. The
+always-on slice drops its counts (StIdle); the fabric slice, reset or seeing the disarm, returns
+to StRun and detects from its current samples. The events recorded before the reset are
+discarded, not handed over: the sources are re-sampled. Nothing is lost by that, since the
+fabric reset has cleared every source mode and pending bit the events would have reached; each
+source that software configures after the reset starts from its input as it is then (the mode
+change loads the gateway's reference, a level source that is high is pending at once, an edge
+source sees every edge from the configuration on). MSIs: the slave ports' register slices are
+reset with the fabric, and after the reset they wait at the ports until the units have cleared
+their RAMs and the hold, if any, is released; none is taken and dropped. The wake pairs run on
+in the always-on clock; the cluster state machines restart in ClAwake (``sleeping`` low), which
+ends a wake state machine's WDone.
+
+Response bound. With the fabric clock running in Q_REQUEST, Q_EXIT and Q_CONTINUE (the
+integration rule) and at least as fast as the always-on clock, the unit leaves each of these
+three states within ``QuiesceTimeout`` + 64 always-on cycles, before or after a fabric reset
+(``a_response_bounded``).
 
 
 Quiesce decision (fabric)
@@ -258,7 +320,8 @@ Quiesce decision (fabric)
 =============  ================================================================================
 state          behaviour
 =============  ================================================================================
-PIdle          no hold; accept, deny and resumed levels low. ``pq_req_s`` high: PHold
+PIdle          no hold; accept, deny and resumed levels low. ``pq_req_s`` high and
+               ``recovering`` low: PHold
 PHold          ports held. Each cycle, first match: ``pq_req_s`` low: PResume; a held port
                reports a waiting request: deny level of that port (IMSIC first), PDecided; the
                settle counter reaches ``QuiesceSettle``: accept level, PDecided; the timeout
@@ -392,13 +455,16 @@ instance                clock       signals, and why the crossing is safe
                                     each bit used alone
 ``i_sync_csr``          always-on   the hart CSR valids, each bit used alone (OR after the sync)
 ``i_sync_wake_ack``     always-on   ``wake_ack_i``, each bit its own handshake
-``i_sync_fab``          always-on   fabric flops: accept, three deny levels, resumed, busy; each a
-                                    level held for the whole handshake phase; the accept is
+``i_sync_fab``          always-on   fabric flops: accept, three deny levels, resumed, busy,
+                                    ``fresh``; each a level held for the whole handshake phase
+                                    (``fresh`` until the acknowledge is seen); the accept is
                                     used only after two cycles
 ``i_sync_cluster``      always-on   fabric flops ``sleeping`` and ``want`` per cluster; WIdle
                                     starts only on both, so a one-cycle skew between them never
                                     starts a wake at the end of a period
-``i_sync_pq_req``       fabric      ``pq_req`` (always-on flop)
+``i_sync_pq_req``       fabric      ``pq_req`` and ``fresh_ack`` (always-on flops), each a level;
+                                    PIdle reads ``pq_req`` only with ``fresh_ack`` seen low, and
+                                    ``pq_req`` fell no later than ``fresh_ack`` rose
 ``i_sync_status``       fabric      the 8-bit power status (state, denied, cause), always-on
                                     flops that change at most once per always-on cycle; the fabric
                                     register takes a value only when it was the same in two
@@ -415,22 +481,19 @@ delay of one receiving period (flop sources). The gateway's own crossings are in
 Known limits
 ------------
 
-* The port hold: until the AXI register slices at the slave ports take ``hold_o``, the top level
-  leaves it unused and reports ``req_pending`` from the raw AW and AR valids. A request that
-  arrives after the fabric's accept may then be accepted by the ingress or the APLIC slave; the
-  fabric busy level rises and the always-on half denies (``QDenyLate``) or, in Q_STOPPED, raises
-  QACTIVE. Nothing is lost, but the guarantee "no new AW or AR after the decision" needs the
-  slices.
 * A unit that stays busy (for example an MSI write whose B never comes) makes every quiesce
   request end in a deny with cause Busy after ``QuiesceTimeout`` cycles.
 * Reset: the unit leaves reset in Q_RUN only; a clock controller that holds ``qreqn_i`` low
-  through reset sees a request that the unit then accepts or denies. The fabric reset is
-  asserted only together with the always-on reset, or in Q_RUN with no request engaged: a fabric
-  reset alone in the middle of a quiesce handshake loses the fabric half's levels, and the exit
-  sequence then waits for a resume that never comes.
+  through the always-on reset sees a request that the unit then accepts or denies. A fabric
+  reset alone is allowed at any moment (section "Fabric reset during a handshake"); a request
+  denied because of it reads cause Busy in pwrstatus.
 * A CSR request that the crossing takes within a few hart cycles may be missed by the always-on
   synchronizer (100 MHz); it is then seen through the cluster's idle level (the fabric's settle
-  window, or the fabric busy level after the accept), not as cause Csr.
+  window, or the fabric busy level after the accept, cause Late), not as cause Csr. The hart CSR
+  ports are not held by the quiesce, only the AXI slave ports.
+* The power status crossing and the gateway's hand-over assume a fabric clock more than about
+  twice the always-on clock (section "Crossings"); the response bound above assumes a fabric
+  clock at least as fast as the always-on clock.
 
 
 Assertions
@@ -443,9 +506,14 @@ Always-on (``esk_power_aon``, ``esk_power_wake``):
   is low and from Q_REQUEST, falls only while ``qreqn_s`` is high; ``qacceptn_o`` low and
   ``qdeny_o`` high never together; the outputs match the state (table above); ``qreqn_s`` does
   not rise in Q_REQUEST (the controller's rule: no withdrawal of a request before the answer).
-* Gateway protocol: freeze only while armed; the arm rises only after ``ArmGap`` cycles low; the
-  arm falls only with the freeze and after the synchronized resumed fell; ``pq_req`` rises only
-  with the arm.
+* Gateway protocol: freeze only while armed; the arm rises only after ``ArmGap`` cycles low,
+  with every fabric level low and not while recovering; the arm falls only with the freeze and
+  after the synchronized resumed fell, or on a recovery; ``pq_req`` rises only with the arm and
+  falls only once the arm is ``ArmMinAge`` cycles old, or on a recovery.
+* Fabric reset: ``fresh_ack`` follows the synchronized ``fresh``; no engagement while
+  ``recover``; ``a_response_bounded``: Q_REQUEST, Q_EXIT and Q_CONTINUE each last at most
+  ``QuiesceTimeout`` + 64 always-on cycles (simulation check; it assumes the clock rule of
+  section "Fabric reset during a handshake").
 * Wake: the request rises only while the synchronized acknowledge is low; it falls only after
   the acknowledge was seen high; at most one rise per sleep period.
 * Known outputs after reset.
@@ -454,6 +522,7 @@ Fabric (``esk_power_fab``, ``esk_power_cluster``, ``esk_power``):
 
 * At most one of accept and the three deny levels; each stays until the done; ``gw_resume_o`` a
   single pulse per engagement, only while ``gw_wait_resume_i``; hold high in every state but PIdle.
+* ``fresh`` only in PIdle; PIdle takes no request while recovering.
 * Cluster quiesce four-phase order; ``want`` only while sleeping.
 * Each clock gate's latched enable is stable while its clock is high (checked at every change
   of the latched enable: the ungated clock is then low).

@@ -241,8 +241,23 @@ module esk_gateway_fab #(
   assert property (fab_resume_i |-> state_q == StHeld && !req_q);
   // The resume is asked for before the frozen flag arrives, so that the take follows the freeze
   // by a fixed number of cycles (the window in which a short pulse can be missed stays bounded).
+  // After a fabric reset the detector may hold again on an arming that the power controller is
+  // abandoning, whose resume and freeze came before the reset: the rule applies from the first
+  // disarm seen once the synchronizers carry values sampled after the reset.
+  logic [1:0] chk_warm_q;
+  logic       chk_stale_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_chk_stale
+    if (!rst_ni) begin
+      chk_warm_q  <= '0;
+      chk_stale_q <= 1'b1;
+    end else begin
+      if (chk_warm_q != 2'd3) chk_warm_q <= chk_warm_q + 2'd1;
+      if ((chk_warm_q == 2'd3) && !aon_armed_i) chk_stale_q <= 1'b0;
+    end
+  end
   a_resume_first :
-  assert property (state_q == StHeld && aon_frozen_i && !frozen_q |-> req_q || fab_resume_i);
+  assert property (state_q == StHeld && aon_frozen_i && !frozen_q && !chk_stale_q
+                   |-> req_q || fab_resume_i);
   // Every resume is answered once.
   a_done_pulse :
   assert property (done_q |=> !done_q);

@@ -10,7 +10,8 @@
 // clocks have no cycle of delay.
 // Handshakes: Q-channel (AMBA Low Power Interface) on qreqn_i/qacceptn_o/qdeny_o/qactive_o;
 // four-phase wake_req_o/wake_ack_i and cluster_quiesce_req_o/_ack_i per cluster; the gateway
-// hand-over of the gateway's unit page.
+// hand-over of the gateway's unit page. A fabric reset alone may come at any moment: the fresh
+// level and its acknowledge end an engaged request, so every handshake completes.
 // Constraints: the inputs marked async are false paths into their synchronizers; the
 // flop-to-flop crossings between the slices need a datapath-only max delay of one receiving
 // period. The power status crossing needs a fabric clock above twice the always-on clock.
@@ -95,6 +96,9 @@ module esk_power #(
 );
 
   localparam int unsigned StatusW = $bits(esk_pkg::esk_qstate_e) + 1 + $bits(esk_pkg::esk_qdeny_e);
+  // Fixed constants of the quiesce decision (unit page, section "Parameters").
+  localparam int unsigned QuiesceSettle = 8;
+  localparam int unsigned QuiesceTimeout = 1024;
 
   // ---------------------------------------------------------------------------------------------
   // Always-on side of the crossings
@@ -109,6 +113,8 @@ module esk_power #(
   logic                                   aon_fab_deny_busy;
   logic                                   aon_fab_resumed;
   logic                                   aon_fab_busy;
+  logic                                   aon_fab_fresh;
+  logic                                   aon_fresh_ack;
   logic                 [NumClusters-1:0] aon_want;
   logic                 [NumClusters-1:0] aon_sleeping;
   logic                                   aon_pq_req;
@@ -125,6 +131,8 @@ module esk_power #(
   logic                                   fab_deny_busy;
   logic                                   fab_resumed;
   logic                                   fab_busy;
+  logic                                   fab_fresh;
+  logic                                   fab_fresh_ack;
   logic                 [NumClusters-1:0] fab_want;
   logic                 [NumClusters-1:0] fab_sleeping;
   logic                 [    StatusW-1:0] fab_status;
@@ -177,16 +185,19 @@ module esk_power #(
       .q_o   (aon_wake_ack)
   );
 
-  // Fabric levels, each held for a whole handshake phase.
+  // Fabric levels, each held for a whole handshake phase (fresh until its acknowledge is seen).
   esk_sync #(
-      .Width     (6),
+      .Width     (7),
       .Stages    (2),
       .ResetValue('0)
   ) i_sync_fab (
       .clk_i(clk_aon_i),
       .rst_ni(rst_aon_ni),
-      .d_i({fab_busy, fab_resumed, fab_deny_busy, fab_deny_aplic, fab_deny_imsic, fab_acc}),
+      .d_i({
+        fab_fresh, fab_busy, fab_resumed, fab_deny_busy, fab_deny_aplic, fab_deny_imsic, fab_acc
+      }),
       .q_o({
+        aon_fab_fresh,
         aon_fab_busy,
         aon_fab_resumed,
         aon_fab_deny_busy,
@@ -211,15 +222,16 @@ module esk_power #(
   // ---------------------------------------------------------------------------------------------
   // Fabric side of the crossings
   // ---------------------------------------------------------------------------------------------
+  // Quiesce request and the acknowledge of fresh, two independent levels.
   esk_sync #(
-      .Width     (1),
+      .Width     (2),
       .Stages    (2),
-      .ResetValue(1'b0)
+      .ResetValue('0)
   ) i_sync_pq_req (
       .clk_i (clk_fabric_i),
       .rst_ni(rst_fabric_ni),
-      .d_i   (aon_pq_req),
-      .q_o   (fab_pq_req)
+      .d_i   ({aon_fresh_ack, aon_pq_req}),
+      .q_o   ({fab_fresh_ack, fab_pq_req})
   );
 
   // Quasi-static always-on flops; esk_power_fab filters a value whose bits arrive apart.
@@ -254,8 +266,9 @@ module esk_power #(
   // Always-on slices
   // ---------------------------------------------------------------------------------------------
   esk_power_aon #(
-      .ArmGap   (4),
-      .ArmMinAge(3)
+      .ArmGap       (4),
+      .ArmMinAge    (3),
+      .ResponseBound(QuiesceTimeout + 64)
   ) i_aon (
       .clk_i             (clk_aon_i),
       .rst_ni            (rst_aon_ni),
@@ -269,6 +282,8 @@ module esk_power #(
       .fab_deny_busy_s_i (aon_fab_deny_busy),
       .fab_resumed_s_i   (aon_fab_resumed),
       .fab_busy_s_i      (aon_fab_busy),
+      .fab_fresh_s_i     (aon_fab_fresh),
+      .fresh_ack_o       (aon_fresh_ack),
       .pq_req_o          (aon_pq_req),
       .axi_imsic_s_i     (|aon_axi[1:0]),
       .axi_aplic_s_i     (|aon_axi[3:2]),
@@ -300,12 +315,14 @@ module esk_power #(
   // ---------------------------------------------------------------------------------------------
   esk_power_fab #(
       .Cfg           (Cfg),
-      .QuiesceSettle (8),
-      .QuiesceTimeout(1024)
+      .QuiesceSettle (QuiesceSettle),
+      .QuiesceTimeout(QuiesceTimeout)
   ) i_fab (
       .clk_i              (clk_fabric_i),
       .rst_ni             (rst_fabric_ni),
       .pq_req_s_i         (fab_pq_req),
+      .fresh_o            (fab_fresh),
+      .fresh_ack_s_i      (fab_fresh_ack),
       .acc_o              (fab_acc),
       .deny_imsic_o       (fab_deny_imsic),
       .deny_aplic_o       (fab_deny_aplic),

@@ -12,10 +12,14 @@
 // state, one cycle after the synchronized QREQn or the deciding input.
 // Handshakes: every input except gw_activity_next_i and gw_recording_i comes through esk_sync
 // in esk_power. pq_req_o, acc and resumed form a four-phase request/acknowledge with the fabric
-// half; every fabric level is low before a new request engages.
+// half; every fabric level is low before a new request engages. A fabric reset sets the fabric's
+// fresh level (four-phase with fresh_ack_o): while recovering, an engaged request is abandoned
+// (arm, freeze and pq_req fall at once), Q_REQUEST denies with cause Busy, nothing engages.
 module esk_power_aon #(
-    parameter int unsigned ArmGap    = 4,  // always-on cycles the arm stays low before rising
-    parameter int unsigned ArmMinAge = 3   // always-on cycles the arm is high before the exit
+    parameter int unsigned ArmGap        = 4,    // always-on cycles the arm stays low before rising
+    parameter int unsigned ArmMinAge     = 3,    // always-on cycles the arm is high before the exit
+    // Simulation check only: the longest stay in Q_REQUEST, Q_EXIT or Q_CONTINUE
+    parameter int unsigned ResponseBound = 1088
 ) (
     // Always-on clock and reset
     input  logic                 clk_i,
@@ -35,6 +39,9 @@ module esk_power_aon #(
     input  logic                 fab_deny_busy_s_i,
     input  logic                 fab_resumed_s_i,
     input  logic                 fab_busy_s_i,
+    // Fabric half, synchronized: fresh from a fabric reset; its acknowledge (a flop)
+    input  logic                 fab_fresh_s_i,
+    output logic                 fresh_ack_o,
     // Fabric half: quiesce request (a flop)
     output logic                 pq_req_o,
     // Requests waiting, synchronized: either AXI slave port, any hart CSR port
@@ -78,6 +85,7 @@ module esk_power_aon #(
   logic        [AgeW-1:0] age_cnt_d;
   logic        [AgeW-1:0] age_cnt_q;
   logic                   acc_seen_q;
+  logic                   fresh_ack_q;
   logic                   denied_d;
   logic                   denied_q;
   esk_qdeny_e             cause_d;
@@ -89,9 +97,13 @@ module esk_power_aon #(
   esk_qdeny_e             deny_cause;
   logic                   deny_now;
   logic                   accept_ok;
+  // The fabric half is recovering from a fabric reset: its levels say nothing about this request.
+  logic                   recover;
 
   always_comb begin : p_deny
-    if (fab_deny_imsic_s_i) deny_cause = QDenyAxiImsic;
+    recover = fab_fresh_s_i || fresh_ack_q;
+    if (recover) deny_cause = QDenyBusy;
+    else if (fab_deny_imsic_s_i) deny_cause = QDenyAxiImsic;
     else if (fab_deny_aplic_s_i) deny_cause = QDenyAxiAplic;
     else if (fab_deny_busy_s_i) deny_cause = QDenyBusy;
     else if (gw_activity_next_i) deny_cause = QDenyEdge;
@@ -125,7 +137,7 @@ module esk_power_aon #(
     arm_d = arm_q;
     pq_req_d = pq_req_q;
     freeze_d = freeze_q;
-    if ((state_q == QRequest) && !arm_q && gap_done && !deny_now) begin
+    if ((state_q == QRequest) && !arm_q && gap_done && fab_levels_low && !deny_now) begin
       arm_d    = 1'b1;
       pq_req_d = 1'b1;
     end
@@ -136,6 +148,13 @@ module esk_power_aon #(
         freeze_d = 1'b0;
         arm_d    = 1'b0;
       end
+    end
+    // A fabric reset: the fabric half and the gateway's fabric slice have lost the engagement,
+    // so it is abandoned at once in any state (the gateway's always-on slice drops its counts).
+    if (recover) begin
+      arm_d    = 1'b0;
+      pq_req_d = 1'b0;
+      freeze_d = 1'b0;
     end
   end
 
@@ -174,7 +193,7 @@ module esk_power_aon #(
     qacceptn_d = !((state_d == QStopped) || (state_d == QExit));
     qdeny_d = (state_d == QDenied) || (state_d == QContinue);
     qactive_d  = gw_activity_next_i || axi_imsic_s_i || axi_aplic_s_i || csr_req_s_i ||
-                 fab_busy_s_i || wake_busy_i;
+                 fab_busy_s_i || wake_busy_i || recover;
   end
 
   always_comb begin : p_record_next
@@ -190,31 +209,33 @@ module esk_power_aon #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_regs
     if (!rst_ni) begin
-      state_q    <= QRun;
-      qacceptn_q <= 1'b1;
-      qdeny_q    <= 1'b0;
-      qactive_q  <= 1'b0;
-      arm_q      <= 1'b0;
-      pq_req_q   <= 1'b0;
-      freeze_q   <= 1'b0;
-      gap_cnt_q  <= GapW'(ArmGap);
-      age_cnt_q  <= '0;
-      acc_seen_q <= 1'b0;
-      denied_q   <= 1'b0;
-      cause_q    <= QDenyNone;
+      state_q     <= QRun;
+      qacceptn_q  <= 1'b1;
+      qdeny_q     <= 1'b0;
+      qactive_q   <= 1'b0;
+      arm_q       <= 1'b0;
+      pq_req_q    <= 1'b0;
+      freeze_q    <= 1'b0;
+      gap_cnt_q   <= GapW'(ArmGap);
+      age_cnt_q   <= '0;
+      acc_seen_q  <= 1'b0;
+      fresh_ack_q <= 1'b0;
+      denied_q    <= 1'b0;
+      cause_q     <= QDenyNone;
     end else begin
-      state_q    <= state_d;
-      qacceptn_q <= qacceptn_d;
-      qdeny_q    <= qdeny_d;
-      qactive_q  <= qactive_d;
-      arm_q      <= arm_d;
-      pq_req_q   <= pq_req_d;
-      freeze_q   <= freeze_d;
-      gap_cnt_q  <= gap_cnt_d;
-      age_cnt_q  <= age_cnt_d;
-      acc_seen_q <= fab_acc_s_i;
-      denied_q   <= denied_d;
-      cause_q    <= cause_d;
+      state_q     <= state_d;
+      qacceptn_q  <= qacceptn_d;
+      qdeny_q     <= qdeny_d;
+      qactive_q   <= qactive_d;
+      arm_q       <= arm_d;
+      pq_req_q    <= pq_req_d;
+      freeze_q    <= freeze_d;
+      gap_cnt_q   <= gap_cnt_d;
+      age_cnt_q   <= age_cnt_d;
+      acc_seen_q  <= fab_acc_s_i;
+      fresh_ack_q <= fab_fresh_s_i;
+      denied_q    <= denied_d;
+      cause_q     <= cause_d;
     end
   end
 
@@ -222,6 +243,7 @@ module esk_power_aon #(
   assign qdeny_o      = qdeny_q;
   assign qactive_o    = qactive_q;
   assign pq_req_o     = pq_req_q;
+  assign fresh_ack_o  = fresh_ack_q;
   assign gw_arm_o     = arm_q;
   assign gw_freeze_o  = freeze_q;
   assign qstate_o     = state_q;
@@ -270,9 +292,39 @@ module esk_power_aon #(
   a_pq_with_arm :
   assert property ($rose(pq_req_o) |-> $rose(gw_arm_o));
   a_arm_fall :
-  assert property ($fell(gw_arm_o) |-> $fell(gw_freeze_o) && $past(!fab_resumed_s_i));
+  assert property ($fell(
+      gw_arm_o
+  ) |-> ($fell(
+      gw_freeze_o
+  ) && $past(
+      !fab_resumed_s_i
+  )) || $past(
+      recover
+  ));
   a_pq_fall_age :
-  assert property ($fell(pq_req_o) |-> $past(age_cnt_q == AgeW'(ArmMinAge)));
+  assert property ($fell(pq_req_o) |-> $past(age_cnt_q == AgeW'(ArmMinAge)) || $past(recover));
+  // Fabric reset: the acknowledge follows the fresh level; nothing engages while recovering,
+  // and a new request engages only with every fabric level low.
+  a_fresh_ack :
+  assert property (fresh_ack_o == $past(fab_fresh_s_i));
+  a_no_engage_recover :
+  assert property ($rose(gw_arm_o) |-> $past(!recover && fab_levels_low));
+  a_abandon :
+  assert property (recover |=> !gw_arm_o && !pq_req_o && !gw_freeze_o);
+  // Bounded response: the states the device leaves by itself last a bounded time, also across a
+  // fabric reset (with the fabric clock running in them, as the integration rules require).
+  int unsigned chk_stay_cycles;
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_chk_stay
+    if (!rst_ni) begin
+      chk_stay_cycles <= 0;
+    end else if ((state_q inside {QRequest, QExit, QContinue}) && (state_d == state_q)) begin
+      chk_stay_cycles <= chk_stay_cycles + 1;
+    end else begin
+      chk_stay_cycles <= 0;
+    end
+  end
+  a_response_bounded :
+  assert property (chk_stay_cycles <= ResponseBound);
   // Known outputs after reset.
   a_known :
   assert property (!$isunknown(
@@ -281,6 +333,7 @@ module esk_power_aon #(
         qdeny_o,
         qactive_o,
         pq_req_o,
+        fresh_ack_o,
         gw_arm_o,
         gw_freeze_o,
         qstate_o,

@@ -11,7 +11,9 @@
 // output is a flop. The power status takes a synchronized always-on value only after it was the
 // same in two consecutive cycles.
 // Handshakes: four-phase with the always-on half (pq_req against accept/deny and resumed); one
-// gw_resume_o pulse per request, answered by one gw_resume_done_i pulse.
+// gw_resume_o pulse per request, answered by one gw_resume_done_i pulse. fresh_o (set by the
+// fabric reset) against fresh_ack_s_i: until the acknowledge has come and gone, PIdle takes no
+// request, so a pq_req left high from before the reset never starts a decision.
 module esk_power_fab #(
     parameter  esk_pkg::esk_cfg_t Cfg            = esk_pkg::EskCfgTensorArray,
     parameter  int unsigned       QuiesceSettle  = 8,
@@ -27,6 +29,9 @@ module esk_power_fab #(
     /* verilator lint_on SYNCASYNCNET */
     // Always-on half: quiesce request (synchronized); the answer levels and busy (flops)
     input  logic                                   pq_req_s_i,
+    // Always-on half: fresh from a fabric reset (a flop) and its acknowledge (synchronized)
+    output logic                                   fresh_o,
+    input  logic                                   fresh_ack_s_i,
     output logic                                   acc_o,
     output logic                                   deny_imsic_o,
     output logic                                   deny_aplic_o,
@@ -98,6 +103,9 @@ module esk_power_fab #(
   logic                       resume_d;
   logic                       resume_q;
   logic                       busy_q;
+  logic                       fresh_d;
+  logic                       fresh_q;
+  logic                       recovering;
   logic        [ SettleW-1:0] settle_cnt_d;
   logic        [ SettleW-1:0] settle_cnt_q;
   logic        [TimeoutW-1:0] timeout_cnt_d;
@@ -136,10 +144,17 @@ module esk_power_fab #(
   // ---------------------------------------------------------------------------------------------
   // Quiesce state machine and its levels
   // ---------------------------------------------------------------------------------------------
+  // Recovery from a fabric reset: fresh stays high until the always-on half acknowledges it, and
+  // no request is taken until that acknowledge has fallen again.
+  always_comb begin : p_fresh_next
+    fresh_d    = fresh_q && !fresh_ack_s_i;
+    recovering = fresh_q || fresh_ack_s_i;
+  end
+
   always_comb begin : p_state_next
     state_d = state_q;
     unique case (state_q)
-      PIdle:     if (pq_req_s_i) state_d = PHold;
+      PIdle:     if (pq_req_s_i && !recovering) state_d = PHold;
       PHold: begin
         if (!pq_req_s_i) state_d = PResume;
         else if (imsic_req_pending_i || aplic_req_pending_i || settle_done || timeout) begin
@@ -200,6 +215,7 @@ module esk_power_fab #(
       resumed_q     <= 1'b0;
       resume_q      <= 1'b0;
       busy_q        <= 1'b0;
+      fresh_q       <= 1'b1;
       settle_cnt_q  <= '0;
       timeout_cnt_q <= '0;
       status_prev_q <= '{qstate: esk_pkg::QRun, denied: 1'b0, cause: esk_pkg::QDenyNone};
@@ -215,6 +231,7 @@ module esk_power_fab #(
       resumed_q     <= resumed_d;
       resume_q      <= resume_d;
       busy_q        <= !all_idle;
+      fresh_q       <= fresh_d;
       settle_cnt_q  <= settle_cnt_d;
       timeout_cnt_q <= timeout_cnt_d;
       status_prev_q <= status_s;
@@ -229,6 +246,7 @@ module esk_power_fab #(
   assign deny_busy_o      = deny_busy_q;
   assign resumed_o        = resumed_q;
   assign busy_o           = busy_q;
+  assign fresh_o          = fresh_q;
   assign hold_o           = hold_q;
   assign gw_resume_o      = resume_q;
   assign pwr_qstate_o     = status_q.qstate;
@@ -274,6 +292,11 @@ module esk_power_fab #(
   assert property (gw_resume_o |-> gw_wait_resume_i ##1 !gw_resume_o);
   a_resume_once :
   assert property (gw_resume_o |-> state_q == PWaitDone && resumed_q);
+  // Fresh from reset only in PIdle (the reset's state); no request taken while recovering.
+  a_fresh_idle :
+  assert property (fresh_q |-> state_q == PIdle);
+  a_no_take_recovering :
+  assert property (state_q == PIdle && recovering |=> state_q == PIdle);
   // The hold covers every state but PIdle.
   a_hold_state :
   assert property (hold_o == (state_q != PIdle));
@@ -287,6 +310,7 @@ module esk_power_fab #(
         deny_busy_o,
         resumed_o,
         busy_o,
+        fresh_o,
         hold_o,
         gw_resume_o,
         pwr_qstate_o,

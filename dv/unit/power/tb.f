@@ -1,0 +1,10 @@
+// Unit testbench of the power and quiesce controller with the wired-source gateway: the shared
+// package, the common cells, the gateway, the power controller and the testbench. Paths are
+// relative to the repository root. The configuration comes from +define+ESK_DEFAULT_CFG.
+--timescale 1ns/1ps
+dv/unit/power/tb.vlt
+-f rtl/pkg/pkg.f
+-f rtl/common/common.f
+-f rtl/gateway/gateway.f
+-f rtl/power/power.f
+dv/unit/power/tb_esk_power.sv
