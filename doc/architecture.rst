@@ -341,9 +341,16 @@ Power and quiesce interfaces
   CSR request is waiting, or a wake is in progress).
 * Cluster quiesce (power controller to CSR channel): ``cluster_quiesce_req[c]`` level;
   ``cluster_quiesce_ack[c]`` rises when the cluster's crossings take no new request, every
-  access of its harts has finished in the fabric (a claim whose answer its hart did not take is
-  rolled back: the identity is pending again) and both halves of its crossings are held in
-  reset; it falls after the request falls and both halves have left reset.
+  access of its harts has finished in the fabric, the cluster's hart ports have been closed in
+  the hart clock (no answer is taken after that, so whether each answer was taken is final), a
+  claim whose answer its hart did not take has been rolled back (the identity is pending again;
+  one whose answer the hart took never is), and both halves of its crossings are held in reset;
+  it falls after the request falls and both halves have left reset. With the cluster's hart clock
+  stopped the port cannot close and the sequence goes on after a time-out (hart CSR channel unit
+  page, section "Clocks, resets, quiesce and rollback").
+* Fabric reset alone: allowed at any moment; the power controller completes any Q-channel
+  handshake in progress (power controller unit page, section "Fabric reset during a
+  handshake").
 * Lines for the wake rule: ``fab_meip``, ``fab_seip`` (after the IDC hand-off) and
   ``fab_sgeip[h]`` (``|(hgeip & hgeie)`` in the fabric domain, from the CSR channel).
 

@@ -408,8 +408,14 @@ slave's control and status page):
 
 #. Stop the cluster's harts from issuing CSR accesses (the block cannot stop a hart).
 #. Write clctrl[c].SLEEP = 1; poll clstatus[c] until ASLEEP = 1. The block has then drained the
-   cluster's CSR crossings (a claim whose answer a hart did not take is rolled back and its
-   identity pending again) and holds both halves in reset.
+   cluster's CSR crossings, closed the cluster's CSR ports in the hart clock (an answer still on
+   a port and not taken is withdrawn), rolled back every claim whose answer a hart did not take
+   (its identity is pending again; a claim whose answer was taken is never rolled back) and
+   holds both halves in reset. Keep the cluster's hart clock running until ASLEEP = 1: the ports
+   close in that clock. With the hart clock stopped, ASLEEP still comes, 128 fabric cycles
+   later, and the result is the same as long as the clock stays stopped until then; a hart clock
+   that restarts in that window may take an answer that is then rolled back and delivered a
+   second time.
 #. Gate the cluster's hart clock and power the cluster down. Clamp the cluster's CSR request
    valids and response readies to 0 while it is off (isolation): a high valid is pending work
    and keeps ``qactive_o`` high.

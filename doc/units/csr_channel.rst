@@ -164,9 +164,12 @@ engines, hgeie, the owed-claim and rollback state, the shared ports and ``cluste
 by ``rst_ni`` only: hgeie keeps its value while a cluster is reset or powered down, as the
 architecture specification's interpretation of hgeie requires for wake decisions.
 
-The hart-port enable is a flop in the hart clock that is low in reset and in the first cycle
-after it; ``hart_req_ready_o`` and the request into the crossing are gated with it, so a hart that
-keeps running during a fabric reset never sees a handshake that the reset would lose.
+The hart-port enable is a flop in the hart clock, loaded every cycle with the inverse of the
+cluster's stop level (below) as seen through a two-flop ``esk_sync`` in the hart clock (reset value
+"stopped"); it is low in reset and in the first three cycles after it. ``hart_req_ready_o``, the
+request into the crossing and ``hart_rsp_valid_o`` are gated with it, and so is the response
+ready into the crossing, so a hart that keeps running during a fabric reset or a quiesce never
+sees a handshake that the reset would lose, and takes no answer while the port is closed.
 
 Clocks: the engines of cluster c run on ``clk_cluster_i[c]``. The fabric half of each crossing holds
 the request-toggle synchronizer, which must see a new request while the cluster's clock is gated, so
@@ -192,18 +195,56 @@ engines as a clean level through a synchronizer of the flag (``xing_down``); owe
 while the crossing was already reset (its answer could not be sent) makes the rollback due at
 once. The rollback, a Set of the claimed eip bit on the bank's CSR row port, goes before the
 engine takes any new access; it produces a row event like any CSR row operation and no answer.
-Stated limit: an answer taken within the confirmation delay (the synchronizer plus two cycles)
-before a crossing reset is rolled back as well; the identity is then pending again though the
-hart, which is being reset, took it.
+For a reset without the quiesce, an answer taken within the confirmation delay (the synchronizer
+plus two cycles) before the crossing reset is rolled back as well; the identity is then pending
+again though the hart took it. Stated limit of an asynchronous hart or fabric reset only: the
+hart is being reset at that moment and cannot have serviced the identity, so the second delivery
+is the only one its software sees. The quiesce closes this window (below).
 
-Cluster quiesce (``esk_csr_quiesce``): on ``cluster_quiesce_req_i[c]`` the engines of the
-cluster take no new access (requests waiting in the crossings stay there); when every engine of
-the cluster is idle (no access, no rollback), the crossing reset is asserted from the state
-register; when the reset is seen (``xing_down``) and every engine is idle again (owed claims
-rolled back), ``cluster_quiesce_ack_o[c]`` rises. A request still waiting in a crossing is
-discarded by the reset without effect. When the request falls, the reset is released, and the
-acknowledge falls when the fabric halves (crossing-up flag) and the hart halves (the hart-port
-enable, synchronized into ``clk_i``; this needs the hart clock) have left reset.
+Cluster quiesce (``esk_csr_quiesce``), state by state:
+
+=============  ===================================================================================
+state          behaviour
+=============  ===================================================================================
+QsRun          accesses flow. ``cluster_quiesce_req_i[c]``: QsDrain
+QsDrain        the engines take no new access (requests waiting in the crossings stay there); every
+               engine of the cluster idle (no access, no rollback): QsStop
+QsStop         the stop level (a fabric flop) is high: the hart half closes its port at the first
+               hart edge that sees it through its synchronizer (no answer can be taken from that
+               edge on). The port enable, synchronized back into ``clk_i`` (``port_up``), is the
+               acknowledge: ``port_up`` low, or ``StopTimeout`` cycles in QsStop: QsSettle
+QsSettle       ``SettleCycles`` cycles: the taken toggle's synchronizer may show the last take one
+               cycle after the acknowledge, the confirmation takes two cycles and the engine's
+               owed flag one more, so the owed state is final when this state ends: QsReset
+QsReset        the crossing reset is asserted from its flop; when the reset is seen (``xing_down``)
+               and every engine is idle again with nothing owed (owed claims rolled back): QsAck
+QsAck          ``cluster_quiesce_ack_o[c]`` high; the request falls: QsRelease
+QsRelease      the reset and the stop are released in one edge; the acknowledge stays high until
+               the fabric halves (crossing-up flag) and the hart halves (``port_up``, which needs
+               the hart clock) have left reset: QsRun
+=============  ===================================================================================
+
+Constants (parameters of ``esk_csr_quiesce``, set by ``esk_csr_channel``; part of this
+specification): ``StopTimeout`` 128 fabric cycles, ``SettleCycles`` 4.
+
+No duplicate on the quiesce path: the take toggle changes last at the hart edge where the port
+closes, so when QsSettle ends, owed is low exactly when the hart has taken the answer, and the
+rollback re-pends exactly the claims whose answer the hart never took. A request still waiting in
+a crossing is discarded by the reset without effect; an answer that was on the port but not taken
+when the port closed is withdrawn (its ``hart_rsp_valid_o`` falls without a handshake, as in a
+reset) and the claim is rolled back. The cluster is being powered down, and the integration rule
+asks the harts to have stopped issuing accesses first, so a withdrawn answer waits for no one.
+
+Bound and the stopped hart clock: with the hart clock running, the acknowledge comes within 4
+hart cycles and 3 fabric cycles of QsStop (``StopTimeout`` covers a hart clock down to about 1/30
+of the fabric clock). A stopped hart clock cannot close the port, and the sequence goes on after
+``StopTimeout`` cycles; that is still exact as long as the hart clock stays stopped until the
+crossing reset is asserted (no answer can be taken without a hart edge, and the reset closes the
+hart half asynchronously). A hart clock that restarts in the ``SettleCycles`` window after the
+timeout may take an answer that is then rolled back (the duplicate of the asynchronous-reset
+limit). The drain itself is bounded by the engines' longest access (a claim's bank operation or
+an interrupt-register Set/Clear, including its wait for top_busy). The release needs the hart
+clock.
 
 A reset without the quiesce (``rst_hart_ni[c]`` at any moment): an engine that had started an
 operation finishes it (a claim's bank operation, a row operation, an interrupt-register access,

@@ -128,6 +128,9 @@ module esk_csr_channel #(
   logic [NumClusters-1:0] rst_hart_qs_n;
   logic [NumClusters-1:0] rst_xing_qs_n;
   logic [NumClusters-1:0] quiesce_hold;
+  // The quiesce's stop level (fabric flop) and as seen in the hart clock (reset value: stopped).
+  logic [NumClusters-1:0] quiesce_stop;
+  logic [NumClusters-1:0] stop_hart;
   // Fabric clock: the crossing halves are out of reset (cleared by their reset at once) and its
   // clean delayed inverse; the hart half's port enable as seen in the fabric clock.
   logic [NumClusters-1:0] xing_up_q;
@@ -139,7 +142,8 @@ module esk_csr_channel #(
   logic [NumClusters-1:0] rst_hart_n;
   logic [NumClusters-1:0] rst_xing_n;
   /* verilator lint_on SYNCASYNCNET */
-  // Hart clock: low in reset and in the first cycle after; the hart ports take no request then.
+  // Hart clock: the port is open (not stopped); low in reset and in the first cycles after. The
+  // hart ports take no request and offer no answer while it is low.
   logic [NumClusters-1:0] port_en_q;
 
   // ---------------------------------------------------------------------------------------------
@@ -148,6 +152,7 @@ module esk_csr_channel #(
   logic [NumHarts-1:0] xing_req_valid;  // hart clock: request into the crossing
   logic [NumHarts-1:0] xing_req_ready;
   logic [NumHarts-1:0] xing_src_idle;
+  logic [NumHarts-1:0] xing_rsp_valid;  // hart clock: answer from the crossing, before the port
   logic [NumHarts-1:0] src_idle_q;  // hart clock: registered copy for the synchronizer
   logic [NumHarts-1:0] src_idle_sync;  // fabric clock
   csr_req_t eng_req[NumHarts];
@@ -241,11 +246,25 @@ module esk_csr_channel #(
     assign rst_hart_n[c] = rst_hart_in_n[c] && rst_hart_qs_n[c];
     assign rst_xing_n[c] = rst_xing_in_n[c] && rst_xing_qs_n[c];
 
+    // The quiesce's stop, synchronized into the hart clock. It closes the port at one hart edge,
+    // after which no answer is taken, so that the taken toggle is final when the quiesce decides
+    // which claims to roll back.
+    esk_sync #(
+        .Width     (1),
+        .Stages    (SyncStages),
+        .ResetValue(1'b1)
+    ) i_sync_stop (
+        .clk_i (clk_hart_i[c]),
+        .rst_ni(rst_hart_n[c]),
+        .d_i   (quiesce_stop[c]),
+        .q_o   (stop_hart[c])
+    );
+
     always_ff @(posedge clk_hart_i[c] or negedge rst_hart_n[c]) begin : p_port_en_reg
       if (!rst_hart_n[c]) begin
         port_en_q[c] <= 1'b0;
       end else begin
-        port_en_q[c] <= 1'b1;
+        port_en_q[c] <= !stop_hart[c];
       end
     end
 
@@ -290,9 +309,11 @@ module esk_csr_channel #(
       // Hart h of cluster c: h = c * HartsPerCluster + j (generate indexing, no divide).
       localparam int unsigned H = c * HartsPerCluster + j;
 
-      // Hart clock side
+      // Hart clock side: the request, the answer and the answer's ready pass only while the port
+      // is open.
       assign xing_req_valid[H]   = hart_req_valid_i[H] && port_en_q[c];
       assign hart_req_ready_o[H] = xing_req_ready[H] && port_en_q[c];
+      assign hart_rsp_valid_o[H] = xing_rsp_valid[H] && port_en_q[c];
 
       esk_cdc_req_rsp #(
           .req_t     (csr_req_t),
@@ -305,8 +326,8 @@ module esk_csr_channel #(
           .src_req_valid_i(xing_req_valid[H]),
           .src_req_ready_o(xing_req_ready[H]),
           .src_rsp_o      (hart_rsp_o[H]),
-          .src_rsp_valid_o(hart_rsp_valid_o[H]),
-          .src_rsp_ready_i(hart_rsp_ready_i[H]),
+          .src_rsp_valid_o(xing_rsp_valid[H]),
+          .src_rsp_ready_i(hart_rsp_ready_i[H] && port_en_q[c]),
           .src_idle_o     (xing_src_idle[H]),
           .dst_clk_i      (clk_i),
           .dst_rst_ni     (rst_xing_n[c]),
@@ -462,7 +483,9 @@ module esk_csr_channel #(
     // Quiesce of the cluster: hold the engines, drain, reset both crossing halves, roll back
     // the owed claims, acknowledge; release on the request's fall.
     esk_csr_quiesce #(
-        .NumEngines(HartsPerCluster)
+        .NumEngines  (HartsPerCluster),
+        .StopTimeout (128),
+        .SettleCycles(4)
     ) i_quiesce (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
@@ -474,6 +497,7 @@ module esk_csr_channel #(
         .xing_up_i  (xing_up_q[c]),
         .port_up_i  (port_up[c]),
         .hold_o     (quiesce_hold[c]),
+        .stop_o     (quiesce_stop[c]),
         .xing_rst_o (quiesce_rst[c])
     );
 
@@ -753,12 +777,18 @@ module esk_csr_channel #(
       a_hart_req_stable :
       assert property (@(posedge clk_hart_i[c]) disable iff (!rst_hart_n[c])
           hart_req_valid_i[H] && !hart_req_ready_o[H] |=> req_chk == req_prev_q);
+      // An answer stays until taken, unless the quiesce closes the port first (stop_hart is the
+      // port enable's next value), which withdraws it as the following crossing reset would.
       a_hart_rsp_held :
       assert property (@(posedge clk_hart_i[c]) disable iff (!rst_hart_n[c])
-          hart_rsp_valid_o[H] && !hart_rsp_ready_i[H] |=> hart_rsp_valid_o[H]);
+          hart_rsp_valid_o[H] && !hart_rsp_ready_i[H] && !stop_hart[c] |=> hart_rsp_valid_o[H]);
       a_hart_rsp_stable :
       assert property (@(posedge clk_hart_i[c]) disable iff (!rst_hart_n[c])
-          hart_rsp_valid_o[H] && !hart_rsp_ready_i[H] |=> rsp_chk == rsp_prev_q);
+          hart_rsp_valid_o[H] && !hart_rsp_ready_i[H] && !stop_hart[c] |=> rsp_chk == rsp_prev_q);
+      // No answer is offered, and so none taken, while the port is closed.
+      a_hart_no_rsp_closed :
+      assert property (@(posedge clk_hart_i[c]) disable iff (!rst_hart_n[c])
+          !port_en_q[c] |-> !hart_rsp_valid_o[H]);
       a_hart_one_outstanding :
       assert property (@(posedge clk_hart_i[c]) disable iff (!rst_hart_n[c])
           outstanding_q |-> !hart_req_ready_o[H]);

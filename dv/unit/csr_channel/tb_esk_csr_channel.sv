@@ -13,7 +13,11 @@
 // claims clear exactly the answered identity and only when it is not 0, hart-port handshakes,
 // lines at the hart port within 3 hart cycles (sgeip one fabric cycle more), cluster_idle_o.
 // Clocks from +hart_period_ps and +fab_period_ps (random phase); resets under traffic assert the
-// fabric and every cluster reset together. Prints PERF claim_response at the reference clocks.
+// fabric and every cluster reset together. Cluster quiesce (hart CSR channel unit page, "Clocks,
+// resets, quiesce and rollback"): a claim's answer against the quiesce at swept offsets, and with
+// the hart clock stopped; an answer taken at the port is never rolled back, one not taken is
+// pending again, by the rollback's Set when the claim reached the bank, by nothing otherwise.
+// Prints PERF claim_response at the reference clocks.
 // XLEN: +define+TB_HART_XLEN=<32|64> overrides the configuration's HartXlen.
 // Ends with PASS, or FAIL: reason and a non-zero exit. Seed: +verilator+seed+<n>.
 `include "esk_typedef.svh"
@@ -136,6 +140,7 @@ module tb_esk_csr_channel;
   logic [FileW-1:0] dut_notice_file;
   logic [NumClusters-1:0] dut_cluster_clk_req;
   logic [NumClusters-1:0] dut_quiesce_ack;
+  logic [NumClusters-1:0] qs_req;  // cluster quiesce request (fabric clock)
   logic [NumHarts-1:0] dut_fab_sgeip;
   esk_claim_req_t hk_claim_q[$];  // captured claims not yet presented
   int hk_sel;  // presented: -1 none, NumBanks a claim, else that bank's port
@@ -267,7 +272,7 @@ module tb_esk_csr_channel;
       .geip_i               (geip),
       .fab_sgeip_o          (dut_fab_sgeip),
       .cluster_idle_o       (cluster_idle),
-      .cluster_quiesce_req_i('0),
+      .cluster_quiesce_req_i(qs_req),
       .cluster_quiesce_ack_o(dut_quiesce_ack)
   );
 
@@ -303,6 +308,20 @@ module tb_esk_csr_channel;
   longint n_claim_guest;  // claims of a guest file with a nonzero answer
   int n_resets;
   int n_reset_busy;  // accesses in flight or row operations outstanding at a reset
+  // Cluster quiesce: in progress (request raised until the acknowledge fell), the rollback Sets
+  // seen per hart meanwhile (count and the bit of the last one), the hart clock held, outcomes.
+  bit [NumClusters-1:0] qs_active;
+  bit [NumClusters-1:0] hart_clk_stop;
+  int qs_sets[NumHarts];
+  int qs_set_file[NumHarts];
+  int qs_set_id[NumHarts];
+  longint qs_take_time[NumHarts];  // time of the last answer taken at the port
+  int n_qs;
+  int n_qs_taken;  // the claim's answer was taken before the port closed
+  int n_qs_rolled;  // not taken, rolled back by a Set
+  int n_qs_dropped;  // not taken, the claim never reached the bank
+  int n_qs_near;  // taken within 8 fabric cycles before the port closed
+  int n_qs_timeout;  // the hart clock stopped: the stop ended by its timeout
 
   function automatic void fail(string msg);
     $display("FAIL: %s (fabric cycle %0d, time %0t)", msg, fcyc, $time);
@@ -693,7 +712,11 @@ module tb_esk_csr_channel;
       init_done[gc] = 1'b1;
       wait (clk_run);
       #(2 * $urandom_range(1, p / 2));
-      forever #(p / 2) clk_hart[gc] = ~clk_hart[gc];
+      // hart_clk_stop holds the clock low (it stops only while low, as a clock gate does).
+      forever begin
+        #(p / 2);
+        if (!hart_clk_stop[gc] || clk_hart[gc]) clk_hart[gc] = ~clk_hart[gc];
+      end
     end
   end
 
@@ -916,7 +939,16 @@ module tb_esk_csr_channel;
           fail("bank request names no row");
         if (^bank_req === 1'bx) fail("bank request payload unknown");
         if (bank_out[op.hart] != 0) fail("second row operation of one hart outstanding");
-        if (!op.claim) begin
+        if (!op.claim && qs_active[op.hart/Hpc] && acc_bank[op.hart] >= exp_bank[op.hart]) begin
+          // A rollback's Set during a quiesce: judged when the quiesce is acknowledged.
+          dm = op.data & op.mask;
+          if (op.func != esk_pkg::BankFuncSet || op.eie || dm == 0 || (dm & (dm - 1)) != 0)
+            fail($sformatf("hart %0d: row operation during a quiesce that is no rollback", op.hart
+                 ));
+          qs_sets[op.hart]++;
+          qs_set_file[op.hart] = op.file;
+          qs_set_id[op.hart]   = op.row * 64 + $clog2(dm);
+        end else if (!op.claim) begin
           acc_bank[op.hart]++;
           if (acc_bank[op.hart] > exp_bank[op.hart])
             fail($sformatf("hart %0d: row operation that no access needs", op.hart));
@@ -1030,7 +1062,7 @@ module tb_esk_csr_channel;
       // cluster_idle_o is low while an access of the cluster is outstanding at its hart port
       // (seen within one hart cycle and a few fabric cycles of the handshake).
       for (int hh = 0; hh < NumHarts; hh++) begin
-        if (in_flight[hh] && !tb_rst &&
+        if (in_flight[hh] && !tb_rst && !qs_active[hh/Hpc] &&
             $time - hs_time[hh] > 64'(hart_ps[hh/Hpc] + 6 * fab_ps) &&
             cluster_idle[hh/Hpc] !== 1'b0)
           fail($sformatf("cluster_idle_o high while hart %0d has an access outstanding", hh));
@@ -1088,10 +1120,13 @@ module tb_esk_csr_channel;
       if (rv) fail($sformatf("hart %0d: response valid while in reset", h));
     end
     // Response channel checks.
-    if (rsp_prev_stall[h]) begin
+    // The quiesce closes the port (i_dut.port_en_q) and so may withdraw an answer not taken.
+    if (rsp_prev_stall[h] && !(qs_active[c] && !rv && i_dut.port_en_q[c] !== 1'b1)) begin
       if (!rv) fail($sformatf("hart %0d: response valid dropped before ready", h));
       if (rsp !== rsp_prev[h]) fail($sformatf("hart %0d: response changed before ready", h));
     end
+    if (qs_active[c] && i_dut.port_en_q[c] !== 1'b1 && (rv || qr))
+      fail($sformatf("hart %0d: handshake offered while the quiesce has closed the port", h));
     if (rv && !in_flight[h]) fail($sformatf("hart %0d: response without an access", h));
     if (qr && in_flight[h])
       fail($sformatf("hart %0d: request ready with an access outstanding", h));
@@ -1108,6 +1143,7 @@ module tb_esk_csr_channel;
     end
     if (rv && drv_rready[h]) begin
       check_answer(h, rsp);
+      qs_take_time[h]   = $time;
       in_flight[h]      = 1'b0;
       hge_busy[h]       = 1'b0;
       rsp_prev_stall[h] = 1'b0;
@@ -1210,7 +1246,9 @@ module tb_esk_csr_channel;
     longint win;
     logic   o;
     c = h / Hpc;
-    if (!line_chk_en || tb_rst || rst_fab_n !== 1'b1 || rst_hart_n[c] !== 1'b1) return;
+    // The quiesce resets the cluster's line synchronizers with its crossings.
+    if (!line_chk_en || tb_rst || rst_fab_n !== 1'b1 || rst_hart_n[c] !== 1'b1 || qs_active[c])
+      return;
     last_edge = $time - 64'(hart_ps[c] / 2);
     for (int l = 0; l < NumGuests + 3; l++) begin
       win = longint'(3 * hart_ps[c]);
@@ -1596,6 +1634,127 @@ module tb_esk_csr_channel;
     perf_mode = 1'b0;
   endtask
 
+  // Cluster quiesce while a claim of hart h (supervisor file) is in flight: the request raised
+  // offset fabric cycles after the claim's handshake, or, with stop_clk, after its answer is at
+  // the port (not taken) and the hart clock has been stopped. Judged when the acknowledge rises:
+  // an answer taken at the port is never rolled back; one not taken leaves the identity pending,
+  // by exactly one Set of its bit when the claim's Clear reached the bank, by none otherwise.
+  task automatic quiesce_one(int h, int offset, bit stop_clk);
+    int     c;
+    int     n;
+    int     idc;
+    int     ready_keep;
+    longint close_time;
+    idvec_t v;
+    c          = h / Hpc;
+    ready_keep = rsp_ready_pct;
+    ext_q.push_back('{hart: h, file: 1, id: $urandom_range(1, (NumIds < 31) ? NumIds : 31)});
+    wait_quiet("quiesce set");
+    qs_sets[h]      = 0;
+    qs_take_time[h] = 0;
+    if (stop_clk) rsp_ready_pct = 0;
+    dpush(h, mk_req(esk_pkg::CsrOpWrite, esk_pkg::CsrRegTopei, 2'd1, 0, 0, 0));
+    n = 0;
+    while (!in_flight[h]) begin
+      @(posedge clk_fab);
+      if (++n > DrainLimit) fail("quiesce: the claim was not taken at the port");
+    end
+    if (!cur_is_claim[h] || !cur_exp[h].claim_nz) fail("quiesce: the access is no claim");
+    idc = int'(cur_exp[h].rdata[15:0]);
+    if (stop_clk) begin
+      n = 0;
+      while (hart_rsp_valid[h] !== 1'b1) begin
+        @(posedge clk_fab);
+        if (++n > DrainLimit) fail("quiesce: no answer at the port");
+      end
+      hart_clk_stop[c] = 1'b1;
+      repeat (4) @(posedge clk_fab);
+    end else begin
+      repeat (offset) @(posedge clk_fab);
+    end
+    @(negedge clk_fab);
+    qs_active[c] = 1'b1;
+    qs_req[c]    = 1'b1;
+    n            = 0;
+    close_time   = 0;
+    while (dut_quiesce_ack[c] !== 1'b1) begin
+      @(posedge clk_fab);
+      if (close_time == 0 && i_dut.port_en_q[c] !== 1'b1) close_time = $time;
+      if (++n > DrainLimit) fail("quiesce: no acknowledge");
+    end
+    n_qs++;
+    if (!in_flight[h]) begin
+      n_qs_taken++;
+      if (qs_sets[h] != 0)
+        fail($sformatf("quiesce: identity %0d rolled back although the hart took the answer", idc));
+      if (close_time - qs_take_time[h] <= 64'(8 * fab_ps)) n_qs_near++;
+    end else begin
+      // Not taken: the access ends with the crossing reset; the identity is pending again.
+      in_flight[h]      = 1'b0;
+      rsp_prev_stall[h] = 1'b0;
+      v                 = m_eip[h][1];
+      v[idc]            = 1'b1;
+      m_eip[h][1]       = v;
+      if (acc_clears[h] == exp_clears[h]) begin
+        if (qs_sets[h] != 1 || qs_set_file[h] != 1 || qs_set_id[h] != idc)
+          fail($sformatf(
+               "quiesce: claim of %0d not taken, %0d rollback Sets (last %0d)",
+               idc,
+               qs_sets[h],
+               qs_set_id[h]
+               ));
+        n_qs_rolled++;
+      end else begin
+        if (acc_clears[h] + 1 != exp_clears[h] || claim_pend[h][1])
+          fail("quiesce: a claim's Clear still in flight at the acknowledge");
+        exp_clears[h]--;
+        if (qs_sets[h] != 0) fail("quiesce: a rollback Set for a claim that never cleared");
+        n_qs_dropped++;
+      end
+    end
+    if (stop_clk) begin
+      if (n < 128) fail("quiesce with the hart clock stopped acknowledged before the stop timeout");
+      n_qs_timeout++;
+      hart_clk_stop[c] = 1'b0;
+    end
+    rsp_ready_pct = ready_keep;
+    repeat ($urandom_range(0, 8)) @(posedge clk_fab);
+    @(negedge clk_fab);
+    qs_req[c] = 1'b0;
+    n         = 0;
+    while (dut_quiesce_ack[c] !== 1'b0) begin
+      @(posedge clk_fab);
+      if (++n > DrainLimit) fail("quiesce: the acknowledge does not fall");
+    end
+    for (int j = 0; j < Hpc; j++)
+      for (int l = 0; l < NumGuests + 3; l++) line_chg[c*Hpc+j][l] = $time;
+    qs_active[c] = 1'b0;
+    wait_quiet("quiesce");
+    check_state($sformatf("quiesce at offset %0d, stop_clk %0b", offset, stop_clk));
+  endtask
+
+  task automatic directed_quiesce();
+    int h;
+    h = NumHarts - 1;
+    dpush(h, mk_req(esk_pkg::CsrOpWrite, esk_pkg::CsrRegIreg, 2'd1, 0, esk_pkg::IselEithreshold, 0
+          ));
+    dpush(h, mk_req(esk_pkg::CsrOpWrite, esk_pkg::CsrRegIreg, 2'd1, 0, esk_pkg::IselEip0, 0));
+    dpush(h, mk_req(esk_pkg::CsrOpWrite, esk_pkg::CsrRegIreg, 2'd1, 0, esk_pkg::IselEie0, '1));
+    wait_quiet("quiesce setup");
+    for (int k = 0; k < 48; k++) begin
+      rsp_ready_pct = (k % 3 == 0) ? 10 : (k % 3 == 1) ? 40 : 100;
+      quiesce_one(h, k, 1'b0);
+      if (k % 8 == 7) quiesce_one(h, 0, 1'b1);
+    end
+    rsp_ready_pct = 70;
+    $display("quiesce: %0d, answer taken %0d (%0d within 8 fabric cycles of the port closing), %s",
+             n_qs, n_qs_taken, n_qs_near,
+             $sformatf("rolled back %0d, never cleared %0d, with the hart clock stopped %0d",
+                       n_qs_rolled, n_qs_dropped, n_qs_timeout));
+    if (n_qs_taken == 0 || n_qs_rolled == 0 || n_qs_near == 0 || n_qs_timeout == 0)
+      fail("the quiesce sweep did not reach taken, rolled-back and near-the-stop answers");
+  endtask
+
   task automatic set_random_knobs();
     think_max      = ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, 12);
     rsp_ready_pct  = ($urandom_range(0, 2) == 0) ? 100 : $urandom_range(20, 90);
@@ -1652,6 +1811,15 @@ module tb_esk_csr_channel;
     n_claim_guest   = 0;
     n_resets        = 0;
     n_reset_busy    = 0;
+    qs_active       = '0;
+    qs_req          = '0;
+    hart_clk_stop   = '0;
+    n_qs            = 0;
+    n_qs_taken      = 0;
+    n_qs_rolled     = 0;
+    n_qs_dropped    = 0;
+    n_qs_near       = 0;
+    n_qs_timeout    = 0;
     for (int h = 0; h < NumHarts; h++) begin
       rand_budget[h]  = 0;
       drv_rready[h]   = 1'b0;
@@ -1703,6 +1871,7 @@ module tb_esk_csr_channel;
     perf_claims();
     $display("idle claims: %0d timed", perf_count);
     check_state("idle claims");
+    directed_quiesce();
     for (int p = 0; p < phases; p++) begin
       random_phase(accesses, 1'b0);
       check_state($sformatf("random phase %0d", p));

@@ -241,10 +241,13 @@ fail on it.
   `make elab` 83 s, `make formal` 5 s, `make test` 1631 s (278 runs, 262 passed, 16 listed
   failures), against the requirements' aim of ten minutes for lint, test and elab; most of it is
   the tensor-array build of the top-level testbench (464 s) and its 40-odd test runs.
-- A claim whose answer the hart took within about four fabric cycles before its cluster's reset
-  (rst_hart_ni, or the quiesce of a sleeping cluster) is rolled back anyway: the identity is
-  pending again and is delivered a second time, never lost (the fabric learns of the take
-  through a synchronizer; hart CSR channel unit page, section "Owed answers and rollback").
+- A claim whose answer the hart took within about four fabric cycles before an asynchronous
+  reset of its cluster (rst_hart_ni) is rolled back anyway: the identity is pending again and is
+  delivered a second time, never lost (a stated limit: the hart is being reset and cannot have
+  serviced it; hart CSR channel unit page, section "Owed answers and rollback"). The quiesce of
+  a sleeping cluster closes the window by closing the hart ports first, exactly when the hart
+  clock runs, or stays stopped, until ASLEEP (unit testbench tb_esk_csr_channel; no top-level
+  test drives a claim across a cluster sleep yet).
 - IDC: a topi or claimi read waits while its IDC rescans, with no bound when triggers for that
   IDC never stop (for example a level source toggling faster than a rescan), so such a read can
   hold the APLIC slave; the IDC's register ready is combinational from the eligibility inputs
@@ -259,10 +262,9 @@ fail on it.
   commit-point rule (MSI notifier unit page, section "Timing"); the notifier offers one candidate
   per domain every two cycles; each external completion releases every deferred source.
 - Power: the gateway's hand-over across a fabric clock stop and the pwrstatus crossing assume the
-  fabric clock runs more than about twice the always-on clock; a fabric reset alone in the middle
-  of a quiesce handshake hangs the exit sequence (integration rule: assert it with the always-on
-  reset, or in Q_RUN); no test reads pwrstatus and its denial cause, or covers the deny cause
-  Wake.
+  fabric clock runs more than about twice the always-on clock; no test reads pwrstatus and its
+  denial cause, or covers the deny cause Wake; a fabric reset alone in the middle of a quiesce
+  handshake is tested by the unit testbench tb_esk_power only, not yet at the top level.
 - Two behaviours that a mutation probe found unobserved are not shown observed by a test (test
   plan, section "Deliberate test bugs"): the delivery router's accept_ext and the notifier's
   record of the previous cycle's domain configuration write (argued equivalent at the ports,
