@@ -546,7 +546,8 @@ unless it reads during the handshake):
 * last quiesce request denied 8: the most recent quiesce request that was answered was denied
   (0 after reset and after an accept).
 * denial cause 15:12 (``esk_qdeny_e``), the cause of the most recent deny, kept after a later
-  accept, 0 after reset:
+  accept, 0 after the always-on reset (held in the always-on domain, so a fabric reset alone
+  keeps it, and it reads the same after that reset once the fabric has synchronized it):
 
   =====  ===================  ================================================================
   value  name                 the request was denied because
@@ -558,7 +559,10 @@ unless it reads during the handshake):
   3      QDenyAxiAplic        an AW or AR waited at the APLIC port
   4      QDenyCsr             a CSR request waited at a hart port
   5      QDenyWake            a cluster wake request was in progress
-  6      QDenyBusy            the units did not become idle within 1024 fabric cycles
+  6      QDenyBusy            the units did not become idle within 1024 fabric cycles, or the
+                              fabric was reset during the request or had not finished its
+                              recovery from a fabric reset (power controller unit page, section
+                              "Fabric reset during a handshake")
   7      QDenyLate            a unit became busy after the fabric had accepted
   8-15   reserved             not produced
   =====  ===================  ================================================================

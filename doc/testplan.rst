@@ -346,11 +346,12 @@ on the design as it is.
 Not covered yet
 ===============
 
-* Power: the denial cause and the other page registers (pwrstatus, pwrctrl, clctrl, clstatus)
-  are not read by any test yet; the tests that need the page (``pwr_wake``, ``pwr_random``), the
-  port hold (``pwr_deep``) or the CSR channel's cluster quiesce (``pwr_claim_reset``) fail in
-  the known way listed in the README. The reference model has no power states: the power
-  oracles are port-level, from the power controller unit page.
+* Power: pwrstatus with its denial cause and pwrctrl (light idle) are not read by any test yet
+  (clctrl and clstatus are, by the cluster sleep of ``pwr_wake`` and ``pwr_random``). A fabric
+  reset alone during a quiesce handshake and a cluster quiesce against a claim's answer at the
+  hart port are tested by the unit testbenches ``tb_esk_power`` and ``tb_esk_csr_channel``
+  only, not at the top level. The reference model has no power states: the power oracles are
+  port-level, from the power controller unit page.
 * Direct delivery mode (the IDCs) does not exist; domains are tested in MSI mode only.
 * The reference model has no rule for an error answer at the MSI manager port: the random test's
   responder answers OKAY (out of order, with stalls); errors are tested only by ``msi_error``,

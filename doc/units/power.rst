@@ -477,6 +477,31 @@ instance                clock       signals, and why the crossing is safe
 Constraints: every first synchronizer stage is a false path (inputs) or a datapath-only maximum
 delay of one receiving period (flop sources). The gateway's own crossings are in its unit page.
 
+The power status crossing and its clock rule. Each of the 8 status bits passes its own two-flop
+synchronizer, so one change of the always-on value reaches the fabric over two consecutive
+fabric edges at most: with e the first fabric edge after the always-on edge of the change, the
+sample at e + 1 may be mixed (some bits old, some new), the sample at e + 2 is complete. The
+always-on value changes at most once per always-on cycle (period T_A); the fabric register (period
+T_F) takes a value only when two consecutive samples are equal. If two changes follow each other
+at e1 and e2, the samples e1 + 2 to e2 show the complete value between them: e2 - e1 - 1 samples,
+with e2 - e1 at least the number of whole fabric periods in T_A. Hence:
+
+* no mixed value is ever taken when T_A > 2 T_F: every change is then followed by at least one
+  complete sample before the next one can start, so two consecutive samples are never both mixed,
+  and a mixed sample never equals the complete one that follows or precedes it unless it is that
+  value;
+* every value that lasts at least one always-on cycle is taken when T_A >= 3 T_F (two complete
+  consecutive samples); between 2 and 3 a value that lasts exactly one always-on cycle (a passing
+  state such as Q_REQUEST before an immediate deny) may be skipped, a value that stays is always
+  taken;
+* the register shows a new value at most 4 fabric cycles after its always-on edge.
+
+This is an integration rule (integration guide, section "Clocks and resets"): the fabric clock
+runs more than twice as fast as the always-on clock, which the gateway's hand-over needs as well;
+at the reference clocks the ratio is 5. A handshake crossing would not remove the block's rule
+(the gateway keeps it) and would need both of its halves reset together, which a fabric reset
+alone breaks, so the filtered synchronizer stays.
+
 
 Known limits
 ------------
@@ -535,11 +560,15 @@ Verification status
 The top-level power tests of the test plan (``pwr_qch``, ``pwr_deny``, ``pwr_edge``,
 ``pwr_burst``, ``pwr_deep_wired``, ``pwr_deep``, ``pwr_wake``, ``pwr_claim_reset``,
 ``pwr_random``) are written from this page with the Q-channel agent, the clock controller and the
-wake responder; the bound checkers of ``dv/assertions`` run in every top-level simulation. Run at
-bring-up: every Q-channel transition, accept and deny by the timeout, by a wired edge, by an MSI,
-an APLIC access and a CSR stream, a wired edge in each always-on cycle around the accept, QREQn in
-each beat of a burst and of an MSI stream, deep idle under wired and CSR traffic, and the deep
-idle to QACTIVE figure (3 always-on cycles) pass. The cluster sleep and wake tests need the
-page's bus port, the tests with MSIs in Q_STOPPED the port hold, and the claim across a cluster
-reset the CSR channel's cluster quiesce: they fail as the README's known issues say. The light-idle
-gates are never closed while the units' clock requests are tied high.
+wake responder; the bound checkers of ``dv/assertions`` run in every top-level simulation. They
+pass at bring-up (every Q-channel transition, accept and deny by the timeout, by a wired edge, by
+an MSI, an APLIC access and a CSR stream, a wired edge in each always-on cycle around the accept,
+QREQn in each beat of a burst and of an MSI stream, deep idle under wired and CSR traffic, the
+deep idle to QACTIVE figure of 3 always-on cycles, cluster sleep and wake through the page, a
+cluster reset in each stage of a claim); at tensor-array ``pwr_deep`` and ``pwr_deep_wired``
+fail their own reach check as the README's known issues say. The unit testbench
+``tb_esk_power`` (test plan, "Unit testbenches") drives this unit with the real gateway: the
+fabric reset alone at every fabric-cycle offset of a quiesce handshake, with short and long
+pulses and the fabric clock running or stopped in Q_STOPPED. Light idle is enabled from reset
+(pwrctrl), so the gates open and close by the units' clock requests in every top-level test; no
+test reads pwrstatus (its light-idle bit and denial cause) or writes pwrctrl.
