@@ -212,16 +212,17 @@ always-on     100 MHz (10 ns)            the always-on slice: input activity, Q-
 ============  =========================  ===========================================================
 
 The three clocks are asynchronous to one another, and the hart clocks of different clusters to
-each other; any frequency ratio works (the CSR crossing's unit testbench runs 2.0 / 2.22, 2.22 /
-2.0, 2.0 / 7.0 and 7.0 / 2.0 ns). One rule: the fabric clock must run more than twice as fast as the always-on clock. The
-gateway's hand-over across a fabric clock stop needs it (architecture specification, section
-"Wired inputs and the gating transition"), and so does the power status that the control and
-status page shows (pwrstatus): its 8 bits cross from the always-on clock through separate
-synchronizers into a register that takes a value only when it was the same in two consecutive
-fabric cycles, which never takes a mixed value when the always-on value changes at most every
-two fabric cycles, and takes every value that stays at least three fabric cycles (power
-controller unit page, section "Crossings"). The power controller's response bound assumes a
-fabric clock at least as fast as the always-on clock.
+each other. Any ratio of a hart clock to the fabric clock works (the CSR crossing's unit
+testbench runs 2.0 / 2.22, 2.22 / 2.0, 2.0 / 7.0 and 7.0 / 2.0 ns). One rule: the fabric clock
+must run more than twice as fast as the always-on clock. The gateway's hand-over across a
+fabric clock stop needs it (architecture specification, section "Wired inputs and the gating
+transition"), and so does the power status that the control and status page shows (pwrstatus):
+its 8 bits cross from the always-on clock through separate synchronizers into a register that
+takes a value only when it was the same in two consecutive fabric cycles, which never takes a
+mixed value when the always-on value changes at most every two fabric cycles, and takes every
+value that stays at least three fabric cycles (power controller unit page, section
+"Crossings"). The power controller's response bound assumes a fabric clock at least as fast as
+the always-on clock.
 
 Each reset input is asserted asynchronously and may be released at any time; the block releases
 it internally through an ``esk_rst_sync`` in its own domain. A cluster's hart reset also resets
