@@ -15,8 +15,9 @@
 // Handshakes: hart ports valid/ready, one access outstanding; bank ports valid/ready; a claim
 // is sent only to a bank with claim_ready_i high; ireg valid only, response one cycle later;
 // bank responses and claim dones valid only. cluster_quiesce_ack_o[c] rises with the cluster's
-// crossings drained, rolled back and held in reset, and falls after the request has fallen and
-// both halves have left reset. cluster_clk_req_o[c] is combinational.
+// crossings drained, its hart ports closed, the claims not taken rolled back and the crossings
+// held in reset, and falls after the request has fallen and both halves have left reset.
+// cluster_clk_req_o[c] is combinational.
 module esk_csr_channel #(
     parameter  esk_pkg::esk_cfg_t Cfg            = esk_pkg::EskCfgTensorArray,
     parameter  type               csr_req_t      = esk_pkg::csr_req_t,
