@@ -261,13 +261,16 @@ module esk_csr_channel #(
         .q_o   (stop_hart[c])
     );
 
+    // One flop per cluster, each in its own hart clock.
+    logic port_en_flop_q;
     always_ff @(posedge clk_hart_i[c] or negedge rst_hart_n[c]) begin : p_port_en_reg
       if (!rst_hart_n[c]) begin
-        port_en_q[c] <= 1'b0;
+        port_en_flop_q <= 1'b0;
       end else begin
-        port_en_q[c] <= !stop_hart[c];
+        port_en_flop_q <= !stop_hart[c];
       end
     end
+    assign port_en_q[c] = port_en_flop_q;
 
     // Cleared by the crossing reset at once (with the fabric halves and the toggles below), so
     // that no answer can be seen as taken from toggles that the reset has just cleared.
