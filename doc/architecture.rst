@@ -590,19 +590,28 @@ and compared with a toggle per response sent, confirmed over two cycles). If the
 first (by ``rst_hart_ni[c]`` or the cluster quiesce, at any moment; a fabric reset clears the
 interrupt files as well), the engine rolls the claim back: one bank operation, a Set of the claimed
 eip bit on the bank's CSR row port, before it takes any new access. The claim and its rollback are
-thus each one bank operation, and the identity is pending again. Stated limit: an answer that the
-hart takes within the synchronizer delay (about three fabric cycles) before the crossing reset is
-rolled back too, so a hart reset while taking an answer may see the identity once more; it is never
-lost. An access not yet executed when the reset comes is abandoned without effect; one already sent
+thus each one bank operation, and the identity is pending again. Stated limit of an asynchronous
+cluster reset (``rst_hart_ni[c]``): an answer that the hart takes within the synchronizer delay
+(about four fabric cycles) before the crossing reset is rolled back too, so a hart that is being
+reset while taking an answer may see the identity once more; it is never lost. The cluster quiesce
+has no such window (below). An access not yet executed when the reset comes is abandoned without effect; one already sent
 to the bank or the interrupt-register port is completed there and its answer dropped, so no access
 has a half-applied effect.
 
 Cluster quiesce (``cluster_quiesce_req[c]``): the engines of the cluster take no new access from
-their crossings; when every engine is idle, both halves of the cluster's crossings are put in
+their crossings; when every engine is idle, a stop level closes the cluster's hart ports in the
+hart clock (from that hart edge no answer is taken and one on the port is withdrawn), its
+acknowledge returns through a synchronizer, and after a few cycles more, in which the last take
+is confirmed, the owed state is final; then both halves of the cluster's crossings are put in
 reset (a request still in a crossing is discarded without effect); owed claims are rolled back;
-then ``cluster_quiesce_ack[c]`` rises. When the request falls the reset is released and the
-acknowledge falls once both halves have left reset. hgeie is held in the engine and survives.
-No test in the project's test list drives the cluster quiesce or resets one cluster alone yet.
+then ``cluster_quiesce_ack[c]`` rises. A claim whose answer the hart took is therefore never
+rolled back, and one whose answer it did not take always is. With the hart clock stopped the
+ports cannot close and the sequence goes on after a time-out of 128 fabric cycles (exact while the
+clock stays stopped; hart CSR channel unit page). When the request falls the reset and the stop
+are released and the acknowledge falls once both halves have left reset. hgeie is held in the
+engine and survives. The cluster quiesce is tested against a claim's answer by the CSR channel's
+unit testbench; at the top level, ``pwr_wake`` and ``pwr_random`` put clusters to sleep without a
+claim in flight, and ``pwr_claim_reset`` resets one cluster alone (``rst_hart_ni``).
 
 Wired inputs and the gating transition
 ======================================
