@@ -61,8 +61,9 @@ What is built and runs at the top level, each part checked by the tests that `ma
   registers behind miselect/siselect/vsiselect (eidelivery, eithreshold, eip, eie at XLEN 32 and
   64), mtopei/stopei/vstopei reads and claims, hgeip and hgeie, the error answer for every
   illegal or unimplemented select; meip, seip, the guest vector and SGEIP through synchronizers
-  in the hart's clock; per-cluster quiesce (drain, rollback of a claim whose answer the hart did
-  not take, reset of both halves of the crossings) for cluster power-down.
+  in the hart's clock; per-cluster quiesce (drain, closing of the hart ports, rollback of exactly
+  the claims whose answer the hart did not take, reset of both halves of the crossings) for
+  cluster power-down.
 - Wired sources (`gateway`): every source through two-flop synchronizers, the AIA source modes
   (inactive, detached, Edge1, Edge0, Level1, Level0), rectified inputs and edges, and the
   always-on slice with saturating transition counters and the hand-over protocol across a
@@ -92,9 +93,10 @@ What is built and runs at the top level, each part checked by the tests that `ma
   the power controller.
 - Power and quiesce controller (`power`): the Q-channel device state machine in the always-on
   clock, QACTIVE from a flop within 3 always-on cycles of a wired edge in deep idle, a race-free
-  quiesce handshake with the fabric (ports held, every unit idle, deny causes recorded), light
-  idle (clock gates of the file bank, the notifier and each cluster's engines on their clock
-  requests), deep idle (Q_STOPPED), cluster sleep with the four-phase wake pair per cluster.
+  quiesce handshake with the fabric (ports held, every unit idle, deny causes recorded) that
+  completes across a fabric reset alone at any point, light idle (clock gates of the file bank,
+  the notifier and each cluster's engines on their clock requests), deep idle (Q_STOPPED),
+  cluster sleep with the four-phase wake pair per cluster.
 - Control and status page (`csp`, at AplicBase + 0x2_0000): identification and configuration,
   power status and light-idle enable, the MSI master's error record and timeout, the MSI write
   attributes, the route-refusal record, cluster sleep control and status.
