@@ -121,8 +121,8 @@ port                             dir   clock      meaning
 ``notifier_idle_i``,
 ``router_idle_i``,
 ``msi_master_idle_i``,
-``bank_idle_i``, ``top_idle_i``,
-``idc_idle_i``,
+``bank_idle_i``,
+``top_idle_i``, ``idc_idle_i``,
 ``cluster_idle_i[c]``
 ``hold_o``                       out   fabric     hold of both slave ports' register slices
 ``imsic_req_pending_i``,         in    fabric     a new AW or AR waits at a held slave port
