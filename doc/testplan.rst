@@ -73,7 +73,15 @@ test                   what it checks
                        2.3 and 30
 ``tb_esk_csr_channel``  every CSR select at XLEN 32 and 64 against a register model, errors,
                        claims, line synchronizers, at several unrelated hart/fabric clock ratios
-                       with random phase (``PERF claim_response``)
+                       with random phase (``PERF claim_response``); the cluster quiesce against a
+                       claim in flight at 48 fabric-cycle offsets from its handshake, with the
+                       hart taking answers at random (10, 40 or 100% ready per cycle) and, every
+                       eighth, with the answer at the port and the hart clock stopped (the stop's
+                       time-out): an answer taken at the port is never rolled back, one not taken
+                       is pending again, by exactly one Set of its bit when its Clear reached the
+                       bank and by none otherwise, no handshake is offered while the port is
+                       closed; the sweep must reach taken answers within 8 fabric cycles of the
+                       port's closing, rollbacks and the time-out
 ``tb_esk_axi_slice``   the AXI4 register slice, ReadChannels 1 and 0, between a manager and a
                        subordinate model with random IDs, bursts of 1 to 4 beats, valid gaps,
                        backpressure and hold periods: per channel a scoreboard of the transfers
