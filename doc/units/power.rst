@@ -303,8 +303,10 @@ fabric reset has cleared every source mode and pending bit the events would have
 source that software configures after the reset starts from its input as it is then (the mode
 change loads the gateway's reference, a level source that is high is pending at once, an edge
 source sees every edge from the configuration on). MSIs: the slave ports' register slices are
-reset with the fabric, and after the reset they wait at the ports until the units have cleared
-their RAMs and the hold, if any, is released; none is taken and dropped. The wake pairs run on
+reset with the fabric; an MSI that arrives after the reset waits at its port until the units
+have cleared their RAMs and the hold, if any, is released, and none is taken and then dropped by
+the recovery (a write taken before the reset goes with the rest of the interrupt state, as in
+any fabric reset). The wake pairs run on
 in the always-on clock; the cluster state machines restart in ClAwake (``sleeping`` low), which
 ends a wake state machine's WDone.
 
