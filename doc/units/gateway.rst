@@ -341,15 +341,16 @@ The rules the power and quiesce controller must follow, in its always-on and fab
    always-on edge that raises the frozen flag, one more with a late synchronizer), then lower
    ``aon_freeze_i`` and ``aon_arm_i`` together.
 
-7. A fabric reset ends an arming wherever it stands: the power controller lowers
-   ``aon_arm_i`` and ``aon_freeze_i`` together without the resume and the done pulse, within a
-   few always-on cycles of the reset's assertion (power controller unit page, section "Fabric
-   reset during a handshake"). The always-on slice drops its counts (StIdle). The fabric slice,
-   reset to StRun, may hold again on the arming it still sees through its synchronizer (with
-   the frozen flag already high) until the disarm arrives, and then returns to StRun and detects
-   from its current samples. The recorded events are discarded, not taken: the fabric reset has
-   cleared every source mode and pending bit that they would have reached, so the sources are
-   re-sampled when software configures them again.
+7. A fabric reset ends an arming outside Q_STOPPED: the power controller lowers ``aon_arm_i``
+   and ``aon_freeze_i`` together without the resume and the done pulse, within a few always-on
+   cycles of the reset's assertion (power controller unit page, section "Fabric reset during a
+   handshake"). The always-on slice drops its counts (StIdle). The fabric slice, reset to StRun,
+   may hold again on the arming it still sees through its synchronizer (with the frozen flag
+   already high) until the disarm arrives, and then returns to StRun and detects from its
+   current samples. In Q_STOPPED the arming stays; the fabric slice, reset, holds again on it
+   and the exit runs rules 4 to 6. Either way the recorded events reach nothing: the fabric reset
+   has cleared every source mode and pending bit that they would have reached (the take passes
+   over Inactive sources), so the sources are re-sampled when software configures them again.
 
 An entry that is abandoned before the clock stops (a denied quiesce request, a racing wake)
 follows rules 4 to 6 without the restart. Lowering ``aon_arm_i`` without the resume and the done

@@ -277,27 +277,38 @@ half can no longer complete:
   cycles of the assertion, however short the reset pulse is and whether or not the fabric clock
   runs.
 * Recovery, always-on: ``recover`` = synchronized ``fresh`` OR ``fresh_ack``. While ``recover``
-  is high the always-on half does not engage; an engaged request is abandoned at once: ``pq_req``,
-  the gateway's arm and its freeze fall in one edge (whatever step the exit sequence had
-  reached, and without the age rule); in Q_REQUEST the deny term ``QDenyBusy`` holds. Q_EXIT and
-  Q_CONTINUE then finish at once (the arm is low, and every fabric level is low once the reset
-  has cleared it); Q_STOPPED and Q_DENIED wait for ``qreqn_i`` as always. ``recover`` is a term
-  of QACTIVE.
+  is high the always-on half does not engage. Outside Q_STOPPED an engaged request is abandoned
+  at once: ``pq_req``, the gateway's arm and its freeze fall in one edge (whatever step the exit
+  sequence had reached, and without the age rule); in Q_REQUEST the deny term ``QDenyBusy``
+  holds. Q_EXIT and Q_CONTINUE then finish at once (the arm is low, and every fabric level is
+  low once the reset has cleared it); Q_DENIED waits for ``qreqn_i`` as always. In Q_STOPPED the
+  engagement stays (``pq_req`` and the arm high, the freeze low): the fabric half decides the
+  request again after its recovery and the exit then runs the normal resume; if ``qreqn_i`` rises
+  while ``recover`` is still high, the request is abandoned in Q_EXIT. ``recover`` is a term of
+  QACTIVE.
 * Recovery, fabric: ``recovering`` = ``fresh`` OR the synchronized ``fresh_ack``. While it is
   high PIdle does not take a quiesce request, so a ``pq_req`` that is still high from before the
   reset (the always-on half has not yet seen ``fresh``) never starts a decision; a request that
-  engages after the recovery is taken when the synchronized ``fresh_ack`` has fallen.
+  engages after the recovery, or the one kept in Q_STOPPED, is taken when the synchronized
+  ``fresh_ack`` has fallen. The port hold is high in reset (its reset value) and while
+  ``recovering``, and then in every state but PIdle as always, so in Q_STOPPED the slave ports
+  stay held across the fabric reset without a gap: no AW or AR is taken while the channel is
+  stopped.
 
 Every handshake therefore completes after a fabric reset: a request in Q_REQUEST is denied
 (``QDenyBusy``) within about 4 always-on cycles of the reset's assertion, an exit in Q_EXIT or
-Q_CONTINUE returns to Q_RUN within about 6; a request in Q_STOPPED or Q_DENIED is answered by
-the controller's QREQn rise as usual and then leaves at once; a request made while the fabric
+Q_CONTINUE returns to Q_RUN within about 6; in Q_DENIED the controller's QREQn rise leads to
+Q_RUN at once; in Q_STOPPED the fabric half, once out of reset and recovered, holds the ports,
+decides the kept request again (accept, or a deny level that the always-on half ignores in
+Q_STOPPED) and the exit after the QREQn rise is the normal one; a request made while the fabric
 half is still recovering is denied. After the reset has been released and ``fresh_ack`` has
 fallen, the next request is handled as from reset.
 
 The gateway: the abandonment lowers ``aon_arm_i`` without the resume and the done pulse. The
 always-on slice drops its counts (StIdle); the fabric slice, reset or seeing the disarm, returns
-to StRun and detects from its current samples. The events recorded before the reset are
+to StRun and detects from its current samples. In Q_STOPPED the arm stays: the fabric slice,
+reset, holds again on it and takes the always-on counts at the exit's resume, where every source
+that the reset made Inactive takes nothing. Either way the events recorded before the reset are
 discarded, not handed over: the sources are re-sampled. Nothing is lost by that, since the
 fabric reset has cleared every source mode and pending bit the events would have reached; each
 source that software configures after the reset starts from its input as it is then (the mode
@@ -322,8 +333,8 @@ Quiesce decision (fabric)
 =============  ================================================================================
 state          behaviour
 =============  ================================================================================
-PIdle          no hold; accept, deny and resumed levels low. ``pq_req_s`` high and
-               ``recovering`` low: PHold
+PIdle          no hold (except in reset and while ``recovering``); accept, deny and resumed
+               levels low. ``pq_req_s`` high and ``recovering`` low: PHold
 PHold          ports held. Each cycle, first match: ``pq_req_s`` low: PResume; a held port
                reports a waiting request: deny level of that port (IMSIC first), PDecided; the
                settle counter reaches ``QuiesceSettle``: accept level, PDecided; the timeout
@@ -538,7 +549,8 @@ Always-on (``esk_power_aon``, ``esk_power_wake``):
   after the synchronized resumed fell, or on a recovery; ``pq_req`` rises only with the arm and
   falls only once the arm is ``ArmMinAge`` cycles old, or on a recovery.
 * Fabric reset: ``fresh_ack`` follows the synchronized ``fresh``; no engagement while
-  ``recover``; ``a_response_bounded``: Q_REQUEST, Q_EXIT and Q_CONTINUE each last at most
+  ``recover``; abandonment outside Q_STOPPED, ``pq_req`` and the arm unchanged in Q_STOPPED;
+  ``a_response_bounded``: Q_REQUEST, Q_EXIT and Q_CONTINUE each last at most
   ``QuiesceTimeout`` + 64 always-on cycles (simulation check; it assumes the clock rule of
   section "Fabric reset during a handshake").
 * Wake: the request rises only while the synchronized acknowledge is low; it falls only after
@@ -549,7 +561,8 @@ Fabric (``esk_power_fab``, ``esk_power_cluster``, ``esk_power``):
 
 * At most one of accept and the three deny levels; each stays until the done; ``gw_resume_o`` a
   single pulse per engagement, only while ``gw_wait_resume_i``; hold high in every state but PIdle.
-* ``fresh`` only in PIdle; PIdle takes no request while recovering.
+* ``fresh`` only in PIdle; PIdle takes no request while recovering; the hold high in every state
+  but PIdle and while recovering, low only in PIdle after the recovery.
 * Cluster quiesce four-phase order; ``want`` only while sleeping.
 * Each clock gate's latched enable is stable while its clock is high (checked at every change
   of the latched enable: the ungated clock is then low).

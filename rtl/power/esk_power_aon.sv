@@ -14,7 +14,8 @@
 // in esk_power. pq_req_o, acc and resumed form a four-phase request/acknowledge with the fabric
 // half; every fabric level is low before a new request engages. A fabric reset sets the fabric's
 // fresh level (four-phase with fresh_ack_o): while recovering, an engaged request is abandoned
-// (arm, freeze and pq_req fall at once), Q_REQUEST denies with cause Busy, nothing engages.
+// outside Q_STOPPED (arm, freeze and pq_req fall at once), Q_REQUEST denies with cause Busy and
+// nothing engages; in Q_STOPPED the engagement stays and the fabric half decides it again.
 module esk_power_aon #(
     parameter int unsigned ArmGap        = 4,    // always-on cycles the arm stays low before rising
     parameter int unsigned ArmMinAge     = 3,    // always-on cycles the arm is high before the exit
@@ -149,9 +150,12 @@ module esk_power_aon #(
         arm_d    = 1'b0;
       end
     end
-    // A fabric reset: the fabric half and the gateway's fabric slice have lost the engagement,
-    // so it is abandoned at once in any state (the gateway's always-on slice drops its counts).
-    if (recover) begin
+    // A fabric reset: the fabric half and the gateway's fabric slice have lost the engagement.
+    // Outside Q_STOPPED it is abandoned at once (the gateway's always-on slice drops its counts).
+    // In Q_STOPPED it stays: the fabric half, held from its reset on, takes the quiesce request
+    // again after the recovery, the gateway's fabric slice holds again on the arm, and the exit
+    // then runs the normal resume, so the ports take nothing while the channel is stopped.
+    if (recover && (state_q != QStopped)) begin
       arm_d    = 1'b0;
       pq_req_d = 1'b0;
       freeze_d = 1'b0;
@@ -310,7 +314,13 @@ module esk_power_aon #(
   a_no_engage_recover :
   assert property ($rose(gw_arm_o) |-> $past(!recover && fab_levels_low));
   a_abandon :
-  assert property (recover |=> !gw_arm_o && !pq_req_o && !gw_freeze_o);
+  assert property (recover && state_q != QStopped |=> !gw_arm_o && !pq_req_o && !gw_freeze_o);
+  a_keep_stopped :
+  assert property (state_q == QStopped && state_d == QStopped |=> $stable(
+      pq_req_o
+  ) && $stable(
+      gw_arm_o
+  ));
   // Bounded response: the states the device leaves by itself last a bounded time, also across a
   // fabric reset (with the fabric clock running in them, as the integration rules require).
   int unsigned chk_stay_cycles;

@@ -13,7 +13,8 @@
 // Handshakes: four-phase with the always-on half (pq_req against accept/deny and resumed); one
 // gw_resume_o pulse per request, answered by one gw_resume_done_i pulse. fresh_o (set by the
 // fabric reset) against fresh_ack_s_i: until the acknowledge has come and gone, PIdle takes no
-// request, so a pq_req left high from before the reset never starts a decision.
+// request, so a pq_req left high from before the reset never starts a decision, and the ports
+// stay held (from the reset on), so none takes a request while the channel may be stopped.
 module esk_power_fab #(
     parameter  esk_pkg::esk_cfg_t Cfg            = esk_pkg::EskCfgTensorArray,
     parameter  int unsigned       QuiesceSettle  = 8,
@@ -189,7 +190,7 @@ module esk_power_fab #(
       deny_busy_d  = 1'b0;
       resumed_d    = 1'b0;
     end
-    hold_d   = state_d != PIdle;
+    hold_d   = (state_d != PIdle) || fresh_d || fresh_ack_s_i;
     resume_d = (state_q == PResume) && (state_d == PWaitDone);
   end
 
@@ -207,7 +208,7 @@ module esk_power_fab #(
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_regs
     if (!rst_ni) begin
       state_q       <= PIdle;
-      hold_q        <= 1'b0;
+      hold_q        <= 1'b1;
       acc_q         <= 1'b0;
       deny_imsic_q  <= 1'b0;
       deny_aplic_q  <= 1'b0;
@@ -297,9 +298,11 @@ module esk_power_fab #(
   assert property (fresh_q |-> state_q == PIdle);
   a_no_take_recovering :
   assert property (state_q == PIdle && recovering |=> state_q == PIdle);
-  // The hold covers every state but PIdle.
+  // The hold covers every state but PIdle, and the recovery from a fabric reset.
   a_hold_state :
-  assert property (hold_o == (state_q != PIdle));
+  assert property ((state_q != PIdle) || fresh_q |-> hold_o);
+  a_hold_only :
+  assert property (hold_o |-> (state_q != PIdle) || $past(recovering));
   // Known outputs after reset.
   a_known :
   assert property (!$isunknown(

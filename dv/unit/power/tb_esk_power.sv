@@ -13,8 +13,8 @@
 //    (accept or deny, then Q_RUN), a request made while the reset is held is denied, the port
 //    hold is released, and afterwards a new quiesce and a wired edge in run and in deep idle each
 //    work and the edge is delivered exactly once.
-// Checks: every wait has a bound (FAIL on time-out); rise counts per source; the unit's own
-// assertions (Q-channel rules, bounded response) run throughout.
+// Checks: every wait has a bound (FAIL on time-out); rise counts per source; the port hold in
+// every fabric cycle of Q_STOPPED; the unit's own assertions (Q-channel rules, bounded response).
 // Clocks: +fab_period_ps (default 2000), +aon_period_ps (default 10000), random phase.
 // Ends with PASS, or FAIL: reason and a non-zero exit. Seed: +verilator+seed+<n>.
 `include "esk_cfg_default.svh"
@@ -231,6 +231,16 @@ module tb_esk_power;
       for (int i = 1; i <= NumSources; i++) begin
         if (rect_rise[i]) rise_cnt[i] <= rise_cnt[i] + 1;
       end
+    end
+  end
+
+  // The slave ports are held whenever the channel is in Q_STOPPED (QREQn and QACCEPTn low) and
+  // the fabric is out of reset, also after a fabric reset in Q_STOPPED: no AW or AR can be taken.
+  always @(posedge clk_fab) begin : p_chk_hold_stopped
+    if (rst_fab_n === 1'b1 && rst_aon_n === 1'b1 && qreqn === 1'b0 && qacceptn === 1'b0 &&
+        hold !== 1'b1) begin
+      $display("FAIL: the port hold is low in Q_STOPPED (time %0t)", $time);
+      $fatal(1, "FAIL");
     end
   end
 
