@@ -290,10 +290,13 @@ half can no longer complete:
   high PIdle does not take a quiesce request, so a ``pq_req`` that is still high from before the
   reset (the always-on half has not yet seen ``fresh``) never starts a decision; a request that
   engages after the recovery, or the one kept in Q_STOPPED, is taken when the synchronized
-  ``fresh_ack`` has fallen. The port hold is high in reset (its reset value) and while
-  ``recovering``, and then in every state but PIdle as always, so in Q_STOPPED the slave ports
-  stay held across the fabric reset without a gap: no AW or AR is taken while the channel is
-  stopped.
+  ``fresh_ack`` has fallen. The port hold is high in reset (its reset value) and in the first two
+  cycles after it, until ``pq_req_s`` shows a value sampled after the reset; during the recovery
+  it then stays high while ``pq_req_s`` is high, which after a fabric reset alone means the
+  request kept in Q_STOPPED; then in every state but PIdle as always. So in Q_STOPPED the slave
+  ports stay held across the fabric reset without a gap (no AW or AR is taken while the channel
+  is stopped), and after a reset of the whole block (``pq_req`` low) the ports are free two
+  cycles after the reset.
 
 Every handshake therefore completes after a fabric reset: a request in Q_REQUEST is denied
 (``QDenyBusy``) within about 4 always-on cycles of the reset's assertion, an exit in Q_EXIT or
@@ -333,8 +336,9 @@ Quiesce decision (fabric)
 =============  ================================================================================
 state          behaviour
 =============  ================================================================================
-PIdle          no hold (except in reset and while ``recovering``); accept, deny and resumed
-               levels low. ``pq_req_s`` high and ``recovering`` low: PHold
+PIdle          no hold (except in reset, two cycles after it, and while ``recovering`` with
+               ``pq_req_s`` high); accept, deny and resumed levels low. ``pq_req_s`` high and
+               ``recovering`` low: PHold
 PHold          ports held. Each cycle, first match: ``pq_req_s`` low: PResume; a held port
                reports a waiting request: deny level of that port (IMSIC first), PDecided; the
                settle counter reaches ``QuiesceSettle``: accept level, PDecided; the timeout
@@ -562,7 +566,7 @@ Fabric (``esk_power_fab``, ``esk_power_cluster``, ``esk_power``):
 * At most one of accept and the three deny levels; each stays until the done; ``gw_resume_o`` a
   single pulse per engagement, only while ``gw_wait_resume_i``; hold high in every state but PIdle.
 * ``fresh`` only in PIdle; PIdle takes no request while recovering; the hold high in every state
-  but PIdle and while recovering, low only in PIdle after the recovery.
+  but PIdle and while recovering with ``pq_req_s`` high, low only in PIdle.
 * Cluster quiesce four-phase order; ``want`` only while sleeping.
 * Each clock gate's latched enable is stable while its clock is high (checked at every change
   of the latched enable: the ungated clock is then low).

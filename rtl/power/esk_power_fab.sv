@@ -107,6 +107,11 @@ module esk_power_fab #(
   logic                       fresh_d;
   logic                       fresh_q;
   logic                       recovering;
+  // Cycles since the fabric reset, up to the first in which pq_req_s shows a value sampled after
+  // it (the synchronizer's reset value before).
+  logic        [         1:0] warm_d;
+  logic        [         1:0] warm_q;
+  logic                       warm_done;
   logic        [ SettleW-1:0] settle_cnt_d;
   logic        [ SettleW-1:0] settle_cnt_q;
   logic        [TimeoutW-1:0] timeout_cnt_d;
@@ -150,6 +155,8 @@ module esk_power_fab #(
   always_comb begin : p_fresh_next
     fresh_d    = fresh_q && !fresh_ack_s_i;
     recovering = fresh_q || fresh_ack_s_i;
+    warm_done  = warm_q == 2'd2;
+    warm_d     = warm_done ? warm_q : warm_q + 2'd1;
   end
 
   always_comb begin : p_state_next
@@ -190,7 +197,9 @@ module esk_power_fab #(
       deny_busy_d  = 1'b0;
       resumed_d    = 1'b0;
     end
-    hold_d   = (state_d != PIdle) || fresh_d || fresh_ack_s_i;
+    // In reset and until pq_req_s is known the ports are held; during the recovery they stay
+    // held while the always-on half keeps a quiesce request (it does so only in Q_STOPPED).
+    hold_d   = (state_d != PIdle) || ((fresh_d || fresh_ack_s_i) && (!warm_done || pq_req_s_i));
     resume_d = (state_q == PResume) && (state_d == PWaitDone);
   end
 
@@ -217,6 +226,7 @@ module esk_power_fab #(
       resume_q      <= 1'b0;
       busy_q        <= 1'b0;
       fresh_q       <= 1'b1;
+      warm_q        <= '0;
       settle_cnt_q  <= '0;
       timeout_cnt_q <= '0;
       status_prev_q <= '{qstate: esk_pkg::QRun, denied: 1'b0, cause: esk_pkg::QDenyNone};
@@ -233,6 +243,7 @@ module esk_power_fab #(
       resume_q      <= resume_d;
       busy_q        <= !all_idle;
       fresh_q       <= fresh_d;
+      warm_q        <= warm_d;
       settle_cnt_q  <= settle_cnt_d;
       timeout_cnt_q <= timeout_cnt_d;
       status_prev_q <= status_s;
@@ -300,7 +311,9 @@ module esk_power_fab #(
   assert property (state_q == PIdle && recovering |=> state_q == PIdle);
   // The hold covers every state but PIdle, and the recovery from a fabric reset.
   a_hold_state :
-  assert property ((state_q != PIdle) || fresh_q |-> hold_o);
+  assert property ((state_q != PIdle) |-> hold_o);
+  a_hold_recovering :
+  assert property (recovering && pq_req_s_i |=> hold_o);
   a_hold_only :
   assert property (hold_o |-> (state_q != PIdle) || $past(recovering));
   // Known outputs after reset.
