@@ -212,10 +212,17 @@ always-on     100 MHz (10 ns)            the always-on slice: input activity, Q-
 ============  =========================  ===========================================================
 
 The three clocks are asynchronous to one another, and the hart clocks of different clusters to
-each other; any frequency ratio works (the CSR crossing's unit testbench runs 2.0 / 2.22, 2.22 /
-2.0, 2.0 / 7.0 and 7.0 / 2.0 ns). One limit, stated in the architecture specification (section
-"Wired inputs and the gating transition"): the gateway's hand-over across a fabric clock stop
-assumes the fabric clock runs more than about twice the always-on clock.
+each other. Any ratio of a hart clock to the fabric clock works (the CSR crossing's unit
+testbench runs 2.0 / 2.22, 2.22 / 2.0, 2.0 / 7.0 and 7.0 / 2.0 ns). One rule: the fabric clock
+must run more than twice as fast as the always-on clock. The gateway's hand-over across a
+fabric clock stop needs it (architecture specification, section "Wired inputs and the gating
+transition"), and so does the power status that the control and status page shows (pwrstatus):
+its 8 bits cross from the always-on clock through separate synchronizers into a register that
+takes a value only when it was the same in two consecutive fabric cycles, which never takes a
+mixed value when the always-on value changes at most every two fabric cycles, and takes every
+value that stays at least three fabric cycles (power controller unit page, section
+"Crossings"). The power controller's response bound assumes a fabric clock at least as fast as
+the always-on clock.
 
 Each reset input is asserted asynchronously and may be released at any time; the block releases
 it internally through an ``esk_rst_sync`` in its own domain. A cluster's hart reset also resets
@@ -223,7 +230,15 @@ the hart half of that cluster's CSR crossings: assert it only while the cluster'
 CSR access outstanding, and assert the fabric reset together with every cluster reset (the
 crossing's halves are reset together: the per-cluster reset request is the AND of
 ``rst_fabric_ni`` and ``rst_hart_ni[c]``, released in each clock; the common-cell page gives the
-rule). After the fabric reset the file bank and the APLIC target array clear their RAMs (the
+rule). The fabric reset may also be asserted alone (without ``rst_aon_ni``) at any moment, in any
+Q-channel state, with the fabric clock running or stopped: the power controller abandons a
+quiesce handshake in progress and completes it on the Q-channel (a request in Q_REQUEST is
+denied, Q_EXIT and Q_CONTINUE return to Q_RUN; power controller unit page, section "Fabric
+reset during a handshake"), raises ``qactive_o`` until the fabric half has left the reset (the
+fabric clock must run for the reset to end), and denies every request made until then. The
+fabric reset clears every interrupt state of the block (source modes, pending bits, interrupt
+files); events that the always-on slice recorded before it are discarded with that state.
+After the fabric reset the file bank and the APLIC target array clear their RAMs (the
 file bank one row per bank per cycle, 256 cycles at tensor-array); the AXI ports hold their
 requests until then (ready low at the unit; the port's slice takes two transfers per channel
 and then holds ready low).
@@ -400,8 +415,14 @@ slave's control and status page):
 
 #. Stop the cluster's harts from issuing CSR accesses (the block cannot stop a hart).
 #. Write clctrl[c].SLEEP = 1; poll clstatus[c] until ASLEEP = 1. The block has then drained the
-   cluster's CSR crossings (a claim whose answer a hart did not take is rolled back and its
-   identity pending again) and holds both halves in reset.
+   cluster's CSR crossings, closed the cluster's CSR ports in the hart clock (an answer still on
+   a port and not taken is withdrawn), rolled back every claim whose answer a hart did not take
+   (its identity is pending again; a claim whose answer was taken is never rolled back) and
+   holds both halves in reset. Keep the cluster's hart clock running until ASLEEP = 1: the ports
+   close in that clock. With the hart clock stopped, ASLEEP still comes, 128 fabric cycles
+   later, and the result is the same as long as the clock stays stopped until then; a hart clock
+   that restarts in that window may take an answer that is then rolled back and delivered a
+   second time.
 #. Gate the cluster's hart clock and power the cluster down. Clamp the cluster's CSR request
    valids and response readies to 0 while it is off (isolation): a high valid is pending work
    and keeps ``qactive_o`` high.

@@ -59,9 +59,29 @@ test                   what it checks
 ``tb_esk_gateway``     every source mode's rectified level and rise, F1 to F3, and the hand-over
                        across a stopped fabric clock: every edge counted once, swept against arm,
                        clock stop, restart, resume and freeze; always-on activity by A3
+``tb_esk_power``       the power controller with the real gateway, the testbench as clock
+                       controller: a quiesce and a wired edge in deep idle (QACTIVE within 4
+                       always-on cycles, the edge delivered once); a fabric reset alone, pulses
+                       below one fabric period to a few and of 20 to 60 always-on cycles,
+                       asserted at each of 200 fabric-cycle offsets from the QREQn fall (through
+                       Q_REQUEST, Q_STOPPED with the fabric clock running or stopped, and the
+                       exit): every handshake answered and back in Q_RUN within a bound, a
+                       request made while the reset is held denied, the port hold released, then
+                       a clean quiesce accepted and a wired edge delivered exactly once in run and
+                       across deep idle; the unit's assertions (Q-channel rules,
+                       ``a_response_bounded``) throughout; fabric-to-always-on clock ratios 5,
+                       2.3 and 30
 ``tb_esk_csr_channel``  every CSR select at XLEN 32 and 64 against a register model, errors,
                        claims, line synchronizers, at several unrelated hart/fabric clock ratios
-                       with random phase (``PERF claim_response``)
+                       with random phase (``PERF claim_response``); the cluster quiesce against a
+                       claim in flight at 48 fabric-cycle offsets from its handshake, with the
+                       hart taking answers at random (10, 40 or 100% ready per cycle) and, every
+                       eighth, with the answer at the port and the hart clock stopped (the stop's
+                       time-out): an answer taken at the port is never rolled back, one not taken
+                       is pending again, by exactly one Set of its bit when its Clear reached the
+                       bank and by none otherwise, no handshake is offered while the port is
+                       closed; the sweep must reach taken answers within 8 fabric cycles of the
+                       port's closing, rollbacks and the time-out
 ``tb_esk_axi_slice``   the AXI4 register slice, ReadChannels 1 and 0, between a manager and a
                        subordinate model with random IDs, bursts of 1 to 4 beats, valid gaps,
                        backpressure and hold periods: per channel a scoreboard of the transfers
@@ -363,6 +383,8 @@ Not covered yet
   only from the Q-channel answers and handshakes that a test reports to the model
   (``pwr_status``), and are not judged in the other tests. The light-idle bit is judged only with
   the block idle (1 while enabled) and with light idle disabled (0).
+  A cluster quiesce against a claim's answer at the hart port is tested by the unit testbench
+  ``tb_esk_csr_channel`` only, not at the top level.
 * Direct delivery mode (the IDCs) does not exist; domains are tested in MSI mode only.
 * The reference model has no rule for an error answer at the MSI manager port: the random test's
   responder answers OKAY (out of order, with stalls); errors are tested only by ``msi_error``,
