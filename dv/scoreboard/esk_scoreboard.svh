@@ -33,6 +33,11 @@
 //     domain IE and DM set), since the notifier sends one message at a time;
 //   CSR path (request handshake to the line, claim 8 H and next top identity 12 F): 50 F + 8 H,
 //     which holds the CSR row port's 32-cycle starvation guard under set traffic.
+// Direct-mode path: meip (seip) of an IDC hart whose machine (supervisor) file has eidelivery
+//   0x40000000 is the IDC line, so its bound after a wire change, an APLIC write or an APLIC
+//   read of an IDC structure is idc_bound(), typed from the design values of the specification
+//   instead of the notifier's path (see "Direct-mode line bounds" below); every other line keeps
+//   the bound of its path.
 // Windows where the block may legitimately differ, which tests avoid or make unchecked:
 //   * a CSR access to a file racing an MSI to that file (the model takes the CSR access at its
 //     request handshake, the block when its engine runs it); random tests keep CSR traffic and
@@ -64,9 +69,10 @@
 //
 // Public methods and knobs for tests (besides the subscriber's event methods):
 //   mismatch(what)             count and print a mismatch found by a test.
-//   update_hart(h, bound, touched), update_all(bound)
-//                              recompute the expected lines after a test changed the model.
-//   aperture_bound(), aplic_bound(), csr_bound()
+//   update_hart(h, bound, touched, bound_idc), update_all(bound, bound_idc)
+//                              recompute the expected lines after a test changed the model
+//                              (bound_idc, when not 0, for the lines that are IDC lines).
+//   aperture_bound(), aplic_bound(), csr_bound(), idc_bound(kind)
 //                              the latency bounds above, in ps from now.
 //   lines_settled(), lines_deadline(), report_unsettled_lines()
 //                              end-of-test waits on the lines.
@@ -129,6 +135,45 @@ class esk_scoreboard extends esk_dv_subscriber;
   } exp_r_t;
 
   localparam int unsigned MaxLines = esk_model_pkg::MMaxGuests + 3;
+
+  // Direct-mode line bounds, in fabric cycles unless named otherwise. Design values of the
+  // specification, typed here, never taken from a measurement:
+  //   IDC unit page ("Interrupt delivery controllers (IDC)"), sections "Rescan triggers" (in
+  //   "Word engine and pipeline"), "Register access and ready" and "Line": a rescan ends
+  //   NumWords + 4 cycles after its last trigger; a topi or claimi read waits at most
+  //   NumWords + 4 cycles from its first cycle at the unit when no trigger for its IDC comes
+  //   while it waits; the line falls late by at most one rescan plus one drain snapshot
+  //   (2 x (NumWords + 4) after the last trigger) and is registered once more in the unit's top;
+  //   a rise at an idle domain takes 6 cycles, and a rise behind a rescan in progress waits at
+  //   most for that rescan, the dirty-word issue and the pipeline, which the same figure covers;
+  //   IDC unit page, section "Latency": a claimi read's claim pulse 1 cycle after its acceptance;
+  //   architecture specification, section "Latency budgets", "Wired edge to the hart line in
+  //   direct mode": the wire sampled in F1 reaches idc_pend in F3, and the top-identity engine
+  //   registers the IDC line once (F10) before the hart's two-flop synchronizer (3 H);
+  //   APLIC unit page, section "Register pipeline" (the state table): an access takes at most 7
+  //   cycles from the front end's accept to its response, its operation applied in the response
+  //   cycle and seen by idc_pend and the configuration pulses one cycle later; a target RAM
+  //   access waits at most GuardCycles (8) for the notifier; the front end takes one access at a
+  //   time, each 64-bit beat covering up to two registers;
+  //   common cells page, "AXI4 register slice": one cycle for the request channels.
+  localparam int unsigned IdcWordStages = 4;  // NumWords + 4: a rescan, a drain, a read wait
+  localparam int unsigned IdcTopLineReg = 1;  // the line register in the unit's top
+  localparam int unsigned IdcWireToPend = 2;  // F1 (first synchronizer sample) to F3
+  localparam int unsigned IdcTopIdentityReg = 1;  // F10: the M or S file's line register
+  localparam int unsigned IdcHartSync = 3;  // hart cycles
+  localparam int unsigned IdcSliceReq = 1;  // AXI4 register slice, request channels
+  localparam int unsigned AplicAccessMax = 7;  // front-end accept to response, one register
+  localparam int unsigned AplicGuardCycles = 8;  // target RAM grant wait
+  localparam int unsigned AplicEffect = 1;  // response cycle to idc_pend and the pulses
+  localparam int unsigned AplicToIdcReq = 4;  // Idle, Fetch, Select, Exec: then the Idc state
+  localparam int unsigned IdcClaimPulse = 1;  // acceptance to the claim pulse
+  localparam int unsigned AplicRegsPerBeat = 2;
+  // Kinds of event for idc_bound
+  typedef enum int unsigned {
+    IdcEvWire  = 0,  // a wire change, applied at its first synchronizer sample
+    IdcEvWrite = 1,  // an APLIC write beat, applied at its AW and W handshakes
+    IdcEvRead  = 2   // an APLIC read of an IDC structure (claimi claims), applied at its AR
+  } idc_event_e;
   // Fabric cycles around msitimeout within which either outcome of a timeout is accepted (the
   // design may count from AW valid or handshake and registers the compare).
   localparam int unsigned TimeoutSlack = 8;
@@ -332,6 +377,56 @@ class esk_scoreboard extends esk_dv_subscriber;
     return 50 * fabric_ps + 8 * hart_ps;
   endfunction
 
+  // 64-bit source words of the IDC unit (word w holds sources 64w..64w+63, source 0 included).
+  function int unsigned idc_words();
+    return (cfg.NumSources + 1 + 63) / 64;
+  endfunction
+
+  // From a change of the IDC's inputs (idc_pend, a configuration pulse, a claim pulse) to the
+  // IDC line at the unit's output: one rescan, one drain and the top's line register.
+  function int unsigned idc_settle_cycles();
+    return 2 * (idc_words() + IdcWordStages) + IdcTopLineReg;
+  endfunction
+
+  // Longest time one APLIC register access may occupy the front end: its pipeline, a target RAM
+  // wait and, for a topi or claimi read, the IDC's read wait.
+  function int unsigned aplic_reg_cycles();
+    return AplicAccessMax + AplicGuardCycles + idc_words() + IdcWordStages;
+  endfunction
+
+  // Bound of the IDC-driven lines after an event of the given kind, in ps from now (section
+  // "Direct-mode line bounds" above). APLIC accesses already waiting at the slave (the expected
+  // responses, less own: the event's own entries) are counted ahead of this one, each with up
+  // to two registers.
+  function longint unsigned idc_bound(idc_event_e kind, int unsigned own = 0);
+    int unsigned to_inputs;
+    int unsigned ahead;
+    ahead = exp_r[PortAplic].size() + exp_b[PortAplic].size();
+    ahead = (ahead > own) ? ahead - own : 0;
+    case (kind)
+      IdcEvWire: to_inputs = IdcWireToPend;
+      IdcEvWrite: begin
+        to_inputs = IdcSliceReq + AplicAccessMax + AplicGuardCycles + AplicEffect +
+            AplicRegsPerBeat * ahead * aplic_reg_cycles();
+      end
+      default: begin
+        to_inputs = IdcSliceReq + AplicToIdcReq + idc_words() + IdcWordStages + IdcClaimPulse +
+            AplicRegsPerBeat * ahead * aplic_reg_cycles();
+      end
+    endcase
+    return longint'(to_inputs + idc_settle_cycles() + IdcTopIdentityReg) * fabric_ps +
+        longint'(IdcHartSync) * hart_ps;
+  endfunction
+
+  // meip (k = 0) or seip (k = 1) of hart h is the IDC line now (eidelivery 0x40000000 in the
+  // model's machine or supervisor file).
+  function bit idc_driven(int unsigned h, int unsigned k);
+    if (k > 1 || h >= cfg.NumIdcHarts) return 1'b0;
+    return model.file_of(
+        h, (k == 0) ? esk_model_pkg::MFileM : esk_model_pkg::MFileS
+    ).aplic_direct();
+  endfunction
+
   // ---------------------------------------------------------------------------------------------
   // Lines
   // ---------------------------------------------------------------------------------------------
@@ -348,14 +443,16 @@ class esk_scoreboard extends esk_dv_subscriber;
   endfunction
 
   // Recomputes hart h's expected lines after a stimulus; touched reopens every line's window.
-  function void update_hart(int unsigned h, longint unsigned bound, bit touched);
+  // A nonzero bound_idc replaces bound for the lines that are IDC lines now (idc_driven).
+  function void update_hart(int unsigned h, longint unsigned bound, bit touched,
+                            longint unsigned bound_idc = 0);
     logic            [MaxLines-1:0] v;
     longint unsigned                deadline;
     int unsigned                    idx;
-    v        = model_lines(h);
-    deadline = longint'($time) + bound;
+    v = model_lines(h);
     if (touched) line_touch_open[h] = 1'b1;
     for (int unsigned k = 0; k < num_lines; k++) begin
+      deadline = longint'($time) + ((bound_idc != 0 && idc_driven(h, k)) ? bound_idc : bound);
       if (touched || v[k] != line_exp[h][k]) begin
         idx = h * MaxLines + k;
         if (line_reached[h][k] || deadline > line_deadline[idx]) line_deadline[idx] = deadline;
@@ -366,8 +463,8 @@ class esk_scoreboard extends esk_dv_subscriber;
     end
   endfunction
 
-  function void update_all(longint unsigned bound);
-    for (int unsigned h = 0; h < num_harts; h++) update_hart(h, bound, 1'b0);
+  function void update_all(longint unsigned bound, longint unsigned bound_idc = 0);
+    for (int unsigned h = 0; h < num_harts; h++) update_hart(h, bound, 1'b0, bound_idc);
   endfunction
 
   virtual function void line_sample(int unsigned hart, bit meip, bit seip,
@@ -556,7 +653,7 @@ class esk_scoreboard extends esk_dv_subscriber;
       PortAplic: begin
         resp = model.aplic_write(a, dq, sq, aw.burst, 0, 32'(aw.size));
         add_beat_resp(PortAplic, aw.id, n, resp);
-        update_all(aplic_bound());
+        update_all(aplic_bound(), idc_bound(IdcEvWrite, 1));
       end
       default: begin
         if (n == 0 && hold_msi_out) begin
@@ -731,7 +828,7 @@ class esk_scoreboard extends esk_dv_subscriber;
       exp_r[port].push_back(e);
     end
     // A claimi read claims: the lines may change.
-    if (claims) update_all(aplic_bound());
+    if (claims) update_all(aplic_bound(), idc_bound(IdcEvRead, 32'(ar.len) + 1));
   endfunction
 
   // Bits of the page register at off that are not compared.
@@ -911,7 +1008,7 @@ class esk_scoreboard extends esk_dv_subscriber;
     if (hold_wires) return;
     if (trace) $display("TRACE [%0t ps] wire %0d = %0d", $time, src, level);
     model.wire_set(src, level);
-    update_all(aplic_bound());
+    update_all(aplic_bound(), idc_bound(IdcEvWire));
   endfunction
 
   virtual function void protocol_error(string where, string what);
