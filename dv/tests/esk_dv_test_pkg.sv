@@ -8,8 +8,8 @@
 // same without MSIs), pwr_wake, pwr_claim_reset and pwr_random; the directed tests of delivery
 // judged at the ports: route, stable_lines, isolation, no_hol, msi_error; the tests of access
 // shapes and stalls: aperture_lanes, aplic_access, ext_backpressure, dropped_msgs; direct
-// delivery: idc_regs, idc_handoff, idc_perf, direct_switch, direct_random and direct_driver (see
-// each file's header).
+// delivery: idc_regs, idc_handoff, idc_perf, direct_switch, direct_random, direct_driver,
+// idc_race and idc_read_toggle (see each file's header).
 // Timing: each test runs in the testbench's main process until its verdict.
 package esk_dv_test_pkg;
 
@@ -54,6 +54,8 @@ package esk_dv_test_pkg;
   `include "esk_test_direct_switch.svh"
   `include "esk_test_direct_random.svh"
   `include "esk_test_direct_driver.svh"
+  `include "esk_test_idc_race.svh"
+  `include "esk_test_idc_read_toggle.svh"
 
   // The test named name, or null when there is none.
   function automatic esk_test_base make_test(string name, esk_env env);
@@ -91,6 +93,8 @@ package esk_dv_test_pkg;
     esk_test_direct_switch    t_direct_switch;
     esk_test_direct_random    t_direct_random;
     esk_test_direct_driver    t_direct_driver;
+    esk_test_idc_race         t_idc_race;
+    esk_test_idc_read_toggle  t_idc_read_toggle;
     case (name)
       "smoke": begin
         t_smoke = new(env);
@@ -219,6 +223,14 @@ package esk_dv_test_pkg;
       "idc_perf": begin
         t_idc_perf = new(env);
         return t_idc_perf;
+      end
+      "idc_race": begin
+        t_idc_race = new(env);
+        return t_idc_race;
+      end
+      "idc_read_toggle": begin
+        t_idc_read_toggle = new(env);
+        return t_idc_read_toggle;
       end
       "direct_switch": begin
         t_direct_switch = new(env);

@@ -572,11 +572,12 @@ module tb_esk_idc;
       reset_checker();
     end else begin
       if (trace) begin
-        $display({"TRACE %0d: req %b/%b dom %0d idc %0d word %0d we %0d; rsp %b 0x%08h; ",
-                  "claim %b %0d; meip %b seip %b; cfg %b dom %b; pend %h %h"}, cyc, req_valid,
-                   req_ready, req.dom, req.idc, req.word, req.we, rsp_valid, rsp.rdata,
-                   claim_valid, claim_src, meip, seip, src_cfg_wr_valid, dom_cfg_wr, idc_pend[0],
-                   idc_pend[NumDom-1]);
+        $display("%s", $sformatf(
+                           {"TRACE %0d: req %b/%b dom %0d idc %0d word %0d we %0d; rsp %b 0x%08h; ",
+                            "claim %b %0d; meip %b seip %b; cfg %b dom %b; pend %h %h"}, cyc,
+                             req_valid, req_ready, req.dom, req.idc, req.word, req.we, rsp_valid,
+                             rsp.rdata, claim_valid, claim_src, meip, seip, src_cfg_wr_valid,
+                             dom_cfg_wr, idc_pend[0], idc_pend[NumDom-1]));
       end
       check_response();
       track_inputs();
@@ -896,9 +897,11 @@ module tb_esk_idc;
     s_pend[sl] = 1'b0;
     if (over) begin
       $display(
-          {"FAIL: domain %0d IDC %0d topi read still waiting after %0d cycles of a toggling level ",
-           "source (the watchdog); answered %0d cycles after its first cycle once the toggling ",
-           "stopped"}, d, k, ToggleReadWatchdog, c);
+          "%s",
+          $sformatf(
+              {"FAIL: domain %0d IDC %0d topi read still waiting after %0d cycles of a ",
+               "toggling level source (the watchdog); answered %0d cycles after its first cycle ",
+               "once the toggling stopped"}, d, k, ToggleReadWatchdog, c));
       fails++;
     end
     idle_cycles(QuietCycles + 4);
@@ -1048,8 +1051,10 @@ module tb_esk_idc;
       random_phase(200 + rnd(400), 1'b1);
     end
     idle_cycles(QuietCycles + 4);
-    $display({"tb_esk_idc: %0d topi/claimi answers judged, %0d claims, %0d quiet line checks, ",
-              "%0d line falls judged"}, n_top_reads, n_claims, n_quiet_checks, n_fall_checks);
+    $display("%s",
+             $sformatf(
+                 {"tb_esk_idc: %0d topi/claimi answers judged, %0d claims, %0d quiet line checks, ",
+                  "%0d line falls judged"}, n_top_reads, n_claims, n_quiet_checks, n_fall_checks));
     if (n_top_reads == 0 || n_claims == 0 || n_quiet_checks == 0 || n_fall_checks == 0) begin
       fail("a check never ran");
     end
