@@ -401,6 +401,7 @@ class esk_scoreboard extends esk_dv_subscriber;
   function longint unsigned idc_bound(idc_event_e kind, int unsigned own = 0);
     int unsigned to_inputs;
     int unsigned ahead;
+    int unsigned total;
     ahead = exp_r[PortAplic].size() + exp_b[PortAplic].size();
     ahead = (ahead > own) ? ahead - own : 0;
     case (kind)
@@ -414,8 +415,8 @@ class esk_scoreboard extends esk_dv_subscriber;
             AplicRegsPerBeat * ahead * aplic_reg_cycles();
       end
     endcase
-    return longint'(to_inputs + idc_settle_cycles() + IdcTopIdentityReg) * fabric_ps +
-        longint'(IdcHartSync) * hart_ps;
+    total = to_inputs + idc_settle_cycles() + IdcTopIdentityReg;
+    return 64'(total) * fabric_ps + 64'(IdcHartSync) * hart_ps;
   endfunction
 
   // meip (k = 0) or seip (k = 1) of hart h is the IDC line now (eidelivery 0x40000000 in the

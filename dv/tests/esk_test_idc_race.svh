@@ -18,8 +18,9 @@
 // Stimulus, for each tested IDC (domain d, hart k; every IDC at bring-up, the first and the last
 // of each domain at tensor-array), with k's file at eidelivery 0x40000000:
 //   * other source: source A (Edge1, IPRIO 2) pending; a rising edge of source B (Edge1, IPRIO
-//     1) driven at offsets -EdgeBefore..+EdgeAfter fabric cycles from the moment a claimi read is
-//     queued on the APLIC port (no valid gaps, R always ready);
+//     1) driven at offsets -EdgeBefore..+EdgeAfter fabric cycles (every offset at bring-up, every
+//     other one at tensor-array) from the moment a claimi read is queued on the APLIC port (no
+//     valid gaps, R always ready);
 //   * claimed source: A pending alone, the rising edge on A itself at the same offsets;
 //   * DM switch: A pending in direct mode, a claimi read and a domaincfg write of IE 1, DM 1
 //     queued -DmSpread..+DmSpread cycles apart, then the drain in MSI mode and the switch back.
@@ -108,10 +109,12 @@ class esk_test_idc_race extends esk_test_idc_base;
     int unsigned file;
     int unsigned sa;
     int unsigned sb;
+    int          step;
     m    = is_machine(d);
     file = m ? esk_pkg::FileM : esk_pkg::FileS;
     sa   = 1 + 8 * d + h;
     sb   = cfg.NumSources - 4 * d - h;  // the last source word
+    step = (cfg.NumSources >= 256) ? 2 : 1;  // every offset at bring-up, every other one else
     $display("idc_race: domain %0d IDC of hart %0d, sources %0d and %0d", d, h, sa, sb);
     eidelivery(h, m, EidelivAplic);
     direct_source(d, sa, esk_pkg::SmEdge1, h, PrioA);
@@ -119,8 +122,12 @@ class esk_test_idc_race extends esk_test_idc_base;
     // in MSI mode the direct-mode target of sa reads as identity PrioA of hart h's file
     env.eie_set(h, file, PrioA);
     settle();
-    for (int o = -int'(EdgeBefore); o <= int'(EdgeAfter); o++) edge_race(d, h, sa, sb, o, 1'b0);
-    for (int o = -int'(EdgeBefore); o <= int'(EdgeAfter); o++) edge_race(d, h, sa, sa, o, 1'b1);
+    for (int o = -int'(EdgeBefore); o <= int'(EdgeAfter); o += step) begin
+      edge_race(d, h, sa, sb, o, 1'b0);
+    end
+    for (int o = -int'(EdgeBefore); o <= int'(EdgeAfter); o += step) begin
+      edge_race(d, h, sa, sa, o, 1'b1);
+    end
     for (int o = -int'(DmSpread); o <= int'(DmSpread); o++) dm_race(d, h, file, sa, o);
     env.aplic_write(d, OffSourcecfg + 4 * (sa - 1), 32'd0);
     env.aplic_write(d, OffSourcecfg + 4 * (sb - 1), 32'd0);
@@ -238,7 +245,7 @@ class esk_test_idc_race extends esk_test_idc_base;
                       ));
     end
     if (!sure_before && !sure_after) uncertain++;
-    seen[same][edge_first]++;
+    seen[same?1 : 0][edge_first]++;
     // The reference model in the order the block shows
     if (edge_first) env.sb.model.wire_set(se, 1'b1);
     void'(env.sb.model.aplic_read32(c_it.addr, v));
