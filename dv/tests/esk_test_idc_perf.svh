@@ -8,17 +8,23 @@
 //                        flop samples it at the next edge, F1) to the first hart clock edge at
 //                        which meip is high at the hart port: target 10 F + 3 H (F10 the line
 //                        register of the M file, then the two-flop synchronizer), in ps;
-//   idc_claim_next_topi  a claimi read and a topi read of the same IDC issued in the same cycle
-//                        on the APLIC port with two sources pending, the manager agent without
-//                        valid gaps and with R ready always high: fabric cycles from the R
-//                        handshake of the claimi to the R handshake of the topi. The IDC answers
-//                        the claimi in A+1 and accepts the next topi read in A+1+NumWords+4,
-//                        answering it one cycle later: target NumWords + 5 (14 at tensor-array,
-//                        6 at bring-up), met at the port only if the APLIC's register pipeline
-//                        presents the second read to the IDC no later than that cycle;
-//   idc_claim_next_read  the same with an idelivery read of that IDC in place of the topi read
-//                        (the IDC never holds it): the spacing of two reads through the APLIC
-//                        slave, printed for comparison (no target).
+//   idc_claim_next_read  a claimi read and an idelivery read of the same IDC issued in the same
+//                        cycle on the APLIC port, the manager agent without valid gaps and with
+//                        R ready always high: fabric cycles from the R handshake of the claimi to
+//                        that of the idelivery read, which the IDC never holds: the APLIC slave's
+//                        read-to-read spacing (no target: the APLIC slave has no throughput
+//                        target, APLIC unit page, "Register pipeline");
+//   idc_claim_next_topi_port  the same with a topi read in place of the idelivery read, with two
+//                        sources pending. The IDC answers the claimi in A+1 with the claim pulse
+//                        and accepts the next topi read in A+1+NumWords+4 (IDC unit page,
+//                        "Latency"; architecture specification, "Latency budgets", "claimi to
+//                        the next topi"), so its R handshake may follow the claimi's by at most
+//                        NumWords + 5 cycles, or by the slave's own spacing when that is longer:
+//                        target max(idc_claim_next_read, NumWords + 5). The IDC's own wait (claim
+//                        pulse to the acceptance of the next topi read, NumWords + 4) is not
+//                        visible at the block's ports when the slave's spacing is longer (at
+//                        bring-up); the IDC unit testbench measures it (PERF idc_claim_next_topi
+//                        of tb_esk_idc).
 // Each figure is the worst over Reps repetitions; a figure above its target is a FAIL line.
 // Stimulus: root in direct mode, IE 1, IDC of hart 0 delivering, Edge1 sources aimed at hart 0.
 // Checks: the scoreboard checks every response and line level against the reference model; the
@@ -45,6 +51,8 @@ class esk_test_idc_perf extends esk_test_idc_base;
     longint unsigned t;
     longint unsigned target_ps;
     int unsigned     worst_cyc;
+    int unsigned     worst_read;
+    int unsigned     target_cyc;
     int unsigned     c;
     int unsigned     src_a;
     int unsigned     src_b;
@@ -68,6 +76,15 @@ class esk_test_idc_perf extends esk_test_idc_base;
     if (worst_ps > target_ps) begin
       $display("FAIL: direct_edge_to_line %0d ps above its target %0d ps", worst_ps, target_ps);
     end
+    worst_read = 0;
+    for (int unsigned r = 0; r < Reps; r++) begin
+      env.aplic_write(0, OffSetipnum, 32'(src_a));
+      settle();
+      claim_then_read(src_a, IdcIdelivery, 32'd1, c);
+      if (c > worst_read) worst_read = c;
+      settle();
+    end
+    $display("PERF idc_claim_next_read %0d cycles", worst_read);
     worst_cyc = 0;
     for (int unsigned r = 0; r < Reps; r++) begin
       env.aplic_write(0, OffSetipnum, 32'(src_a));
@@ -78,14 +95,13 @@ class esk_test_idc_perf extends esk_test_idc_base;
       idc_expect(0, 0, IdcClaimi, topi_value(src_b, 2), "claim of the second source");
       settle();
     end
-    $display("PERF idc_claim_next_topi %0d cycles target %0d", worst_cyc, num_words() + 5);
-    env.aplic_write(0, OffSetipnum, 32'(src_a));
-    settle();
-    claim_then_read(src_a, IdcIdelivery, 32'd1, c);
-    $display("PERF idc_claim_next_read %0d cycles", c);
-    if (worst_cyc > num_words() + 5) begin
-      $display("FAIL: idc_claim_next_topi %0d cycles above its target %0d", worst_cyc,
-               num_words() + 5);
+    target_cyc = (worst_read > num_words() + 5) ? worst_read : num_words() + 5;
+    $display("PERF idc_claim_next_topi_port %0d cycles target %0d", worst_cyc, target_cyc);
+    checks_done++;
+    if (worst_read == 0) env.sb.mismatch("idc_perf: no read-to-read spacing was measured");
+    if (worst_cyc > target_cyc) begin
+      $display("FAIL: idc_claim_next_topi_port %0d cycles above its target %0d", worst_cyc,
+               target_cyc);
     end
   endtask
 
