@@ -50,6 +50,30 @@ test                   what it checks
                        harts (line = random IDC input one cycle later) and its refusal elsewhere
                        (reads back 0); next top within 12 fabric cycles after a claim
                        (``PERF next_top``)
+``tb_esk_idc``         the IDC unit (``esk_idc``) against an independent model written from the
+                       IDC unit page, the testbench playing the APLIC (per source an owner
+                       domain, target IDC, IPRIO, pending, enable and level input; IE and DM per
+                       domain; configuration pulses with every change; the claimed source
+                       removed in the cycle after the claim pulse): directed claims, iforce and
+                       reserved words per IDC, then random phases of source, domain and register
+                       traffic ending in quiet windows. Checks from the ports only: responses one
+                       cycle after acceptance with the old value; only topi and claimi reads wait;
+                       every topi/claimi answer against the read's commit point (a source
+                       eligible for the IDC at acceptance, passing ithreshold, and no source
+                       eligible since the read's first cycle better; 0 only when none passes);
+                       the claim pulse and the iforce clear of a claimi that answers 0; the read
+                       wait (NumWords + 4 without a possible trigger after the first cycle, one
+                       rescan more per trigger); the line rule (exact after 2 x (NumWords + 4) + 3
+                       quiet cycles, no rise unless the rule held in one of the two cycles
+                       before, no fall while a passing source has been eligible for one rescan and
+                       one drain). PERF lines, each against the unit page's design value (a FAIL
+                       above it): ``idc_claim_next_topi`` (claim pulse to the acceptance of a topi
+                       read presented right after the claimi, NumWords + 4), ``idc_read_wait``,
+                       ``idc_rise_to_line`` (6), ``idc_fall_after_claim`` (one rescan, one drain
+                       and the top's register). ``tb_esk_idc_toggle`` adds, per IDC, a topi read
+                       while a level source of the IDC toggles every 2 to 6 cycles, against the
+                       testbench's watchdog of four rescans (``PERF idc_wait_toggling``; the page
+                       gives no bound while such triggers continue)
 ``tb_esk_msi_notifier``  scan fairness (a bound on any source's wait), the in-flight limit, the
                        commit point swept cycle by cycle for a pending fall and for six kinds of
                        configuration write, bad targets (also hart or guest indices that do not
@@ -92,7 +116,12 @@ two subordinate ports with random IDs, lengths, sizes, bursts, strobes, holes, v
 response backpressure, and protocol checks; a responder on the MSI manager port; one CSR agent
 per hart in its clock; the wire driver and monitor; line monitors; the scoreboard and the
 coverage collector). The scoreboard checks every response against the model and each interrupt
-output to reach the predicted level within the latency bound and stay there. The hart clock
+output to reach the predicted level within the latency bound and stay there. meip and seip of an
+IDC hart whose file has eidelivery 0x40000000 are the IDC line: their bound after a wire change,
+an APLIC write or a read of an IDC structure is the direct-mode path of the specification (the
+wire or the APLIC register pipeline to the IDC's inputs, the IDC's read wait for a claimi, one
+rescan and one drain, the IDC and top-identity line registers, 3 H of synchronizer; named
+constants in ``esk_scoreboard``, each with its source), not the notifier's bound. The hart clock
 period follows the seed (1.53 to 4.47 ns, unrelated to the 2 ns fabric clock) with a random phase.
 
 =================  ================================================================================
@@ -169,8 +198,28 @@ test               stimulus
                    four combinations of the two sides; eight switches between 1 and 0x40000000
                    with both sides high (then both low) sampled on every hart clock edge: no
                    glitch
-``idc_perf``       PERF lines of direct delivery: wired edge to meip at the hart port, claimi to
-                   the next topi at the APLIC port (section "Performance")
+``idc_perf``       PERF lines of direct delivery: wired edge to meip at the hart port (10 F + 3 H);
+                   the APLIC slave's read-to-read spacing after a claimi (``idc_claim_next_read``,
+                   no target); claimi to the next topi at the APLIC port
+                   (``idc_claim_next_topi_port``, at most the larger of that spacing and the IDC
+                   budget carried to the port, NumWords + 5); the IDC's own claim-to-next-topi
+                   wait is measured by ``tb_esk_idc``
+``idc_race``       a claimi read racing a rising edge of another, better source and of the
+                   claimed source itself (offsets -8..+24 cycles from the read's launch), and a
+                   domaincfg write switching DM (offsets -4..+4), per IDC (the first and last of
+                   each domain at tensor-array): the scoreboard held during each race; the order
+                   the block shows (the claimi value, a held topi read afterwards) judged against
+                   the certain windows of the read's commit point (IDC unit page: first
+                   presentation after the AR handshake, acceptance before the R handshake; a
+                   wire reaches the APLIC between t + F and t + 3 F) and of the slave's
+                   transaction order (AR and AW at least two cycles apart), then applied to the
+                   model in that order and compared; each source delivered exactly once per race
+                   (claimi, or topei in MSI mode); both orders of each kind and the uncertain
+                   window reached
+``idc_read_toggle``  topi and claimi reads while a level source of the same IDC toggles every 2
+                   to 6 cycles, faster than a rescan at tensor-array: each read must answer
+                   within the test's watchdog (the APLIC round trip plus four rescans, ``PERF
+                   idc_read_toggling``), with S or L, and S claimed exactly once per round
 ``direct_switch``  DM switched both ways with sources pending and edges in flight around the
                    domaincfg write (the window applied to the model in the order the race
                    monitor saw); drained through claimi and topei; every interrupt claimed

@@ -151,8 +151,9 @@ Cycle counts printed by `make test` (the `PERF` lines of the test `perf`, `dv/pe
 at tensor-array, worst case over its repetitions and seeds 1 to 3), against the requirements'
 targets. Fabric clock 2.0 ns, hart clock 2.22 ns in that test. The direct-delivery rows come
 from the top-level test idc_perf (worst of 8 repetitions per seed; the hart clock follows the
-seed) and have as targets the design values of the IDC unit page, since the requirements give
-no figure for direct delivery.
+seed) and from the IDC unit testbench tb_esk_idc (in fabric cycles at the IDC's ports), and have
+as targets the design values of the IDC unit page, since the requirements give no figure for
+direct delivery.
 
 | figure | target | measured | make target |
 |--------|--------|----------|-------------|
@@ -166,7 +167,11 @@ no figure for direct delivery.
 | the same, aperture one write per cycle to random files and every other hart's CSR traffic | 12 F | 11 F (9, 9, 11 at seeds 1 to 3) | `make test` (perf_loaded) |
 | deep idle to QACTIVE on a wired edge | 3 always-on cycles | 3 A (both configurations, seeds 1 to 3) | `make test` (pwr_edge) |
 | wired edge to meip at the hart port, direct mode (IDC unit page budget) | 10 F + 3 H | bring-up, seeds 1 to 3: 24,899 ps against 25,370 ps (hart 1.79 ns), 28,112 against 28,190 (2.73 ns), 28,319 against 29,930 (3.31 ns); tensor-array: 25,359 against 25,370, 28,112 against 28,190, 28,709 against 29,930 | `make test` (idc_perf) |
-| claimi to the next topi at the APLIC port (IDC unit page budget NumWords + 5) | 6 F at bring-up, 14 F at tensor-array | 10 F at bring-up (the slave's read-to-read spacing, see the known issues); 14 F at tensor-array, seeds 1 to 3 | `make test` (idc_perf) |
+| claimi to the next topi at the IDC's register port, from the claim pulse (IDC unit page, NumWords + 4) | 5 F at bring-up, 13 F at tensor-array | 5 F at bring-up, seeds 1 to 3 | `make test` (tb_esk_idc) |
+| topi/claimi read wait at the IDC with no trigger after its first cycle (IDC unit page, NumWords + 4) | 5 F at bring-up, 13 F at tensor-array | 5 F at bring-up, seeds 1 to 3 | `make test` (tb_esk_idc) |
+| idc_pend rise to the IDC line output, idle domain (IDC unit page) | 6 F | 6 F at bring-up, seeds 1 to 3 | `make test` (tb_esk_idc) |
+| claim pulse of the last source to the IDC line output low (IDC unit page: one rescan, one drain, the top's register) | 11 F at bring-up, 27 F at tensor-array | 6 F at bring-up, seeds 1 to 3 | `make test` (tb_esk_idc) |
+| claimi R to the next topi R at the APLIC port (the larger of the slave's read-to-read spacing, idc_claim_next_read, and NumWords + 5) | 10 F at bring-up (spacing 10) | 10 F at bring-up, seeds 1 to 3 | `make test` (idc_perf) |
 | MSI handshake to wake request, sleeping cluster | 6 F + 4 A = 52,000 ps (power controller unit page) | 51,980 ps worst at both configurations (tensor-array seeds 1 to 3: 50,950, 47,712, 51,980) | `make test` (pwr_wake) |
 | claim response, aperture one write per cycle and every other hart's CSR traffic | 8 H | 7 H (perf_loaded); 8 H at the hart port (isolation, both configurations) | `make test` (perf_loaded, isolation) |
 | claim answer to the next topei answer at the port, same load | 8 H + 12 F (21 F) | 16 F at tensor-array, 10 F at bring-up (isolation) | `make test` (isolation) |
@@ -200,12 +205,13 @@ One line each for a failing test, a missed target and a feature not yet built. A
 is written `- test <name>[.<config>]: <reason>`; `make test` reports it as XFAIL and does not
 fail on it.
 
-- test idc_perf.bringup: idc_claim_next_topi is 10 fabric cycles at the APLIC port against the
-  IDC unit page's budget of NumWords + 5 = 6: the APLIC slave answers two back-to-back reads of
-  one IDC 10 cycles apart even when the IDC never holds the second one (idc_claim_next_read, an
-  idelivery read after the claimi, is also 10), so at bring-up the port figure is the slave's
-  read spacing and the IDC's own rescan wait is not visible there (a unit-level budget measured
-  at the block's port; no requirement figure exists for it).
+- test tb_esk_idc: the IDC line rises with no eligible source and iforce 0 when domaincfg IE
+  (or DM, or idelivery) enables it within the late-fall window after the last source left: the
+  IDC's stable line (deliv) may still be high there, as the unit page allows for a fall, and
+  the enable passes it through, against the page's rule that the line never rises without a
+  deliverable source (section "Line"); seen 1 to 4 times in seeds 2 and 3 at bring-up, each
+  a cycle or two after a dom_cfg_wr pulse that followed a claim or a loss by a few cycles.
+- test tb_esk_idc_toggle: the same line rule failure as tb_esk_idc (the same random phases).
 - test idc_regs.tensor: once per IDC, meip or seip falls 0.1 to 3 ns after the scoreboard's
   APLIC-path bound (40 F + 4 F per sendable source + 6 H) following a claim or configuration
   write; the IDC unit page allows the line to fall late by one rescan plus one drain snapshot
@@ -247,13 +253,14 @@ fail on it.
   through a synchronizer; hart CSR channel unit page, section "Owed answers and rollback").
 - IDC: a topi or claimi read waits while its IDC rescans, with no bound when triggers for that
   IDC never stop (for example a level source toggling faster than a rescan), so such a read can
-  hold the APLIC slave; the IDC's register ready is combinational from the eligibility inputs
+  hold the APLIC slave (idc_read_toggle and tb_esk_idc_toggle judge it against watchdogs of
+  their own, four rescans, until the unit page states a bound); the IDC's register ready is combinational from the eligibility inputs
   (about a dozen logic levels, not yet timed in isolation); after the last source is claimed the
   IDC line stays high until the rescan ends (13 fabric cycles at tensor-array).
-- Direct delivery, not tested: a claimi read racing a wired edge or a DM switch (the untimed
-  model takes a read at its AR handshake; the tests keep such reads apart from wire changes),
-  and two direct-mode domains sharing one hart line at one privilege level (no shipped
-  configuration has two).
+- Direct delivery, not tested: two direct-mode domains sharing one hart line at one privilege
+  level (no shipped configuration has two; tb_esk_idc refuses such a configuration). The races
+  of a claimi read with a wired edge and with a DM switch are judged by idc_race with port
+  windows, not at an exact cycle (the model takes the order the block shows within them).
 - The notifier's commit round trip (the APLIC's `msi_pend` registers through the issue-stage
   re-check and `msi_sent` into the APLIC's pending registers) is still one cycle by the
   commit-point rule (MSI notifier unit page, section "Timing"); the notifier offers one candidate
