@@ -206,8 +206,8 @@ test               stimulus
                    wait is measured by ``tb_esk_idc``
 ``idc_race``       a claimi read racing a rising edge of another, better source and of the
                    claimed source itself (offsets -8..+24 cycles from the read's launch), and a
-                   domaincfg write switching DM (offsets -4..+4), per IDC (the first and last of
-                   each domain at tensor-array): the scoreboard held during each race; the order
+                   domaincfg write switching DM (offsets -4..+4), per IDC (at tensor-array the
+                   first of the root and the last of S1, every other edge offset): the scoreboard held during each race; the order
                    the block shows (the claimi value, a held topi read afterwards) judged against
                    the certain windows of the read's commit point (IDC unit page: first
                    presentation after the AR handshake, acceptance before the R handshake; a

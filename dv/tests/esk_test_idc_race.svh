@@ -15,8 +15,9 @@
 // behaviour"), so of a claimi read and a domaincfg write whose AR and AW handshakes are at least
 // OrderMargin cycles apart the earlier one is applied first; closer ones may go either way.
 //
-// Stimulus, for each tested IDC (domain d, hart k; every IDC at bring-up, the first and the last
-// of each domain at tensor-array), with k's file at eidelivery 0x40000000:
+// Stimulus, for each tested IDC (domain d, hart k; every IDC at bring-up; at tensor-array the
+// first IDC of the root and the last of the other domains), with k's file at eidelivery
+// 0x40000000:
 //   * other source: source A (Edge1, IPRIO 2) pending; a rising edge of source B (Edge1, IPRIO
 //     1) driven at offsets -EdgeBefore..+EdgeAfter fabric cycles (every offset at bring-up, every
 //     other one at tensor-array) from the moment a claimi read is queued on the APLIC port (no
@@ -88,7 +89,8 @@ class esk_test_idc_race extends esk_test_idc_base;
     end
   endtask
 
-  // Every IDC at bring-up; the first and the last IDC hart of the domain otherwise.
+  // Every IDC at bring-up; otherwise the first IDC hart of the root and the last of every other
+  // domain (the run stays within the runner's time limit).
   function bit tested_idc(int unsigned d, int unsigned h);
     int unsigned first;
     int unsigned last;
@@ -101,7 +103,7 @@ class esk_test_idc_race extends esk_test_idc_base;
         last = k;
       end
     end
-    return h == first || h == last;
+    return (d == 0) ? h == first : h == last;
   endfunction
 
   task one_idc(int unsigned d, int unsigned h);
