@@ -48,7 +48,12 @@
 //   * a level source that drops within the commit latency of its rise: the block may send
 //     nothing, the model has sent (the corner case of a level source dropping before commit);
 //     random tests hold levels for longer than the APLIC bound;
-//   * a wire change within a few fabric cycles of a sourcecfg or domaincfg write of its source.
+//   * a wire change within a few fabric cycles of a sourcecfg or domaincfg write of its source;
+//   * a topi or claimi read of an IDC racing a change of that domain's sources or configuration:
+//     the model takes the read at its AR handshake, the IDC unit page puts its commit point at
+//     the read's first presentation to the IDC (changes up to then are reflected, later ones
+//     may be) and its answer at acceptance, both between the AR and R handshakes; idc_race
+//     holds the scoreboard and applies such races in the order the block shows.
 // Held stimulus: hold_imsic, hold_aplic, hold_wires and hold_csr[h] take a port's (or hart's)
 // events out of the scoreboard, hold_lines[h] stops checking a hart's lines, for the corner-case
 // tests that apply those events to the model in the order of the block's commit point and compare
