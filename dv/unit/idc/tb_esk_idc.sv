@@ -181,6 +181,7 @@ module tb_esk_idc;
   bit m_ifrc[NumDom][NumIdcPorts];
   int m_thr[NumDom][NumIdcPorts];
   int m_reg_chg[NumDom][NumIdcPorts];  // first cycle of the registers' current values
+  int gone_at[NumDom][NumIdcPorts];  // last cycle with a source passing for the IDC
   // Per source: first cycle of its current eligibility with unchanged configuration (Never)
   int e_since[NumSrc+1];
   logic [NumDom-1:0][NumSrc:0] e_prev_pend;
@@ -269,6 +270,7 @@ module tb_esk_idc;
         m_ifrc[d][k]    = 1'b0;
         m_thr[d][k]     = 0;
         m_reg_chg[d][k] = 0;
+        gone_at[d][k]   = 0;
       end
       dom_chg[d]   = 0;
       dom_trig[d]  = 0;
@@ -411,6 +413,7 @@ module tb_esk_idc;
   // 3. Lines: the outputs of this cycle against the rule.
   task automatic check_line_out(int h, bit machine, bit o, bit o_prev, bit ex[3]);
     string nm;
+    string why;
     nm = machine ? "idc_meip" : "idc_seip";
     for (int d = 0; d < NumDom; d++) begin
       if (!has_idc(d) || !in_dom(d, h) || Cfg.DomainIsMachine[d] != machine) continue;
@@ -429,12 +432,16 @@ module tb_esk_idc;
         end
       end
       if (o && !o_prev && !ex[1] && !ex[2]) begin
+        if (cyc - dom_iedm[d] <= 2) why = "IE or DM changed in the last two cycles";
+        else if (cyc - m_reg_chg[d][h] <= 2) why = "an IDC register changed in the last two cycles";
+        else why = "IE, DM and the IDC registers unchanged";
         fail_line($sformatf(
-                  "%s[%0d] rose with no source passing and iforce 0 (IE, DM, idelivery%s)",
+                  "%s[%0d] rose with no source passing and iforce 0 (%s; %s %0d cycles)",
                   nm,
                   h,
-                  (cyc - dom_iedm[d] <= 2 || cyc - m_reg_chg[d][h] <= 2) ?
-                            " changed in the last two cycles" : " unchanged"
+                  why,
+                  "the last passing source left",
+                  cyc - gone_at[d][h]
                   ));
         if (cyc - dom_iedm[d] <= 2 || cyc - m_reg_chg[d][h] <= 2) rise_on_enable++;
       end
@@ -462,6 +469,12 @@ module tb_esk_idc;
         if (!has_idc(d) || !in_dom(d, h)) continue;
         if (Cfg.DomainIsMachine[d]) rm |= line_rule(d, h);
         else rs |= line_rule(d, h);
+      end
+      for (int d = 0; d < NumDom; d++) begin
+        if (!has_idc(d) || !in_dom(d, h)) continue;
+        for (int s = 1; s <= NumSrc; s++) begin
+          if (elig_for(s, d, h) && passes(d, h, prio_of(s))) gone_at[d][h] = cyc;
+        end
       end
       ex_m[h][2] = ex_m[h][1];
       ex_m[h][1] = ex_m[h][0];
