@@ -206,11 +206,11 @@ is written `- test <name>[.<config>]: <reason>`; `make test` reports it as XFAIL
 fail on it.
 
 - test tb_esk_idc: the IDC line rises with no eligible source and iforce 0 when domaincfg IE
-  (or DM, or idelivery) enables it within the late-fall window after the last source left: the
-  IDC's stable line (deliv) may still be high there, as the unit page allows for a fall, and
-  the enable passes it through, against the page's rule that the line never rises without a
-  deliverable source (section "Line"); seen 1 to 4 times in seeds 2 and 3 at bring-up, each
-  a cycle or two after a dom_cfg_wr pulse that followed a claim or a loss by a few cycles.
+  or DM (once: an idelivery write) enables it while the IDC's stable line (deliv) is still high
+  after the last passing source left (a late fall, which the unit page allows), so the enable
+  passes a stale deliv through, against the page's rule that the line never rises without a
+  deliverable source (IDC unit page, section "Line"); at bring-up in 10 of seeds 1 to 12, 1 to
+  4 times a run, 2 to 24 cycles after the last passing source left; no other rule failed.
 - test tb_esk_idc_toggle: the same line rule failure as tb_esk_idc (the same random phases).
 - test idc_regs.tensor: once per IDC, meip or seip falls 0.1 to 3 ns after the scoreboard's
   APLIC-path bound (40 F + 4 F per sendable source + 6 H) following a claim or configuration
