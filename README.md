@@ -209,7 +209,7 @@ fail on it.
   or DM (once: an idelivery write) enables it while the IDC's stable line (deliv) is still high
   after the last passing source left (a late fall, which the unit page allows), so the enable
   passes a stale deliv through, against the page's rule that the line never rises without a
-  deliverable source (IDC unit page, section "Line"); at bring-up in 10 of seeds 1 to 12, 1 to
+  deliverable source (IDC unit page, section "Line"); at bring-up in 9 of seeds 1 to 12, 1 to
   4 times a run, 2 to 24 cycles after the last passing source left; no other rule failed.
 - test tb_esk_idc_toggle: the same line rule failure as tb_esk_idc (the same random phases).
 - test idc_regs.tensor: once per IDC, meip or seip falls 0.1 to 3 ns after the scoreboard's
