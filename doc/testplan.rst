@@ -121,7 +121,11 @@ IDC hart whose file has eidelivery 0x40000000 are the IDC line: their bound afte
 an APLIC write or a read of an IDC structure is the direct-mode path of the specification (the
 wire or the APLIC register pipeline to the IDC's inputs, the IDC's read wait for a claimi, one
 rescan and one drain, the IDC and top-identity line registers, 3 H of synchronizer; named
-constants in ``esk_scoreboard``, each with its source), not the notifier's bound. The hart clock
+constants in ``esk_scoreboard``, each with its source), not the notifier's bound. Since the IDC
+line holds while a rescan runs and falls late by at most one rescan and one drain after the last
+trigger, a later event that may be a trigger gives a line still in transition that bound again,
+and a line whose expected level changes before it reached the previous one is not judged until
+the previous deadline. The hart clock
 period follows the seed (1.53 to 4.47 ns, unrelated to the 2 ns fabric clock) with a random phase.
 
 =================  ================================================================================

@@ -37,7 +37,13 @@
 //   0x40000000 is the IDC line, so its bound after a wire change, an APLIC write or an APLIC
 //   read of an IDC structure is idc_bound(), typed from the design values of the specification
 //   instead of the notifier's path (see "Direct-mode line bounds" below); every other line keeps
-//   the bound of its path.
+//   the bound of its path. The IDC line holds its value while a rescan runs and falls late by
+//   at most one rescan and one drain after the last trigger, so an event that may be a trigger
+//   (a configuration or clear write, a claimi read, a wire change that clears a pending bit)
+//   gives an IDC line still on its way to its expected level the bound again from that event;
+//   and an IDC line whose expected level changes before it reached the previous one is not
+//   judged until the previous deadline (it may still show the previous transition: a late fall
+//   and then the rise for a new source).
 // Windows where the block may legitimately differ, which tests avoid or make unchecked:
 //   * a CSR access to a file racing an MSI to that file (the model takes the CSR access at its
 //     request handshake, the block when its engine runs it); random tests keep CSR traffic and
@@ -259,6 +265,7 @@ class esk_scoreboard extends esk_dv_subscriber;
   logic [MaxLines-1:0] line_reached[];
   logic [MaxLines-1:0] line_failed[];
   longint unsigned line_deadline[];
+  longint unsigned line_free[];  // per hart and line: not judged until then (IDC lines)
   // Per hart: a CSR write is outstanding (its rescan may take the lines low at any time until
   // its response), and the time until which the lines may still move after that response
   bit line_touch_open[];
@@ -316,6 +323,7 @@ class esk_scoreboard extends esk_dv_subscriber;
     line_reached    = new[num_harts];
     line_failed     = new[num_harts];
     line_deadline   = new[num_harts * MaxLines];
+    line_free       = new[num_harts * MaxLines];
     line_touch_open = new[num_harts];
     line_settle     = new[num_harts];
     foreach (line_settle[h]) begin
@@ -329,6 +337,7 @@ class esk_scoreboard extends esk_dv_subscriber;
       line_failed[h]  = '0;
     end
     foreach (line_deadline[k]) line_deadline[k] = 0;
+    foreach (line_free[k]) line_free[k] = 0;
   endfunction
 
   function void mismatch(string what);
@@ -450,27 +459,58 @@ class esk_scoreboard extends esk_dv_subscriber;
 
   // Recomputes hart h's expected lines after a stimulus; touched reopens every line's window.
   // A nonzero bound_idc replaces bound for the lines that are IDC lines now (idc_driven).
+  // idc_trig: the event may be a rescan trigger of the IDCs (IDC unit page, "Rescan triggers"),
+  // during which an IDC line holds its value: an IDC line still on its way to the expected level
+  // gets the bound again from now. An IDC line whose expected level changes before it reached
+  // the previous one may still show the previous transition (a late fall, then the rise of the
+  // new source, or the reverse) until that transition's deadline: it is free until then.
   function void update_hart(int unsigned h, longint unsigned bound, bit touched,
-                            longint unsigned bound_idc = 0);
+                            longint unsigned bound_idc = 0, bit idc_trig = 1'b0);
     logic            [MaxLines-1:0] v;
     longint unsigned                deadline;
     int unsigned                    idx;
+    bit                             idc;
     v = model_lines(h);
     if (touched) line_touch_open[h] = 1'b1;
     for (int unsigned k = 0; k < num_lines; k++) begin
-      deadline = longint'($time) + ((bound_idc != 0 && idc_driven(h, k)) ? bound_idc : bound);
+      idx      = h * MaxLines + k;
+      idc      = bound_idc != 0 && idc_driven(h, k);
+      deadline = longint'($time) + (idc ? bound_idc : bound);
+      if (idc && !line_reached[h][k] && v[k] != line_exp[h][k] &&
+          line_deadline[idx] > line_free[idx]) begin
+        line_free[idx] = line_deadline[idx];
+      end
       if (touched || v[k] != line_exp[h][k]) begin
-        idx = h * MaxLines + k;
         if (line_reached[h][k] || deadline > line_deadline[idx]) line_deadline[idx] = deadline;
         line_exp[h][k]     = v[k];
         line_reached[h][k] = 1'b0;
         line_failed[h][k]  = 1'b0;
+      end else if (idc && idc_trig && !line_reached[h][k] && !line_failed[h][k]) begin
+        if (deadline > line_deadline[idx]) line_deadline[idx] = deadline;
+        if (longint'($time) <= line_free[idx] && deadline > line_free[idx]) begin
+          line_free[idx] = deadline;
+        end
       end
     end
   endfunction
 
-  function void update_all(longint unsigned bound, longint unsigned bound_idc = 0);
-    for (int unsigned h = 0; h < num_harts; h++) update_hart(h, bound, 1'b0, bound_idc);
+  function void update_all(longint unsigned bound, longint unsigned bound_idc = 0,
+                           bit idc_trig = 1'b0);
+    for (int unsigned h = 0; h < num_harts; h++) update_hart(h, bound, 1'b0, bound_idc, idc_trig);
+  endfunction
+
+  // An APLIC register write that can be a rescan trigger of the IDCs: a configuration pulse
+  // (domaincfg, sourcecfg, msiaddrcfg, target) or the loss of a cached source (in_clrip,
+  // clripnum, clrie, clrienum). The set registers, genmsi and the IDC registers are not.
+  static function bit idc_trigger_write(logic [14:0] off);
+    return off == esk_model_pkg::MOffDomaincfg ||
+        (off >= esk_model_pkg::MOffSourcecfg1 && off <= esk_model_pkg::MOffSourcecfgEnd) ||
+        (off >= esk_model_pkg::MOffMmsiaddrcfg && off <= esk_model_pkg::MOffSmsiaddrcfgh) ||
+        (off >= esk_model_pkg::MOffInClrip && off <= esk_model_pkg::MOffInClripEnd) ||
+        off == esk_model_pkg::MOffClripnum ||
+        (off >= esk_model_pkg::MOffClrie && off <= esk_model_pkg::MOffClrieEnd) ||
+        off == esk_model_pkg::MOffClrienum ||
+        (off >= esk_model_pkg::MOffTarget1 && off <= esk_model_pkg::MOffTargetEnd);
   endfunction
 
   virtual function void line_sample(int unsigned hart, bit meip, bit seip,
@@ -492,7 +532,9 @@ class esk_scoreboard extends esk_dv_subscriber;
     line_last[hart] = dut;
     for (int unsigned k = 0; k < num_lines; k++) begin
       idx = hart * MaxLines + k;
-      if (line_touch_open[hart] || now < line_settle[hart]) begin
+      if (now <= line_free[idx]) begin
+        // an IDC line finishing the previous transition (update_hart): not judged yet
+      end else if (line_touch_open[hart] || now < line_settle[hart]) begin
         // A rescan of a CSR write may still hold the line low: only the deadline applies, and
         // only once the access has answered (the shared CSR row port makes the answer wait
         // behind the other harts' accesses, for which no bound is specified).
@@ -620,6 +662,9 @@ class esk_scoreboard extends esk_dv_subscriber;
     int unsigned                               file;
     bit                                        pend_save;
     esk_model_pkg::esk_imsic_file_model        fm;
+    int unsigned                               d;
+    logic                               [14:0] off;
+    bit                                        trig;
     if ((port == PortImsic && hold_imsic) || (port == PortAplic && hold_aplic)) begin
       if (n == 0) held_b[port].push_back(aw.id);
       return;
@@ -659,7 +704,9 @@ class esk_scoreboard extends esk_dv_subscriber;
       PortAplic: begin
         resp = model.aplic_write(a, dq, sq, aw.burst, 0, 32'(aw.size));
         add_beat_resp(PortAplic, aw.id, n, resp);
-        update_all(aplic_bound(), idc_bound(IdcEvWrite, 1));
+        trig = model.aplic_decode(a, d, off) &&
+            (idc_trigger_write({off[14:3], 3'b000}) || idc_trigger_write({off[14:3], 3'b100}));
+        update_all(aplic_bound(), idc_bound(IdcEvWrite, 1), trig);
       end
       default: begin
         if (n == 0 && hold_msi_out) begin
@@ -799,7 +846,9 @@ class esk_scoreboard extends esk_dv_subscriber;
     logic        [31:0] lo_mask;
     logic        [31:0] hi_mask;
     bit                 claims;  // the read reaches an IDC structure (a claimi read claims)
-    claims = 1'b0;
+    bit                 claim_trig;  // it reads claimi: a claim is a rescan trigger
+    claims     = 1'b0;
+    claim_trig = 1'b0;
     if (port == PortAplic) msi_timeout_poll();
     if (port != PortMsi && hold_reads[port]) begin
       for (int unsigned n = 0; n <= 32'(ar.len); n++) held_r[port].push_back(ar.id);
@@ -825,6 +874,14 @@ class esk_scoreboard extends esk_dv_subscriber;
           e.mask[12] = 1'b0;  // genmsi Busy
         end
         if (model.aplic_decode(a, d, off) && off >= esk_model_pkg::MOffIdc) claims = 1'b1;
+        // a beat that covers claimi: at its offset, or a 64-bit beat at topi
+        if (model.aplic_decode(
+                a, d, off
+            ) && off >= esk_model_pkg::MOffIdc &&
+                (off[4:0] == esk_model_pkg::MIdcClaimi ||
+                 (off[4:0] == esk_model_pkg::MIdcTopi && ar.size == 3'd3))) begin
+          claim_trig = 1'b1;
+        end
         if (model.csp_decode(a, coff)) begin
           lo_mask = csp_mask({coff[11:3], 3'b000});
           hi_mask = csp_mask({coff[11:3], 3'b100});
@@ -834,7 +891,7 @@ class esk_scoreboard extends esk_dv_subscriber;
       exp_r[port].push_back(e);
     end
     // A claimi read claims: the lines may change.
-    if (claims) update_all(aplic_bound(), idc_bound(IdcEvRead, 32'(ar.len) + 1));
+    if (claims) update_all(aplic_bound(), idc_bound(IdcEvRead, 32'(ar.len) + 1), claim_trig);
   endfunction
 
   // Bits of the page register at off that are not compared.
@@ -1011,10 +1068,12 @@ class esk_scoreboard extends esk_dv_subscriber;
   // Wired inputs and protocol errors
   // ---------------------------------------------------------------------------------------------
   virtual function void wire_change(int unsigned src, bit level);
+    bit pend_was;
     if (hold_wires) return;
     if (trace) $display("TRACE [%0t ps] wire %0d = %0d", $time, src, level);
+    pend_was = model.aplic.pend[src];
     model.wire_set(src, level);
-    update_all(aplic_bound(), idc_bound(IdcEvWire));
+    update_all(aplic_bound(), idc_bound(IdcEvWire), pend_was && !model.aplic.pend[src]);
   endfunction
 
   virtual function void protocol_error(string where, string what);
@@ -1053,6 +1112,7 @@ class esk_scoreboard extends esk_dv_subscriber;
     reset_wake();
     // The deadlines count from the end of the reset (wait_reset_done arms the lines).
     foreach (line_deadline[k]) line_deadline[k] = longint'($time) + 400000 + csr_bound();
+    foreach (line_free[k]) line_free[k] = 0;
   endfunction
 
   // Ends a hold of hart h's lines: every line's window reopens from the model's state now.
