@@ -167,11 +167,12 @@ direct delivery.
 | the same, aperture one write per cycle to random files and every other hart's CSR traffic | 12 F | 11 F (9, 9, 11 at seeds 1 to 3) | `make test` (perf_loaded) |
 | deep idle to QACTIVE on a wired edge | 3 always-on cycles | 3 A (both configurations, seeds 1 to 3) | `make test` (pwr_edge) |
 | wired edge to meip at the hart port, direct mode (IDC unit page budget) | 10 F + 3 H | bring-up, seeds 1 to 3: 24,899 ps against 25,370 ps (hart 1.79 ns), 28,112 against 28,190 (2.73 ns), 28,319 against 29,930 (3.31 ns); tensor-array: 25,359 against 25,370, 28,112 against 28,190, 28,709 against 29,930 | `make test` (idc_perf) |
-| claimi to the next topi at the IDC's register port, from the claim pulse (IDC unit page, NumWords + 4) | 5 F at bring-up, 13 F at tensor-array | 5 F at bring-up, seeds 1 to 3 | `make test` (tb_esk_idc) |
-| topi/claimi read wait at the IDC with no trigger after its first cycle (IDC unit page, NumWords + 4) | 5 F at bring-up, 13 F at tensor-array | 5 F at bring-up, seeds 1 to 3 | `make test` (tb_esk_idc) |
-| idc_pend rise to the IDC line output, idle domain (IDC unit page) | 6 F | 6 F at bring-up, seeds 1 to 3 | `make test` (tb_esk_idc) |
-| claim pulse of the last source to the IDC line output low (IDC unit page: one rescan, one drain, the top's register) | 11 F at bring-up, 27 F at tensor-array | 6 F at bring-up, seeds 1 to 3 | `make test` (tb_esk_idc) |
-| claimi R to the next topi R at the APLIC port (the larger of the slave's read-to-read spacing, idc_claim_next_read, and NumWords + 5) | 10 F at bring-up (spacing 10) | 10 F at bring-up, seeds 1 to 3 | `make test` (idc_perf) |
+| claimi to the next topi at the IDC's register port, from the claim pulse (IDC unit page, NumWords + 4) | 5 F at bring-up, 13 F at tensor-array | 5 F at bring-up, 13 F at tensor-array, seeds 1 to 3 | `make test` (tb_esk_idc) |
+| topi/claimi read wait at the IDC with no trigger after its first cycle (IDC unit page, NumWords + 4) | 5 F at bring-up, 13 F at tensor-array | 5 F at bring-up, 13 F at tensor-array, seeds 1 to 3 | `make test` (tb_esk_idc) |
+| idc_pend rise to the IDC line output, idle domain (IDC unit page) | 6 F | 6 F at both configurations, seeds 1 to 3 | `make test` (tb_esk_idc) |
+| claim pulse of the last source to the IDC line output low (IDC unit page: one rescan, one drain, the top's register) | 11 F at bring-up, 27 F at tensor-array | 6 F at bring-up, 14 F at tensor-array, seeds 1 to 3 | `make test` (tb_esk_idc) |
+| claimi R to the next topi R at the APLIC port (the larger of the slave's read-to-read spacing, idc_claim_next_read, and NumWords + 5) | 10 F at bring-up (spacing 10), 14 F at tensor-array (spacing 10) | 10 F at bring-up, 14 F at tensor-array, seeds 1 to 3 | `make test` (idc_perf) |
+| topi or claimi read, AR to R, while a level source of its IDC toggles every 2 to 6 F (the test's watchdog: the slave's round trip and four rescans; the unit page gives no bound) | 29 F at bring-up, 61 F at tensor-array | 21 F at bring-up, 37 F at tensor-array, seeds 1 and 2 | `make test` (idc_read_toggle) |
 | MSI handshake to wake request, sleeping cluster | 6 F + 4 A = 52,000 ps (power controller unit page) | 51,980 ps worst at both configurations (tensor-array seeds 1 to 3: 50,950, 47,712, 51,980) | `make test` (pwr_wake) |
 | claim response, aperture one write per cycle and every other hart's CSR traffic | 8 H | 7 H (perf_loaded); 8 H at the hart port (isolation, both configurations) | `make test` (perf_loaded, isolation) |
 | claim answer to the next topei answer at the port, same load | 8 H + 12 F (21 F) | 16 F at tensor-array, 10 F at bring-up (isolation) | `make test` (isolation) |
@@ -254,7 +255,9 @@ fail on it.
 - IDC: a topi or claimi read waits while its IDC rescans, with no bound when triggers for that
   IDC never stop (for example a level source toggling faster than a rescan), so such a read can
   hold the APLIC slave (idc_read_toggle and tb_esk_idc_toggle judge it against watchdogs of
-  their own, four rescans, until the unit page states a bound); the IDC's register ready is combinational from the eligibility inputs
+  their own, four rescans, until the unit page states a bound; their toggling, every 2 to 6
+  cycles, has not held a read past them: 37 F at the port and 15 F at the IDC at tensor-array);
+  the IDC's register ready is combinational from the eligibility inputs
   (about a dozen logic levels, not yet timed in isolation); after the last source is claimed the
   IDC line stays high until the rescan ends (13 fabric cycles at tensor-array).
 - Direct delivery, not tested: two direct-mode domains sharing one hart line at one privilege
