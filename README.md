@@ -213,14 +213,6 @@ fail on it.
   deliverable source (IDC unit page, section "Line"); at bring-up in 9 of seeds 1 to 12, 1 to
   4 times a run, 2 to 24 cycles after the last passing source left; no other rule failed.
 - test tb_esk_idc_toggle: the same line rule failure as tb_esk_idc (the same random phases).
-- test idc_regs.tensor: once per IDC, meip or seip falls 0.1 to 3 ns after the scoreboard's
-  APLIC-path bound (40 F + 4 F per sendable source + 6 H) following a claim or configuration
-  write; the IDC unit page allows the line to fall late by one rescan plus one drain snapshot
-  (up to 2 x (NumWords + 4) fabric cycles after the last trigger, 26 at tensor-array), which
-  that bound does not cover (analysed as the test's bound, not confirmed against the RTL).
-- test idc_handoff.tensor: 10 to 14 line mismatches per seed (meip or seip high past the bound,
-  as in idc_regs, and meip or seip leaving level 1 while the model predicts a deliverable
-  source); not analysed yet.
 - test claim_race.tensor: every seed ends at the runner's 300 s time limit per run (killed, no
   verdict): its sweeps over every cycle offset, with saturating MSIs and other harts' CSR traffic,
   are sized for bring-up; at tensor-array the stimulus needs fewer sweeps per file or the run a
