@@ -211,8 +211,11 @@ fail on it.
   after the last passing source left (a late fall, which the unit page allows), so the enable
   passes a stale deliv through, against the page's rule that the line never rises without a
   deliverable source (IDC unit page, section "Line"); at bring-up in 9 of seeds 1 to 12, 1 to
-  4 times a run, 2 to 24 cycles after the last passing source left; no other rule failed.
-- test tb_esk_idc_toggle: the same line rule failure as tb_esk_idc (the same random phases).
+  4 times a run, 2 to 24 cycles after the last passing source left; at tensor-array in seeds 1
+  and 2 (seed 3 passes), 12 to 70 cycles after it (configuration pulses of the random phases
+  keep restarting the rescan, during which deliv holds); no other rule failed.
+- test tb_esk_idc_toggle: the same line rule failure as tb_esk_idc (the same random phases; both
+  seeds at both configurations).
 - test claim_race.tensor: every seed ends at the runner's 300 s time limit per run (killed, no
   verdict): its sweeps over every cycle offset, with saturating MSIs and other harts' CSR traffic,
   are sized for bring-up; at tensor-array the stimulus needs fewer sweeps per file or the run a
