@@ -18,9 +18,11 @@
 //     that IDC in A with its IPRIO, passing ithreshold, and no source eligible since F is better
 //     (lower IPRIO, then lower number); 0 only when none eligible since F passes; a claimi that
 //     answers a source pulses claim with it, one that answers 0 clears iforce;
-//   * read wait: at most NumWords + 4 cycles when no trigger of its domain comes after F, else
-//     NumWords + 4 per cycle with a possible trigger (a configuration pulse, a claim, a fall of
-//     eligibility in the domain) after F, plus one (the page's "Bound of the wait");
+//   * read wait: at most NumWords + 4 cycles times one plus the number of possible triggers of
+//     its domain (the page's "Bound of the wait"): cycles after F with a configuration pulse, a
+//     claim or a fall of eligibility, and falls in the LostDelay cycles up to F (a word read
+//     before such a fall can still bring the gone source into a cache, whose loss then
+//     triggers); PERF idc_read_wait takes the reads with none;
 //   * line = IE && !DM && idelivery && (iforce || a source passes): exact after 2 x (NumWords +
 //     4) + 3 cycles without input changes in the domain; never rises unless the rule held in
 //     one of the two cycles before; never falls while a source passing ithreshold has been
@@ -32,9 +34,11 @@
 // (worst wait of a topi/claimi read with no trigger after its first cycle: NumWords + 4),
 // idc_rise_to_line (first cycle of an eligibility rise at an idle domain to the line output: 6),
 // idc_fall_after_claim (claim pulse of the last source to the line output low: one rescan, one
-// drain, the top register: 2 x (NumWords + 4) + 1), idc_wait_toggling (a topi read while a level
-// source of the IDC toggles every 2 to 6 cycles, against the page's bound for that trigger
-// count). Directed scenarios per IDC, then random phases (bursts and quiet windows).
+// drain, the top register: 2 x (NumWords + 4) + 1); with +toggle_read also idc_wait_toggling (a
+// topi read while a level source of the IDC toggles every 2 to 6 cycles, against the
+// testbench's own ToggleReadWatchdog of four rescans: the page gives no bound while such
+// triggers continue). Directed scenarios per IDC, then random phases (bursts and quiet windows);
+// a broken line rule is counted and the run goes on to its end. Debug: +tb_trace.
 // Ends with PASS, or FAIL: reason and a non-zero exit. Seed: +verilator+seed+<n>.
 `include "esk_typedef.svh"
 `include "esk_cfg_default.svh"
