@@ -440,11 +440,11 @@ module tb_esk_idc;
         else if (cyc - m_reg_chg[d][h] <= 2) why = "an IDC register changed in the last two cycles";
         else why = "IE, DM and the IDC registers unchanged";
         fail_line($sformatf(
-                  "%s[%0d] rose with no source passing and iforce 0 (%s; %s %0d cycles)",
+                  "%s[%0d] rose with no source passing and iforce 0 (%s; %s %0d cycles before)",
                   nm,
                   h,
                   why,
-                  "the last passing source left",
+                  "the last cycle with a passing source was",
                   cyc - gone_at[d][h]
                   ));
         if (cyc - dom_iedm[d] <= 2 || cyc - m_reg_chg[d][h] <= 2) rise_on_enable++;

@@ -211,8 +211,9 @@ fail on it.
   after the last passing source left (a late fall, which the unit page allows), so the enable
   passes a stale deliv through, against the page's rule that the line never rises without a
   deliverable source (IDC unit page, section "Line"); at bring-up in 9 of seeds 1 to 12, 1 to
-  4 times a run, 2 to 24 cycles after the last passing source left; at tensor-array in seeds 1
-  and 2 (seed 3 passes), 12 to 70 cycles after it (whether the long ones come from rescans
+  4 times a run, 0 to 24 cycles after the last cycle with a passing source (0: the line rose a
+  cycle before a new source arrived); at tensor-array in seeds 1 and 2 (seed 3 passes), 12 to
+  70 cycles after it (whether the long ones come from rescans
   that configuration pulses keep restarting was not traced); no other rule failed.
 - test tb_esk_idc_toggle: the same line rule failure as tb_esk_idc (the same random phases; both
   seeds at both configurations).
