@@ -213,8 +213,8 @@ fail on it.
   deliverable source (IDC unit page, section "Line"); at bring-up in 9 of seeds 1 to 12, 1 to
   4 times a run, 0 to 24 cycles after the last cycle with a passing source (0: the line rose a
   cycle before a new source arrived); at tensor-array in seeds 1 and 2 (seed 3 passes), 12 to
-  70 cycles after it (whether the long ones come from rescans
-  that configuration pulses keep restarting was not traced); no other rule failed.
+  70 cycles after it (whether the long ones come from rescans that configuration pulses keep
+  restarting was not traced); no other rule failed.
 - test tb_esk_idc_toggle: the same line rule failure as tb_esk_idc (the same random phases; both
   seeds at both configurations).
 - test claim_race.tensor: every seed ends at the runner's 300 s time limit per run (killed, no
@@ -256,6 +256,11 @@ fail on it.
   the IDC's register ready is combinational from the eligibility inputs
   (about a dozen logic levels, not yet timed in isolation); after the last source is claimed the
   IDC line stays high until the rescan ends (13 fabric cycles at tensor-array).
+- Direct delivery, top level: the scoreboard does not judge an IDC-driven meip or seip whose
+  expected level changes before it reached the previous one until the previous deadline (the
+  late fall the IDC unit page allows may still show), and gives a line in transition its bound
+  again after each event that may be a rescan trigger; a wrong glitch inside such a window is
+  caught only by the line rule of tb_esk_idc at the unit's ports, not at the hart port.
 - Direct delivery, not tested: two direct-mode domains sharing one hart line at one privilege
   level (no shipped configuration has two; tb_esk_idc refuses such a configuration). The races
   of a claimi read with a wired edge and with a DM switch are judged by idc_race with port
