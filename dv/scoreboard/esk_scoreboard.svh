@@ -33,6 +33,17 @@
 //     domain IE and DM set), since the notifier sends one message at a time;
 //   CSR path (request handshake to the line, claim 8 H and next top identity 12 F): 50 F + 8 H,
 //     which holds the CSR row port's 32-cycle starvation guard under set traffic.
+// Direct-mode path: meip (seip) of an IDC hart whose machine (supervisor) file has eidelivery
+//   0x40000000 is the IDC line, so its bound after a wire change, an APLIC write or an APLIC
+//   read of an IDC structure is idc_bound(), typed from the design values of the specification
+//   instead of the notifier's path (see "Direct-mode line bounds" below); every other line keeps
+//   the bound of its path. The IDC line holds its value while a rescan runs and falls late by
+//   at most one rescan and one drain after the last trigger, so an event that may be a trigger
+//   (a configuration or clear write, a claimi read, a wire change that clears a pending bit)
+//   gives an IDC line still on its way to its expected level the bound again from that event;
+//   and an IDC line whose expected level changes before it reached the previous one is not
+//   judged until the previous deadline (it may still show the previous transition: a late fall
+//   and then the rise for a new source).
 // Windows where the block may legitimately differ, which tests avoid or make unchecked:
 //   * a CSR access to a file racing an MSI to that file (the model takes the CSR access at its
 //     request handshake, the block when its engine runs it); random tests keep CSR traffic and
@@ -43,7 +54,12 @@
 //   * a level source that drops within the commit latency of its rise: the block may send
 //     nothing, the model has sent (the corner case of a level source dropping before commit);
 //     random tests hold levels for longer than the APLIC bound;
-//   * a wire change within a few fabric cycles of a sourcecfg or domaincfg write of its source.
+//   * a wire change within a few fabric cycles of a sourcecfg or domaincfg write of its source;
+//   * a topi or claimi read of an IDC racing a change of that domain's sources or configuration:
+//     the model takes the read at its AR handshake, the IDC unit page puts its commit point at
+//     the read's first presentation to the IDC (changes up to then are reflected, later ones
+//     may be) and its answer at acceptance, both between the AR and R handshakes; idc_race
+//     holds the scoreboard and applies such races in the order the block shows.
 // Held stimulus: hold_imsic, hold_aplic, hold_wires and hold_csr[h] take a port's (or hart's)
 // events out of the scoreboard, hold_lines[h] stops checking a hart's lines, for the corner-case
 // tests that apply those events to the model in the order of the block's commit point and compare
@@ -64,9 +80,10 @@
 //
 // Public methods and knobs for tests (besides the subscriber's event methods):
 //   mismatch(what)             count and print a mismatch found by a test.
-//   update_hart(h, bound, touched), update_all(bound)
-//                              recompute the expected lines after a test changed the model.
-//   aperture_bound(), aplic_bound(), csr_bound()
+//   update_hart(h, bound, touched, bound_idc), update_all(bound, bound_idc)
+//                              recompute the expected lines after a test changed the model
+//                              (bound_idc, when not 0, for the lines that are IDC lines).
+//   aperture_bound(), aplic_bound(), csr_bound(), idc_bound(kind)
 //                              the latency bounds above, in ps from now.
 //   lines_settled(), lines_deadline(), report_unsettled_lines()
 //                              end-of-test waits on the lines.
@@ -129,6 +146,45 @@ class esk_scoreboard extends esk_dv_subscriber;
   } exp_r_t;
 
   localparam int unsigned MaxLines = esk_model_pkg::MMaxGuests + 3;
+
+  // Direct-mode line bounds, in fabric cycles unless named otherwise. Design values of the
+  // specification, typed here, never taken from a measurement:
+  //   IDC unit page ("Interrupt delivery controllers (IDC)"), sections "Rescan triggers" (in
+  //   "Word engine and pipeline"), "Register access and ready" and "Line": a rescan ends
+  //   NumWords + 4 cycles after its last trigger; a topi or claimi read waits at most
+  //   NumWords + 4 cycles from its first cycle at the unit when no trigger for its IDC comes
+  //   while it waits; the line falls late by at most one rescan plus one drain snapshot
+  //   (2 x (NumWords + 4) after the last trigger) and is registered once more in the unit's top;
+  //   a rise at an idle domain takes 6 cycles, and a rise behind a rescan in progress waits at
+  //   most for that rescan, the dirty-word issue and the pipeline, which the same figure covers;
+  //   IDC unit page, section "Latency": a claimi read's claim pulse 1 cycle after its acceptance;
+  //   architecture specification, section "Latency budgets", "Wired edge to the hart line in
+  //   direct mode": the wire sampled in F1 reaches idc_pend in F3, and the top-identity engine
+  //   registers the IDC line once (F10) before the hart's two-flop synchronizer (3 H);
+  //   APLIC unit page, section "Register pipeline" (the state table): an access takes at most 7
+  //   cycles from the front end's accept to its response, its operation applied in the response
+  //   cycle and seen by idc_pend and the configuration pulses one cycle later; a target RAM
+  //   access waits at most GuardCycles (8) for the notifier; the front end takes one access at a
+  //   time, each 64-bit beat covering up to two registers;
+  //   common cells page, "AXI4 register slice": one cycle for the request channels.
+  localparam int unsigned IdcWordStages = 4;  // NumWords + 4: a rescan, a drain, a read wait
+  localparam int unsigned IdcTopLineReg = 1;  // the line register in the unit's top
+  localparam int unsigned IdcWireToPend = 2;  // F1 (first synchronizer sample) to F3
+  localparam int unsigned IdcTopIdentityReg = 1;  // F10: the M or S file's line register
+  localparam int unsigned IdcHartSync = 3;  // hart cycles
+  localparam int unsigned IdcSliceReq = 1;  // AXI4 register slice, request channels
+  localparam int unsigned AplicAccessMax = 7;  // front-end accept to response, one register
+  localparam int unsigned AplicGuardCycles = 8;  // target RAM grant wait
+  localparam int unsigned AplicEffect = 1;  // response cycle to idc_pend and the pulses
+  localparam int unsigned AplicToIdcReq = 4;  // Idle, Fetch, Select, Exec: then the Idc state
+  localparam int unsigned IdcClaimPulse = 1;  // acceptance to the claim pulse
+  localparam int unsigned AplicRegsPerBeat = 2;
+  // Kinds of event for idc_bound
+  typedef enum int unsigned {
+    IdcEvWire  = 0,  // a wire change, applied at its first synchronizer sample
+    IdcEvWrite = 1,  // an APLIC write beat, applied at its AW and W handshakes
+    IdcEvRead  = 2   // an APLIC read of an IDC structure (claimi claims), applied at its AR
+  } idc_event_e;
   // Fabric cycles around msitimeout within which either outcome of a timeout is accepted (the
   // design may count from AW valid or handshake and registers the compare).
   localparam int unsigned TimeoutSlack = 8;
@@ -209,6 +265,7 @@ class esk_scoreboard extends esk_dv_subscriber;
   logic [MaxLines-1:0] line_reached[];
   logic [MaxLines-1:0] line_failed[];
   longint unsigned line_deadline[];
+  longint unsigned line_free[];  // per hart and line: not judged until then (IDC lines)
   // Per hart: a CSR write is outstanding (its rescan may take the lines low at any time until
   // its response), and the time until which the lines may still move after that response
   bit line_touch_open[];
@@ -266,6 +323,7 @@ class esk_scoreboard extends esk_dv_subscriber;
     line_reached    = new[num_harts];
     line_failed     = new[num_harts];
     line_deadline   = new[num_harts * MaxLines];
+    line_free       = new[num_harts * MaxLines];
     line_touch_open = new[num_harts];
     line_settle     = new[num_harts];
     foreach (line_settle[h]) begin
@@ -279,6 +337,7 @@ class esk_scoreboard extends esk_dv_subscriber;
       line_failed[h]  = '0;
     end
     foreach (line_deadline[k]) line_deadline[k] = 0;
+    foreach (line_free[k]) line_free[k] = 0;
   endfunction
 
   function void mismatch(string what);
@@ -332,6 +391,57 @@ class esk_scoreboard extends esk_dv_subscriber;
     return 50 * fabric_ps + 8 * hart_ps;
   endfunction
 
+  // 64-bit source words of the IDC unit (word w holds sources 64w..64w+63, source 0 included).
+  function int unsigned idc_words();
+    return (cfg.NumSources + 1 + 63) / 64;
+  endfunction
+
+  // From a change of the IDC's inputs (idc_pend, a configuration pulse, a claim pulse) to the
+  // IDC line at the unit's output: one rescan, one drain and the top's line register.
+  function int unsigned idc_settle_cycles();
+    return 2 * (idc_words() + IdcWordStages) + IdcTopLineReg;
+  endfunction
+
+  // Longest time one APLIC register access may occupy the front end: its pipeline, a target RAM
+  // wait and, for a topi or claimi read, the IDC's read wait.
+  function int unsigned aplic_reg_cycles();
+    return AplicAccessMax + AplicGuardCycles + idc_words() + IdcWordStages;
+  endfunction
+
+  // Bound of the IDC-driven lines after an event of the given kind, in ps from now (section
+  // "Direct-mode line bounds" above). APLIC accesses already waiting at the slave (the expected
+  // responses, less own: the event's own entries) are counted ahead of this one, each with up
+  // to two registers.
+  function longint unsigned idc_bound(idc_event_e kind, int unsigned own = 0);
+    int unsigned to_inputs;
+    int unsigned ahead;
+    int unsigned total;
+    ahead = exp_r[PortAplic].size() + exp_b[PortAplic].size();
+    ahead = (ahead > own) ? ahead - own : 0;
+    case (kind)
+      IdcEvWire: to_inputs = IdcWireToPend;
+      IdcEvWrite: begin
+        to_inputs = IdcSliceReq + AplicAccessMax + AplicGuardCycles + AplicEffect +
+            AplicRegsPerBeat * ahead * aplic_reg_cycles();
+      end
+      default: begin
+        to_inputs = IdcSliceReq + AplicToIdcReq + idc_words() + IdcWordStages + IdcClaimPulse +
+            AplicRegsPerBeat * ahead * aplic_reg_cycles();
+      end
+    endcase
+    total = to_inputs + idc_settle_cycles() + IdcTopIdentityReg;
+    return 64'(total) * fabric_ps + 64'(IdcHartSync) * hart_ps;
+  endfunction
+
+  // meip (k = 0) or seip (k = 1) of hart h is the IDC line now (eidelivery 0x40000000 in the
+  // model's machine or supervisor file).
+  function bit idc_driven(int unsigned h, int unsigned k);
+    if (k > 1 || h >= cfg.NumIdcHarts) return 1'b0;
+    return model.file_of(
+        h, (k == 0) ? esk_model_pkg::MFileM : esk_model_pkg::MFileS
+    ).aplic_direct();
+  endfunction
+
   // ---------------------------------------------------------------------------------------------
   // Lines
   // ---------------------------------------------------------------------------------------------
@@ -348,26 +458,59 @@ class esk_scoreboard extends esk_dv_subscriber;
   endfunction
 
   // Recomputes hart h's expected lines after a stimulus; touched reopens every line's window.
-  function void update_hart(int unsigned h, longint unsigned bound, bit touched);
+  // A nonzero bound_idc replaces bound for the lines that are IDC lines now (idc_driven).
+  // idc_trig: the event may be a rescan trigger of the IDCs (IDC unit page, "Rescan triggers"),
+  // during which an IDC line holds its value: an IDC line still on its way to the expected level
+  // gets the bound again from now. An IDC line whose expected level changes before it reached
+  // the previous one may still show the previous transition (a late fall, then the rise of the
+  // new source, or the reverse) until that transition's deadline: it is free until then.
+  function void update_hart(int unsigned h, longint unsigned bound, bit touched,
+                            longint unsigned bound_idc = 0, bit idc_trig = 1'b0);
     logic            [MaxLines-1:0] v;
     longint unsigned                deadline;
     int unsigned                    idx;
-    v        = model_lines(h);
-    deadline = longint'($time) + bound;
+    bit                             idc;
+    v = model_lines(h);
     if (touched) line_touch_open[h] = 1'b1;
     for (int unsigned k = 0; k < num_lines; k++) begin
+      idx      = h * MaxLines + k;
+      idc      = bound_idc != 0 && idc_driven(h, k);
+      deadline = longint'($time) + (idc ? bound_idc : bound);
+      if (idc && !line_reached[h][k] && v[k] != line_exp[h][k] &&
+          line_deadline[idx] > line_free[idx]) begin
+        line_free[idx] = line_deadline[idx];
+      end
       if (touched || v[k] != line_exp[h][k]) begin
-        idx = h * MaxLines + k;
         if (line_reached[h][k] || deadline > line_deadline[idx]) line_deadline[idx] = deadline;
         line_exp[h][k]     = v[k];
         line_reached[h][k] = 1'b0;
         line_failed[h][k]  = 1'b0;
+      end else if (idc && idc_trig && !line_reached[h][k] && !line_failed[h][k]) begin
+        if (deadline > line_deadline[idx]) line_deadline[idx] = deadline;
+        if (longint'($time) <= line_free[idx] && deadline > line_free[idx]) begin
+          line_free[idx] = deadline;
+        end
       end
     end
   endfunction
 
-  function void update_all(longint unsigned bound);
-    for (int unsigned h = 0; h < num_harts; h++) update_hart(h, bound, 1'b0);
+  function void update_all(longint unsigned bound, longint unsigned bound_idc = 0,
+                           bit idc_trig = 1'b0);
+    for (int unsigned h = 0; h < num_harts; h++) update_hart(h, bound, 1'b0, bound_idc, idc_trig);
+  endfunction
+
+  // An APLIC register write that can be a rescan trigger of the IDCs: a configuration pulse
+  // (domaincfg, sourcecfg, msiaddrcfg, target) or the loss of a cached source (in_clrip,
+  // clripnum, clrie, clrienum). The set registers, genmsi and the IDC registers are not.
+  static function bit idc_trigger_write(logic [14:0] off);
+    return off == esk_model_pkg::MOffDomaincfg ||
+        (off >= esk_model_pkg::MOffSourcecfg1 && off <= esk_model_pkg::MOffSourcecfgEnd) ||
+        (off >= esk_model_pkg::MOffMmsiaddrcfg && off <= esk_model_pkg::MOffSmsiaddrcfgh) ||
+        (off >= esk_model_pkg::MOffInClrip && off <= esk_model_pkg::MOffInClripEnd) ||
+        off == esk_model_pkg::MOffClripnum ||
+        (off >= esk_model_pkg::MOffClrie && off <= esk_model_pkg::MOffClrieEnd) ||
+        off == esk_model_pkg::MOffClrienum ||
+        (off >= esk_model_pkg::MOffTarget1 && off <= esk_model_pkg::MOffTargetEnd);
   endfunction
 
   virtual function void line_sample(int unsigned hart, bit meip, bit seip,
@@ -389,7 +532,9 @@ class esk_scoreboard extends esk_dv_subscriber;
     line_last[hart] = dut;
     for (int unsigned k = 0; k < num_lines; k++) begin
       idx = hart * MaxLines + k;
-      if (line_touch_open[hart] || now < line_settle[hart]) begin
+      if (now <= line_free[idx]) begin
+        // an IDC line finishing the previous transition (update_hart): not judged yet
+      end else if (line_touch_open[hart] || now < line_settle[hart]) begin
         // A rescan of a CSR write may still hold the line low: only the deadline applies, and
         // only once the access has answered (the shared CSR row port makes the answer wait
         // behind the other harts' accesses, for which no bound is specified).
@@ -517,6 +662,9 @@ class esk_scoreboard extends esk_dv_subscriber;
     int unsigned                               file;
     bit                                        pend_save;
     esk_model_pkg::esk_imsic_file_model        fm;
+    int unsigned                               d;
+    logic                               [14:0] off;
+    bit                                        trig;
     if ((port == PortImsic && hold_imsic) || (port == PortAplic && hold_aplic)) begin
       if (n == 0) held_b[port].push_back(aw.id);
       return;
@@ -556,7 +704,9 @@ class esk_scoreboard extends esk_dv_subscriber;
       PortAplic: begin
         resp = model.aplic_write(a, dq, sq, aw.burst, 0, 32'(aw.size));
         add_beat_resp(PortAplic, aw.id, n, resp);
-        update_all(aplic_bound());
+        trig = model.aplic_decode(a, d, off) &&
+            (idc_trigger_write({off[14:3], 3'b000}) || idc_trigger_write({off[14:3], 3'b100}));
+        update_all(aplic_bound(), idc_bound(IdcEvWrite, 1), trig);
       end
       default: begin
         if (n == 0 && hold_msi_out) begin
@@ -696,7 +846,9 @@ class esk_scoreboard extends esk_dv_subscriber;
     logic        [31:0] lo_mask;
     logic        [31:0] hi_mask;
     bit                 claims;  // the read reaches an IDC structure (a claimi read claims)
-    claims = 1'b0;
+    bit                 claim_trig;  // it reads claimi: a claim is a rescan trigger
+    claims     = 1'b0;
+    claim_trig = 1'b0;
     if (port == PortAplic) msi_timeout_poll();
     if (port != PortMsi && hold_reads[port]) begin
       for (int unsigned n = 0; n <= 32'(ar.len); n++) held_r[port].push_back(ar.id);
@@ -722,6 +874,14 @@ class esk_scoreboard extends esk_dv_subscriber;
           e.mask[12] = 1'b0;  // genmsi Busy
         end
         if (model.aplic_decode(a, d, off) && off >= esk_model_pkg::MOffIdc) claims = 1'b1;
+        // a beat that covers claimi: at its offset, or a 64-bit beat at topi
+        if (model.aplic_decode(
+                a, d, off
+            ) && off >= esk_model_pkg::MOffIdc &&
+                (off[4:0] == esk_model_pkg::MIdcClaimi ||
+                 (off[4:0] == esk_model_pkg::MIdcTopi && ar.size == 3'd3))) begin
+          claim_trig = 1'b1;
+        end
         if (model.csp_decode(a, coff)) begin
           lo_mask = csp_mask({coff[11:3], 3'b000});
           hi_mask = csp_mask({coff[11:3], 3'b100});
@@ -731,7 +891,7 @@ class esk_scoreboard extends esk_dv_subscriber;
       exp_r[port].push_back(e);
     end
     // A claimi read claims: the lines may change.
-    if (claims) update_all(aplic_bound());
+    if (claims) update_all(aplic_bound(), idc_bound(IdcEvRead, 32'(ar.len) + 1), claim_trig);
   endfunction
 
   // Bits of the page register at off that are not compared.
@@ -908,10 +1068,12 @@ class esk_scoreboard extends esk_dv_subscriber;
   // Wired inputs and protocol errors
   // ---------------------------------------------------------------------------------------------
   virtual function void wire_change(int unsigned src, bit level);
+    bit pend_was;
     if (hold_wires) return;
     if (trace) $display("TRACE [%0t ps] wire %0d = %0d", $time, src, level);
+    pend_was = model.aplic.pend[src];
     model.wire_set(src, level);
-    update_all(aplic_bound());
+    update_all(aplic_bound(), idc_bound(IdcEvWire), pend_was && !model.aplic.pend[src]);
   endfunction
 
   virtual function void protocol_error(string where, string what);
@@ -950,6 +1112,7 @@ class esk_scoreboard extends esk_dv_subscriber;
     reset_wake();
     // The deadlines count from the end of the reset (wait_reset_done arms the lines).
     foreach (line_deadline[k]) line_deadline[k] = longint'($time) + 400000 + csr_bound();
+    foreach (line_free[k]) line_free[k] = 0;
   endfunction
 
   // Ends a hold of hart h's lines: every line's window reopens from the model's state now.
