@@ -116,14 +116,19 @@ port                    dir    meaning
 ``row_evt_o[b]``        out    row event of bank b ``{hart, file, row, rescan, csr, nonempty,
                                first}``
 ``row_evt_valid_o[b]``  out    row event valid, one per operation in S3; no backpressure
+``cluster_idle_i[c]``   in     the CSR channel's ``cluster_idle_o``: no access of cluster c
+                               in flight (a register there); a claim comes only while the bit
+                               of the claiming hart's cluster is low (section "Clock request")
 ``init_done_o``         out    the post-reset sweep is over; stays high until reset
 ``idle_o``              out    sweep over, direct FIFO empty, every bank idle (registers only)
-``clk_req_o``           out    the unit needs its clock: any input valid, or ``idle_o`` low
-                               (combinational); while low, every valid-only output is low
+``clk_req_o``           out    the unit needs its clock in this cycle, from registered terms
+                               only (section "Clock request"); while low, every valid-only
+                               output is low and every ready and status output is stable
 ======================  =====  ==============================================================
 
 ``clk_i`` is the unit's clock as the power controller gates it (architecture specification,
-"Clock requests"); in the shipped top level it is still the free-running fabric clock.
+"Clock requests"): the light-idle gate of the file bank, whose enable is ``clk_req_o`` while
+light idle is enabled.
 
 Every ready comes from registers: for set port 0 and the rescan port through the bank
 multiplexer (the request's bank is an XOR of key bits of the request, no adder); the claim and
@@ -229,7 +234,7 @@ port-1 set valid in t (empty FIFO and queue)      S1 in t + 1, row event and don
 claim captured in t                               S1 in t + 1, row event and claim done in
                                                   t + 3; two reserved write slots add at most
                                                   two cycles
-rescan read offered in t (empty holding register)  S1 in t, row event in t + 2
+rescan read offered in t (empty holding reg.)     S1 in t, row event in t + 2
 CSR request accepted in t                         S1 in t + 1, row event in t + 3
 CSR response                                      t + 3, later only while other banks'
                                                   responses are taken first
@@ -321,6 +326,58 @@ of one bank leave in request order. Responses of different banks may leave in an
 CSR engine has at most one operation outstanding per hart and routes each response by its
 ``hart`` field.
 
+Clock request
+=============
+
+The power controller's light-idle gate passes ``clk_i`` in a cycle only when ``clk_req_o`` is
+high in that cycle (the gate's latch takes the enable at the rising edge). The request is built
+from registered terms only, so that its path to the gate's latch is a few gate levels:
+
+=====================================  ========================================================
+term                                   why it is there, and where it comes from
+=====================================  ========================================================
+``busy_q``                             the unit's full need of the previous cycle, registered:
+                                       ``busy_d`` = any input valid (the five ports, the claim
+                                       included) or ``idle_o`` low. Set by reset, so the sweep
+                                       is clocked
+``set0_valid_i``                       the MSI ingress's set register (an AND of its flops)
+``set1_valid_i``                       the delivery router's set register (a flop)
+``csr_valid_i[b]``                     the CSR channel's bank port registers (flops)
+``rescan_valid_i``                     the top-identity engine's rescan register (a flop)
+``~&cluster_idle_i``                   the CSR channel's cluster idle registers; stands for
+                                       ``claim_valid_i``
+=====================================  ========================================================
+
+Why ``busy_q`` covers the unit's state: the unit leaves idle only through an input, so when
+anything is queued, held or in flight in cycle t, it was there in t - 1 or an input brought it
+in t - 1; in both cases ``busy_d`` was high in t - 1, the clock ran then (by the same argument one
+cycle earlier) and ``busy_q`` is high in t. A gated cycle changes nothing, since the unit was idle
+and nothing arrived. The clock runs one cycle longer than the work.
+
+Why the claim has a term of its own: ``claim_valid_i`` comes from the claim port's round robin
+over every hart's engine and the banks' claim readies, too deep for the gate's enable. The
+unit relies on one rule of its environment, named **claim_while_cluster_busy**: a claim is
+sent only while ``cluster_idle_i`` of the claiming hart's cluster is low. The CSR channel
+meets it: an engine leaves idle in its decode cycle, two cycles before it can offer a claim
+(decode, execute, claim request), and stays busy until the claim is captured; ``cluster_idle_o``
+is the registered AND of the idle levels of its cluster's engines and crossings (hart CSR
+channel unit page), so it is low from the execute cycle until the cycle after the capture. The
+assertion ``a_claim_cluster_busy`` checks it.
+
+Wake-up latency: none. A request that arrives while the gate is closed opens it in its own
+cycle, so the bank takes it at the same edge as with the clock running: every latency of
+section "Pipeline" and the architecture's budgets (MSI handshake to meip/seip, wired edge to
+IMSIC pending, claim and next top identity) hold in light idle without an added cycle, and the
+unit's throughput is that of the running clock. After the last operation leaves S3 (or the last
+response leaves the buffer), the gate closes two cycles later: one cycle for ``idle_o`` to rise,
+one for ``busy_q`` to follow.
+
+Checks: ``a_clk_req_valids`` (every input valid raises the request), ``a_clk_req_busy``
+(``idle_o`` low implies ``busy_q``), ``a_claim_cluster_busy`` and ``a_clk_req_covers`` (no
+valid-only output while the request is low) run on ``clk_i``, so they see only clocked cycles.
+The top level checks, on the ungated fabric clock, that no input valid reaches the unit and the
+unit is never busy while its gate's enable is low (``a_bank_gate_open`` in ``esk_aia_top``).
+
 Assertions
 ==========
 
@@ -330,7 +387,7 @@ Assertions
   covers every valid-only output; ports closed during the sweep,
   ``init_done_o`` stays; one-hot bank routing of every port; one-hot response grant; per port and
   tag: no reuse before done, done only in flight, done within 256 cycles after the sweep, one
-  source per done bit; known outputs.
+  source per done bit; the clock request's terms (section "Clock request"); known outputs.
 * ``esk_file_bank_direct``: send only with a credit, no overflow, credits within DirectDepth,
   credits plus entries equal DirectDepth, a credit pulse only with a pop, head stable, known
   outputs.

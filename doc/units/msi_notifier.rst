@@ -132,6 +132,9 @@ port                        dir   meaning
 ``src_cfg_wr_valid_i``,     in    a sourcecfg or target of the source changed (one-cycle pulse)
 ``src_cfg_wr_src_i``
 ``dom_cfg_wr_i``            in    per domain: domaincfg or msiaddrcfg changed (pulse)
+``aplic_idle_i``            in    the APLIC's ``idle_o``: no register access in progress (from
+                                  its registers); ``dom_cfg_wr_i`` is low while it is high
+                                  (section "Clock request")
 ``genmsi_req_i``,           in    genmsi ``{dom, hart_index, eiid}``, valid/ready
 ``genmsi_valid_i``
 ``genmsi_ready_o``          out
@@ -154,7 +157,8 @@ port                        dir   meaning
 ``route_err_o``
 ``msi_repend_valid_o``,     out   to the APLIC (pulse): set the source pending again; its
 ``msi_repend_src_o``              external write failed
-``clk_req_o``               out   the notifier needs its clock this cycle (combinational)
+``clk_req_o``               out   the notifier needs its clock this cycle, from registered
+                                  terms only (section "Clock request")
 ``idle_o``                  out   no candidate, no tag in use, no external entry, no genmsi
                                   waiting or completing, no message in the output register, no
                                   record pending, no eligible source in the last summaries
@@ -343,12 +347,57 @@ and queue room last. The in-flight limit counts every message from its launch to
 Clock request
 -------------
 
-``clk_req_o`` is high when the unit is not idle, any ``msi_pend_i`` bit is set, a held or
-deferred source waits for a release the next edge may take, or an input valid or pulse is
-present (``genmsi_valid_i``, ``src_cfg_wr_valid_i``, ``dom_cfg_wr_i``, ``msg_done_i``,
-``ext_cpl_valid_i``, ``ext_to_valid_i``), or a configuration pulse came in the previous cycle
-(the msiaddrcfg copy and the scans' staleness read it). While it is low every valid-only output
-is low (``a_clk_req``).
+The power controller's light-idle gate passes ``clk_i`` in a cycle only when ``clk_req_o`` is
+high in that cycle. The notifier needs its clock when it is not idle, when any ``msi_pend_i``
+bit is set, when a held or deferred source waits for a release that the next edge may take, for
+an input valid or pulse (``genmsi_valid_i``, ``src_cfg_wr_valid_i``, ``dom_cfg_wr_i``,
+``msg_done_i``, ``ext_cpl_valid_i``, ``ext_to_valid_i``), and in the cycle after a
+configuration pulse (the msiaddrcfg copy and the scans' staleness read it). That condition is
+``busy_d``. The request is built from registered terms only, so that its path to the gate's
+latch is a few gate levels:
+
+=================================  ============================================================
+term                               why it is there, and where it comes from
+=================================  ============================================================
+``busy_q``                         ``busy_d`` registered; set by reset
+``|msi_pend_i``                    a newly eligible source; the APLIC's ``msi_pend`` registers
+                                   through the OR over the sources
+``genmsi_valid_i``                 the APLIC's genmsi register (a flop)
+``src_cfg_wr_valid_i``             the APLIC's registered sourcecfg or target write pulse
+``msg_done_i``,                    registers of the router and the AXI master; they come only
+``ext_cpl_valid_i``,               while a tag or an external entry is in use, so ``busy_q``
+``ext_to_valid_i``                 covers them as well
+``~aplic_idle_i``                  the APLIC's access state registers; stands for
+                                   ``dom_cfg_wr_i``
+=================================  ============================================================
+
+Why ``busy_q`` covers the unit's state: the notifier leaves idle, holds or defers a source, or
+records a pulse only through an input or its own pipeline, so every state that needs the clock
+in cycle t was there in t - 1 or was caused by an input in t - 1, when ``busy_d`` was high and the
+clock ran; ``busy_q`` is then high in t. A gated cycle changes nothing. The clock runs one cycle
+longer than the work.
+
+Why ``dom_cfg_wr_i`` has a stand-in: it is decoded in the APLIC from its write registers and the
+msiaddrcfg lock and fans out to every source's mask and every tag, too late for the gate's
+enable. The unit relies on one rule of its environment, named **cfg_wr_while_aplic_busy**: a
+``dom_cfg_wr_i`` pulse comes only while ``aplic_idle_i`` is low. The APLIC meets it: the pulse is
+decoded from its register block's write registers, which are set only while that block is in
+an access (its ``idle_o`` is low then), and the APLIC's ``idle_o`` is the AND of its slave's and
+its register block's idle states. The assertion ``a_dom_cfg_wr_aplic_busy`` checks it. The
+notifier's clock thus also runs during APLIC accesses that write no configuration.
+
+Wake-up latency: none. A request that arrives while the gate is closed opens it in its own
+cycle: an eligible source rising in F4 is summarized in F4 as with the clock running, so the
+latency of section "Latency and throughput" (F4 to F9) and the architecture's wired-edge budget
+hold in light idle without an added cycle, and so does the throughput. After the last activity
+the clock runs one more cycle for ``busy_q``.
+
+Checks: ``a_clk_req_busy`` (``busy_d`` in one cycle raises the request in the next),
+``a_clk_req_inputs`` (every input valid or pulse, and a target response, raises it),
+``a_dom_cfg_wr_aplic_busy`` and ``a_clk_req`` (no valid-only output while it is low) run on
+``clk_i``, so they see only clocked cycles. The top level checks, on the ungated fabric clock,
+that no input valid or pulse reaches the unit and the unit is never busy while its gate's enable
+is low (``a_notifier_gate_open`` in ``esk_aia_top``).
 
 
 Agreement with the architecture specification

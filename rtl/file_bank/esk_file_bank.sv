@@ -16,8 +16,8 @@
 // bank multiplexer), low until init_done_o. A claim is sent only while claim_ready_o of its bank
 // is high (registers), so it is captured in its cycle. csr[b] valid/ready per bank. Port 1 is
 // credited: one credit pulse per entry leaving the direct FIFO. Dones, row events and CSR
-// responses are valid-only. clk_req_o (combinational): an input valid, or anything queued, held
-// or in flight.
+// responses are valid-only. clk_req_o from registered terms only: the previous cycle's need,
+// the valids of the set, CSR and rescan ports and the cluster busy levels (covering claims).
 module esk_file_bank #(
     parameter  esk_pkg::esk_cfg_t Cfg            = esk_pkg::EskCfgTensorArray,
     parameter  type               set_req_t      = logic,
@@ -31,44 +31,47 @@ module esk_file_bank #(
     localparam int unsigned       NumBanks       = Cfg.NumBanks,
     localparam int unsigned       NumHarts       = Cfg.NumHarts
 ) (
-    input  logic                         clk_i,
+    input  logic                                clk_i,
     // Also read by the assertions' disable iff, which Verilator counts as a synchronous use.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                         rst_ni,
+    input  logic                                rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // Set port 0 (aperture ingress): valid/ready, ready depends on the request's bank
-    input  set_req_t                     set0_req_i,
-    input  logic                         set0_valid_i,
-    output logic                         set0_ready_o,
-    output logic          [ NumTags-1:0] set0_done_o,
+    input  set_req_t                            set0_req_i,
+    input  logic                                set0_valid_i,
+    output logic                                set0_ready_o,
+    output logic          [        NumTags-1:0] set0_done_o,
     // Set port 1 (direct channel): credited, no ready
-    input  set_req_t                     set1_req_i,
-    input  logic                         set1_valid_i,
-    output logic                         set1_credit_o,
-    output logic          [ NumTags-1:0] set1_done_o,
+    input  set_req_t                            set1_req_i,
+    input  logic                                set1_valid_i,
+    output logic                                set1_credit_o,
+    output logic          [        NumTags-1:0] set1_done_o,
     // Claim port: one claim per cycle, sent only while its bank's claim_ready_o is high
-    input  claim_req_t                   claim_req_i,
-    input  logic                         claim_valid_i,
-    output logic          [NumBanks-1:0] claim_ready_o,
-    output logic          [NumHarts-1:0] claim_done_o,
+    input  claim_req_t                          claim_req_i,
+    input  logic                                claim_valid_i,
+    output logic          [       NumBanks-1:0] claim_ready_o,
+    output logic          [       NumHarts-1:0] claim_done_o,
     // CSR row ports, one per bank (the request names a row of that bank)
-    input  bank_csr_req_t                csr_req_i      [    NumBanks],
-    input  logic          [NumBanks-1:0] csr_valid_i,
-    output logic          [NumBanks-1:0] csr_ready_o,
-    output bank_csr_rsp_t                csr_rsp_o,
-    output logic                         csr_rsp_valid_o,
+    input  bank_csr_req_t                       csr_req_i      [    NumBanks],
+    input  logic          [       NumBanks-1:0] csr_valid_i,
+    output logic          [       NumBanks-1:0] csr_ready_o,
+    output bank_csr_rsp_t                       csr_rsp_o,
+    output logic                                csr_rsp_valid_o,
     // Rescan port
-    input  rescan_req_t                  rescan_req_i,
-    input  logic                         rescan_valid_i,
-    output logic                         rescan_ready_o,
+    input  rescan_req_t                         rescan_req_i,
+    input  logic                                rescan_valid_i,
+    output logic                                rescan_ready_o,
     // Row events, one per bank
-    output row_evt_t                     row_evt_o      [Cfg.NumBanks],
-    output logic                         row_evt_valid_o[Cfg.NumBanks],
+    output row_evt_t                            row_evt_o      [Cfg.NumBanks],
+    output logic                                row_evt_valid_o[Cfg.NumBanks],
+    // CSR channel: per cluster, no access in flight (registered there); a claim is sent only
+    // while its cluster's bit is low
+    input  logic          [Cfg.NumClusters-1:0] cluster_idle_i,
     // Status
-    output logic                         init_done_o,
-    output logic                         idle_o,
-    // Clock request (combinational) for the unit's clock gate
-    output logic                         clk_req_o
+    output logic                                init_done_o,
+    output logic                                idle_o,
+    // Clock request for the unit's clock gate, from registered terms only
+    output logic                                clk_req_o
 );
 
   localparam int unsigned BankW = $clog2(NumBanks);
@@ -284,15 +287,34 @@ module esk_file_bank #(
   );
 
   assign csr_rsp_valid_o = rsp_any;
-  assign csr_rsp_o = bank_rsp[rsp_idx];
+  assign csr_rsp_o       = bank_rsp[rsp_idx];
 
   // Registers only: a request accepted in this cycle shows in idle_o from the next cycle.
-  assign idle_o = init_done_o & direct_empty & (&bank_idle);
+  assign idle_o          = init_done_o & direct_empty & (&bank_idle);
 
-  // The unit needs its clock for any input valid, and while anything is queued, held or in
-  // flight (the sweep, the direct FIFO, a bank). While it is low every valid-only output is low.
-  assign clk_req_o = set0_valid_i | set1_valid_i | claim_valid_i | (|csr_valid_i) |
-      rescan_valid_i | ~idle_o;
+  // Clock request. The unit needs its clock in a cycle with an input valid and in every cycle in
+  // which anything is queued, held or in flight (the sweep, the direct FIFO, a bank). Timing:
+  // the request reaches the gate's latch through a few gate levels, so it is built from
+  // registered terms only.
+  // * busy_q is that need registered: busy_d is the full condition (every input valid, idle_o),
+  //   with a whole cycle to settle. Work present in cycle t was present in t - 1 or arrived in
+  //   t - 1, so busy_q covers it; the clock runs one cycle longer than the work.
+  // * The valids of set ports 0 and 1, the CSR ports and the rescan port come from registers of
+  //   their senders (a flop or an AND of flops) and open the gate in their own cycle, so a
+  //   request to a gated bank loses no cycle.
+  // * claim_valid_i comes from the claim port's round-robin arbitration over every hart and the
+  //   banks' claim readies, too deep for the gate. It is replaced by the CSR channel's cluster
+  //   idle levels: a claim leaves an engine that has been busy for at least one cycle, so its
+  //   cluster's idle bit, registered from the engine's state, is low in every cycle with a
+  //   claim (a_claim_cluster_busy here; the top level checks the gate on the ungated clock).
+  logic any_valid;
+  logic busy_d;
+  logic busy_q;
+
+  assign any_valid = set0_valid_i | set1_valid_i | claim_valid_i | (|csr_valid_i) | rescan_valid_i;
+  assign busy_d = any_valid | ~idle_o;
+  assign clk_req_o = busy_q | set0_valid_i | set1_valid_i | (|csr_valid_i) | rescan_valid_i |
+      ~(&cluster_idle_i);
 
   // ---------------------------------------------------------------------------------------------
   // Registers
@@ -301,9 +323,11 @@ module esk_file_bank #(
     if (!rst_ni) begin
       init_active_q <= 1'b1;
       init_addr_q   <= '0;
+      busy_q        <= 1'b1;
     end else begin
       init_active_q <= init_active_d;
       init_addr_q   <= init_addr_d;
+      busy_q        <= busy_d;
     end
   end
 
@@ -450,6 +474,15 @@ module esk_file_bank #(
   a_clk_req_covers :
   assert property (!clk_req_o |-> !csr_rsp_valid_o && set0_done_o == '0 && set1_done_o == '0
                    && claim_done_o == '0 && !set1_credit_o);
+  // The clock request covers the work of the unit: every input valid, and every cycle that is
+  // not idle (the registered request of the previous cycle covers the latter).
+  a_clk_req_valids :
+  assert property (any_valid |-> clk_req_o);
+  a_clk_req_busy :
+  assert property (!idle_o |-> busy_q);
+  // The environment rule behind the claim term: a claim only while its cluster is busy.
+  a_claim_cluster_busy :
+  assert property (claim_valid_i |-> !(&cluster_idle_i));
   a_init_done_stays :
   assert property (init_done_o |=> init_done_o);
   // One-hot routing.

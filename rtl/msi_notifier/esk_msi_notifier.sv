@@ -17,6 +17,8 @@
 // F8, msg_valid_o and msi_sent_valid_o in F9, when idle and target reads answer next cycle.
 // Handshakes: tgt_rd, msg and genmsi valid/ready (valid held with a stable payload until
 // ready); target responses, msg_done_i, ext_cpl and ext_to valid only, always taken.
+// clk_req_o from registered terms only: the previous cycle's need, the flop-sourced inputs and
+// the APLIC's busy level (covering dom_cfg_wr_i).
 module esk_msi_notifier #(
     parameter  esk_pkg::esk_cfg_t Cfg          = esk_pkg::EskCfgTensorArray,
     parameter  type               tgt_rd_req_t = logic,
@@ -52,6 +54,8 @@ module esk_msi_notifier #(
     input logic src_cfg_wr_valid_i,
     input logic [SrcW-1:0] src_cfg_wr_src_i,
     input logic [NumDomains-1:0] dom_cfg_wr_i,
+    // APLIC: no register access in progress (registered there); dom_cfg_wr_i is low while high
+    input logic aplic_idle_i,
     // APLIC: genmsi
     input genmsi_req_t genmsi_req_i,
     input logic genmsi_valid_i,
@@ -80,7 +84,7 @@ module esk_msi_notifier #(
     output logic msi_repend_valid_o,
     output logic [SrcW-1:0] msi_repend_src_o,
     // Power controller
-    output logic clk_req_o,  // the notifier needs its clock in this cycle
+    output logic clk_req_o,  // the notifier needs its clock in this cycle (registered terms)
     output logic idle_o  // nothing in the pipeline or in flight
 );
 
@@ -668,19 +672,46 @@ module esk_msi_notifier #(
   assign idle_o = ~|cand_valid & ~|tag_in_use & ~gm_hold_valid_q & ~gm_in_pipe_q & ~|gm_armed &
       ~|scan_any & ext_idle & ~out_valid_q & ~route_err_valid_q;
 
-  // Clock request: any state not idle, an eligible source, a held or deferred source whose
-  // release the next edge may take, an input valid or pulse of this cycle, or a pulse of the
-  // previous cycle (the address configuration copy and the scans' staleness use it).
+  // Clock request. The notifier needs its clock while any state is not idle, for an eligible
+  // source, a held or deferred source whose release the next edge may take, an input valid or
+  // pulse of this cycle, and a pulse of the previous cycle (the address configuration copy and
+  // the scans' staleness use it): that is busy_d. Timing: the request reaches the gate's latch
+  // through a few gate levels, so it is built from registered terms only.
+  // * busy_q is busy_d registered (a whole cycle to settle). Work present in cycle t was present
+  //   in t - 1 or arrived in t - 1, so busy_q covers it; the clock runs one cycle longer than
+  //   the work.
+  // * New work that can arrive while the notifier is idle opens the gate in its own cycle: an
+  //   eligible source (msi_pend_i, APLIC registers, through the OR over the sources), genmsi and
+  //   src_cfg_wr (APLIC registers), the completions (registers of the router and the AXI
+  //   master; they come only while a tag or an external entry is in use, so busy_q covers them
+  //   too).
+  // * dom_cfg_wr_i is decoded in the APLIC and fans out over the whole notifier, too late for
+  //   the gate. It is replaced by the APLIC's idle level (registered from its access state
+  //   machines): a domain configuration write happens only in an access, so the level is low
+  //   in every cycle with a dom_cfg_wr_i pulse (a_dom_cfg_wr_aplic_busy).
   logic any_msi_pend;
+  logic busy_d;
+  logic busy_q;
 
   always_comb begin : p_clk_req
     any_msi_pend = 1'b0;
     for (int unsigned d = 0; d < NumDomains; d++) begin
       any_msi_pend = any_msi_pend | (|msi_pend_i[d]);
     end
-    clk_req_o = ~idle_o | any_msi_pend | release_due | genmsi_valid_i | src_cfg_wr_valid_i |
+    busy_d = ~idle_o | any_msi_pend | release_due | genmsi_valid_i | src_cfg_wr_valid_i |
         (|dom_cfg_wr_i) | prev_src_valid_q | (|prev_dom_q) | (|msg_done_i) | ext_cpl_valid_i |
         ext_to_valid_i;
+    clk_req_o = busy_q | any_msi_pend | genmsi_valid_i | src_cfg_wr_valid_i | ~aplic_idle_i |
+        (|msg_done_i) | ext_cpl_valid_i | ext_to_valid_i;
+  end
+
+  // The registered clock request; set by reset, so the first cycles after reset are clocked.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_busy_reg
+    if (!rst_ni) begin
+      busy_q <= 1'b1;
+    end else begin
+      busy_q <= busy_d;
+    end
   end
 
   initial begin : p_param_check
@@ -872,6 +903,17 @@ module esk_msi_notifier #(
   assert property (!clk_req_o |-> idle_o && !msg_valid_o && !tgt_rd_valid_o &&
                    !msi_sent_valid_o && genmsi_done_o == '0 && !msi_err_valid_o &&
                    !route_err_valid_o && !msi_repend_valid_o);
+  // The registered request covers the previous cycle's full condition, and the gate is open in
+  // every cycle with an input valid or pulse.
+  a_clk_req_busy :
+  assert property (busy_d |=> clk_req_o);
+  a_clk_req_inputs :
+  assert property (any_msi_pend || genmsi_valid_i || src_cfg_wr_valid_i || (|dom_cfg_wr_i) ||
+                   (|msg_done_i) || ext_cpl_valid_i || ext_to_valid_i || tgt_rd_rsp_valid_i
+                   |-> clk_req_o);
+  // The environment rule behind the dom_cfg_wr_i term: a pulse only while the APLIC is busy.
+  a_dom_cfg_wr_aplic_busy :
+  assert property ((|dom_cfg_wr_i) |-> !aplic_idle_i);
   // Known outputs after reset; payloads known while valid.
   a_known :
   assert property (!$isunknown(

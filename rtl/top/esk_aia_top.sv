@@ -378,6 +378,7 @@ module esk_aia_top #(
       .rescan_ready_o (rescan_ready),
       .row_evt_o      (row_evt),
       .row_evt_valid_o(row_evt_valid),
+      .cluster_idle_i (cluster_idle),
       .init_done_o    (bank_init_done),
       .idle_o         (bank_idle),
       .clk_req_o      (bank_clk_req)
@@ -676,6 +677,7 @@ module esk_aia_top #(
       .src_cfg_wr_valid_i(src_cfg_wr_valid),
       .src_cfg_wr_src_i  (src_cfg_wr_src),
       .dom_cfg_wr_i      (dom_cfg_wr),
+      .aplic_idle_i      (aplic_idle),
       .genmsi_req_i      (genmsi_req),
       .genmsi_valid_i    (genmsi_valid),
       .genmsi_ready_o    (genmsi_ready),
@@ -886,6 +888,39 @@ module esk_aia_top #(
   initial begin : p_check_cfg
     if (esk_pkg::cfg_error(Cfg) != "") $fatal(1, "%m: %s", esk_pkg::cfg_error(Cfg));
   end
+
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------------------------
+  // Light idle, on the ungated fabric clock: no work reaches a gated unit. In every cycle in
+  // which an input valid or pulse of the file bank or the notifier is high, or the unit is not
+  // idle, its clock gate's enable (clock request, light idle disabled or scan test) is high.
+  // The units' own assertions run on their gated clocks and cannot see a gated cycle.
+  // ---------------------------------------------------------------------------------------------
+  logic bank_gate_en;
+  logic notifier_gate_en;
+  logic bank_work;
+  logic notifier_work;
+  logic any_msi_pend;
+
+  always_comb begin : p_chk_gate_terms
+    any_msi_pend = 1'b0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      any_msi_pend = any_msi_pend | (|msi_pend[d]);
+    end
+    bank_gate_en = bank_clk_req || !light_idle_en || test_en_i;
+    notifier_gate_en = notifier_clk_req || !light_idle_en || test_en_i;
+    bank_work = ingress_set_valid || direct_set_valid || bank_claim_valid || (|bank_csr_valid) ||
+        rescan_valid || !bank_idle;
+    notifier_work = any_msi_pend || genmsi_valid || src_cfg_wr_valid || (|dom_cfg_wr) ||
+        (|msg_done) || ext_cpl_valid || ext_to_valid || tgt_rd_rsp_valid || !notifier_idle;
+  end
+
+  a_bank_gate_open :
+  assert property (@(posedge clk_fabric_i) disable iff (!rst_fabric_n) bank_work |-> bank_gate_en);
+  a_notifier_gate_open :
+  assert property (@(posedge clk_fabric_i) disable iff (!rst_fabric_n)
+                   notifier_work |-> notifier_gate_en);
+`endif
 
 endmodule
 

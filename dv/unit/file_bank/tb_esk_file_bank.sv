@@ -172,6 +172,8 @@ module tb_esk_file_bank;
       .rescan_ready_o (rs_ready),
       .row_evt_o      (row_evt),
       .row_evt_valid_o(row_evt_valid),
+      // No claims here: every cluster idle.
+      .cluster_idle_i ('1),
       .init_done_o    (init_done),
       .idle_o         (idle),
       .clk_req_o      (clk_req)

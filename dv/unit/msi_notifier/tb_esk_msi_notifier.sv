@@ -158,6 +158,8 @@ module tb_esk_msi_notifier #(
       .src_cfg_wr_valid_i(src_cfg_wr_valid),
       .src_cfg_wr_src_i  (src_cfg_wr_src),
       .dom_cfg_wr_i      (dom_cfg_wr),
+      // The clock request is not used here (ungated clock): the APLIC counts as always busy.
+      .aplic_idle_i      (1'b0),
       .genmsi_req_i      (genmsi_req),
       .genmsi_valid_i    (genmsi_valid),
       .genmsi_ready_o    (genmsi_ready),
