@@ -320,10 +320,17 @@ Power and quiesce interfaces
 
 * Clock requests: the file bank, the MSI notifier and the fabric half of each cluster's CSR
   crossings and engines (``cluster c``) each run on a clock gated by ``esk_clk_gate`` in the
-  power controller, and each drives ``clk_req`` (combinational, from its registers and its
-  input valids and pulses): high when the unit needs its clock in this cycle. While it is low,
-  every valid-only output of the unit is low and every ready and status output is stable; an
-  input valid or pulse raises it in the same cycle. The power controller opens a gate when its
+  power controller, and each drives ``clk_req``: high when the unit needs its clock in this
+  cycle. While it is low, every valid-only output of the unit is low and every ready and status
+  output is stable; an input valid or pulse raises it in the same cycle, so a gated unit takes
+  a request at the same edge as a running one and light idle adds no cycle to any budget of
+  section "Latency budgets". The file bank's and the notifier's requests are built from
+  registered terms only (a few gate levels to the gate's latch): a register of the unit's need
+  in the previous cycle, the valids of the inputs that come from registers of their senders,
+  and, for an input decoded too late for the gate, a registered level of its sender that
+  precedes it: the CSR channel's ``cluster_idle`` for the file bank's claims, the APLIC's
+  ``idle`` for the notifier's ``dom_cfg_wr`` (unit pages, section "Clock request"). Each unit
+  keeps its clock one cycle longer than its work. The power controller opens a gate when its
   ``clk_req`` is high, when light idle is disabled in the control and status page, or when
   ``test_en_i`` is set.
 * Port hold: the AXI register slice at each slave port takes ``hold`` from the power controller:
