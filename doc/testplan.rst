@@ -294,26 +294,45 @@ on the design as it is.
      - ``(w_head.strb[7:4] == '1)``
      - ``(w_head.strb[7] == 1'b1)``
      - ``aperture_lanes`` fails (172 and 182 mismatches: eip after partial upper strobes)
-   * - ``esk_delivery_router.sv`` 74 (accept_ext)
+   * - ``esk_delivery_router.sv`` 80 (accept_ext)
      - ``msg_valid_i & ~msg_i.internal & ext_push_ready;``
      - ``msg_valid_i & ~msg_i.internal;``
-     - survives ``ext_backpressure`` (AW held: the external queue full). Not observable at the
-       block's ports today: ``accept_ext`` feeds only the router's busy bits, which feed only
-       its ``idle_o``, read by no unit until the power controller is built (argued, not
-       proved; listed in the README's known issues)
+     - survives ``ext_backpressure`` (AW held: the external queue full). Proved equivalent at
+       the router's ports by ``make formal`` (``dv/formal/esk_delivery_router_mut.sby``: the
+       router and a copy with this line, written by ``dv/formal/mutant.py`` into the proof's
+       work folder, side by side in the bring-up configuration, the same free inputs, reset in
+       the first cycle as the only assumption; every control output equal in every cycle, the
+       set request and the external message equal while valid; abc pdr). ``accept_ext`` is now
+       read only by the simulation-only assertion that it never coincides with ``accept_int``,
+       which holds in both copies, so the line is dead in the netlist. The proof reads the
+       design as synthesized; the same miter with ``credit_avail`` removed from
+       ``accept_int`` fails, so it can fail
    * - ``esk_msi_notifier_tags.sv`` 112 (tag release of a dropped message)
      - ``in_use_d[drop_tag_i] = 1'b0;``
      - ``in_use_d[drop_tag_i] = 1'b1;``
      - ``dropped_msgs`` fails (1,018 mismatches: genmsi Busy stays set, later messages lost)
-   * - ``esk_msi_notifier.sv`` 109 (previous domain configuration)
+   * - ``esk_msi_notifier.sv`` 131 (previous domain configuration)
      - ``prev_dom_q       <= dom_cfg_wr_i;``
      - ``prev_dom_q       <= '0;``
      - survives ``cfg_race``, ``level_drop``, ``random``, ``dropped_msgs``,
-       ``ext_backpressure``, ``smoke`` and ``delegation`` (19 runs). Argued equivalent at the
-       block's ports, not proved: a candidate whose summary is one cycle older than a domain
-       configuration write is launched instead of scanned again, but the issue stage re-checks
-       that cycle's eligibility, IE and DM, and the address is formed after the write has taken
-       effect, so the same message (or none) leaves. Listed in the README's known issues
+       ``ext_backpressure``, ``smoke`` and ``delegation`` (19 runs) and
+       ``tb_esk_msi_notifier`` (seeds 1 to 3 at both configurations). Not equivalent: the
+       behaviour is observable at the notifier's ports and, through them, at the block's. A
+       bounded model check of the notifier against the copy (bring-up, both fed by one
+       stimulus, each with its own pending bits cleared by its own ``msi_sent``, target reads
+       answered in the next cycle, IE and DM set, domain configuration writes at least four
+       cycles apart; not part of the repository) found at depth 7: source 32 of domain 1
+       pending from cycle 2 and a ``dom_cfg_wr`` of domain 1 in cycle 2 that changes nothing.
+       The design drops the candidate chosen in cycle 3 from the summary of cycle 2 (the unit
+       page's staleness rule), scans the source again and reads its target in cycle 7; the copy
+       reads it in cycle 4 and issues the message in cycle 7, three cycles ahead of the design,
+       so the IMSIC pending bit (or the external write) comes three cycles earlier. A test that could catch it: in
+       ``tb_esk_msi_notifier``, a directed sequence that pends a source and writes its domain's
+       configuration unchanged in the cycle its pending bit becomes visible, with the check,
+       from the staleness rule, that no target read of the source comes in the next two cycles
+       (the candidate is dropped and scanned again); at the block, the same timing through a
+       wired edge and an unchanged domaincfg write, judged by the wired-edge-to-pending figure
+       against the budget plus the rescan. Not written: the tests have another owner
    * - ``esk_aplic_axi.sv`` 214 (beats left of a write burst)
      - ``len_d     = len_q - 8'd1;``
      - ``len_d     = '0;``

@@ -263,10 +263,11 @@ fail on it.
   of a quiesce handshake hangs the exit sequence (integration rule: assert it with the always-on
   reset, or in Q_RUN); no test reads pwrstatus and its denial cause, or covers the deny cause
   Wake.
-- Two behaviours that a mutation probe found unobserved are not shown observed by a test (test
-  plan, section "Deliberate test bugs"): the delivery router's accept_ext and the notifier's
-  record of the previous cycle's domain configuration write (argued equivalent at the ports,
-  not proved).
+- No test observes the notifier's record of the previous cycle's domain configuration write
+  (`prev_dom_q`): removing it makes a candidate chosen from a summary older than a domaincfg
+  write leave three cycles early instead of being scanned again, which a bounded model check
+  showed at the notifier's ports; every test passes with it removed (test plan, section
+  "Deliberate test bugs", which names the test that could catch it).
 - The AXI4 register slice's formal proof (`make formal`) covers the channel slice
   (`esk_axi_slice_chan`) only: the hold, the owed-W count and `req_pending_o` of `esk_axi_slice`
   are checked in simulation only (`tb_esk_axi_slice`, and the power tests at the top level).
