@@ -333,6 +333,17 @@ on the design as it is.
        (the candidate is dropped and scanned again); at the block, the same timing through a
        wired edge and an unchanged domaincfg write, judged by the wired-edge-to-pending figure
        against the budget plus the rescan. Not written: the tests have another owner
+   * - ``esk_file_bank.sv`` 317 (the claim's stand-in in the clock request)
+     - ``~(&cluster_idle_i);``
+     - ``1'b0;``
+     - ``smoke`` fails at seeds 1 to 3 (bring-up): ``a_bank_gate_open`` of ``esk_aia_top``, a
+       claim reaches the file bank while its light-idle gate is closed
+   * - ``esk_msi_notifier.sv`` 704 (the domain configuration write's stand-in in the clock
+       request)
+     - ``src_cfg_wr_valid_i | ~aplic_idle_i |``
+     - ``src_cfg_wr_valid_i | 1'b0 |``
+     - ``smoke`` and ``cfg_race`` fail at seeds 1 to 3 (bring-up): ``a_notifier_gate_open`` of
+       ``esk_aia_top``, a ``dom_cfg_wr`` pulse reaches the notifier while its gate is closed
    * - ``esk_aplic_axi.sv`` 214 (beats left of a write burst)
      - ``len_d     = len_q - 8'd1;``
      - ``len_d     = '0;``
