@@ -444,9 +444,11 @@ First-set stage
 
 The S2 path (RAM output, forwarding multiplexer, AND-OR, the 64-bit first-set tree, register) is
 unchanged by the claim; the claim's clear mask is a decode of a registered bit index that settles
-while the RAMs are read. It has not been split into a stage of its own: ``make synth`` was not run
-on this version, so no timing report names it as long. Splitting it would add one cycle to the
-MSI budget (4 F + 2 H today against 6 F + 3 H) and one to the next-top figure.
+while the RAMs are read. It has not been split into a stage of its own: ``make synth
+CONFIG=bringup`` on this version reports it as the unit's worst register-to-register path, with
++1251.8 ps of slack at the slow corner before placement (into S3's first-set register). Splitting
+it would add one cycle to the MSI budget (5 F + 2 H measured against 6 F + 3 H) and one to the
+next-top figure.
 
 Verification status
 ===================
