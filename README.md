@@ -189,10 +189,15 @@ input port to an output port. The per-unit breakdown is in the integration guide
 | configuration | area | cells | flops | SRAM macros | worst setup slack, fabric / hart / always-on | make target |
 |---------------|------|-------|-------|-------------|----------------------------------------------|-------------|
 | tensor | 68,311 um2 | 421,727 | 60,349 | 18: 16 x 256x64, 2 x 256x32 | 0.0 (clock-gate latch, time borrowed) / +817.5 / +4859.3 ps | `make synth CONFIG=tensor` |
-| bringup | 8,336 um2 | 57,037 | 11,216 | none | +77.6 / +902.0 / +4851.0 ps | `make synth CONFIG=bringup` |
+| bringup | 8,258 um2 | 56,320 | 11,218 | none | +459.0 / +902.0 / +4848.5 ps | `make synth CONFIG=bringup` |
 
-The tensor-array synthesis ran on the design before its last change of the file bank's claim
-issue and rescan bypass; the bring-up synthesis on the design as it is.
+The tensor-array synthesis ran on the design before its last changes of the file bank's claim
+issue and rescan bypass and of the file bank's and the notifier's clock requests; the bring-up
+synthesis on the design as it is. At bring-up the worst fabric paths still end at the latches of
+the light-idle clock gates, now without borrowing time: the notifier's enable (from a register
+of the AXI master through the notifier's request, 9 gate levels) arrives 541 ps after the rising
+edge, 459.0 ps before the latch opens at the falling edge; the file bank's (from the ingress's
+set register, 6 levels) has +652.2 ps.
 
 ## Known issues
 
@@ -231,10 +236,12 @@ fail on it.
   `make soak` has run at bring-up only (figures in "Measured results").
 - Timing is known only before placement (`make synth`): no wire delay, ideal clocks, no
   recovery/removal checks, the platform's SRAM macro libraries exist only at the typical corner;
-  `make pnr` (place, route, both corners, hold) has not been run. The tightest paths are the
-  clock-gate enables of the power controller: the file bank's clock request (22 logic levels at
-  tensor-array) borrows time through the gate's latch (0.0 ps reported), the notifier's is
-  +80.6 ps; a clock request from registered terms would remove them from the critical paths.
+  `make pnr` (place, route, both corners, hold) has not been run. The file bank's and the
+  notifier's clock requests are now built from registered terms (unit pages, section "Clock
+  request"); `make synth CONFIG=bringup` gives their gate enables +652.2 ps and +459.0 ps before
+  the gates' latches open, but `make synth CONFIG=tensor` has not been run on this design, so
+  the tensor-array figures (file bank 0.0 ps with time borrowed, notifier +80.6 ps) are of the
+  design before the change.
 - CI stages not in place yet: coverage of lines and branches (90%) with the test plan's cover
   points, the mutant table, and `make pnr`.
 - CI (`bash .ci/run` in a fresh clone, 8 cores) takes about 31 minutes: `make lint` 109 s,
