@@ -573,16 +573,13 @@ The units stay separate modules in the netlist, so every cell is counted in its 
 square micrometres, the SRAM macros included.
 
 Totals (``make synth CONFIG=tensor`` and ``make synth CONFIG=bringup``; cell, flop and macro
-counts of the netlist, flops without the macros). The tensor-array figures were measured on the
-design before its last changes of the file bank's claim issue and rescan bypass (a few cells per
-bank) and of the file bank's and the notifier's clock requests (one flop each); the bring-up
-figures on the design as it is:
+counts of the netlist, flops without the macros), both of the design as it is:
 
 =============  ==========  =======  ======  =========================  ============================
 configuration  area (um2)  cells    flops   SRAM macros                worst setup slack, fabric /
                                                                        hart / always-on (ps)
 =============  ==========  =======  ======  =========================  ============================
-tensor-array   68,311.1    421,727  60,349  18: 16 x 256x64 (file      0.0 / +817.5 / +4859.3
+tensor-array   68,034.6    418,147  60,343  18: 16 x 256x64 (file      +345.7 / +817.5 / +4861.6
                                             bank), 2 x 256x32 (APLIC
                                             target array)
 bring-up       8,257.5     56,320   11,218  none                       +459.0 / +902.0 / +4848.5
@@ -590,20 +587,27 @@ bring-up       8,257.5     56,320   11,218  none                       +459.0 / 
 
 Both configurations: no failing endpoint at any clock, and no path from an input port to an
 output port. A light-idle clock gate's latch is transparent while the clock is low, so its
-enable is checked against the falling edge (1000 ps); a later arrival borrows time from the
-gated clock's next half period. At tensor-array, on the design before the change of the clock
-requests, the worst fabric paths ended at those latches: the file bank's request (22 logic
-levels, from the bank's reset-sweep flag through the claim port's arbitration) borrowed time
-(slack 0.0 ps reported), the notifier's (a configuration-write pulse of the APLIC) had
-+80.6 ps; inside the units the worst register-to-register slack was +656.5 ps (the file bank's
-claim holding register). The two requests are now built from registered terms (unit pages,
-section "Clock request"). At bring-up, on the design as it is, the worst fabric path is still a
-gate enable, without borrowing: the notifier's (from the AXI master's timeout register through
-the notifier's request, 9 gate levels, arriving at 541 ps) has +459.0 ps, the cluster gates'
-+589.1 ps (the CSR channel's request, combinational) and the file bank's +652.2 ps (6 levels,
-from the ingress's set register); the worst register-to-register path has +776.1 ps (the
-APLIC's domain write register to its ``msi_pend`` registers, 23 levels). The always-on slack is
-that of the output delays.
+enable is checked against the falling edge (1000 ps); a later arrival would borrow time from
+the gated clock's next half period. The worst fabric paths of both configurations end at those
+latches, and none borrows. The file bank's and the notifier's requests are built from
+registered terms (unit pages, section "Clock request"); the clusters' are the CSR channel's
+combinational requests.
+
+* Tensor-array: the notifier's enable (from the APLIC's ``msi_pend`` registers through the OR
+  over the sources and the notifier's request, 11 gate levels) +345.7 ps; the cluster gates'
+  +510.0 to +530.1 ps; the file bank's +622.8 ps or more (not among the 20 worst paths of the
+  report). The worst register-to-register slack is +611.7 ps: the file bank's claim holding
+  register, from the bank's reset-sweep flag through the claim readies and the claim port's
+  round robin in the CSR channel (31 levels).
+* Bring-up: the notifier's enable (from the AXI master's timeout register, 9 gate levels,
+  arriving at 541 ps) +459.0 ps, the cluster gates' +589.1 ps, the file bank's (6 levels, from
+  the ingress's set register) +652.2 ps; the worst register-to-register path +776.1 ps (the
+  APLIC's domain write register to its ``msi_pend`` registers, 23 levels).
+
+Before the clock requests were built from registered terms, the file bank's enable at
+tensor-array (22 logic levels, through the claim port's arbitration) borrowed time (slack
+0.0 ps reported) and the notifier's (a configuration-write pulse of the APLIC) had +80.6 ps.
+The always-on slack is that of the output delays.
 
 Per unit (top-level instance):
 
@@ -614,16 +618,16 @@ instance                  T area    T cells  T flops  T macros  B area   B cells
 ``i_aplic_axi_slice``     489.9     3,403    729      0         489.9    3,403    729
 ``i_msi_axi_slice``       265.0     1,870    379      0         265.0    1,870    379
 ``i_msi_ingress``         1,012.0   6,841    1,284    0         451.3    3,173    561
-``i_file_bank``           15,504.1  33,651   4,875    16        1,780.6  12,232   2,319
-``i_top_identity``        9,767.8   79,817   8,300    0         131.5    923      179
-``i_csr_channel``         13,277.9  98,573   12,842   0         656.0    4,274    915
-``i_gateway``             6,259.0   36,647   10,262   0         412.1    2,447    662
+``i_file_bank``           15,543.7  34,001   4,868    16        1,780.6  12,232   2,319
+``i_top_identity``        9,725.6   79,353   8,300    0         131.5    923      179
+``i_csr_channel``         13,051.5  96,043   12,842   0         656.0    4,274    915
+``i_gateway``             6,247.0   36,729   10,262   0         412.1    2,447    662
 ``i_aplic``               9,914.6   66,819   11,734   2         1,721.4  11,624   2,395
-``i_idc``                 4,864.0   42,236   3,108    0         471.2    3,480    522
-``i_msi_notifier``        5,106.0   39,061   4,227    0         758.0    5,313    953
+``i_idc``                 4,857.9   41,620   3,108    0         471.2    3,480    522
+``i_msi_notifier``        5,072.4   38,659   4,228    0         758.0    5,313    953
 ``i_delivery_router``     186.7     1,201    278      0         162.2    1,036    235
-``i_axi_master``          857.2     6,219    1,134    0         220.8    1,550    286
-``i_power``               127.5     724      230      0         72.9     432      124
+``i_axi_master``          859.6     6,207    1,134    0         220.8    1,550    286
+``i_power``               129.2     736      230      0         72.9     432      124
 ``i_csp``                 187.4     1,248    234      0         172.4    1,146    226
 top level, synchronizers  2.3       14       4        0         2.3      14       4
 ========================  ========  =======  =======  ========  =======  =======  =======
@@ -646,8 +650,7 @@ Known limits
   (placement, routing, both corners, hold) has not been run.
 * The clock-gate enables are checked against the gates' latches before placement only; the
   file bank's and the notifier's are built from registered terms, the clusters' are the CSR
-  channel's combinational requests (section "Synthesized area and timing"). ``make synth
-  CONFIG=tensor`` has not been run on the design with the registered requests.
+  channel's combinational requests (section "Synthesized area and timing").
 * A claim answer that the hart took within about four fabric cycles before its cluster's reset
   is rolled back: the identity is delivered again (never lost).
 * Interrupt state is not protected by ECC (planned for the next release, with SECDED on the

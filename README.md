@@ -188,16 +188,17 @@ input port to an output port. The per-unit breakdown is in the integration guide
 
 | configuration | area | cells | flops | SRAM macros | worst setup slack, fabric / hart / always-on | make target |
 |---------------|------|-------|-------|-------------|----------------------------------------------|-------------|
-| tensor | 68,311 um2 | 421,727 | 60,349 | 18: 16 x 256x64, 2 x 256x32 | 0.0 (clock-gate latch, time borrowed) / +817.5 / +4859.3 ps | `make synth CONFIG=tensor` |
+| tensor | 68,035 um2 | 418,147 | 60,343 | 18: 16 x 256x64, 2 x 256x32 | +345.7 / +817.5 / +4861.6 ps | `make synth CONFIG=tensor` |
 | bringup | 8,258 um2 | 56,320 | 11,218 | none | +459.0 / +902.0 / +4848.5 ps | `make synth CONFIG=bringup` |
 
-The tensor-array synthesis ran on the design before its last changes of the file bank's claim
-issue and rescan bypass and of the file bank's and the notifier's clock requests; the bring-up
-synthesis on the design as it is. At bring-up the worst fabric paths still end at the latches of
-the light-idle clock gates, now without borrowing time: the notifier's enable (from a register
-of the AXI master through the notifier's request, 9 gate levels) arrives 541 ps after the rising
-edge, 459.0 ps before the latch opens at the falling edge; the file bank's (from the ingress's
-set register, 6 levels) has +652.2 ps.
+Both rows are of the design as it is. The worst fabric paths end at the latches of the
+light-idle clock gates, whose enables are checked against the falling edge (the latch opens
+there; a later arrival would borrow time), and none borrows: at tensor-array the notifier's
+enable (from the APLIC's `msi_pend` registers through the notifier's request, 11 gate levels)
+has +345.7 ps, the cluster gates' +510.0 ps and more, the file bank's +622.8 ps or more (not
+among the 20 worst paths); at bring-up the notifier's +459.0 ps, the file bank's +652.2 ps.
+The worst register-to-register slack at tensor-array is +611.7 ps (the file bank's claim
+holding register, from its reset-sweep flag through the claim port's arbitration).
 
 ## Known issues
 
@@ -236,12 +237,10 @@ fail on it.
   `make soak` has run at bring-up only (figures in "Measured results").
 - Timing is known only before placement (`make synth`): no wire delay, ideal clocks, no
   recovery/removal checks, the platform's SRAM macro libraries exist only at the typical corner;
-  `make pnr` (place, route, both corners, hold) has not been run. The file bank's and the
-  notifier's clock requests are now built from registered terms (unit pages, section "Clock
-  request"); `make synth CONFIG=bringup` gives their gate enables +652.2 ps and +459.0 ps before
-  the gates' latches open, but `make synth CONFIG=tensor` has not been run on this design, so
-  the tensor-array figures (file bank 0.0 ps with time borrowed, notifier +80.6 ps) are of the
-  design before the change.
+  `make pnr` (place, route, both corners, hold) has not been run. The tightest fabric paths are
+  still the light-idle clock-gate enables, now without borrowing time (notifier +345.7 ps at
+  tensor-array, "Measured results"); the clusters' enables are the CSR channel's combinational
+  requests.
 - CI stages not in place yet: coverage of lines and branches (90%) with the test plan's cover
   points, the mutant table, and `make pnr`.
 - CI (`bash .ci/run` in a fresh clone, 8 cores) takes about 31 minutes: `make lint` 109 s,
