@@ -196,11 +196,17 @@ input port to an output port. The per-unit breakdown is in the integration guide
 
 | configuration | area | cells | flops | SRAM macros | worst setup slack, fabric / hart / always-on | make target |
 |---------------|------|-------|-------|-------------|----------------------------------------------|-------------|
-| tensor | 68,311 um2 | 421,727 | 60,349 | 18: 16 x 256x64, 2 x 256x32 | 0.0 (clock-gate latch, time borrowed) / +817.5 / +4859.3 ps | `make synth CONFIG=tensor` |
-| bringup | 8,336 um2 | 57,037 | 11,216 | none | +77.6 / +902.0 / +4851.0 ps | `make synth CONFIG=bringup` |
+| tensor | 68,035 um2 | 418,147 | 60,343 | 18: 16 x 256x64, 2 x 256x32 | +345.7 / +817.5 / +4861.6 ps | `make synth CONFIG=tensor` |
+| bringup | 8,258 um2 | 56,320 | 11,218 | none | +459.0 / +902.0 / +4848.5 ps | `make synth CONFIG=bringup` |
 
-The tensor-array synthesis ran on the design before its last change of the file bank's claim
-issue and rescan bypass; the bring-up synthesis on the design as it is.
+Both rows are of the design as it is. The worst fabric paths end at the latches of the
+light-idle clock gates, whose enables are checked against the falling edge (the latch opens
+there; a later arrival would borrow time), and none borrows: at tensor-array the notifier's
+enable (from the APLIC's `msi_pend` registers through the notifier's request, 11 gate levels)
+has +345.7 ps, the cluster gates' +510.0 ps and more, the file bank's +622.8 ps or more (not
+among the 20 worst paths); at bring-up the notifier's +459.0 ps, the file bank's +652.2 ps.
+The worst register-to-register slack at tensor-array is +611.7 ps (the file bank's claim
+holding register, from its reset-sweep flag through the claim port's arbitration).
 
 ## Known issues
 
@@ -231,10 +237,10 @@ fail on it.
   `make soak` has run at bring-up only (figures in "Measured results").
 - Timing is known only before placement (`make synth`): no wire delay, ideal clocks, no
   recovery/removal checks, the platform's SRAM macro libraries exist only at the typical corner;
-  `make pnr` (place, route, both corners, hold) has not been run. The tightest paths are the
-  clock-gate enables of the power controller: the file bank's clock request (22 logic levels at
-  tensor-array) borrows time through the gate's latch (0.0 ps reported), the notifier's is
-  +80.6 ps; a clock request from registered terms would remove them from the critical paths.
+  `make pnr` (place, route, both corners, hold) has not been run. The tightest fabric paths are
+  still the light-idle clock-gate enables, now without borrowing time (notifier +345.7 ps at
+  tensor-array, "Measured results"); the clusters' enables are the CSR channel's combinational
+  requests.
 - CI stages not in place yet: coverage of lines and branches (90%) with the test plan's cover
   points, the mutant table, and `make pnr`.
 - CI (`bash .ci/run` in a fresh clone, 8 cores) takes about 31 minutes: `make lint` 109 s,
@@ -279,10 +285,11 @@ fail on it.
   a_resume_first (esk_gateway_fab) fails right after such a reset, which ends the run
   (tensor-array seeds 2 and 3, bring-up seed 2). Resets in Q_REQUEST before the decision, in
   Q_STOPPED and later in Q_EXIT complete. The test waits for the fabric-reset rule in the RTL.
-- Two behaviours that a mutation probe found unobserved are not shown observed by a test (test
-  plan, section "Deliberate test bugs"): the delivery router's accept_ext and the notifier's
-  record of the previous cycle's domain configuration write (argued equivalent at the ports,
-  not proved).
+- No test observes the notifier's record of the previous cycle's domain configuration write
+  (`prev_dom_q`): removing it makes a candidate chosen from a summary older than a domaincfg
+  write leave three cycles early instead of being scanned again, which a bounded model check
+  showed at the notifier's ports; every test passes with it removed (test plan, section
+  "Deliberate test bugs", which names the test that could catch it).
 - The AXI4 register slice's formal proof (`make formal`) covers the channel slice
   (`esk_axi_slice_chan`) only: the hold, the owed-W count and `req_pending_o` of `esk_axi_slice`
   are checked in simulation only (`tb_esk_axi_slice`, and the power tests at the top level).
