@@ -267,6 +267,12 @@ fail on it.
   fabric clock runs more than about twice the always-on clock; no test reads pwrstatus and its
   denial cause, or covers the deny cause Wake; a fabric reset alone in the middle of a quiesce
   handshake is tested by the unit testbench tb_esk_power only, not yet at the top level.
+- Not analysed: a run of direct_random at bring-up (seed 3) with the block's timing after reset
+  shifted by about 30 fabric cycles (the port hold held through the power controller's whole
+  recovery, a variant of the power controller that is not the design) took another random path
+  and ended with 3 mismatches: identity 4 of hart 0's machine file was missing after a rise of
+  wired source 4 while the root domain's IE was 0, followed by IE = 1; the design as it is passes
+  that seed, and no committed test reproduces the path.
 - Two behaviours that a mutation probe found unobserved are not shown observed by a test (test
   plan, section "Deliberate test bugs"): the delivery router's accept_ext and the notifier's
   record of the previous cycle's domain configuration write (argued equivalent at the ports,
