@@ -169,7 +169,7 @@ no figure for direct delivery.
 | deep idle to QACTIVE on a wired edge | 3 always-on cycles | 3 A (both configurations, seeds 1 to 3) | `make test` (pwr_edge) |
 | wired edge to meip at the hart port, direct mode (IDC unit page budget) | 10 F + 3 H | bring-up, seeds 1 to 3: 24,899 ps against 25,370 ps (hart 1.79 ns), 28,112 against 28,190 (2.73 ns), 28,319 against 29,930 (3.31 ns); tensor-array: 25,359 against 25,370, 28,112 against 28,190, 28,709 against 29,930 | `make test` (idc_perf) |
 | claimi to the next topi at the APLIC port (IDC unit page budget NumWords + 5) | 6 F at bring-up, 14 F at tensor-array | 10 F at bring-up (the slave's read-to-read spacing, see the known issues); 14 F at tensor-array, seeds 1 to 3 | `make test` (idc_perf) |
-| MSI handshake to wake request, sleeping cluster | 6 F + 4 A = 52,000 ps (power controller unit page) | 51,980 ps worst at both configurations (tensor-array seeds 1 to 3: 50,950, 47,712, 51,980) | `make test` (pwr_wake) |
+| MSI handshake to wake request, sleeping cluster | 6 F + 4 A = 52,000 ps (power controller unit page) | 51,980 ps worst (tensor-array seeds 1 to 3: 44,950, 49,712, 51,980; bring-up: 42,950, 49,712, 49,980) | `make test` (pwr_wake) |
 | claim response, aperture one write per cycle and every other hart's CSR traffic | 8 H | 7 H (perf_loaded); 8 H at the hart port (isolation, both configurations) | `make test` (perf_loaded, isolation) |
 | claim answer to the next topei answer at the port, same load | 8 H + 12 F (21 F) | 16 F at tensor-array, 10 F at bring-up (isolation) | `make test` (isolation) |
 
