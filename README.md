@@ -175,7 +175,7 @@ direct delivery.
 | claim pulse of the last source to the IDC line output low (IDC unit page: one rescan, one drain, the top's register) | 11 F at bring-up, 27 F at tensor-array | 6 F at bring-up, 14 F at tensor-array, seeds 1 to 3 | `make test` (tb_esk_idc) |
 | claimi R to the next topi R at the APLIC port (the larger of the slave's read-to-read spacing, idc_claim_next_read, and NumWords + 5) | 10 F at bring-up (spacing 10), 14 F at tensor-array (spacing 10) | 10 F at bring-up, 14 F at tensor-array, seeds 1 to 3 | `make test` (idc_perf) |
 | topi or claimi read, AR to R, while a level source of its IDC toggles every 2 to 6 F (the test's watchdog: the slave's round trip and four rescans; the unit page gives no bound) | 29 F at bring-up, 61 F at tensor-array | 21 F at bring-up, 37 F at tensor-array, seeds 1 and 2 | `make test` (idc_read_toggle) |
-| MSI handshake to wake request, sleeping cluster | 6 F + 4 A = 52,000 ps (power controller unit page) | 51,980 ps worst at both configurations (tensor-array seeds 1 to 3: 50,950, 47,712, 51,980) | `make test` (pwr_wake) |
+| MSI handshake to wake request, sleeping cluster | 6 F + 4 A = 52,000 ps (power controller unit page) | 51,980 ps worst (tensor-array seeds 1 to 3: 44,950, 49,712, 51,980; bring-up: 42,950, 49,712, 49,980) | `make test` (pwr_wake) |
 | claim response, aperture one write per cycle and every other hart's CSR traffic | 8 H | 7 H (perf_loaded); 8 H at the hart port (isolation, both configurations) | `make test` (perf_loaded, isolation) |
 | claim answer to the next topei answer at the port, same load | 8 H + 12 F (21 F) | 16 F at tensor-array, 10 F at bring-up (isolation) | `make test` (isolation) |
 
@@ -290,6 +290,12 @@ fail on it.
   write leave three cycles early instead of being scanned again, which a bounded model check
   showed at the notifier's ports; every test passes with it removed (test plan, section
   "Deliberate test bugs", which names the test that could catch it).
+- Not analysed: a run of direct_random at bring-up (seed 3) with the block's timing after reset
+  shifted by about 30 fabric cycles (the port hold held through the power controller's whole
+  recovery, a variant of the power controller that is not the design) took another random path
+  and ended with 3 mismatches: identity 4 of hart 0's machine file was missing after a rise of
+  wired source 4 while the root domain's IE was 0, followed by IE = 1; the design as it is passes
+  that seed, and no committed test reproduces the path.
 - The AXI4 register slice's formal proof (`make formal`) covers the channel slice
   (`esk_axi_slice_chan`) only: the hold, the owed-W count and `req_pending_o` of `esk_axi_slice`
   are checked in simulation only (`tb_esk_axi_slice`, and the power tests at the top level).
