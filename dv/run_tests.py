@@ -18,13 +18,25 @@ build/test/<first test's name>.<config>/, with
     verilator --binary --timing --assert -Wall -Wno-fatal --x-initial unique --x-assign unique
               -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
               -j <n> --top-module <top> -f <filelist.f> +define+ESK_DEFAULT_CFG=<constant>
-where <constant> is the configuration's esk_pkg constant (none for "any"). Up to four builds
-(nproc/2) run at a time, each with -j nproc/2. Paths are relative to the repository root, where
-every tool runs.
+where <constant> is the configuration's esk_pkg constant (none for "any"). Verilator's -j <n>
+sets its own threads, the make jobs and the number of C++ files the model is grouped into
+(--output-groups), so a larger <n> also splits the compilation of a large model finer. Paths
+are relative to the repository root, where every tool runs.
 
-Run: every seed, nproc/2 runs at a time (--jobs), from the repository root, as
+Run: every seed, from the repository root, as
     build/test/<name>.<config>/sim +seed=<n> +verilator+rand+reset+2 +verilator+seed+<n>
 with a time limit (--timeout, default 300 s); the output goes to run.<name>.<seed>.log beside it.
+
+Scheduling: builds and runs share one budget of CPU slots, --jobs (default nproc). A run takes
+one slot and so does a build (most of its stages are serial; its C++ compilation runs -j jobs
+for a while). At most four builds (nproc/2) run at a time, and a build that waits for a slot
+holds back new runs. The
+tensor-array builds go first (they take longest), the build that most runs wait for first in
+each group; a tensor-array build, and a build that starts as the last one left, gets -j nproc,
+the others -j nproc/2. Runs start as soon as their build is done: tensor-array runs first, each
+group longest first by the seconds that an earlier runner in the same build folder recorded in
+build/test/times.txt (list order without a record). Whatever the order of execution, results
+are reported in list order.
 A test whose extra arguments include --coverage-user also gets
     +verilator+coverage+file+<build folder>/coverage.<name>.<seed>.dat
 and at the end every coverage file of the runs is merged by verilator_coverage into
@@ -32,8 +44,7 @@ build/test/coverage.dat (the coverage database); a merge that fails is a failure
 A run passes only if it exits with status 0, prints a line that is exactly PASS, and prints no
 line that starts with FAIL, %Error or %Fatal, also after a time stamp "[<time>] " as Verilator
 prints assertion failures. A time-out is a failure. A build error is one
-failure of that test and configuration, whose seeds then do not run. The tensor-array builds
-are queued first (they take longest); results are reported in list order.
+failure of that test and configuration, whose seeds then do not run.
 
 Soak (make soak): --seeds <a>-<b> replaces the seeds of every selected test, --plusarg adds a
 run-time plusarg to every run, and --soak sums, over the runs of each test and configuration,
@@ -48,10 +59,13 @@ reported XFAIL and does not make the runner fail; a listed run that passes is re
 and counts as passed, and when every run under a line passed the runner says that the line can
 go. Other lines of the section (targets, features) are not read here.
 
-Output, in list order: one line per run, "PASS|FAIL|XFAIL|XPASS <name>.<config>.<seed>", with
-the reason and the log's last lines after a failure; the lines starting with "PERF " that the
-runs printed, also written to build/test/perf.txt; "XFAIL: k" and "XPASS: k"; and last
-"N passed, M failed", where M counts every failure, listed or not, so that none is hidden.
+Output, in list order: one line per build, "BUILD <name>.<config> (<seconds> s, -j <n>)"; one
+line per run, "PASS|FAIL|XFAIL|XPASS <name>.<config>.<seed>" with its seconds, or with the
+reason and the log's last lines after a failure; the lines starting with "PERF " that the
+runs printed, also written to build/test/perf.txt; a line
+    TIME: <s> s wall; builds <s> s, runs <s> s in all; longest runs: ...
+(the runner's wall time, the builds' and the runs' seconds summed); "XFAIL: k" and "XPASS: k";
+and last "N passed, M failed", where M counts every failure, listed or not, so that none is hidden.
 The exit status is 0 only if no unlisted failure occurred and at least one run executed. A
 setup error (a bad list or known-issue line, an unknown test name, an empty selection, no
 Verilator) is reported and ends with "0 passed, 1 failed".
@@ -59,6 +73,8 @@ Verilator) is reported and ends with "0 passed, 1 failed".
 
 import argparse
 import concurrent.futures
+import heapq
+import itertools
 import os
 import re
 import shlex
@@ -210,48 +226,167 @@ def log_tail(path, n=LOG_TAIL):
     return ["    | " + line[:200] for line in lines[-n:]]
 
 
+class Build:
+    """One build (a distinct build key) and every test and configuration that shares it."""
+
+    def __init__(self, seq, test, cfg):
+        self.seq, self.test, self.cfg = seq, test, cfg  # the first test of the key names it
+        self.users = []  # (test, cfg) sharing the build, in list order
+        self.done = concurrent.futures.Future()  # (error or None, seconds, log, folder)
+        self.runs = {}  # (test name, cfg): [(seed, future of the run's result)]
+        self.jobs = 1  # -j of the build, chosen when it starts
+
+
 class Runner:
+    """Runs the builds and the runs on one budget of CPU slots (--jobs, default nproc).
+
+    A run takes one slot and so does a build: most of a build's stages are serial, and only
+    its C++ compilation runs -j jobs at once for a while. At most four builds (nproc/2) run at
+    once and a queued build starts before any run. The tensor-array builds are queued first,
+    then the others, each group with the builds that most runs wait for first; a build gets
+    -j nproc when it is a tensor-array build or the last build left, else -j nproc/2.
+    Runs are started tensor-array first (they are the longest), each group longest first by the
+    seconds recorded in <build dir>/times.txt by an earlier run (list order without a record)."""
+
     def __init__(self, args, root):
         self.args, self.root = args, root
         self.build_dir = os.path.abspath(args.build_dir)
         nproc = len(os.sched_getaffinity(0)) if hasattr(os, "sched_getaffinity") \
             else (os.cpu_count() or 1)
-        self.run_jobs = args.jobs or max(1, nproc // 2)
-        # Small test benches build mostly serially, a top-level build compiles many files in
-        # parallel: a few builds at once, each with -j nproc/2, keep the cores busy both ways.
-        self.build_workers = min(4, max(1, nproc // 2))
-        self.build_jobs = max(1, nproc // 2)
-        self.build_pool = concurrent.futures.ThreadPoolExecutor(self.build_workers)
-        self.run_pool = concurrent.futures.ThreadPoolExecutor(self.run_jobs)
-        self.shared = {}  # build key: future of the one build of that key
-        self.shared_lock = threading.Lock()
+        self.cores = args.jobs or nproc
+        self.max_builds = min(4, max(1, self.cores // 2))
+        self.cv = threading.Condition()
+        self.used = 0  # CPU slots taken by the builds and runs in progress
+        self.active_builds = 0
+        self.build_q = []  # builds not started, in start order
+        self.run_q = []  # heap of (priority, sequence, build, test, seed)
+        self.open_jobs = 0  # builds and runs queued or in progress
+        self.times = self.read_times()
+        self.new_times = {}
+        self.order = itertools.count()  # ties in the run queue go in queueing order
 
-    def build(self, test, cfg):
-        """Build one test for one configuration (or reuse the build of an earlier test with the
-        same key), then queue its seeds. Returns (error or None, seconds, log path,
-        [(seed, future)])."""
-        with self.shared_lock:
-            first = self.shared.get(test.build_key(cfg))
-            if first is None:
-                first = self.shared[test.build_key(cfg)] = concurrent.futures.Future()
-                owner = True
-            else:
-                owner = False
-        if not owner:
-            error, secs, log, work = first.result()
-        else:
-            try:
-                error, secs, log, work = self.compile(test, cfg)
-            except Exception as e:  # an unexpected failure must not hang the tests sharing it
-                error, secs, log, work = f"build crashed: {e}", 0.0, None, None
-            first.set_result((error, secs, log, work))
-        if error:
-            return error, secs, log, []
-        runs = [(seed, self.run_pool.submit(self.run, work, seed, test))
-                for seed in test.seeds]
-        return None, secs, log, runs
+    # -- timing record ----------------------------------------------------------------------
+    def times_path(self):
+        return os.path.join(self.build_dir, "times.txt")
 
-    def compile(self, test, cfg):
+    def read_times(self):
+        times = {}
+        try:
+            with open(self.times_path(), encoding="utf-8") as f:
+                for line in f:
+                    parts = line.split()
+                    if len(parts) == 2:
+                        try:
+                            times[parts[0]] = float(parts[1])
+                        except ValueError:
+                            pass
+        except OSError:
+            pass
+        return times
+
+    def write_times(self):
+        times = dict(self.times)
+        times.update(self.new_times)
+        os.makedirs(self.build_dir, exist_ok=True)
+        with open(self.times_path(), "w", encoding="utf-8") as f:
+            f.write("".join(f"{k} {v:.1f}\n" for k, v in sorted(times.items())))
+
+    # -- queueing ---------------------------------------------------------------------------
+    def plan(self, selected):
+        """Group the selected (test, cfg) pairs into builds; queue the builds. Returns
+        {(test name, cfg): build}."""
+        builds, by_pair = {}, {}
+        for t, c in selected:
+            key = t.build_key(c)
+            b = builds.get(key)
+            if b is None:
+                b = builds[key] = Build(len(builds), t, c)
+            b.users.append((t, c))
+            b.runs[(t.name, c)] = [(seed, concurrent.futures.Future()) for seed in t.seeds]
+            by_pair[(t.name, c)] = b
+
+        def order(b):
+            nruns = sum(len(t.seeds) for t, _ in b.users)
+            recorded = self.times.get(f"build:{b.test.name}.{b.cfg}", 0.0)
+            return (b.cfg != "tensor", -recorded, -nruns, b.seq)
+
+        with self.cv:
+            self.build_q = sorted(builds.values(), key=order)
+            self.open_jobs = len(self.build_q) + sum(len(t.seeds) for t, _ in selected)
+        return by_pair
+
+    def start(self):
+        threading.Thread(target=self.dispatch, daemon=True).start()
+
+    def dispatch(self):
+        """Start builds and runs as CPU slots free up, until every job has finished."""
+        with self.cv:
+            while self.open_jobs > 0:
+                started = True
+                while started:
+                    started = False
+                    if self.build_q and self.active_builds < self.max_builds:
+                        b = self.build_q[0]
+                        last = len(self.build_q) == 1 and self.active_builds == 0
+                        jobs = self.cores if (b.cfg == "tensor" or last) \
+                            else max(1, self.cores // 2)
+                        slots = 1
+                        if self.used + slots <= self.cores:
+                            self.build_q.pop(0)
+                            b.jobs = jobs
+                            self.used += slots
+                            self.active_builds += 1
+                            threading.Thread(target=self.do_build, args=(b, slots),
+                                             daemon=True).start()
+                            started = True
+                        continue  # a queued build that may start waits for slots: no run
+                    if self.run_q and self.used < self.cores:
+                        _prio, _seq, b, test, seed, fut = heapq.heappop(self.run_q)
+                        self.used += 1
+                        threading.Thread(target=self.do_run, args=(b, test, seed, fut),
+                                         daemon=True).start()
+                        started = True
+                self.cv.wait()
+
+    def finish_job(self, slots):
+        with self.cv:
+            self.used -= slots
+            self.open_jobs -= 1
+            self.cv.notify_all()
+
+    def do_build(self, b, slots):
+        try:
+            result = self.compile(b.test, b.cfg, b.jobs)
+        except Exception as e:  # an unexpected failure must not hang the tests sharing it
+            result = (f"build crashed: {e}", 0.0, None, None)
+        error, secs, _log, work = result
+        if not error:
+            self.new_times[f"build:{b.test.name}.{b.cfg}"] = secs
+        with self.cv:
+            self.active_builds -= 1
+            for t, c in b.users:
+                for seed, fut in b.runs[(t.name, c)]:
+                    if error:
+                        fut.set_result(None)  # not run: the build failed
+                        self.open_jobs -= 1
+                    else:
+                        recorded = self.times.get(f"{t.name}.{c}.{seed}", 0.0)
+                        prio = (c != "tensor", -recorded, b.seq)
+                        heapq.heappush(self.run_q, (prio, next(self.order), b, t, seed, fut))
+        b.done.set_result(result)
+        self.finish_job(slots)
+
+    def do_run(self, b, test, seed, fut):
+        try:
+            result = self.run(b.done.result()[3], seed, test)
+        except Exception as e:
+            result = (f"run crashed: {e}", 0.0, None, ([], None))
+        if result[0] is None:
+            self.new_times[f"{test.name}.{b.cfg}.{seed}"] = result[1]
+        fut.set_result(result)
+        self.finish_job(1)
+
+    def compile(self, test, cfg, jobs):
         """Verilate and compile; return (error or None, seconds, log path, build folder)."""
         work = os.path.join(self.build_dir, f"{test.name}.{cfg}")
         os.makedirs(work, exist_ok=True)
@@ -264,7 +399,7 @@ class Runner:
                 f.write(f"file list {test.filelist} not found\n")
             return f"file list {test.filelist} not found", 0.0, log, work
         cmd = ["verilator"] + VERILATOR_FLAGS + [
-            "-j", str(self.build_jobs), "--top-module", test.top,
+            "-j", str(jobs), "--top-module", test.top,
             "--Mdir", work, "-o", "sim", "-f", test.filelist]
         if cfg != ANY:
             cmd.append(f"+define+ESK_DEFAULT_CFG={CONFIGS[cfg]}")
@@ -321,7 +456,7 @@ def main():
     ap.add_argument("--build-dir", default=os.path.join(root, "build", "test"))
     ap.add_argument("--timeout", type=int, default=300, help="seconds per run (default 300)")
     ap.add_argument("--build-timeout", type=int, default=1800, help="seconds per build")
-    ap.add_argument("--jobs", type=int, default=0, help="parallel runs (default nproc/2)")
+    ap.add_argument("--jobs", type=int, default=0, help="CPU slots for builds and runs (default nproc)")
     ap.add_argument("--seeds", default="", help="a-b: these seeds for every selected test")
     ap.add_argument("--plusarg", action="append", default=[], help="extra run-time plusarg")
     ap.add_argument("--soak", action="store_true", help="sum the scoreboard counts of the runs")
@@ -369,17 +504,15 @@ def main():
         return 1
 
     runner = Runner(args, root)
+    wall_start = time.monotonic()
+    by_pair = runner.plan(selected)
+    nbuilds = len({id(b) for b in by_pair.values()})
     print(version, flush=True)
-    print(f"test: {len(selected)} builds, {sum(len(t.seeds) for t, _ in selected)} runs; "
-          f"builds {runner.build_workers} at a time with -j {runner.build_jobs}, "
-          f"{runner.run_jobs} runs at a time; CONFIG={args.config}", flush=True)
-    # The tensor-array builds take longest: they are queued first so that they start at once;
-    # the results are still reported in list order.
-    futures = {}
-    for t, c in sorted(selected, key=lambda tc: tc[1] != "tensor"):
-        futures[(t.name, c)] = runner.build_pool.submit(runner.build, t, c)
-    builds = [(t, c, futures[(t.name, c)]) for t, c in selected]
-
+    print(f"test: {nbuilds} builds, {sum(len(t.seeds) for t, _ in selected)} runs on "
+          f"{runner.cores} CPU slots; builds {runner.max_builds} at a time, tensor-array and "
+          f"last builds -j {runner.cores}, others -j {max(1, runner.cores // 2)}; "
+          f"CONFIG={args.config}", flush=True)
+    runner.start()
     counts = {"PASS": 0, "FAIL": 0, "XFAIL": 0, "XPASS": 0}
     executed, perf_lines, cov_files = 0, [], []
     soak = {}  # test.config: [runs, checked, mismatches]
@@ -397,18 +530,25 @@ def main():
             print("\n".join(log_tail(log) + [f"    log: {os.path.relpath(log, root)}"]),
                   flush=True)
 
-    for test, cfg, fut in builds:
+    build_secs, run_secs = 0.0, []
+    reported_builds = set()
+    for test, cfg in selected:
         ident = f"{test.name}.{cfg}"
         key = next((k for k in ((test.name, cfg), (test.name, None)) if k in known), None)
         listed = known.get(key)
-        error, secs, blog, runs = fut.result()
+        b = by_pair[(test.name, cfg)]
+        error, secs, blog, _work = b.done.result()
         if error:
             detail = error + (f" (known issue: {listed})" if listed else "")
             report("XFAIL" if listed else "FAIL", ident, detail, blog, key)
             continue
-        print(f"BUILD {ident} ({secs:.0f} s)", flush=True)
-        for seed, rfut in runs:
+        if id(b) not in reported_builds:
+            reported_builds.add(id(b))
+            build_secs += secs
+            print(f"BUILD {b.test.name}.{b.cfg} ({secs:.0f} s, -j {b.jobs})", flush=True)
+        for seed, rfut in b.runs[(test.name, cfg)]:
             reason, secs, rlog, (perf, sbc) = rfut.result()
+            run_secs.append((secs, f"{ident}.{seed}"))
             executed += 1
             if args.soak:
                 entry = soak.setdefault(ident, [0, 0, 0])
@@ -427,8 +567,7 @@ def main():
                 detail = reason + (f" (known issue: {listed})" if listed else "")
                 report("XFAIL" if listed else "FAIL", f"{ident}.{seed}", detail, rlog, key)
 
-    runner.build_pool.shutdown()
-    runner.run_pool.shutdown()
+    runner.write_times()
     os.makedirs(runner.build_dir, exist_ok=True)
     perf_path = os.path.join(runner.build_dir, "perf.txt")
     with open(perf_path, "w", encoding="utf-8") as f:
@@ -461,6 +600,9 @@ def main():
             total = [total[0] + runs, total[1] + checked, total[2] + mism]
         print(f"SOAK total: {total[0]} runs, {total[1]} checked transactions, "
               f"{total[2]} mismatches")
+    longest = ", ".join(f"{name} {secs:.0f} s" for secs, name in sorted(run_secs)[::-1][:5])
+    print(f"TIME: {time.monotonic() - wall_start:.0f} s wall; builds {build_secs:.0f} s, runs "
+          f"{sum(secs for secs, _ in run_secs):.0f} s in all; longest runs: {longest or 'none'}")
     print(f"XFAIL: {counts['XFAIL']}")
     print(f"XPASS: {counts['XPASS']}")
     print(f"{counts['PASS'] + counts['XPASS']} passed, {counts['FAIL'] + counts['XFAIL']} failed")
