@@ -1,7 +1,8 @@
 # Esker-AIA. Every target runs from the repository root; outputs go under $(BUILD_DIR).
 #   make lint   [CONFIG=tensor|bringup|all]  Verilator -Wall, slang, Verible format check
 #   make elab   [CONFIG=...]                 Yosys: no latch, loop, undriven or multiple driver
-#   make test   [CONFIG=...] [TESTS=a,b]     the tests in dv/tests.list
+#   make test   [CONFIG=...] [TESTS=a,b] [JOBS=n]  the tests in dv/tests.list on n CPU slots
+#                                            (default nproc)
 #   make soak   [CONFIG=...] [SOAK_SEEDS=a-b] [SOAK_TXNS=n]  the random test over many seeds
 #                                            (not in CI); prints the checked transactions
 #   make formal                              the SymbiYosys proofs in dv/formal/*.sby
@@ -10,6 +11,7 @@
 
 CONFIG    ?= all
 TESTS     ?=
+JOBS      ?=
 BUILD_DIR ?= build
 PYTHON    ?= python3
 # make soak: seeds 1..40 of the random test at each configuration, SOAK_TXNS stimulus
@@ -32,7 +34,8 @@ elab:
 	bash lint/elab.sh $(CONFIG)
 
 test:
-	$(PYTHON) dv/run_tests.py --config $(CONFIG) --tests "$(TESTS)" --build-dir $(BUILD_DIR)/test
+	$(PYTHON) dv/run_tests.py --config $(CONFIG) --tests "$(TESTS)" --build-dir $(BUILD_DIR)/test \
+	  $(if $(JOBS),--jobs $(JOBS))
 
 soak:
 	$(PYTHON) dv/run_tests.py --config $(CONFIG) --tests random --soak --seeds $(SOAK_SEEDS) \

@@ -128,7 +128,7 @@ Verilog, Python 3, make, a C compiler and a C++ compiler.
 ```
 make lint   [CONFIG=tensor|bringup|all]   # Verilator -Wall, slang, Verible format, C compile
 make elab   [CONFIG=tensor|bringup|all]   # Yosys: no latch, loop, undriven or multiple driver
-make test   [CONFIG=tensor|bringup|all] [TESTS=name1,name2]
+make test   [CONFIG=tensor|bringup|all] [TESTS=name1,name2] [JOBS=n]
 make soak   [CONFIG=...] [SOAK_SEEDS=1-40] [SOAK_TXNS=30000] [SOAK_PLUSARGS=+strict_lines]
 make formal                               # SymbiYosys proofs in dv/formal/
 make synth  [CONFIG=tensor|bringup|all]   # ASAP7 synthesis and slow-corner timing (not in CI)
@@ -139,8 +139,13 @@ make help
 listed in `dv/tests.list`, and `make test` prints one line per run, the `PERF` figures the tests
 measured (also in `build/test/perf.txt`) and last `N passed, M failed`; the covergroups of
 the top-level tests go into the coverage database `build/test/coverage.dat` (read it with
-`verilator_coverage`). The test plan is `doc/testplan.rst`. CI runs `bash .ci/run`,
-which checks the tools and runs `make lint`, `make elab`, `make formal` and `make test`.
+`verilator_coverage`). Each distinct testbench is built once per configuration; builds and runs
+share one budget of CPU slots (`nproc`, or `JOBS=n`), the tensor-array builds first, each run
+as soon as its build is done, and every line gives the run's seconds (`dv/run_tests.py`
+header). The test plan is `doc/testplan.rst`. CI runs `bash .ci/run`, which
+checks the tools, starts `make test` and runs `make lint`, `make elab` and `make formal` beside
+it, one after the other; each stage's log (`build/ci/<stage>.log`) is printed whole when the
+stage ends, and a failure of any stage fails CI.
 `make soak` (not in CI) runs the test `random` over the seeds `SOAK_SEEDS` with `+txns=SOAK_TXNS`
 stimulus transactions a run and prints, per configuration and in total, the runs, the checked
 transactions (the scoreboard's comparisons with the reference model) and the mismatches.
