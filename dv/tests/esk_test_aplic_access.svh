@@ -11,15 +11,22 @@
 //     often as not);
 //   * target[i] of random sources, single and in bursts;
 // and after each group the register ranges of that domain and of a random one are read back in
-// bursts (read_region). The
-// scoreboard compares every response and read with the model.
+// bursts (read_region). The scoreboard compares every response and read with the model.
+// Size: 3 rounds of NumDomains groups at bring-up; at tensor-array, where 512 sources make each
+// read-back 16 times longer, 1 round; the first round visits every domain once in turn (the
+// later ones pick domains at random); +rounds=<n> sets the number of rounds.
 class esk_test_aplic_access extends esk_test_base;
+
+  int unsigned rounds;
 
   function new(esk_env env_in);
     super.new(env_in, "aplic_access");
     claim(ChkAxiB);
     claim(ChkAxiR);
     watchdog_cycles = 4000000;
+    rounds          = (cfg.NumSources > 64) ? 1 : 3;
+    void'($value$plusargs("rounds=%d", rounds));
+    if (rounds == 0) rounds = 1;
   endfunction
 
   // A write burst of beats 64-bit beats from domain d's offset off; data random, strobes all
@@ -88,9 +95,10 @@ class esk_test_aplic_access extends esk_test_base;
       env.aplic_write(owner, OffSourcecfg + 4 * (src - 1), 32'((rnd(1
                       ) == 0) ? esk_pkg::SmDetached : esk_pkg::SmEdge1));
     end
-    for (int unsigned round = 0; round < 3; round++) begin
+    for (int unsigned round = 0; round < rounds; round++) begin
       for (int unsigned k = 0; k < cfg.NumDomains; k++) begin
-        d = rnd(cfg.NumDomains - 1);
+        d = (round == 0) ? k : rnd(cfg.NumDomains - 1);
+        $display("[%0t ps] aplic_access round %0d: domain %0d", $time, round, d);
         word_group(d, OffSetie);
         word_group(d, OffSetip);
         word_group(d, OffClrie);

@@ -4,7 +4,10 @@
 // Stimulus, with every domain's IE left 0 while pending state is exercised (nothing is sent,
 // so every read is exact):
 //   * reset values: every register of every domain region, 0x0000 to 0x3FFF and the start of
-//     the IDC area, read with 64-bit INCR bursts;
+//     the IDC area, read with 64-bit INCR bursts (at tensor-array, where each region read takes
+//     about 25,000 fabric cycles, every implemented register and the first and last 16 words of
+//     each reserved range and of the sourcecfg and target words above NumSources; every word
+//     with +full_regions);
 //   * domaincfg: all ones, then partial strobes (ignored), then back;
 //   * sourcecfg in the root: every SM encoding (reserved ones included) on owned sources, a
 //     rewrite of the same value, D = 1 to each child and to a child index that names none; in a
@@ -23,16 +26,45 @@
 // Checks: every B and R against the model; the CSR claim; the lines.
 class esk_test_aplic_regs extends esk_test_base;
 
+  localparam int unsigned EdgeBytes = 32'h40;  // read at each end of a range read sparsely
+
+  bit full_regions;  // read every word of the register regions
+
   function new(esk_env env_in);
     super.new(env_in, "aplic_regs");
     claim(ChkAxiB);
     claim(ChkAxiR);
     claim(ChkCsr);
     watchdog_cycles = 3000000;
+    full_regions    = (cfg.NumSources <= 64) || $test$plusargs("full_regions");
   endfunction
 
+  // The words first..last (byte offsets) of a reserved or unimplemented range: all of them with
+  // full_regions or when the range is short, else the first and last EdgeBytes.
+  task read_range_edges(int unsigned d, int unsigned first, int unsigned last);
+    if (first > last) return;
+    if (full_regions || last - first < 2 * EdgeBytes) begin
+      read_region(d, first, last);
+    end else begin
+      read_region(d, first, first + EdgeBytes - 4);
+      read_region(d, last - EdgeBytes + 4, last);
+    end
+  endtask
+
   task read_all(int unsigned d);
-    read_region(d, 32'h0000, 32'h3FFC);
+    int unsigned n;
+    n = cfg.NumSources;
+    if (full_regions) begin
+      read_region(d, 32'h0000, 32'h3FFC);
+    end else begin
+      read_region(d, OffDomaincfg, scfg(n));  // domaincfg, sourcecfg[1..n]
+      read_range_edges(d, scfg(n + 1), 32'h0FFC);  // sourcecfg above NumSources
+      read_range_edges(d, 32'h1000, OffMmsiaddrcfg - 4);  // reserved
+      read_region(d, OffMmsiaddrcfg, OffSetipnumBe);  // msiaddrcfg to setipnum_be
+      read_range_edges(d, OffSetipnumBe + 4, OffGenmsi - 4);  // reserved
+      read_region(d, OffGenmsi, tgt(n));  // genmsi, target[1..n]
+      read_range_edges(d, tgt(n + 1), 32'h3FFC);  // target above NumSources
+    end
     read_region(d, 32'h4000, 32'h40FC);
     read_region(d, 32'h7FF0, 32'h7FFC);
   endtask
@@ -63,10 +95,12 @@ class esk_test_aplic_regs extends esk_test_base;
     nd = cfg.NumDomains;
 
     // Reset values
+    $display("[%0t ps] aplic_regs: reset values", $time);
     for (int unsigned d = 0; d < nd; d++) read_all(d);
     env.aplic_read(0, 32'h8000 * nd - 4, v);  // last register of the last domain
 
     // domaincfg
+    $display("[%0t ps] aplic_regs: domaincfg, sourcecfg, targets, enables, pending", $time);
     for (int unsigned d = 0; d < nd; d++) begin
       env.aplic_write(d, OffDomaincfg, 32'hFFFF_FFFF);
       env.aplic_read(d, OffDomaincfg, v);
@@ -172,6 +206,7 @@ class esk_test_aplic_regs extends esk_test_base;
       for (int unsigned e = 0; e < nd; e++) env.aplic_read(e, scfg(10), v);
     end
 
+    $display("[%0t ps] aplic_regs: msiaddrcfg, genmsi", $time);
     // msiaddrcfg: root writes, child views, child writes ignored, the lock
     env.aplic_write(0, OffMmsiaddrcfg, 32'hFFFF_FFFF);
     env.aplic_write(0, OffMmsiaddrcfgh, 32'h7FFF_FFFF);
@@ -206,6 +241,7 @@ class esk_test_aplic_regs extends esk_test_base;
     env.topei(0, esk_pkg::FileM, 1'b1, got);
 
     // Everything again
+    $display("[%0t ps] aplic_regs: every register region again", $time);
     env.wait_quiet();
     for (int unsigned d = 0; d < nd; d++) read_all(d);
   endtask

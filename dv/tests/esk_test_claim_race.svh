@@ -6,11 +6,13 @@
 // and writes) to their files of that bank (at bring-up the other race hart, reads only).
 // Each attempt on file f of race hart h: identity i made pending (checked as usual), then a
 // claim of f and a second MSI of i launched d fabric cycles apart: d swept from before the
-// claim request to after its answer (4 sweeps per file, 2 at tensor-array), then 64 attempts
-// (32) steered to an MSI accepted 0..2 fabric cycles after the hart took the answer, then 8
-// attempts whose claim is launched 0..2 fabric cycles after the MSI's B (the edge of the early
-// class, which the sweep's earliest launch no longer reaches when the B takes longer than its
-// lead under load). The claim and the B are checked at the ports; the model takes the claim at
+// claim request to after its answer (4 sweeps per file at bring-up, 1 at tensor-array, where
+// every cycle of the loaded block simulates many times slower), then 64 attempts (16 at
+// tensor-array) steered to an MSI accepted 0..2 fabric cycles after the hart took the answer,
+// then 8 attempts (4) whose claim is launched 0..2 fabric cycles after the MSI's B (the edge of
+// the early class, which the sweep's earliest launch no longer reaches when the B takes longer
+// than its lead under load); +sweeps=<n>, +focus=<n> and +early_focus=<n> set the three
+// counts. The claim and the B are checked at the ports; the model takes the claim at
 // its response handshake.
 // Port-level oracle:
 //   * late:    the MSI was accepted (AW and W) after the hart took the claim answer: i must
@@ -19,14 +21,16 @@
 //              i must not be pending (no doubled delivery);
 //   * between: either; the model takes the outcome read at the port.
 // eip is read at the port after the B and the answer; then the file is claimed empty through
-// the scoreboard. Files: M, S, first and last guest of hart 0 and the last hart. Every class
-// must be reached.
+// the scoreboard. Files: M, S, first and last guest of hart 0 and the last hart; at
+// tensor-array the kinds are shared between the two (hart 0: M and the first guest; the last
+// hart: S and the last guest), or all of them with +all_files. Every class must be reached.
 class esk_test_claim_race extends esk_test_base;
 
   localparam int unsigned MaxCsrLoadHarts = 6;
   int unsigned sweeps;  // sweeps of the launch distance per file
   int unsigned focus;  // attempts per file just after the answer
-  localparam int unsigned EarlyFocus = 8;  // attempts per file with the claim just after the B
+  int unsigned early_focus;  // attempts per file with the claim just after the B
+  bit          all_files;  // every race file on both race harts
 
   int unsigned n_early;
   int unsigned n_between;
@@ -48,9 +52,23 @@ class esk_test_claim_race extends esk_test_base;
     claim(ChkCsr);
     claim(ChkLine);
     watchdog_cycles = 3000000;
-    // Shorter at tensor-array, where every cycle of the loaded block simulates slower.
-    sweeps          = (cfg.NumHarts > 2) ? 2 : 4;
-    focus           = (cfg.NumHarts > 2) ? 32 : 64;
+    // Shorter at tensor-array, where every cycle of the loaded block simulates slower; every
+    // launch distance is still swept on every file.
+    sweeps          = (cfg.NumHarts > 2) ? 1 : 4;
+    focus           = (cfg.NumHarts > 2) ? 16 : 64;
+    early_focus     = (cfg.NumHarts > 2) ? 4 : 8;
+    void'($value$plusargs("sweeps=%d", sweeps));
+    void'($value$plusargs("focus=%d", focus));
+    void'($value$plusargs("early_focus=%d", early_focus));
+    if (sweeps == 0) sweeps = 1;
+    all_files = (cfg.NumHarts <= 2) || $test$plusargs("all_files");
+  endfunction
+
+  // Whether race hart i (0: hart 0, 1: the last hart) races file f.
+  function bit races(int unsigned i, int unsigned f);
+    if (all_files) return 1'b1;
+    if (i == 0) return f == esk_pkg::FileM || f == esk_pkg::FileS + 1;
+    return f == esk_pkg::FileS || f == esk_pkg::FileS + cfg.NumGuests;
   endfunction
 
   // A file and identity of another hart than race_hart in load_bank (none found: any).
@@ -298,6 +316,7 @@ class esk_test_claim_race extends esk_test_base;
       // hart's race files are claimed empty first (no load MSI reaches them now).
       foreach (files[j]) env.claim_all(harts[i], files[j], cfg.NumIds + 1);
       foreach (files[j]) begin
+        if (!races(i, files[j])) continue;
         repeat (sweeps) begin
           for (d = d_min; d <= d_max; d++) attempt(harts[i], files[j], rand_id(), d, after);
         end
@@ -314,7 +333,9 @@ class esk_test_claim_race extends esk_test_base;
         end
         // Last, the claim launched just after the MSI's B: the set committed before the claim's
         // request, so the claim must consume it.
-        repeat (EarlyFocus) attempt(harts[i], files[j], rand_id(), int'(rnd(2)), after, 1'b1);
+        repeat (early_focus) attempt(harts[i], files[j], rand_id(), int'(rnd(2)), after, 1'b1);
+        $display("[%0t ps] claim_race hart %0d file %0d done: early %0d, between %0d, late %0d",
+                 $time, harts[i], files[j], n_early, n_between, n_late);
       end
     end
     load_on = 1'b0;

@@ -219,21 +219,14 @@ fail on it.
 - test idc_handoff.tensor: 10 to 14 line mismatches per seed (meip or seip high past the bound,
   as in idc_regs, and meip or seip leaving level 1 while the model predicts a deliverable
   source); not analysed yet.
-- test claim_race.tensor: every seed ends at the runner's 300 s time limit per run (killed, no
-  verdict): its sweeps over every cycle offset, with saturating MSIs and other harts' CSR traffic,
-  are sized for bring-up; at tensor-array the stimulus needs fewer sweeps per file or the run a
-  longer limit.
-- test aplic_access.tensor: its runs take close to the runner's 300 s limit per run (263 and
-  276 s in `bash .ci/run`; they timed out on a loaded machine): its per-source register writes and
-  burst read-backs over 512 sources and four domains need shorter stimulus at tensor-array.
 - test pwr_deep.tensor: seeds 1 to 3 fail the test's own reach check "no request was accepted
   with the clock stopped": with CSR reads from all 32 harts, each every 2 to 32 always-on cycles,
   a CSR request is nearly always waiting, so every quiesce request is denied (correctly); the
   stimulus needs quiet windows at tensor-array. No mismatch against the model.
 - test pwr_deep_wired.tensor: seed 2 fails the same reach check as pwr_deep.tensor.
-- The top-level tests aplic_regs, src_modes, random, random_lines, reset_traffic and pwr_random
-  run at bring-up only: at tensor-array each takes longer than the runner's 300 s limit per run.
-  `make soak` has run at bring-up only (figures in "Measured results").
+- The top-level tests random, random_lines and pwr_random run at bring-up only: at tensor-array
+  each takes longer than the runner's 300 s limit per run. `make soak` has run at bring-up only
+  (figures in "Measured results").
 - Timing is known only before placement (`make synth`): no wire delay, ideal clocks, no
   recovery/removal checks, the platform's SRAM macro libraries exist only at the typical corner;
   `make pnr` (place, route, both corners, hold) has not been run. The tightest paths are the
