@@ -100,6 +100,7 @@ test               stimulus
 =================  ================================================================================
 ``smoke``          one MSI to each kind of file, one wired edge through the direct channel, claims
 ``aplic_regs``     every APLIC register: reset value, access rules, WARL rules, delegation views
+                   (at tensor-array reserved ranges and words above NumSources by their ends)
 ``errors``         every error response of both subordinate ports and every illegal CSR access
 ``src_modes``      every source mode in MSI delivery mode, edges and levels, rectified inputs
 ``delegation``     static delegation to each child domain, ownership, read-zero in other domains
