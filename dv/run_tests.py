@@ -27,16 +27,16 @@ Run: every seed, from the repository root, as
     build/test/<name>.<config>/sim +seed=<n> +verilator+rand+reset+2 +verilator+seed+<n>
 with a time limit (--timeout, default 300 s); the output goes to run.<name>.<seed>.log beside it.
 
-Scheduling: builds and runs share one budget of CPU slots, --jobs (default nproc). A run takes
-one slot and so does a build (most of its stages are serial; its C++ compilation runs -j jobs
-for a while). At most four builds (nproc/2) run at a time, and a build that waits for a slot
-holds back new runs. The
-tensor-array builds go first (they take longest), the build that most runs wait for first in
-each group; a tensor-array build, and a build that starts as the last one left, gets -j nproc,
-the others -j nproc/2. Runs start as soon as their build is done: tensor-array runs first, each
-group longest first by the seconds that an earlier runner in the same build folder recorded in
-build/test/times.txt (list order without a record). Whatever the order of execution, results
-are reported in list order.
+Scheduling: builds and runs share one budget of CPU slots, --jobs (default nproc; "nproc"
+below means that budget). A run takes one slot and so does a build (most of its stages are
+serial; its C++ compilation runs -j jobs for a while). At most four builds (nproc/2) run at a
+time, and a build that waits for a slot holds back new runs. The tensor-array builds go first
+(they take longest), the build that most runs wait for first in each group; a tensor-array
+build, and a build that starts as the last one left, gets -j nproc, the others -j nproc/2.
+Runs start as soon as their build is done: tensor-array runs first, each group longest first
+by the seconds that an earlier runner in the same build folder recorded in build/test/times.txt
+(list order without a record). Whatever the order of execution, results are reported in list
+order.
 A test whose extra arguments include --coverage-user also gets
     +verilator+coverage+file+<build folder>/coverage.<name>.<seed>.dat
 and at the end every coverage file of the runs is merged by verilator_coverage into
@@ -456,7 +456,8 @@ def main():
     ap.add_argument("--build-dir", default=os.path.join(root, "build", "test"))
     ap.add_argument("--timeout", type=int, default=300, help="seconds per run (default 300)")
     ap.add_argument("--build-timeout", type=int, default=1800, help="seconds per build")
-    ap.add_argument("--jobs", type=int, default=0, help="CPU slots for builds and runs (default nproc)")
+    ap.add_argument("--jobs", type=int, default=0,
+                    help="CPU slots for builds and runs (default nproc)")
     ap.add_argument("--seeds", default="", help="a-b: these seeds for every selected test")
     ap.add_argument("--plusarg", action="append", default=[], help="extra run-time plusarg")
     ap.add_argument("--soak", action="store_true", help="sum the scoreboard counts of the runs")
