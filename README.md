@@ -224,6 +224,13 @@ fail on it.
   a CSR request is nearly always waiting, so every quiesce request is denied (correctly); the
   stimulus needs quiet windows at tensor-array. No mismatch against the model.
 - test pwr_deep_wired.tensor: seed 2 fails the same reach check as pwr_deep.tensor.
+- Stimulus at tensor-array is smaller than at bring-up in three top-level tests, to stay within
+  the runner's limit: claim_race sweeps every launch distance once per file (four times at
+  bring-up) with 16 and 4 steered attempts (64 and 8), and races M and the first guest file on
+  hart 0 and S and the last guest file on the last hart (every file on both at bring-up, or with
+  +all_files); aplic_access runs one round over the domains (three); aplic_regs reads the
+  reserved ranges and the sourcecfg and target words above NumSources by their first and last
+  16 words only (every word with +full_regions).
 - The top-level tests random, random_lines and pwr_random run at bring-up only: at tensor-array
   each takes longer than the runner's 300 s limit per run. `make soak` has run at bring-up only
   (figures in "Measured results").
@@ -235,10 +242,14 @@ fail on it.
   +80.6 ps; a clock request from registered terms would remove them from the critical paths.
 - CI stages not in place yet: coverage of lines and branches (90%) with the test plan's cover
   points, the mutant table, and `make pnr`.
-- CI (`bash .ci/run` in a fresh clone, 8 cores) takes about 31 minutes: `make lint` 109 s,
-  `make elab` 83 s, `make formal` 5 s, `make test` 1631 s (278 runs, 262 passed, 16 listed
-  failures), against the requirements' aim of ten minutes for lint, test and elab; most of it is
-  the tensor-array build of the top-level testbench (464 s) and its 40-odd test runs.
+- CI (`bash .ci/run` in a fresh clone, 8 cores) took about 31 minutes before the runner shared
+  one CPU budget between builds and runs and before lint, elab and formal ran beside the tests:
+  `make lint` 109 s, `make elab` 83 s, `make formal` 5 s, `make test` 1631 s (278 runs, 262
+  passed, 16 listed failures; the tensor-array build of the top-level testbench 464 s at -j 4).
+  It has not been run in full since, so its present duration is not known; the aim is the
+  requirements' ten minutes for lint, test and elab. `make test CONFIG=tensor
+  TESTS=claim_race,aplic_access,aplic_regs,src_modes,reset_traffic` in a fresh clone on the
+  shared machine took 386 s: the top-level build 242 s at -j 8, 14 runs of 22 to 80 s each.
 - A claim whose answer the hart took within about four fabric cycles before its cluster's reset
   (rst_hart_ni, or the quiesce of a sleeping cluster) is rolled back anyway: the identity is
   pending again and is delivered a second time, never lost (the fabric learns of the take
