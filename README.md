@@ -130,7 +130,7 @@ Verilog, Python 3, make, a C compiler and a C++ compiler.
 ```
 make lint   [CONFIG=tensor|bringup|all]   # Verilator -Wall, slang, Verible format, C compile
 make elab   [CONFIG=tensor|bringup|all]   # Yosys: no latch, loop, undriven or multiple driver
-make test   [CONFIG=tensor|bringup|all] [TESTS=name1,name2]
+make test   [CONFIG=tensor|bringup|all] [TESTS=name1,name2] [JOBS=n]
 make soak   [CONFIG=...] [SOAK_SEEDS=1-40] [SOAK_TXNS=30000] [SOAK_PLUSARGS=+strict_lines]
 make formal                               # SymbiYosys proofs in dv/formal/
 make synth  [CONFIG=tensor|bringup|all]   # ASAP7 synthesis and slow-corner timing (not in CI)
@@ -141,8 +141,13 @@ make help
 listed in `dv/tests.list`, and `make test` prints one line per run, the `PERF` figures the tests
 measured (also in `build/test/perf.txt`) and last `N passed, M failed`; the covergroups of
 the top-level tests go into the coverage database `build/test/coverage.dat` (read it with
-`verilator_coverage`). The test plan is `doc/testplan.rst`. CI runs `bash .ci/run`,
-which checks the tools and runs `make lint`, `make elab`, `make formal` and `make test`.
+`verilator_coverage`). Each distinct testbench is built once per configuration; builds and runs
+share one budget of CPU slots (`nproc`, or `JOBS=n`), the tensor-array builds first, each run
+as soon as its build is done, and every line gives the run's seconds (`dv/run_tests.py`
+header). The test plan is `doc/testplan.rst`. CI runs `bash .ci/run`, which
+checks the tools, starts `make test` and runs `make lint`, `make elab` and `make formal` beside
+it, one after the other; each stage's log (`build/ci/<stage>.log`) is printed whole when the
+stage ends, and a failure of any stage fails CI.
 `make soak` (not in CI) runs the test `random` over the seeds `SOAK_SEEDS` with `+txns=SOAK_TXNS`
 stimulus transactions a run and prints, per configuration and in total, the runs, the checked
 transactions (the scoreboard's comparisons with the reference model) and the mismatches.
@@ -225,16 +230,16 @@ fail on it.
   restarting was not traced); no other rule failed.
 - test tb_esk_idc_toggle: the same line rule failure as tb_esk_idc (the same random phases; both
   seeds at both configurations).
-- test claim_race.tensor: every seed ends at the runner's 300 s time limit per run (killed, no
-  verdict): its sweeps over every cycle offset, with saturating MSIs and other harts' CSR traffic,
-  are sized for bring-up; at tensor-array the stimulus needs fewer sweeps per file or the run a
-  longer limit.
-- test aplic_access.tensor: its runs take close to the runner's 300 s limit per run (263 and
-  276 s in `bash .ci/run`; they timed out on a loaded machine): its per-source register writes and
-  burst read-backs over 512 sources and four domains need shorter stimulus at tensor-array.
-- The top-level tests aplic_regs, src_modes, random, random_lines and reset_traffic run at
-  bring-up only: at tensor-array each takes longer than the runner's 300 s limit per run.
-  `make soak` has run at bring-up only (figures in "Measured results").
+- Stimulus at tensor-array is smaller than at bring-up in three top-level tests, to stay within
+  the runner's limit: claim_race sweeps every launch distance once per file (four times at
+  bring-up) with 16 and 4 steered attempts (64 and 8), and races M and the first guest file on
+  hart 0 and S and the last guest file on the last hart (every file on both at bring-up, or with
+  +all_files); aplic_access runs one round over the domains (three); aplic_regs reads the
+  reserved ranges and the sourcecfg and target words above NumSources by their first and last
+  16 words only (every word with +full_regions).
+- The top-level tests random and random_lines run at bring-up only: at tensor-array
+  each takes longer than the runner's 300 s limit per run. `make soak` has run at bring-up only
+  (figures in "Measured results").
 - Timing is known only before placement (`make synth`): no wire delay, ideal clocks, no
   recovery/removal checks, the platform's SRAM macro libraries exist only at the typical corner;
   `make pnr` (place, route, both corners, hold) has not been run. The tightest fabric paths are
@@ -243,10 +248,14 @@ fail on it.
   requests.
 - CI stages not in place yet: coverage of lines and branches (90%) with the test plan's cover
   points, the mutant table, and `make pnr`.
-- CI (`bash .ci/run` in a fresh clone, 8 cores) takes about 31 minutes: `make lint` 109 s,
-  `make elab` 83 s, `make formal` 5 s, `make test` 1631 s (278 runs, 262 passed, 16 listed
-  failures), against the requirements' aim of ten minutes for lint, test and elab; most of it is
-  the tensor-array build of the top-level testbench (464 s) and its 40-odd test runs.
+- CI (`bash .ci/run` in a fresh clone, 8 cores) took about 31 minutes before the runner shared
+  one CPU budget between builds and runs and before lint, elab and formal ran beside the tests:
+  `make lint` 109 s, `make elab` 83 s, `make formal` 5 s, `make test` 1631 s (278 runs, 262
+  passed, 16 listed failures; the tensor-array build of the top-level testbench 464 s at -j 4).
+  It has not been run in full since, so its present duration is not known; the aim is the
+  requirements' ten minutes for lint, test and elab. `make test CONFIG=tensor
+  TESTS=claim_race,aplic_access,aplic_regs,src_modes,reset_traffic` in a fresh clone on the
+  shared machine took 386 s: the top-level build 242 s at -j 8, 14 runs of 22 to 80 s each.
 - A claim whose answer the hart took within about four fabric cycles before an asynchronous
   reset of its cluster (rst_hart_ni) is rolled back anyway: the identity is pending again and is
   delivered a second time, never lost (a stated limit: the hart is being reset and cannot have
