@@ -275,9 +275,12 @@ S1 at tensor-array (IDCs of harts 0..3 in each), the root and S1 at bring-up (ID
   notifier (a change of enable, priority or target starts a rescan).
 * Register access (APLIC register pipeline to IDC): ``esk_idc_req_t {dom, idc, word, we,
   wdata}`` valid/ready, ``esk_idc_rsp_t {rdata}`` valid exactly one cycle after the accepted
-  request. The IDC holds ready low while the addressed IDC's top is being recomputed (a rescan
-  in progress), so that topi and claimi never answer a stale value; the wait is bounded by the
-  rescan latency of the IDC unit page. ``word`` is the
+  request. A topi or claimi read is accepted in its first cycle when the IDC's cached top is
+  exact; otherwise the IDC holds ready low until one rescan of that IDC has ended, at most
+  NumWords + 4 fabric cycles after the read's first cycle (13 at tensor-array, 5 at bring-up),
+  with the IDC's triggers held meanwhile; the read answers for the IDC's inputs up to the cycle
+  before its first cycle (IDC unit page, section "Register access and ready"). ready comes from
+  the IDC's registers and the claim and configuration pulses. ``word`` is the
   register's byte offset bits 4:2 (0 idelivery, 1 iforce, 2 ithreshold, 6 topi, 7 claimi). The
   APLIC sends an access only for an IDC hart in the domain's hart set; other IDC offsets read
   zero in the APLIC.
@@ -289,7 +292,7 @@ S1 at tensor-array (IDCs of harts 0..3 in each), the root and S1 at bring-up (ID
   of every machine-level direct-mode domain's IDC of that hart, ``idc_seip[NumIdcHarts]`` the OR
   over the supervisor-level domains. An IDC's line is ``IE and not DM and idelivery and (iforce
   or topi != 0)``.
-* Status: ``idc_idle`` (no rescan pending or in flight).
+* Status: ``idc_idle`` (no rescan pending or in flight, no trigger present or held).
 
 The top-identity engine drives meip of an IDC hart from ``idc_meip`` while the machine file's
 eidelivery is 0x40000000, and from the file's own line while it is 1; seip likewise from the
@@ -834,8 +837,8 @@ Wired edge to the hart line in direct mode (no requirement figure)
 ------------------------------------------------------------------
 
 Design values of the IDC unit page, with the APLIC registering ``idc_pend`` in the cycle it
-registers ``msi_pend`` (F3); not measured yet, since the top level does not instantiate the IDC
-unit. The hart's file has eidelivery 0x40000000.
+registers ``msi_pend`` (F3); the test idc_perf measures the path at the hart port (``make
+test``). The hart's file has eidelivery 0x40000000.
 
 ==========  ===============================================================================
 cycle       what happens
@@ -858,7 +861,9 @@ A claimi read accepted in cycle A is answered in A+1 together with the claim pul
 source leaves ``idc_pend`` in A+2, when the IDC's rescan walks the NumWords source words (one per
 cycle) through the three-stage min-tree. The next topi is valid, and a topi or claimi read of
 that IDC is accepted again, in A+1+NumWords+4: A+14 at tensor-array (9 words), A+6 at bring-up
-(1 word). These are design values of the IDC unit page; no make target measures them yet.
+(1 word). When no source is left for the IDC its line falls without waiting for the rescan:
+``idc_meip``/``idc_seip`` are low in A+5. These are design values of the IDC unit page; the test
+idc_perf measures the claimi to topi spacing at the APLIC port (``make test``).
 
 Deep idle to QACTIVE on a wired edge (target 3 always-on cycles)
 ----------------------------------------------------------------

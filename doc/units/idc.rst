@@ -20,10 +20,13 @@ file                         contents
 ============================ ==================================================================
 ``esk_idc.sv``               top: register-port decode, ready, response, claim pulse; one
                              ``esk_idc_dom`` per direct-mode domain; line OR and registers; idle
-``esk_idc_dom.sv``           one domain: rises and dirty words, rescan walk, three-stage
-                             min-tree pipeline, cached tops, IDC registers, topi, stable line
+``esk_idc_dom.sv``           one domain: rises and dirty words, circular rescan walk with a
+                             count per IDC, held triggers of a waiting read, read readiness,
+                             three-stage min-tree pipeline, cached tops, IDC registers, topi,
+                             stable line
 ``esk_idc_min8.sv``          combinational (IPRIO, position) minimum over eight candidates
 ``esk_idc_snap.sv``          drain snapshot of a domain's outstanding merge work
+``esk_idc_any.sv``           per IDC "some source is eligible", two registered OR stages
 ============================ ==================================================================
 
 .. contents::
@@ -131,6 +134,9 @@ Input requirements (from the architecture's interface, relied on here):
   level source whose rectified input is high).
 * Requests address only an IDC that exists (assertion ``a_req_to_idc``); valid and payload hold
   until ready (``a_req_stable``).
+* For a read to reflect every earlier register access of the same software, the effects of those
+  accesses are at the unit's inputs no later than the cycle before the read's first cycle (the
+  APLIC's register pipeline gives at least four cycles).
 
 The unit needs no clock request of its own (the power controller's clock requests cover the file
 bank, the notifier and the CSR crossings); its lines and ``idle_o`` are flops and stay stable while
@@ -162,10 +168,10 @@ three-stage pipeline whose result is merged into every cache of the domain by a 
 ============  ==================================================================  ================
 stage         logic                                                               register
 ============  ==================================================================  ================
-issue (I)     choose the word: the rescan walk's pointer, else the dirty words    s1: leaves per
-              in round-robin order (``esk_rr_arb``); word multiplexer of the      IDC (64 bits),
-              live ``idc_pend``, ``idc_hart``, ``idc_prio``; per leaf and IDC     IPRIO (64 x
-              ``pend && hart == k``                                               IprioBits), word
+issue (I)     choose the word: the walk's pointer while any IDC of the domain     s1: leaves per
+              has rescan words left, else the dirty words in round-robin order    IDC (64 bits),
+              (``esk_rr_arb``); word multiplexer of the live ``idc_pend``,        IPRIO (64 x
+              ``idc_hart``, ``idc_prio``; per leaf and IDC ``pend && hart == k``  IprioBits), word
 S1            per IDC, eight ``esk_idc_min8`` over groups of eight leaves         s2: per IDC and
               (three levels of IprioBits-bit compare and 2:1 multiplexer)         group valid,
                                                                                   IPRIO, position
@@ -184,7 +190,7 @@ stage is a NumWords:1 multiplexer (four levels at nine words) and an ``idc_hart_
 S1 and S2 are three node levels each; S3 one compare of about ten bits and the cache
 multiplexer; topi and the line are computed from the cache registers (the threshold compare and
 a few gates) into the line register in the top. These are structural counts; no timing report
-of this unit exists in the project yet.
+of this unit alone exists in the project yet.
 
 Incremental update. The domain keeps ``prev_q``, its ``idc_pend`` of the previous cycle;
 ``rise = idc_pend & ~prev_q`` marks sources that became eligible (an edge, a setip or setie
@@ -194,7 +200,7 @@ rise in the issued word in the issue cycle itself is covered. A source that stop
 needs nothing unless it is a cache's source (below): the minimum of the others is unchanged or
 higher, and the cache keeps a lower bound that is still right.
 
-Rescan triggers, per IDC k, in cycle T:
+Rescan triggers of IDC k in cycle T (``raw_trig``):
 
 * a claimi read of k with topi != 0 (``claim_valid_o`` in T): the claimed source leaves
   ``idc_pend`` in T+1;
@@ -202,15 +208,26 @@ Rescan triggers, per IDC k, in cycle T:
   cache's source number), for example after clripnum, clrie, a level input falling, or a
   delegation change;
 * ``src_cfg_wr`` (every IDC of every direct-mode domain: the pulse's source may have changed its
-  owner, target hart or IPRIO) and ``dom_cfg_wr[d]`` (every IDC of d).
+  owner, target hart or IPRIO) and ``dom_cfg_wr[d]`` (every IDC of d);
+* a topi or claimi read of k that cannot be answered in its first cycle (section "Register
+  access and ready").
 
-A trigger empties k's cache, adds k to the rescan set and restarts the walk at word 0 in T+1;
-every entry in flight loses its accept bit for k (it was read before the trigger), and the walk's
-last-word flag is cleared in flight. The walk issues words 0..NumWords-1 in consecutive cycles
-(dirty words wait; a walked word is clean), and when the last word's entry has merged with no new
-trigger, the rescan set is cleared: its caches are exact. A trigger during a walk restarts it;
-the IDCs already in the set stay in it. Results of a walk also merge into the caches of IDCs not
-in the set, harmlessly (their sources are eligible).
+A trigger that is not held (below) empties k's cache, sets k's rescan count to NumWords and
+clears k's accept bit and k's last-word flag in every entry in flight (they were read before the
+trigger). Rescan walk: the walk is one circular pointer per domain; while any IDC of the domain
+has a count above zero the walk has the issue slot and issues one word per cycle, wrapping from
+NumWords-1 to 0, and every IDC with a count above zero counts the issue down. The issue that
+takes k's count from 1 to 0 carries k's last-word flag; when that entry merges in S3 with no new
+trigger of k, k leaves the rescan set: its cache is exact. A trigger of k starts k's count again
+and never restarts another IDC's rescan, so with no trigger of k after cycle T its cache is
+exact in T + NumWords + 4 whatever the other IDCs do. Dirty words wait while the walk runs (the
+walk reads every word within NumWords cycles and a walked word is clean). Results of a walk also
+merge into the caches of IDCs not rescanning, harmlessly (their sources are eligible).
+
+Held triggers. From the second cycle of a topi or claimi read of k until the cycle it is
+accepted (``hold``), a trigger of k is not applied: it is recorded (``defer``) and applied in
+the cycle after the acceptance, together with the read's own claim. The held read's rescan is
+therefore never restarted and ends within one rescan.
 
 
 Register access and ready
@@ -220,35 +237,46 @@ Register access and ready
 read zero and ignore writes. idelivery and iforce hold bit 0, ithreshold the low IprioBits bits
 (higher written bits are dropped); topi and claimi ignore writes. The response is registered:
 ``rsp_valid_o`` exactly one cycle after the accepted request, with the value before the access
-(for a write, the old value).
+(for a write, the old value). Every access but a topi or claimi read is ready at once.
 
-A topi or claimi read waits (``req_ready_o`` low) while
+A topi or claimi read of IDC k first presented in cycle P (the read's first cycle):
 
-* the addressed IDC is in its domain's rescan set, or a trigger for it is present this cycle;
-* merge work of its domain that was outstanding in the request's first cycle has not yet merged:
-  in that cycle ``esk_idc_snap`` takes a snapshot of the dirty words (including rises of the
-  cycle) and of the pipeline's entries, and keeps ready low until each snapshot word has been
-  issued and each marked entry has left S3. Rises after the first cycle do not hold the request.
+* It is accepted in P when, in P-1, the domain was quiet (no dirty word, including the rises of
+  that cycle; no entry in the pipeline; no walk) and k had no rescan and no trigger, and in P
+  neither a claim pulse of k nor a configuration pulse of the domain arrives. Then k's cache in P
+  is the exact minimum over the eligibility of cycle P-1.
+* Otherwise it waits. In P, if k has no rescan in progress, or a source of the domain has become
+  eligible since k's last trigger (``rise_since``: k's walk may have passed it), the read
+  triggers a rescan of k; if k's rescan in progress started after the last rise, the read waits
+  for it. From P+1 the triggers of k are held. The read is accepted in the cycle after k's rescan
+  ends.
 
-So a read reflects every eligibility change, configuration pulse and claim visible at the unit's
-inputs up to the cycle it was first presented (in particular every earlier register operation of
-the same software, which the APLIC applies in order), and may or may not reflect later ones; it
-never answers a source that is not eligible in its acceptance cycle (a lost cache is a trigger),
-and never misses a source that has been eligible since it was first presented. Other accesses are
-always ready.
+Wait bound: a topi or claimi read is accepted at most ReadWaitMax = NumWords + 4 cycles after
+its first cycle (13 at tensor-array, 5 at bring-up), whatever the triggers do meanwhile; its
+response follows one cycle later. ``a_read_wait_bound`` in ``esk_idc`` asserts it.
 
-Bound of the wait, counted from the request's first cycle: the snapshot drains within NumWords
-issue cycles and three stages (13 cycles at tensor-array, 5 at bring-up) when no rescan of the
-domain restarts meanwhile; a rescan of the IDC ends NumWords + 4 cycles after its last trigger.
-A trigger for the addressed IDC while it waits (a configuration pulse, or the loss of its cached
-source) extends the wait by one rescan; the wait has no bound only if such triggers never stop
-(a listed weakness).
+Commit point. The read takes effect in its acceptance cycle A: the answer is k's topi in A, and a
+claimi's claim pulse is in A+1. The answer reflects every eligibility change, claim and
+configuration pulse at the unit's inputs up to cycle P-1: a source eligible from P-1 until the
+rescan reads its word is taken into account, a configuration written before P is applied. It
+may or may not reflect changes after P-1: a rise may be merged or not, and a trigger of k after P
+is applied only after the answer. So the answer may name a source whose eligibility ended in
+P-3 or later (its word was read before the fall, and the loss of the cached top was held); in
+the block that can only be a level source whose rectified input fell, since the APLIC's
+register pipeline runs one access at a time and every earlier access has reached the unit's
+inputs at least four cycles before a read's first cycle (writes and their configuration pulses
+are applied at their response, claims answer before the next access starts). The claim of such
+a source changes no pending bit (a level source's pending bit follows its input); the hart reads
+the identity of an interrupt that has just been withdrawn, as it would if the input had fallen
+in the cycle after the claim. The answer never misses a source that has been eligible from P-1
+to A, and it never names a configuration older than P.
 
-Timing of ready. ``req_ready_o`` is combinational from the unit's registers and inputs: the
-check of the cached source against the live ``idc_pend`` (a (NumWords x 64):1 multiplexer), the
-rise detection of the request's domain (a 64-bit OR per word, then an OR over the words), the
-configuration pulses and the select of the addressed IDC, about a dozen logic levels. The APLIC's
-register pipeline should present the request from a register.
+Timing of ready. ``req_ready_o`` is ``!top_read || ready[dom][idc]``: the decode of the request
+(from the APLIC's registers), a multiplexer over the IDCs of the unit, and per IDC
+``rdy_q && (hold_q || (!claim && !cfg_pulse))``, where ``rdy_q`` and ``hold_q`` are flops, the
+claim pulse is a flop of ``esk_idc`` and the configuration pulses come from the APLIC's
+registers: about six logic levels, none from ``idc_pend``. The eligibility inputs reach only
+flops of the unit (``rdy_q`` through the rescan set's next state).
 
 claimi. An accepted claimi read returns topi. If topi is not 0, ``claim_valid_o`` rises in the
 response cycle with that source, the APLIC clears its pending bit by the direct-mode rules, and
@@ -263,27 +291,40 @@ Line
 domaincfg bits (a domain in MSI mode signals nothing through its IDCs, iforce included) and
 ``deliv`` is the stable form of "topi != 0":
 
-* ``deliv`` rises, or stays high, when topi != 0 and no trigger is present (the cached source is
-  eligible now, so the line never rises for a source that is gone);
-* it holds while the IDC is rescanned or a trigger is present;
+* ``deliv`` rises, or stays high, when topi != 0 and no trigger is present or held (the cached
+  source is eligible now, so the line never rises for a source that is gone);
+* it holds while the IDC is rescanned or a trigger is present or held;
 * when topi becomes 0 outside a rescan, ``deliv`` falls only after the merge work outstanding in
   that cycle has drained (a second ``esk_idc_snap`` per IDC), and stays up if topi becomes non-zero
-  meanwhile.
+  meanwhile;
+* every hold ends as soon as no source at all is eligible for the IDC: ``esk_idc_any`` keeps per
+  IDC the OR over the sources of ``pend && hart == k`` (a per-word OR registered, then the OR over
+  the words registered; two cycles late), and ``deliv`` falls in the cycle that OR is 0.
 
 So the line never falls while a deliverable source that was already eligible when the fall began
-exists, and never rises without one; it falls late by at most one rescan (NumWords + 4 cycles
-after the last trigger) plus one snapshot drain (NumWords + 4 cycles at most without restarts).
-An IDC line is combined with the others of its hart and privilege level in the top and
-registered there (``idc_meip_o``, ``idc_seip_o``). After a claim of the last pending source the
-line therefore stays high until the rescan has shown that nothing is left (13 cycles at
-tensor-array); a hart that takes the interrupt again reads claimi 0, which also clears iforce.
+exists (for the summary rule: eligible two cycles before the fall), and never rises without one.
+After the last eligible source of an IDC is claimed or lost, the line output is low 3 cycles
+after the source left ``idc_pend`` (after a claimi accepted in A: the claim pulse in A+1, the
+source out of ``idc_pend`` in A+2, the word summaries registered in A+3, the summary 0 in A+4,
+where ``deliv`` falls, and ``idc_meip_o``/``idc_seip_o`` low in A+5), whatever rescans or
+configuration pulses are going on. When sources remain eligible but none passes ithreshold, the line falls late by at most one
+rescan (NumWords + 4 cycles after the last trigger) plus one snapshot drain (NumWords + 4
+cycles at most without restarts); under triggers that never stop it stays high (a listed
+weakness). An IDC line is combined with the others of its hart and privilege level in the top
+and registered there (``idc_meip_o``, ``idc_seip_o``).
+
+A line that has fallen rises again through the normal path (6 cycles) when a source becomes
+eligible after the fall began: a source set pending by a register write in the cycles just before
+the fall, whose rise reaches ``idc_pend`` after the summary was sampled, gives a low pulse of the
+line of a few cycles. The architecture's boundary is ``idc_pend``: the APLIC takes several cycles
+from a register write's acceptance to its effect there.
 
 
 Latency
 -------
 
-Design values (by construction; no make target measures them yet, since the top level does not
-instantiate the unit):
+Design values (by construction), in fabric cycles; the make target ``make test`` measures the
+first rows at the block's ports (test idc_perf, "Measured results" of the README):
 
 ==================================================== =================================
 path                                                 cycles
@@ -296,29 +337,37 @@ the same to meip, seip of the top-identity engine    7 (then 2 to 3 hart cycles 
 claimi accepted (A) to the claim pulse               1 (with the response)
 claim pulse to the next valid topi (ready high)      NumWords + 4: 13 at tensor-array,
                                                      5 at bring-up
+topi or claimi read, first cycle to acceptance       0 (quiet domain), at most
+                                                     NumWords + 4
+last eligible source out of ``idc_pend`` to          3 (``idc_meip_o``, ``idc_seip_o``;
+the line low                                         claimi accepted in A: low in A+5)
 configuration pulse to exact caches                  NumWords + 4
 ithreshold, idelivery, iforce write to topi, line    1 (topi), 2 (line output)
 register request to response                         1
 ==================================================== =================================
 
-Throughput: one register access per cycle; one word per cycle per domain through the pipeline
-(domains run in parallel); every input pulse is taken in the cycle it comes.
+Throughput: one register access per cycle (a topi or claimi read waits as above); one word per
+cycle per domain through the pipeline (domains run in parallel); every input pulse is taken in
+the cycle it comes.
 
 
 State and size
 --------------
 
-Per direct-mode domain: ``prev_q`` (NumSources + 1 flops), dirty words, the walk (active, pointer)
-and rescan set, the round-robin pointer, the pipeline (valid, accept, last per stage; datapath:
-64 leaves per IDC and 64 IPRIOs in S1, eight group minima per IDC in S2, one per IDC in S3), the
-register-port drain snapshot (NumWords + 3 bits), and per IDC the cache, idelivery, iforce,
-ithreshold, ``deliv`` and its fall snapshot (NumWords + 4 bits). At tensor-array that is about
-1,300 flops per domain, 2,600 in all (structural count). All control state and the IDC
+Per direct-mode domain: ``prev_q`` (NumSources + 1 flops), dirty words, the walk pointer, the
+round-robin pointer, the pipeline (valid, and per IDC accept and last, per stage; datapath: 64
+leaves per IDC and 64 IPRIOs in S1, eight group minima per IDC in S2, one per IDC in S3), the
+eligibility summary (NumWords x IDCs word flops and one flop per IDC), and per IDC the cache,
+the rescan set bit and count (``$clog2(NumWords + 1)`` bits), ``rise_since``, ``hold``,
+``defer``, ``rdy``, idelivery, iforce, ithreshold, ``deliv`` and its fall snapshot (NumWords + 4
+bits). At tensor-array that is about 1,350 flops per domain, 2,700 in all (structural count). All control state and the IDC
 registers are reset; the pipeline's datapath registers are loaded only with a valid entry.
 Comparators: per IDC 63 nodes of the min-tree (4-bit compares at tensor-array) and the merge
 compare. The widest multiplexers are the issue stage's word select (NumWords:1 over 64 x (1 +
 idc_hart_w + IprioBits) bits per domain) and the per-IDC check of the cached source's
-eligibility (a (NumWords x 64):1 multiplexer).
+eligibility (a (NumWords x 64):1 multiplexer). The eligibility summary adds per domain and IDC a
+hart compare and AND per source and a (NumWords x 64)-input OR, cut by a register after the
+64-input OR of each word.
 
 
 Assertions
@@ -332,17 +381,28 @@ SYNTHESIS``.
    one cycle after acceptance), ``a_req_dom_onehot`` (one-hot domain and IDC selects),
    ``a_req_to_idc`` (only existing IDCs addressed), ``a_claim_nonzero``,
    ``a_claim_onehot``, ``a_claim_is_answer`` (the claim pulse names the answered source),
-   ``a_known_after_reset``, ``a_rsp_known``, ``a_claim_known``.
+   ``a_read_wait_bound`` (a waiting read has waited fewer than ReadWaitMax cycles, so it is
+   accepted at most ReadWaitMax cycles after its first cycle), ``a_ready_other`` (every access
+   but a topi or claimi read is ready), ``a_known_after_reset``, ``a_rsp_known``,
+   ``a_claim_known``.
 ``esk_idc_dom``
-   Rescan handshake: ``a_issue_onehot0``, ``a_issue_in_range``, ``a_rr_onehot0``, ``a_scan_walk``
-   (the walk advances one word per cycle), ``a_scan_restart`` (a trigger restarts it),
-   ``a_scan_set_served`` (a rescan set always has its walk or its last word in flight),
-   ``a_one_last_in_flight``; caches: ``a_cache_in_range``, ``a_cache_src``. Against a reference
-   minimum computed by a loop over all sources in simulation only: ``a_cache_exact`` (with no
-   rescan, trigger or merge work the cache is the exact minimum), and the line rule:
+   Rescan handshake: ``a_issue_onehot0``, ``a_issue_in_range``, ``a_rr_onehot0``,
+   ``a_walk_in_range``, ``a_walk_advance`` (the walk advances one word per cycle while active,
+   wrapping), per IDC ``a_rem_in_range``, ``a_trig_restarts`` (a trigger sets the count to
+   NumWords and the rescan set bit), ``a_scan_set_served`` (a rescan always has words left or
+   its last word in flight), ``a_one_last_in_flight``, ``a_scan_ends`` (with no new trigger a
+   rescan ends NumWords + 4 cycles after its trigger), ``a_hold_defers`` (no trigger is applied
+   to an IDC while a read of it waits), ``a_hold_ready`` (a waiting read is ready once the
+   rescan has ended), ``a_ready_exact`` (ready only without a rescan); caches:
+   ``a_cache_in_range``, ``a_cache_src``. Against a reference computed by a loop over all
+   sources in simulation only: ``a_cache_exact`` (with no rescan, trigger, held trigger or merge
+   work the cache is the exact minimum), ``a_any_summary`` (the eligibility summary is that
+   loop's "some source is eligible for k" of two cycles before), and the line rule:
    ``a_deliv_rise_real`` (``deliv`` rises only when a source passes), ``a_deliv_no_drop_quiet``
    and ``a_deliv_exact_quiet`` (with no work outstanding ``deliv`` is exactly "a source passes
    ithreshold"); ``a_known_after_reset``.
+``esk_idc_any``
+   ``a_any_in_dom`` (IDCs outside the hart set never see a source), ``a_known_after_reset``.
 ``esk_idc_snap``
    ``a_issue_onehot0``, ``a_issue_valid``, ``a_mark_on_entry``, ``a_known_after_reset``.
 ``esk_idc_min8``
@@ -355,9 +415,14 @@ Interpretations
 #. ithreshold holds IprioBits bits (the implemented IPRIO width); higher written bits are
    dropped. iforce and idelivery hold bit 0.
 #. The cache is independent of ithreshold; a threshold change starts no rescan.
-#. A read linearizes at its first presentation for the changes before it (section "Register
-   access and ready"); changes while it waits may or may not be reflected.
+#. A topi or claimi read commits in its acceptance cycle and answers for the unit's inputs up to
+   the cycle before its first cycle; later changes may or may not be reflected, and a trigger of
+   its IDC while it waits is applied after the answer, so the wait is at most one rescan
+   (section "Register access and ready"). The specification gives topi and claimi as the state
+   at the read; the unit's answer is that state at the read's first cycle for every change made
+   by earlier register accesses, and may name a level source whose input fell during the wait.
 #. A source's configuration pulse rescans every direct-mode domain, since the pulse does not say
    which domain owned the source before the write.
-#. The line may stay high after the last deliverable source is claimed or lost, until the rescan
-   and the drain have ended (section "Line").
+#. The line falls within 3 cycles after no source is eligible for its IDC; while sources remain
+   eligible but none passes ithreshold it may stay high until the rescan and the drain have
+   ended (section "Line").

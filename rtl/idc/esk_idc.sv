@@ -9,10 +9,11 @@
 // Latency: register response exactly 1 cycle after the accepted request; idc_claim in the
 // response cycle; idc_pend rise to idc_meip_o/idc_seip_o 6 cycles at an idle domain; claimi to
 // the next valid topi NumWords + 4 cycles after the claim (13 at tensor-array, 5 at bring-up).
-// Handshakes: req valid/ready. ready is low for a topi or claimi read while the addressed IDC is
-// rescanned or a trigger for it is present, and, from the request's first cycle, until the merge
-// work outstanding then has drained; other accesses are always ready. Lines and idle_o are
-// flops; idle_o is high only with no rescan, merge, trigger or claim outstanding.
+// Handshakes: req valid/ready. A topi or claimi read is accepted in its first cycle when its
+// domain was quiet and its IDC exact in the previous cycle, else when its IDC's rescan ends: at
+// most ReadWaitMax = NumWords + 4 cycles after its first cycle; other accesses are always ready.
+// ready comes from registers, the claim pulse and the configuration pulses. Lines and idle_o
+// are flops; idle_o is high only with no rescan, merge, trigger or claim outstanding.
 module esk_idc #(
     parameter  esk_pkg::esk_cfg_t Cfg         = esk_pkg::EskCfgTensorArray,
     parameter  type               idc_req_t   = logic,
@@ -24,7 +25,9 @@ module esk_idc #(
     localparam int unsigned       PrioW       = Cfg.IprioBits,
     localparam int unsigned       IdcW        = esk_pkg::idc_hart_w(Cfg),
     localparam int unsigned       SrcW        = esk_pkg::src_w(Cfg),
-    localparam int unsigned       NumIdcPorts = (NumIdc > 0) ? NumIdc : 1
+    localparam int unsigned       NumIdcPorts = (NumIdc > 0) ? NumIdc : 1,
+    // Longest wait of a topi or claimi read, in cycles after its first cycle.
+    localparam int unsigned       ReadWaitMax = esk_pkg::src_words(Cfg) + 4
 ) (
     input  logic                                  clk_i,
     // Also read by the assertions' disable iff, which Verilator counts as a synchronous use.
@@ -94,9 +97,8 @@ module esk_idc #(
     end
   end
 
-  // Per domain: busy and topi of its IDCs, merge wait, registers, next lines, idle.
-  logic [NumDomains-1:0][NumIdcPorts-1:0]            dom_busy;
-  logic [NumDomains-1:0]                             dom_merge_wait;
+  // Per domain: read readiness and topi of its IDCs, registers, next lines, idle.
+  logic [NumDomains-1:0][NumIdcPorts-1:0]            dom_rd_ready;
   logic [NumDomains-1:0][NumIdcPorts-1:0]            dom_topi_valid;
   logic [NumDomains-1:0][NumIdcPorts-1:0][ SrcW-1:0] dom_topi_src;
   logic [NumDomains-1:0][NumIdcPorts-1:0][PrioW-1:0] dom_topi_prio;
@@ -107,29 +109,26 @@ module esk_idc #(
   logic [NumDomains-1:0]                             dom_idle;
 
   // The addressed IDC (zero for a domain or IDC that does not exist).
-  logic                                              sel_busy;
+  logic                                              sel_rd_ready;
   logic                                              sel_topi_valid;
   logic [      SrcW-1:0]                             sel_topi_src;
   logic [     PrioW-1:0]                             sel_topi_prio;
   logic                                              sel_idel;
   logic                                              sel_iforce;
   logic [     PrioW-1:0]                             sel_ithr;
-  logic                                              sel_merge_wait;
 
   always_comb begin : p_select
-    sel_busy       = 1'b0;
+    sel_rd_ready   = 1'b0;
     sel_topi_valid = 1'b0;
     sel_topi_src   = '0;
     sel_topi_prio  = '0;
     sel_idel       = 1'b0;
     sel_iforce     = 1'b0;
     sel_ithr       = '0;
-    sel_merge_wait = 1'b0;
     for (int unsigned d = 0; d < NumDomains; d++) begin
-      sel_merge_wait = sel_merge_wait || (req_dom_oh[d] && dom_merge_wait[d]);
       for (int unsigned k = 0; k < NumIdcPorts; k++) begin
         if (req_dom_oh[d] && req_idc_oh[k]) begin
-          sel_busy       = sel_busy || dom_busy[d][k];
+          sel_rd_ready   = sel_rd_ready || dom_rd_ready[d][k];
           sel_topi_valid = sel_topi_valid || dom_topi_valid[d][k];
           sel_topi_src   = sel_topi_src | dom_topi_src[d][k];
           sel_topi_prio  = sel_topi_prio | dom_topi_prio[d][k];
@@ -141,14 +140,16 @@ module esk_idc #(
     end
   end
 
-  // ready: a topi or claimi read waits while its IDC is rescanned and for the merge work that was
-  // outstanding when it first appeared (snapshot in the domain); other accesses never wait.
-  // Control state, reset: the request waited in the previous cycle (its snapshot is loaded).
+  // ready: a topi or claimi read waits for its IDC (esk_idc_dom: the IDC's rescan, from flops);
+  // other accesses never wait. The request's first cycle starts the wait in the domain, its
+  // acceptance ends it. Control state, reset: the request waited in the previous cycle.
   logic wait_d;
   logic wait_q;
+  logic rd_first;
 
-  assign req_ready_o = !top_read || (!sel_busy && !sel_merge_wait);
+  assign req_ready_o = !top_read || sel_rd_ready;
   assign accept      = req_valid_i && req_ready_o;
+  assign rd_first    = req_valid_i && top_read && !wait_q;
 
   always_comb begin : p_wait_next
     wait_d = req_valid_i && !req_ready_o;
@@ -204,6 +205,8 @@ module esk_idc #(
       logic [NumIdc-1:0] ithr_we;
       logic [NumIdc-1:0] iforce_clr;
       logic [NumIdc-1:0] claim;
+      logic [NumIdc-1:0] rd_start;
+      logic [NumIdc-1:0] rd_accept;
 
       always_comb begin : p_dom_writes
         for (int unsigned k = 0; k < NumIdc; k++) begin
@@ -212,6 +215,8 @@ module esk_idc #(
           ithr_we[k] = acc_we && req_dom_oh[d] && req_idc_oh[k] && (req_i.word == WordIthreshold);
           iforce_clr[k] = acc_claimi && !sel_topi_valid && req_dom_oh[d] && req_idc_oh[k];
           claim[k] = claim_q && claim_dom_oh_q[d] && claim_idc_oh_q[k];
+          rd_start[k] = rd_first && req_dom_oh[d] && req_idc_oh[k];
+          rd_accept[k] = accept && top_read && req_dom_oh[d] && req_idc_oh[k];
         end
       end
 
@@ -239,9 +244,9 @@ module esk_idc #(
           .topi_valid_o(dom_topi_valid[d]),
           .topi_src_o  (dom_topi_src[d]),
           .topi_prio_o (dom_topi_prio[d]),
-          .busy_o      (dom_busy[d]),
-          .snap_load_i (req_valid_i && top_read && !wait_q && req_dom_oh[d]),
-          .merge_wait_o(dom_merge_wait[d]),
+          .rd_start_i  (rd_start),
+          .rd_accept_i (rd_accept),
+          .rd_ready_o  (dom_rd_ready[d]),
           .line_d_o    (dom_line_d[d]),
           .idle_o      (dom_idle[d])
       );
@@ -253,8 +258,7 @@ module esk_idc #(
       assign unused_pend       = idc_pend_i[d];
       assign unused_ie         = dom_ie_i[d] ^ dom_dm_i[d];
       assign unused_cfg        = dom_cfg_wr_i[d];
-      assign dom_busy[d]       = '0;
-      assign dom_merge_wait[d] = 1'b0;
+      assign dom_rd_ready[d]   = '0;
       assign dom_topi_valid[d] = '0;
       assign dom_topi_src[d]   = '0;
       assign dom_topi_prio[d]  = '0;
@@ -386,6 +390,23 @@ module esk_idc #(
   assert property (rsp_valid_o |-> !$isunknown(rsp_o));
   a_claim_known :
   assert property (claim_valid_o |-> !$isunknown(claim_src_o));
+
+  // Read wait bound: a topi or claimi read is accepted at most ReadWaitMax cycles after its first
+  // cycle (cycles waited so far, counted in simulation only).
+  int unsigned rd_wait_cycles;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_rd_wait_count
+    if (!rst_ni) begin
+      rd_wait_cycles <= 0;
+    end else begin
+      rd_wait_cycles <= (req_valid_i && !req_ready_o) ? rd_wait_cycles + 1 : 0;
+    end
+  end
+
+  a_read_wait_bound :
+  assert property (req_valid_i && !req_ready_o |-> rd_wait_cycles < ReadWaitMax);
+  a_ready_other :
+  assert property (req_valid_i && !top_read |-> req_ready_o);
 `endif
 
 endmodule

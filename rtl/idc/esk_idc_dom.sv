@@ -1,19 +1,21 @@
 `default_nettype none
 // esk_idc_dom: the interrupt delivery controllers of one direct-mode domain.
 //
-// Function: for each IDC hart k of the domain a cached top, the (IPRIO, source) minimum over the
-// sources eligible for k (idc_pend set and idc_hart = k), independent of ithreshold; the IDC
-// registers idelivery, iforce, ithreshold; topi and the next value of the line. A word engine
-// feeds the caches, one 64-bit source word per cycle through a three-stage min-tree: words with
-// a rising eligibility bit are merged into every cache by a minimum (incremental update); a
-// rescan (claim, loss of a cached top, configuration pulse) clears the caches of the IDCs it
-// serves and walks words 0..NumWords-1 through the same pipeline. No loop searches a RAM.
-// Latency: eligibility rise to the cache 5 cycles at an idle engine (dirty word, issue, three
-// stages); a rescan started by a trigger in cycle T has its cache exact at T + NumWords + 4;
-// cache, ithreshold or register write to topi and line_o (combinational, registered in the top)
-// 0 cycles. busy_o and merge_wait_o are combinational (they gate the register port's ready).
-// Handshakes: none; every input is a level or a one-cycle pulse, always taken. Pulses of
-// rescan_all_i and claim_i may come in any cycle; a trigger during a rescan restarts it.
+// Function: per IDC hart k of the domain a cached top, the (IPRIO, source) minimum over the
+// sources eligible for k (idc_pend set and idc_hart = k), independent of ithreshold; idelivery,
+// iforce, ithreshold; topi, the topi/claimi read wait and the next value of k's line. A word
+// engine feeds the caches, one 64-bit source word per cycle through a three-stage min-tree: words
+// with a rising eligibility bit are merged into every cache by a minimum; a trigger of k (claim,
+// loss of the cached top, configuration pulse, a read that finds merge work outstanding) empties
+// k's cache, and a circular walk over the words refills it: k is exact once NumWords words issued
+// after its trigger have merged. A trigger never restarts another IDC's rescan, and while a
+// topi/claimi read of k waits, k's triggers are held and applied in the cycle after its answer.
+// Latency: eligibility rise to the cache 5 cycles at an idle engine; a trigger in cycle T makes
+// k's cache exact in T + NumWords + 4; a read of k is accepted at most NumWords + 4 cycles after
+// its first cycle. topi, line_d_o are combinational from registers and the live inputs.
+// Handshakes: the engine takes every input pulse in its cycle. rd_ready_o[k] is from registers,
+// the claim pulse and the configuration pulse; rd_start_i marks a read's first cycle and
+// rd_accept_i its acceptance; a read of k must hold until rd_ready_o[k] (checked in esk_idc).
 module esk_idc_dom #(
     parameter  esk_pkg::esk_cfg_t Cfg      = esk_pkg::EskCfgTensorArray,
     // The domain these IDCs serve (its hart set selects which IDCs exist).
@@ -35,7 +37,7 @@ module esk_idc_dom #(
     input  logic [  NumSrc:0]            pend_i,
     input  logic [  NumSrc:0][ IdcW-1:0] hart_i,
     input  logic [  NumSrc:0][PrioW-1:0] prio_i,
-    // domaincfg.IE of the domain
+    // domaincfg.IE of the domain (and not DM)
     input  logic                         ie_i,
     // Rescan of every IDC: a source's configuration or the domain's configuration changed
     input  logic                         rescan_all_i,
@@ -56,12 +58,10 @@ module esk_idc_dom #(
     output logic [NumIdc-1:0]            topi_valid_o,
     output logic [NumIdc-1:0][ SrcW-1:0] topi_src_o,
     output logic [NumIdc-1:0][PrioW-1:0] topi_prio_o,
-    // The IDC's cache is being rebuilt or is about to be (topi not to be answered)
-    output logic [NumIdc-1:0]            busy_o,
-    // Register-port snapshot: load in the first cycle a topi/claimi read waits; merge_wait_o
-    // stays high until the merge work outstanding at that cycle is done
-    input  logic                         snap_load_i,
-    output logic                         merge_wait_o,
+    // topi/claimi read of IDC k: its first cycle, its acceptance, and "may be accepted now"
+    input  logic [NumIdc-1:0]            rd_start_i,
+    input  logic [NumIdc-1:0]            rd_accept_i,
+    output logic [NumIdc-1:0]            rd_ready_o,
     // Next value of each IDC's line (registered in the top)
     output logic [NumIdc-1:0]            line_d_o,
     // No rescan, merge or trigger outstanding
@@ -76,6 +76,10 @@ module esk_idc_dom #(
   localparam int unsigned SrcIdxW = WordW + PosW;
   localparam int unsigned PadIdxW = $clog2(PadW);
   localparam int unsigned Groups = WordBits / 8;
+  // Words still to issue for a rescan: 0..NumWords.
+  localparam int unsigned RemW = $clog2(NumWords + 1);
+  localparam logic [RemW-1:0] RemFull = RemW'(NumWords);
+  localparam logic [WordW-1:0] LastWord = WordW'(NumWords - 1);
   // The IDC harts of the domain; the others are never eligible and never accessed.
   localparam logic [NumIdc-1:0] InDom = NumIdc'(Cfg.DomainHarts[Dom]);
 
@@ -115,6 +119,7 @@ module esk_idc_dom #(
   logic [NumWords-1:0] dirty_d;
   logic [NumWords-1:0] dirty_q;
   logic [NumWords-1:0] dirty_all;
+  logic                any_rise;
 
   logic [    NumSrc:0] rise_src;
   logic [    PadW-1:0] rise;
@@ -125,12 +130,13 @@ module esk_idc_dom #(
     for (int unsigned w = 0; w < NumWords; w++) begin
       rise_word[w] = rise[w*WordBits+:WordBits] != '0;
     end
+    any_rise = rise_word != '0;
   end
 
   assign dirty_all = dirty_q | rise_word;
 
   // ---------------------------------------------------------------------------------------------
-  // Triggers and the rescan walk
+  // Triggers, held triggers of a waiting read, and the per-IDC rescan counts
   // ---------------------------------------------------------------------------------------------
   // Cached top of each IDC: control state, reset.
   logic [NumIdc-1:0]              cache_v_d;
@@ -139,34 +145,57 @@ module esk_idc_dom #(
   logic [NumIdc-1:0][  PrioW-1:0] cache_prio_q;
   logic [NumIdc-1:0][SrcIdxW-1:0] cache_src_d;
   logic [NumIdc-1:0][SrcIdxW-1:0] cache_src_q;
-  // IDCs whose cache a rescan is rebuilding.
+  // IDCs whose cache a rescan is rebuilding, and the words still to issue for each.
   logic [NumIdc-1:0]              scan_set_d;
   logic [NumIdc-1:0]              scan_set_q;
-  logic                           scan_active_d;
-  logic                           scan_active_q;
-  logic [ WordW-1:0]              scan_ptr_d;
-  logic [ WordW-1:0]              scan_ptr_q;
+  logic [NumIdc-1:0][   RemW-1:0] rem_d;
+  logic [NumIdc-1:0][   RemW-1:0] rem_q;
+  // A rise anywhere in the domain since k's last trigger (k's rescan may have walked past it).
+  logic [NumIdc-1:0]              rise_since_d;
+  logic [NumIdc-1:0]              rise_since_q;
+  // A topi/claimi read of k waits (from its second cycle to its acceptance), and a trigger of k
+  // that arrived meanwhile, to be applied after the answer.
+  logic [NumIdc-1:0]              hold_d;
+  logic [NumIdc-1:0]              hold_q;
+  logic [NumIdc-1:0]              defer_d;
+  logic [NumIdc-1:0]              defer_q;
   // The cached top is no longer eligible (a 1-of-PadW multiplexer on the live pending bits).
   logic [NumIdc-1:0]              lost;
+  logic [NumIdc-1:0]              rd_scan;
+  logic [NumIdc-1:0]              raw_trig;
   logic [NumIdc-1:0]              trig;
-  logic                           any_trig;
 
+  // A read that cannot be answered in its first cycle rescans its IDC, unless the IDC's rescan
+  // in progress already covers every source eligible before the read (no rise since its trigger).
   always_comb begin : p_trig
     for (int unsigned k = 0; k < NumIdc; k++) begin
-      lost[k] = cache_v_q[k] && !pend_pad[PadIdxW'(cache_src_q[k])];
-      trig[k] = InDom[k] && (rescan_all_i || claim_i[k] || lost[k]);
+      lost[k]     = cache_v_q[k] && !pend_pad[PadIdxW'(cache_src_q[k])];
+      rd_scan[k]  = rd_start_i[k] && !rd_ready_o[k] && (!scan_set_q[k] || rise_since_q[k]);
+      raw_trig[k] = InDom[k] && (rescan_all_i || claim_i[k] || lost[k] || rd_scan[k]);
+      trig[k]     = !hold_q[k] && (raw_trig[k] || defer_q[k]);
     end
-    any_trig = trig != '0;
   end
 
-  // Issue: the rescan walk has the slot; otherwise the dirty words in round-robin order.
+  always_comb begin : p_hold_next
+    for (int unsigned k = 0; k < NumIdc; k++) begin
+      hold_d[k]  = InDom[k] && (rd_start_i[k] || hold_q[k]) && !rd_accept_i[k];
+      defer_d[k] = hold_q[k] && (raw_trig[k] || defer_q[k]);
+    end
+  end
+
+  // Issue: the walk has the slot while any IDC has words left; otherwise the dirty words in
+  // round-robin order. The walk is circular and never restarts: a trigger of k only resets k's
+  // count, so the other IDCs' rescans go on.
   logic [NumWords-1:0] rr_gnt;
   logic [   WordW-1:0] rr_idx;
   logic                rr_valid;
+  logic                walk_active;
+  logic [   WordW-1:0] walk_ptr_d;
+  logic [   WordW-1:0] walk_ptr_q;
   logic                issue_valid;
   logic [   WordW-1:0] issue_word;
   logic [NumWords-1:0] issue_onehot;
-  logic                issue_last;
+  logic [  NumIdc-1:0] issue_last;
 
   esk_rr_arb #(
       .N(NumWords)
@@ -174,32 +203,41 @@ module esk_idc_dom #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (dirty_q),
-      .ack_i      (rr_valid && !scan_active_q),
+      .ack_i      (rr_valid && !walk_active),
       .gnt_o      (rr_gnt),
       .gnt_idx_o  (rr_idx),
       .gnt_valid_o(rr_valid)
   );
 
   always_comb begin : p_issue
-    issue_valid = scan_active_q || rr_valid;
-    issue_word  = scan_active_q ? scan_ptr_q : rr_idx;
-    issue_last  = scan_active_q && (scan_ptr_q == WordW'(NumWords - 1));
+    walk_active = 1'b0;
+    for (int unsigned k = 0; k < NumIdc; k++) begin
+      walk_active = walk_active || (rem_q[k] != '0);
+    end
+    issue_valid = walk_active || rr_valid;
+    issue_word  = walk_active ? walk_ptr_q : rr_idx;
     for (int unsigned w = 0; w < NumWords; w++) begin
       issue_onehot[w] = issue_valid && (issue_word == WordW'(w));
     end
+    // The word that ends k's rescan: the last of its count, unless k is triggered again now.
+    for (int unsigned k = 0; k < NumIdc; k++) begin
+      issue_last[k] = walk_active && (rem_q[k] == RemW'(1)) && !trig[k];
+    end
   end
 
-  // A trigger restarts the walk at word 0 in the next cycle (a claimed source has left pend_i
-  // by then); the walk ends after issuing the last word.
-  always_comb begin : p_scan_next
-    scan_active_d = scan_active_q;
-    scan_ptr_d    = scan_ptr_q;
-    if (any_trig) begin
-      scan_active_d = 1'b1;
-      scan_ptr_d    = '0;
-    end else if (scan_active_q) begin
-      scan_active_d = !issue_last;
-      scan_ptr_d    = issue_last ? '0 : scan_ptr_q + WordW'(1);
+  always_comb begin : p_walk_next
+    walk_ptr_d = walk_ptr_q;
+    if (walk_active) begin
+      walk_ptr_d = (walk_ptr_q == LastWord) ? '0 : walk_ptr_q + WordW'(1);
+    end
+    for (int unsigned k = 0; k < NumIdc; k++) begin
+      rem_d[k] = rem_q[k];
+      if (trig[k]) begin
+        rem_d[k] = RemFull;
+      end else if (walk_active && (rem_q[k] != '0)) begin
+        rem_d[k] = rem_q[k] - RemW'(1);
+      end
+      rise_since_d[k] = !trig[k] && (rise_since_q[k] || any_rise);
     end
   end
 
@@ -209,13 +247,13 @@ module esk_idc_dom #(
 
   // ---------------------------------------------------------------------------------------------
   // Pipeline. Every entry carries accept bits: a trigger of IDC k clears k's bit in every entry
-  // in flight (those read before the trigger), so only reads after it reach k's cleared cache.
-  // It also clears the last-word flag, since the walk restarts.
+  // in flight (those read before the trigger), so only reads after it reach k's emptied cache.
+  // It also clears k's last-word flag, since k's count starts again.
   // ---------------------------------------------------------------------------------------------
   // Stage 1 register: the issued word's eligible leaves per IDC and their IPRIO.
   logic                                         s1_v_q;
   logic [  NumIdc-1:0]                          s1_acc_q;
-  logic                                         s1_last_q;
+  logic [  NumIdc-1:0]                          s1_last_q;
   logic [   WordW-1:0]                          s1_word_q;
   logic [  NumIdc-1:0][WordBits-1:0]            s1_leaf_d;
   logic [  NumIdc-1:0][WordBits-1:0]            s1_leaf_q;
@@ -223,7 +261,7 @@ module esk_idc_dom #(
   // Stage 2 register: per IDC and group of eight, the group's minimum.
   logic                                         s2_v_q;
   logic [  NumIdc-1:0]                          s2_acc_q;
-  logic                                         s2_last_q;
+  logic [  NumIdc-1:0]                          s2_last_q;
   logic [   WordW-1:0]                          s2_word_q;
   logic [  NumIdc-1:0][  Groups-1:0]            s2_gv_d;
   logic [  NumIdc-1:0][  Groups-1:0]            s2_gv_q;
@@ -234,7 +272,7 @@ module esk_idc_dom #(
   // Stage 3 register: per IDC the word's minimum.
   logic                                         s3_v_q;
   logic [  NumIdc-1:0]                          s3_acc_q;
-  logic                                         s3_last_q;
+  logic [  NumIdc-1:0]                          s3_last_q;
   logic [   WordW-1:0]                          s3_word_q;
   logic [  NumIdc-1:0]                          s3_rv_d;
   logic [  NumIdc-1:0]                          s3_rv_q;
@@ -297,23 +335,23 @@ module esk_idc_dom #(
     if (!rst_ni) begin
       s1_v_q    <= 1'b0;
       s1_acc_q  <= '0;
-      s1_last_q <= 1'b0;
+      s1_last_q <= '0;
       s2_v_q    <= 1'b0;
       s2_acc_q  <= '0;
-      s2_last_q <= 1'b0;
+      s2_last_q <= '0;
       s3_v_q    <= 1'b0;
       s3_acc_q  <= '0;
-      s3_last_q <= 1'b0;
+      s3_last_q <= '0;
     end else begin
       s1_v_q    <= issue_valid;
       s1_acc_q  <= ~trig;
-      s1_last_q <= issue_last && !any_trig;
+      s1_last_q <= issue_last;
       s2_v_q    <= s1_v_q;
       s2_acc_q  <= s1_acc_q & ~trig;
-      s2_last_q <= s1_last_q && !any_trig;
+      s2_last_q <= s1_last_q & ~trig;
       s3_v_q    <= s2_v_q;
       s3_acc_q  <= s2_acc_q & ~trig;
-      s3_last_q <= s2_last_q && !any_trig;
+      s3_last_q <= s2_last_q & ~trig;
     end
   end
 
@@ -342,7 +380,8 @@ module esk_idc_dom #(
   // Stage 3: merge into the caches
   // ---------------------------------------------------------------------------------------------
   // The word's minimum replaces the cache when it is strictly better: a lower IPRIO, or the
-  // same IPRIO and a lower source number. A trigger empties the cache (the rescan refills it).
+  // same IPRIO and a lower source number. A trigger empties the cache (the rescan refills it);
+  // a held trigger leaves it as it is until the waiting read has its answer.
   always_comb begin : p_cache_next
     for (int unsigned k = 0; k < NumIdc; k++) begin
       logic [SrcIdxW-1:0] new_src;
@@ -364,13 +403,42 @@ module esk_idc_dom #(
     end
   end
 
-  // A rescan's IDCs are exact once its last word has merged with no new trigger; a trigger adds
-  // its IDC (and the walk restarts for all of them).
-  logic scan_done;
-  assign scan_done = s3_v_q && s3_last_q && !any_trig;
+  // k's rescan ends when its last word has merged with no new trigger of k.
+  logic [NumIdc-1:0] scan_done;
 
   always_comb begin : p_scan_set_next
-    scan_set_d = scan_done ? '0 : (scan_set_q | trig);
+    for (int unsigned k = 0; k < NumIdc; k++) begin
+      scan_done[k]  = s3_v_q && s3_last_q[k] && !trig[k];
+      scan_set_d[k] = trig[k] || (scan_set_q[k] && !scan_done[k]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Read wait: ready from registers
+  // ---------------------------------------------------------------------------------------------
+  // rdy_q[k]: a topi/claimi read of k may be accepted in this cycle. While a read waits (hold),
+  // that is when k's rescan has ended; otherwise it needs a quiet domain in the previous cycle
+  // (no dirty word, no entry in flight, no walk: every cache is exact for that cycle's
+  // eligibility) and no rescan of k. A claim or configuration pulse of this cycle, which would
+  // make the cache stale in the next, also stops a read in its first cycle.
+  logic              quiet_now;
+  logic [NumIdc-1:0] rdy_d;
+  logic [NumIdc-1:0] rdy_q;
+  logic [       2:0] ent_valid;
+
+  assign ent_valid = {s3_v_q, s2_v_q, s1_v_q};
+  assign quiet_now = (dirty_all == '0) && (ent_valid == '0) && !walk_active;
+
+  always_comb begin : p_rdy_next
+    for (int unsigned k = 0; k < NumIdc; k++) begin
+      rdy_d[k] = InDom[k] && !scan_set_d[k] && (hold_d[k] || quiet_now);
+    end
+  end
+
+  always_comb begin : p_rd_ready
+    for (int unsigned k = 0; k < NumIdc; k++) begin
+      rd_ready_o[k] = rdy_q[k] && (hold_q[k] || (!claim_i[k] && !rescan_all_i));
+    end
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -401,23 +469,40 @@ module esk_idc_dom #(
       topi_valid_o[k] = cache_v_q[k] && thr_pass[k];
       topi_src_o[k]   = topi_valid_o[k] ? SrcW'(cache_src_q[k]) : '0;
       topi_prio_o[k]  = topi_valid_o[k] ? cache_prio_q[k] : '0;
-      busy_o[k]       = scan_set_q[k] || trig[k];
     end
   end
 
+  // Some source is eligible for k (two cycles ago): while none is, the line needs no rescan or
+  // drain to end before it falls.
+  logic [NumIdc-1:0] any_elig;
+
+  esk_idc_any #(
+      .NumWords(NumWords),
+      .NumIdc  (NumIdc),
+      .IdcW    (IdcW),
+      .InDom   (InDom)
+  ) i_any (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .pend_i(pend_w),
+      .hart_i(hart_w),
+      .any_o (any_elig)
+  );
+
   // Stable "topi != 0" term of the line (deliv). It rises only from a cache that passes and is
-  // still eligible and current (no trigger); while the IDC is rescanned it holds; when the cache
-  // stops passing outside a rescan it falls only after the merge work outstanding at that cycle
-  // has drained (a drain snapshot), so a source that was eligible then is never missed.
+  // still eligible and current (no trigger, held or not); while the IDC is rescanned it holds;
+  // when the cache stops passing outside a rescan it falls only after the merge work outstanding
+  // at that cycle has drained (a drain snapshot), so a source that was eligible then is never
+  // missed. Every hold ends as soon as the summary shows no eligible source for k.
   logic [NumIdc-1:0] deliv_d;
   logic [NumIdc-1:0] deliv_q;
   logic [NumIdc-1:0] want_fall;
   logic [NumIdc-1:0] fall_wait_d;
   logic [NumIdc-1:0] fall_wait_q;
   logic [NumIdc-1:0] fall_busy;
-  logic [       2:0] ent_valid;
-
-  assign ent_valid = {s3_v_q, s2_v_q, s1_v_q};
+  logic [NumIdc-1:0] pass_now;
+  logic [NumIdc-1:0] line_hold;
+  logic [NumIdc-1:0] deliv_keep;
 
   for (genvar k = 0; k < NumIdc; k++) begin : gen_fall
     esk_idc_snap #(
@@ -434,69 +519,63 @@ module esk_idc_dom #(
     );
   end
 
-  logic [NumIdc-1:0] pass_now;
-
   always_comb begin : p_want_fall
     for (int unsigned k = 0; k < NumIdc; k++) begin
-      pass_now[k]  = topi_valid_o[k] && !trig[k];
-      want_fall[k] = deliv_q[k] && !pass_now[k] && !scan_set_q[k] && !trig[k];
+      pass_now[k]  = topi_valid_o[k] && !raw_trig[k] && !defer_q[k];
+      line_hold[k] = scan_set_q[k] || raw_trig[k] || defer_q[k];
+      want_fall[k] = deliv_q[k] && !pass_now[k] && !line_hold[k];
     end
   end
 
   always_comb begin : p_deliv_next
     for (int unsigned k = 0; k < NumIdc; k++) begin
       fall_wait_d[k] = want_fall[k] && fall_busy[k];
-      deliv_d[k]     = pass_now[k] || (deliv_q[k] && (scan_set_q[k] || trig[k] || fall_busy[k]));
+      deliv_keep[k]  = deliv_q[k] && any_elig[k] && (line_hold[k] || fall_busy[k]);
+      deliv_d[k]     = pass_now[k] || deliv_keep[k];
       line_d_o[k]    = InDom[k] && ie_i && idel_q[k] && (iforce_q[k] || deliv_d[k]);
     end
   end
 
-  // Register-port snapshot.
-  esk_idc_snap #(
-      .NumWords(NumWords)
-  ) i_req_snap (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .load_i        (snap_load_i),
-      .issue_valid_i (issue_valid),
-      .issue_onehot_i(issue_onehot),
-      .dirty_i       (dirty_all),
-      .ent_valid_i   (ent_valid),
-      .busy_o        (merge_wait_o)
-  );
-
-  assign idle_o = !scan_active_q && (scan_set_q == '0) && (dirty_all == '0) && (ent_valid == '0)
-                  && !any_trig;
+  assign idle_o = !walk_active && (scan_set_q == '0) && (dirty_all == '0) && (ent_valid == '0)
+                  && (raw_trig == '0) && (defer_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_regs
     if (!rst_ni) begin
-      prev_q        <= '0;
-      dirty_q       <= '0;
-      scan_active_q <= 1'b0;
-      scan_ptr_q    <= '0;
-      scan_set_q    <= '0;
-      cache_v_q     <= '0;
-      cache_prio_q  <= '0;
-      cache_src_q   <= '0;
-      idel_q        <= '0;
-      iforce_q      <= '0;
-      ithr_q        <= '0;
-      deliv_q       <= '0;
-      fall_wait_q   <= '0;
+      prev_q       <= '0;
+      dirty_q      <= '0;
+      walk_ptr_q   <= '0;
+      rem_q        <= '0;
+      scan_set_q   <= '0;
+      rise_since_q <= '0;
+      hold_q       <= '0;
+      defer_q      <= '0;
+      rdy_q        <= '0;
+      cache_v_q    <= '0;
+      cache_prio_q <= '0;
+      cache_src_q  <= '0;
+      idel_q       <= '0;
+      iforce_q     <= '0;
+      ithr_q       <= '0;
+      deliv_q      <= '0;
+      fall_wait_q  <= '0;
     end else begin
-      prev_q        <= pend_i;
-      dirty_q       <= dirty_d;
-      scan_active_q <= scan_active_d;
-      scan_ptr_q    <= scan_ptr_d;
-      scan_set_q    <= scan_set_d;
-      cache_v_q     <= cache_v_d;
-      cache_prio_q  <= cache_prio_d;
-      cache_src_q   <= cache_src_d;
-      idel_q        <= idel_d;
-      iforce_q      <= iforce_d;
-      ithr_q        <= ithr_d;
-      deliv_q       <= deliv_d;
-      fall_wait_q   <= fall_wait_d;
+      prev_q       <= pend_i;
+      dirty_q      <= dirty_d;
+      walk_ptr_q   <= walk_ptr_d;
+      rem_q        <= rem_d;
+      scan_set_q   <= scan_set_d;
+      rise_since_q <= rise_since_d;
+      hold_q       <= hold_d;
+      defer_q      <= defer_d;
+      rdy_q        <= rdy_d;
+      cache_v_q    <= cache_v_d;
+      cache_prio_q <= cache_prio_d;
+      cache_src_q  <= cache_src_d;
+      idel_q       <= idel_d;
+      iforce_q     <= iforce_d;
+      ithr_q       <= ithr_d;
+      deliv_q      <= deliv_d;
+      fall_wait_q  <= fall_wait_d;
     end
   end
 
@@ -524,26 +603,44 @@ module esk_idc_dom #(
   endclocking
   default disable iff (!rst_ni);
 
-  // Issue and rescan walk: one word at a time, in range; a rescan set is always served by an
-  // active walk or by its last word in flight (no rescan is left without its walk).
+  // Issue and rescan walk: one word at a time, in range; the walk advances one word per cycle
+  // while active; a rescan always has words left or its last word in flight; a rescan with no
+  // new trigger ends NumWords + 4 cycles after its trigger; a held read's IDC is never triggered.
   a_issue_onehot0 :
   assert property ($onehot0(issue_onehot));
   a_issue_in_range :
   assert property (issue_valid |-> 32'(issue_word) < NumWords);
   a_rr_onehot0 :
   assert property ($onehot0(rr_gnt));
-  a_scan_walk :
-  assert property (scan_active_q && !any_trig && !issue_last |=> scan_active_q
-                   && (scan_ptr_q == $past(
-      scan_ptr_q
+  a_walk_in_range :
+  assert property (32'(walk_ptr_q) < NumWords);
+  a_walk_advance :
+  assert property (walk_active |=> walk_ptr_q == (($past(
+      walk_ptr_q
+  ) == LastWord) ? '0 : $past(
+      walk_ptr_q
   ) + WordW'(1)));
-  a_scan_restart :
-  assert property (any_trig |=> scan_active_q && (scan_ptr_q == '0));
-  a_scan_set_served :
-  assert property (scan_set_q != '0 |-> scan_active_q || (s1_v_q && s1_last_q)
-                   || (s2_v_q && s2_last_q) || (s3_v_q && s3_last_q));
-  a_one_last_in_flight :
-  assert property ($onehot0({s1_v_q && s1_last_q, s2_v_q && s2_last_q, s3_v_q && s3_last_q}));
+  for (genvar k = 0; k < NumIdc; k++) begin : gen_chk_scan
+    a_rem_in_range :
+    assert property (32'(rem_q[k]) <= NumWords);
+    a_trig_restarts :
+    assert property (trig[k] |=> scan_set_q[k] && (rem_q[k] == RemFull));
+    a_scan_set_served :
+    assert property (scan_set_q[k] |-> (rem_q[k] != '0) || (s1_v_q && s1_last_q[k])
+                     || (s2_v_q && s2_last_q[k]) || (s3_v_q && s3_last_q[k]));
+    a_one_last_in_flight :
+    assert property ($onehot0(
+        {s1_v_q && s1_last_q[k], s2_v_q && s2_last_q[k], s3_v_q && s3_last_q[k]}
+    ));
+    a_scan_ends :
+    assert property (trig[k] ##1 (!trig[k]) [* (NumWords + 3)] |=> !scan_set_q[k]);
+    a_hold_defers :
+    assert property (hold_q[k] |-> !trig[k]);
+    a_hold_ready :
+    assert property (hold_q[k] && !scan_set_q[k] |-> rd_ready_o[k]);
+    a_ready_exact :
+    assert property (rd_ready_o[k] |-> !scan_set_q[k]);
+  end
   // Caches: a cached source is a real source; IDCs outside the hart set stay empty and idle.
   a_cache_in_range :
   assert property ((cache_v_q & ~InDom) == '0);
@@ -553,41 +650,64 @@ module esk_idc_dom #(
   end
   a_known_after_reset :
   assert property (!$isunknown(
-      {topi_valid_o, busy_o, merge_wait_o, line_d_o, idle_o, idel_o, iforce_o, ithr_o}
+      {topi_valid_o, rd_ready_o, line_d_o, idle_o, idel_o, iforce_o, ithr_o}
   ));
 
   // Reference: the exact (IPRIO, source) minimum per IDC over the live inputs, by a loop that
   // exists only in simulation. In a cycle with no rescan, trigger or merge work outstanding, the
   // cache must equal it; deliv never falls while a passing source exists then, never rises
-  // without one, and is exact whenever the IDC has no rescan and no drain in progress.
+  // without one, and is exact whenever the IDC has no rescan and no drain in progress. The
+  // eligibility summary is the same loop's "any source", two cycles late.
   logic [NumIdc-1:0]              shd_v;
   logic [NumIdc-1:0][  PrioW-1:0] shd_prio;
   logic [NumIdc-1:0][SrcIdxW-1:0] shd_src;
   logic [NumIdc-1:0]              shd_pass;
+  logic [NumIdc-1:0]              shd_any;
+  logic [NumIdc-1:0]              shd_any_q1;
+  logic [NumIdc-1:0]              shd_any_q2;
+  logic [       1:0]              shd_age_q;
 
   always_comb begin : p_shadow
     for (int unsigned k = 0; k < NumIdc; k++) begin
       shd_v[k]    = 1'b0;
       shd_prio[k] = '0;
       shd_src[k]  = '0;
+      shd_any[k]  = 1'b0;
       for (int unsigned s = 1; s <= NumSrc; s++) begin
-        if (InDom[k] && pend_i[s] && (32'(hart_i[s]) == k)
-            && (!shd_v[k] || (prio_i[s] < shd_prio[k]))) begin
-          shd_v[k]    = 1'b1;
-          shd_prio[k] = prio_i[s];
-          shd_src[k]  = SrcIdxW'(s);
+        if (InDom[k] && pend_i[s] && (32'(hart_i[s]) == k)) begin
+          shd_any[k] = 1'b1;
+          if (!shd_v[k] || (prio_i[s] < shd_prio[k])) begin
+            shd_v[k]    = 1'b1;
+            shd_prio[k] = prio_i[s];
+            shd_src[k]  = SrcIdxW'(s);
+          end
         end
       end
       shd_pass[k] = shd_v[k] && ((ithr_q[k] == '0) || (shd_prio[k] < ithr_q[k]));
     end
   end
 
-  logic quiet;
-  assign quiet = (dirty_all == '0) && (ent_valid == '0) && !scan_active_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_shadow_regs
+    if (!rst_ni) begin
+      shd_any_q1 <= '0;
+      shd_any_q2 <= '0;
+      shd_age_q  <= '0;
+    end else begin
+      shd_any_q1 <= shd_any;
+      shd_any_q2 <= shd_any_q1;
+      shd_age_q  <= (shd_age_q == 2'd2) ? shd_age_q : shd_age_q + 2'd1;
+    end
+  end
 
+  logic quiet;
+  assign quiet = quiet_now;
+
+  a_any_summary :
+  assert property ((shd_age_q == 2'd2) |-> any_elig == shd_any_q2);
   for (genvar k = 0; k < NumIdc; k++) begin : gen_chk_shadow
     a_cache_exact :
-    assert property (quiet && !scan_set_q[k] && !trig[k] |-> (cache_v_q[k] == shd_v[k])
+    assert property (quiet && !scan_set_q[k] && !raw_trig[k] && !defer_q[k]
+                     |-> (cache_v_q[k] == shd_v[k])
                      && (!shd_v[k] || ((cache_prio_q[k] == shd_prio[k])
                                        && (cache_src_q[k] == shd_src[k]))));
     a_deliv_rise_real :
@@ -595,7 +715,8 @@ module esk_idc_dom #(
     a_deliv_no_drop_quiet :
     assert property (quiet && deliv_q[k] && shd_pass[k] |-> deliv_d[k]);
     a_deliv_exact_quiet :
-    assert property (quiet && !scan_set_q[k] && !trig[k] |-> deliv_d[k] == shd_pass[k]);
+    assert property (quiet && !scan_set_q[k] && !raw_trig[k] && !defer_q[k]
+                     |-> deliv_d[k] == shd_pass[k]);
   end
 `endif
 
