@@ -247,8 +247,8 @@ A topi or claimi read of IDC k first presented in cycle P (the read's first cycl
   is the exact minimum over the eligibility of cycle P-1.
 * Otherwise it waits. In P, if k has no rescan in progress, or a source of the domain has become
   eligible since k's last trigger (``rise_since``: k's walk may have passed it), the read
-  triggers a rescan of k; if k's rescan in progress started after the last rise, the read waits
-  for it. From P+1 the triggers of k are held. The read is accepted in the cycle after k's rescan
+  triggers a rescan of k; if no source of the domain has become eligible since the trigger of
+  k's rescan in progress, the read waits for that rescan. From P+1 the triggers of k are held. The read is accepted in the cycle after k's rescan
   ends.
 
 Wait bound: a topi or claimi read is accepted at most ReadWaitMax = NumWords + 4 cycles after
@@ -268,8 +268,9 @@ inputs at least four cycles before a read's first cycle (writes and their config
 are applied at their response, claims answer before the next access starts). The claim of such
 a source changes no pending bit (a level source's pending bit follows its input); the hart reads
 the identity of an interrupt that has just been withdrawn, as it would if the input had fallen
-in the cycle after the claim. The answer never misses a source that has been eligible from P-1
-to A, and it never names a configuration older than P.
+in the cycle after the claim. The answer is never worse (higher IPRIO, then higher source
+number) than a source that has been eligible from P-1 to A, and it never reflects a
+configuration older than the one in P.
 
 Timing of ready. ``req_ready_o`` is ``!top_read || ready[dom][idc]``: the decode of the request
 (from the APLIC's registers), a multiplexer over the IDCs of the unit, and per IDC

@@ -75,7 +75,9 @@ What is built and runs at the top level, each part checked by the tests that `ma
   ratified register rules; the decode of the control and status page.
 - Interrupt delivery controllers (`idc`): one IDC per IDC hart (harts 0..3 at tensor-array) in
   each direct-mode domain, with idelivery, iforce, ithreshold, topi and claimi; a cached top per
-  IDC and a pipelined word-by-word rescan, no single-cycle search over the sources.
+  IDC and a pipelined word-by-word rescan per IDC, no single-cycle search over the sources; a
+  topi or claimi read waits at most NumWords + 4 fabric cycles (13 at tensor-array), with the
+  register ready from flops; the line falls 3 cycles after the last eligible source leaves.
 - MSI notifier (`msi_notifier`): a per-domain round-robin scan over a 64-bit word summary,
   address formation, a route check that refuses (masks) a bad configuration instead of misrouting
   it (hart or guest indices that do not fit the address formula, aperture addresses that name no
@@ -245,11 +247,13 @@ fail on it.
   (rst_hart_ni, or the quiesce of a sleeping cluster) is rolled back anyway: the identity is
   pending again and is delivered a second time, never lost (the fabric learns of the take
   through a synchronizer; hart CSR channel unit page, section "Owed answers and rollback").
-- IDC: a topi or claimi read waits while its IDC rescans, with no bound when triggers for that
-  IDC never stop (for example a level source toggling faster than a rescan), so such a read can
-  hold the APLIC slave; the IDC's register ready is combinational from the eligibility inputs
-  (about a dozen logic levels, not yet timed in isolation); after the last source is claimed the
-  IDC line stays high until the rescan ends (13 fabric cycles at tensor-array).
+- IDC: a topi or claimi answer may name a level source whose input fell during the read's wait
+  (at most 13 fabric cycles at tensor-array; its claim changes no pending bit, IDC unit page,
+  "Register access and ready"); while sources stay eligible for an IDC but none passes its
+  ithreshold, its line falls only after a rescan and a drain, and stays high while triggers
+  never stop; no test reaches a trigger of an IDC while a read of it waits (the held-trigger
+  path); the unit has no timing report of its own (its ready is from flops and the claim and
+  configuration pulses by construction, not timed).
 - Direct delivery, not tested: a claimi read racing a wired edge or a DM switch (the untimed
   model takes a read at its AR handshake; the tests keep such reads apart from wire changes),
   and two direct-mode domains sharing one hart line at one privilege level (no shipped
