@@ -208,26 +208,29 @@ Rescan triggers of IDC k in cycle T (``raw_trig``):
   cache's source number), for example after clripnum, clrie, a level input falling, or a
   delegation change;
 * ``src_cfg_wr`` (every IDC of every direct-mode domain: the pulse's source may have changed its
-  owner, target hart or IPRIO) and ``dom_cfg_wr[d]`` (every IDC of d);
-* a topi or claimi read of k that cannot be answered in its first cycle (section "Register
-  access and ready").
+  owner, target hart or IPRIO) and ``dom_cfg_wr[d]`` (every IDC of d).
 
-A trigger that is not held (below) empties k's cache, sets k's rescan count to NumWords and
-clears k's accept bit and k's last-word flag in every entry in flight (they were read before the
-trigger). Rescan walk: the walk is one circular pointer per domain; while any IDC of the domain
-has a count above zero the walk has the issue slot and issues one word per cycle, wrapping from
-NumWords-1 to 0, and every IDC with a count above zero counts the issue down. The issue that
-takes k's count from 1 to 0 carries k's last-word flag; when that entry merges in S3 with no new
-trigger of k, k leaves the rescan set: its cache is exact. A trigger of k starts k's count again
-and never restarts another IDC's rescan, so with no trigger of k after cycle T its cache is
-exact in T + NumWords + 4 whatever the other IDCs do. Dirty words wait while the walk runs (the
-walk reads every word within NumWords cycles and a walked word is clean). Results of a walk also
-merge into the caches of IDCs not rescanning, harmlessly (their sources are eligible).
+A trigger that is not held (below) empties k's cache, sets k's walk count to NumWords and clears k's
+accept bit and k's last-word flag in every entry in flight (they were read before the trigger); k is
+in the rescan set (its cache is being rebuilt) until its walk ends. A refresh of k (a topi or claimi
+read of k that cannot be answered in its first cycle, section "Register access and ready") sets k's
+walk count to NumWords and clears k's last-word flags in flight, but keeps k's cache and accept
+bits: every source already merged was eligible when it was read, so the walk only merges better
+ones; a refresh does not put k in the rescan set. Rescan walk: the walk is one circular pointer per
+domain; while any IDC of the domain has a count above zero the walk has the issue slot and issues
+one word per cycle, wrapping from NumWords-1 to 0, and every IDC with a count above zero counts the
+issue down. The issue that takes k's count from 1 to 0 carries k's last-word flag; when that entry
+merges in S3 with no new trigger or refresh of k, k's walk ends and k leaves the rescan set: its
+cache is exact. A trigger or refresh of k starts k's count again and never restarts another IDC's
+walk, so with none after cycle T, k's walk ends and its cache is exact in T + NumWords + 4 whatever
+the other IDCs do. Dirty words wait while the walk runs (the walk reads every word within NumWords
+cycles and a walked word is clean). Results of a walk also merge into the caches of IDCs not
+rescanning, harmlessly (their sources are eligible).
 
 Held triggers. From the second cycle of a topi or claimi read of k until the cycle it is
 accepted (``hold``), a trigger of k is not applied: it is recorded (``defer``) and applied in
-the cycle after the acceptance, together with the read's own claim. The held read's rescan is
-therefore never restarted and ends within one rescan.
+the cycle after the acceptance, together with the read's own claim. The walk a held read waits
+for is therefore never restarted and ends within NumWords + 4 cycles.
 
 
 Register access and ready
@@ -245,11 +248,11 @@ A topi or claimi read of IDC k first presented in cycle P (the read's first cycl
   that cycle; no entry in the pipeline; no walk) and k had no rescan and no trigger, and in P
   neither a claim pulse of k nor a configuration pulse of the domain arrives. Then k's cache in P
   is the exact minimum over the eligibility of cycle P-1.
-* Otherwise it waits. In P, if k has no rescan in progress, or a source of the domain has become
-  eligible since k's last trigger (``rise_since``: k's walk may have passed it), the read
-  triggers a rescan of k; if no source of the domain has become eligible since the trigger of
-  k's rescan in progress, the read waits for that rescan. From P+1 the triggers of k are held. The read is accepted in the cycle after k's rescan
-  ends.
+* Otherwise it waits. In P, if k has no walk in progress, or a source of the domain has become
+  eligible since k's walk started (``rise_since``: the walk may have passed it), the read
+  refreshes k; if no source of the domain has become eligible since k's walk in progress
+  started, the read waits for that walk. From P+1 the triggers of k are held. The read is
+  accepted in the cycle after k's walk ends.
 
 Wait bound: a topi or claimi read is accepted at most ReadWaitMax = NumWords + 4 cycles after
 its first cycle (13 at tensor-array, 5 at bring-up), whatever the triggers do meanwhile; its
@@ -304,15 +307,15 @@ domaincfg bits (a domain in MSI mode signals nothing through its IDCs, iforce in
 
 So the line never falls while a deliverable source that was already eligible when the fall began
 exists (for the summary rule: eligible two cycles before the fall), and never rises without one.
-After the last eligible source of an IDC is claimed or lost, the line output is low 3 cycles
-after the source left ``idc_pend`` (after a claimi accepted in A: the claim pulse in A+1, the
-source out of ``idc_pend`` in A+2, the word summaries registered in A+3, the summary 0 in A+4,
-where ``deliv`` falls, and ``idc_meip_o``/``idc_seip_o`` low in A+5), whatever rescans or
-configuration pulses are going on. When sources remain eligible but none passes ithreshold, the line falls late by at most one
-rescan (NumWords + 4 cycles after the last trigger) plus one snapshot drain (NumWords + 4
-cycles at most without restarts); under triggers that never stop it stays high (a listed
-weakness). An IDC line is combined with the others of its hart and privilege level in the top
-and registered there (``idc_meip_o``, ``idc_seip_o``).
+After the last eligible source of an IDC is claimed or lost, the line output is low 3 cycles after
+the source left ``idc_pend`` (after a claimi accepted in A: the claim pulse in A+1, the source out
+of ``idc_pend`` in A+2, the word summaries registered in A+3, the summary 0 in A+4, where ``deliv``
+falls, and ``idc_meip_o``/``idc_seip_o`` low in A+5), whatever rescans or configuration pulses are
+going on. When sources remain eligible but none passes ithreshold, the line falls late by at most
+one rescan (NumWords + 4 cycles after the last trigger) plus one snapshot drain (NumWords + 4 cycles
+at most without restarts); under triggers that never stop it stays high (a listed weakness). An IDC
+line is combined with the others of its hart and privilege level in the top and registered there
+(``idc_meip_o``, ``idc_seip_o``).
 
 A line that has fallen rises again through the normal path (6 cycles) when a source becomes
 eligible after the fall began: a source set pending by a register write in the cycles just before
@@ -358,17 +361,16 @@ State and size
 Per direct-mode domain: ``prev_q`` (NumSources + 1 flops), dirty words, the walk pointer, the
 round-robin pointer, the pipeline (valid, and per IDC accept and last, per stage; datapath: 64
 leaves per IDC and 64 IPRIOs in S1, eight group minima per IDC in S2, one per IDC in S3), the
-eligibility summary (NumWords x IDCs word flops and one flop per IDC), and per IDC the cache,
-the rescan set bit and count (``$clog2(NumWords + 1)`` bits), ``rise_since``, ``hold``,
-``defer``, ``rdy``, idelivery, iforce, ithreshold, ``deliv`` and its fall snapshot (NumWords + 4
-bits). At tensor-array that is about 1,350 flops per domain, 2,700 in all (structural count). All control state and the IDC
-registers are reset; the pipeline's datapath registers are loaded only with a valid entry.
-Comparators: per IDC 63 nodes of the min-tree (4-bit compares at tensor-array) and the merge
-compare. The widest multiplexers are the issue stage's word select (NumWords:1 over 64 x (1 +
-idc_hart_w + IprioBits) bits per domain) and the per-IDC check of the cached source's
-eligibility (a (NumWords x 64):1 multiplexer). The eligibility summary adds per domain and IDC a
-hart compare and AND per source and a (NumWords x 64)-input OR, cut by a register after the
-64-input OR of each word.
+eligibility summary (NumWords x IDCs word flops and one flop per IDC), and per IDC the cache, the
+rescan set bit and count (``$clog2(NumWords + 1)`` bits), ``rise_since``, ``hold``, ``defer``,
+``rdy``, idelivery, iforce, ithreshold, ``deliv`` and its fall snapshot (NumWords + 4 bits). At
+tensor-array that is about 1,350 flops per domain, 2,700 in all (structural count). All control
+state and the IDC registers are reset; the pipeline's datapath registers are loaded only with a
+valid entry. Comparators: per IDC 63 nodes of the min-tree (4-bit compares at tensor-array) and the
+merge compare. The widest multiplexers are the issue stage's word select (NumWords:1 over 64 x (1 +
+idc_hart_w + IprioBits) bits per domain) and the per-IDC check of the cached source's eligibility (a
+(NumWords x 64):1 multiplexer). The eligibility summary adds per domain and IDC a hart compare and
+AND per source and a (NumWords x 64)-input OR, cut by a register after the 64-input OR of each word.
 
 
 Assertions
@@ -389,12 +391,14 @@ SYNTHESIS``.
 ``esk_idc_dom``
    Rescan handshake: ``a_issue_onehot0``, ``a_issue_in_range``, ``a_rr_onehot0``,
    ``a_walk_in_range``, ``a_walk_advance`` (the walk advances one word per cycle while active,
-   wrapping), per IDC ``a_rem_in_range``, ``a_trig_restarts`` (a trigger sets the count to
-   NumWords and the rescan set bit), ``a_scan_set_served`` (a rescan always has words left or
-   its last word in flight), ``a_one_last_in_flight``, ``a_scan_ends`` (with no new trigger a
-   rescan ends NumWords + 4 cycles after its trigger), ``a_hold_defers`` (no trigger is applied
-   to an IDC while a read of it waits), ``a_hold_ready`` (a waiting read is ready once the
-   rescan has ended), ``a_ready_exact`` (ready only without a rescan); caches:
+   wrapping), per IDC ``a_rem_in_range``, ``a_trig_restarts`` (a trigger or refresh sets the
+   count to NumWords and starts the IDC's walk), ``a_trig_empties`` (a trigger empties the
+   cache and sets the rescan set bit), ``a_scan_in_walk`` (a rescan has its walk), ``a_refresh_keeps`` (a
+   refresh keeps a valid cache), ``a_scan_set_served`` (a walk always has words left or its last
+   word in flight), ``a_one_last_in_flight``, ``a_scan_ends`` (with no new trigger or refresh a
+   walk ends NumWords + 4 cycles after it started), ``a_hold_defers`` (no trigger is applied to
+   an IDC while a read of it waits), ``a_hold_ready`` (a waiting read is ready once the walk has
+   ended), ``a_ready_exact`` (ready only without a walk); caches:
    ``a_cache_in_range``, ``a_cache_src``. Against a reference computed by a loop over all
    sources in simulation only: ``a_cache_exact`` (with no rescan, trigger, held trigger or merge
    work the cache is the exact minimum), ``a_any_summary`` (the eligibility summary is that

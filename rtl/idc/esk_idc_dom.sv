@@ -6,10 +6,10 @@
 // iforce, ithreshold; topi, the topi/claimi read wait and the next value of k's line. A word
 // engine feeds the caches, one 64-bit source word per cycle through a three-stage min-tree: words
 // with a rising eligibility bit are merged into every cache by a minimum; a trigger of k (claim,
-// loss of the cached top, configuration pulse, a read that finds merge work outstanding) empties
-// k's cache, and a circular walk over the words refills it: k is exact once NumWords words issued
-// after its trigger have merged. A trigger never restarts another IDC's rescan, and while a
-// topi/claimi read of k waits, k's triggers are held and applied in the cycle after its answer.
+// loss of the cached top, configuration pulse) empties k's cache, and a circular walk over the
+// words refills it: k is exact once NumWords words issued after its trigger have merged. A read
+// that finds merge work outstanding refreshes k by the same walk without emptying the cache. No
+// walk restarts another IDC's, and while a topi/claimi read of k waits, k's triggers are held.
 // Latency: eligibility rise to the cache 5 cycles at an idle engine; a trigger in cycle T makes
 // k's cache exact in T + NumWords + 4; a read of k is accepted at most NumWords + 4 cycles after
 // its first cycle. topi, line_d_o are combinational from registers and the live inputs.
@@ -145,12 +145,15 @@ module esk_idc_dom #(
   logic [NumIdc-1:0][  PrioW-1:0] cache_prio_q;
   logic [NumIdc-1:0][SrcIdxW-1:0] cache_src_d;
   logic [NumIdc-1:0][SrcIdxW-1:0] cache_src_q;
-  // IDCs whose cache a rescan is rebuilding, and the words still to issue for each.
+  // IDCs whose emptied cache a rescan is rebuilding (scan_set), IDCs with a walk of their own in
+  // progress, a rescan or a read's refresh (walk_set), and the words still to issue for each.
   logic [NumIdc-1:0]              scan_set_d;
   logic [NumIdc-1:0]              scan_set_q;
+  logic [NumIdc-1:0]              walk_set_d;
+  logic [NumIdc-1:0]              walk_set_q;
   logic [NumIdc-1:0][   RemW-1:0] rem_d;
   logic [NumIdc-1:0][   RemW-1:0] rem_q;
-  // A rise anywhere in the domain since k's last trigger (k's rescan may have walked past it).
+  // A rise anywhere in the domain since k's walk started (the walk may have passed it).
   logic [NumIdc-1:0]              rise_since_d;
   logic [NumIdc-1:0]              rise_since_q;
   // A topi/claimi read of k waits (from its second cycle to its acceptance), and a trigger of k
@@ -161,18 +164,23 @@ module esk_idc_dom #(
   logic [NumIdc-1:0]              defer_q;
   // The cached top is no longer eligible (a 1-of-PadW multiplexer on the live pending bits).
   logic [NumIdc-1:0]              lost;
-  logic [NumIdc-1:0]              rd_scan;
+  logic [NumIdc-1:0]              refresh;
   logic [NumIdc-1:0]              raw_trig;
   logic [NumIdc-1:0]              trig;
+  logic [NumIdc-1:0]              restart;
 
-  // A read that cannot be answered in its first cycle rescans its IDC, unless the IDC's rescan
-  // in progress already covers every source eligible before the read (no rise since its trigger).
+  // A trigger empties the cache and walks every word. A read that cannot be answered in its first
+  // cycle refreshes its IDC: a walk over every word that merges into the cache as it is (its
+  // sources are eligible), so that every rise before the read reaches it; the walk in progress
+  // is enough when no source has become eligible since it started.
   always_comb begin : p_trig
     for (int unsigned k = 0; k < NumIdc; k++) begin
-      lost[k]     = cache_v_q[k] && !pend_pad[PadIdxW'(cache_src_q[k])];
-      rd_scan[k]  = rd_start_i[k] && !rd_ready_o[k] && (!scan_set_q[k] || rise_since_q[k]);
-      raw_trig[k] = InDom[k] && (rescan_all_i || claim_i[k] || lost[k] || rd_scan[k]);
-      trig[k]     = !hold_q[k] && (raw_trig[k] || defer_q[k]);
+      lost[k] = cache_v_q[k] && !pend_pad[PadIdxW'(cache_src_q[k])];
+      refresh[k]  = InDom[k] && rd_start_i[k] && !rd_ready_o[k]
+          && (!walk_set_q[k] || rise_since_q[k]);
+      raw_trig[k] = InDom[k] && (rescan_all_i || claim_i[k] || lost[k]);
+      trig[k] = !hold_q[k] && (raw_trig[k] || defer_q[k]);
+      restart[k] = trig[k] || refresh[k];
     end
   end
 
@@ -219,9 +227,9 @@ module esk_idc_dom #(
     for (int unsigned w = 0; w < NumWords; w++) begin
       issue_onehot[w] = issue_valid && (issue_word == WordW'(w));
     end
-    // The word that ends k's rescan: the last of its count, unless k is triggered again now.
+    // The word that ends k's walk: the last of its count, unless k's walk starts again now.
     for (int unsigned k = 0; k < NumIdc; k++) begin
-      issue_last[k] = walk_active && (rem_q[k] == RemW'(1)) && !trig[k];
+      issue_last[k] = walk_active && (rem_q[k] == RemW'(1)) && !restart[k];
     end
   end
 
@@ -232,12 +240,12 @@ module esk_idc_dom #(
     end
     for (int unsigned k = 0; k < NumIdc; k++) begin
       rem_d[k] = rem_q[k];
-      if (trig[k]) begin
+      if (restart[k]) begin
         rem_d[k] = RemFull;
       end else if (walk_active && (rem_q[k] != '0)) begin
         rem_d[k] = rem_q[k] - RemW'(1);
       end
-      rise_since_d[k] = !trig[k] && (rise_since_q[k] || any_rise);
+      rise_since_d[k] = !restart[k] && (rise_since_q[k] || any_rise);
     end
   end
 
@@ -248,7 +256,7 @@ module esk_idc_dom #(
   // ---------------------------------------------------------------------------------------------
   // Pipeline. Every entry carries accept bits: a trigger of IDC k clears k's bit in every entry
   // in flight (those read before the trigger), so only reads after it reach k's emptied cache.
-  // It also clears k's last-word flag, since k's count starts again.
+  // A trigger or a refresh clears k's last-word flags, since k's count starts again.
   // ---------------------------------------------------------------------------------------------
   // Stage 1 register: the issued word's eligible leaves per IDC and their IPRIO.
   logic                                         s1_v_q;
@@ -348,10 +356,10 @@ module esk_idc_dom #(
       s1_last_q <= issue_last;
       s2_v_q    <= s1_v_q;
       s2_acc_q  <= s1_acc_q & ~trig;
-      s2_last_q <= s1_last_q & ~trig;
+      s2_last_q <= s1_last_q & ~restart;
       s3_v_q    <= s2_v_q;
       s3_acc_q  <= s2_acc_q & ~trig;
-      s3_last_q <= s2_last_q & ~trig;
+      s3_last_q <= s2_last_q & ~restart;
     end
   end
 
@@ -403,13 +411,15 @@ module esk_idc_dom #(
     end
   end
 
-  // k's rescan ends when its last word has merged with no new trigger of k.
-  logic [NumIdc-1:0] scan_done;
+  // k's walk ends when its last word has merged with no new trigger or refresh of k; an emptying
+  // rescan ends with it.
+  logic [NumIdc-1:0] walk_done;
 
   always_comb begin : p_scan_set_next
     for (int unsigned k = 0; k < NumIdc; k++) begin
-      scan_done[k]  = s3_v_q && s3_last_q[k] && !trig[k];
-      scan_set_d[k] = trig[k] || (scan_set_q[k] && !scan_done[k]);
+      walk_done[k]  = s3_v_q && s3_last_q[k] && !restart[k];
+      walk_set_d[k] = restart[k] || (walk_set_q[k] && !walk_done[k]);
+      scan_set_d[k] = trig[k] || (scan_set_q[k] && !walk_done[k]);
     end
   end
 
@@ -417,9 +427,9 @@ module esk_idc_dom #(
   // Read wait: ready from registers
   // ---------------------------------------------------------------------------------------------
   // rdy_q[k]: a topi/claimi read of k may be accepted in this cycle. While a read waits (hold),
-  // that is when k's rescan has ended; otherwise it needs a quiet domain in the previous cycle
+  // that is when k's walk has ended; otherwise it needs a quiet domain in the previous cycle
   // (no dirty word, no entry in flight, no walk: every cache is exact for that cycle's
-  // eligibility) and no rescan of k. A claim or configuration pulse of this cycle, which would
+  // eligibility) and no walk of k. A claim or configuration pulse of this cycle, which would
   // make the cache stale in the next, also stops a read in its first cycle.
   logic              quiet_now;
   logic [NumIdc-1:0] rdy_d;
@@ -431,7 +441,7 @@ module esk_idc_dom #(
 
   always_comb begin : p_rdy_next
     for (int unsigned k = 0; k < NumIdc; k++) begin
-      rdy_d[k] = InDom[k] && !scan_set_d[k] && (hold_d[k] || quiet_now);
+      rdy_d[k] = InDom[k] && !walk_set_d[k] && (hold_d[k] || quiet_now);
     end
   end
 
@@ -536,7 +546,7 @@ module esk_idc_dom #(
     end
   end
 
-  assign idle_o = !walk_active && (scan_set_q == '0) && (dirty_all == '0) && (ent_valid == '0)
+  assign idle_o = !walk_active && (walk_set_q == '0) && (dirty_all == '0) && (ent_valid == '0)
                   && (raw_trig == '0) && (defer_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_regs
@@ -546,6 +556,7 @@ module esk_idc_dom #(
       walk_ptr_q   <= '0;
       rem_q        <= '0;
       scan_set_q   <= '0;
+      walk_set_q   <= '0;
       rise_since_q <= '0;
       hold_q       <= '0;
       defer_q      <= '0;
@@ -564,6 +575,7 @@ module esk_idc_dom #(
       walk_ptr_q   <= walk_ptr_d;
       rem_q        <= rem_d;
       scan_set_q   <= scan_set_d;
+      walk_set_q   <= walk_set_d;
       rise_since_q <= rise_since_d;
       hold_q       <= hold_d;
       defer_q      <= defer_d;
@@ -624,22 +636,28 @@ module esk_idc_dom #(
     a_rem_in_range :
     assert property (32'(rem_q[k]) <= NumWords);
     a_trig_restarts :
-    assert property (trig[k] |=> scan_set_q[k] && (rem_q[k] == RemFull));
+    assert property (restart[k] |=> walk_set_q[k] && (rem_q[k] == RemFull));
+    a_trig_empties :
+    assert property (trig[k] |=> scan_set_q[k] && !cache_v_q[k]);
+    a_scan_in_walk :
+    assert property (scan_set_q[k] |-> walk_set_q[k]);
+    a_refresh_keeps :
+    assert property (refresh[k] && !trig[k] && cache_v_q[k] && !lost[k] |=> cache_v_q[k]);
     a_scan_set_served :
-    assert property (scan_set_q[k] |-> (rem_q[k] != '0) || (s1_v_q && s1_last_q[k])
+    assert property (walk_set_q[k] |-> (rem_q[k] != '0) || (s1_v_q && s1_last_q[k])
                      || (s2_v_q && s2_last_q[k]) || (s3_v_q && s3_last_q[k]));
     a_one_last_in_flight :
     assert property ($onehot0(
         {s1_v_q && s1_last_q[k], s2_v_q && s2_last_q[k], s3_v_q && s3_last_q[k]}
     ));
     a_scan_ends :
-    assert property (trig[k] ##1 (!trig[k]) [* (NumWords + 3)] |=> !scan_set_q[k]);
+    assert property (restart[k] ##1 (!restart[k]) [* (NumWords + 3)] |=> !walk_set_q[k]);
     a_hold_defers :
     assert property (hold_q[k] |-> !trig[k]);
     a_hold_ready :
-    assert property (hold_q[k] && !scan_set_q[k] |-> rd_ready_o[k]);
+    assert property (hold_q[k] && !walk_set_q[k] |-> rd_ready_o[k]);
     a_ready_exact :
-    assert property (rd_ready_o[k] |-> !scan_set_q[k]);
+    assert property (rd_ready_o[k] |-> !walk_set_q[k]);
   end
   // Caches: a cached source is a real source; IDCs outside the hart set stay empty and idle.
   a_cache_in_range :
