@@ -391,21 +391,20 @@ SYNTHESIS``.
 ``esk_idc_dom``
    Rescan handshake: ``a_issue_onehot0``, ``a_issue_in_range``, ``a_rr_onehot0``,
    ``a_walk_in_range``, ``a_walk_advance`` (the walk advances one word per cycle while active,
-   wrapping), per IDC ``a_rem_in_range``, ``a_trig_restarts`` (a trigger or refresh sets the
-   count to NumWords and starts the IDC's walk), ``a_trig_empties`` (a trigger empties the
-   cache and sets the rescan set bit), ``a_scan_in_walk`` (a rescan has its walk), ``a_refresh_keeps`` (a
-   refresh keeps a valid cache), ``a_scan_set_served`` (a walk always has words left or its last
-   word in flight), ``a_one_last_in_flight``, ``a_scan_ends`` (with no new trigger or refresh a
-   walk ends NumWords + 4 cycles after it started), ``a_hold_defers`` (no trigger is applied to
-   an IDC while a read of it waits), ``a_hold_ready`` (a waiting read is ready once the walk has
-   ended), ``a_ready_exact`` (ready only without a walk); caches:
-   ``a_cache_in_range``, ``a_cache_src``. Against a reference computed by a loop over all
-   sources in simulation only: ``a_cache_exact`` (with no rescan, trigger, held trigger or merge
-   work the cache is the exact minimum), ``a_any_summary`` (the eligibility summary is that
-   loop's "some source is eligible for k" of two cycles before), and the line rule:
-   ``a_deliv_rise_real`` (``deliv`` rises only when a source passes), ``a_deliv_no_drop_quiet``
-   and ``a_deliv_exact_quiet`` (with no work outstanding ``deliv`` is exactly "a source passes
-   ithreshold"); ``a_known_after_reset``.
+   wrapping), per IDC ``a_rem_in_range``, ``a_trig_restarts`` (a trigger or refresh sets the count
+   to NumWords and starts the IDC's walk), ``a_trig_empties`` (a trigger empties the cache and sets
+   the rescan set bit), ``a_scan_in_walk`` (a rescan has its walk), ``a_refresh_keeps`` (a refresh
+   keeps a valid cache), ``a_scan_set_served`` (a walk always has words left or its last word in
+   flight), ``a_one_last_in_flight``, ``a_scan_ends`` (with no new trigger or refresh a walk ends
+   NumWords + 4 cycles after it started), ``a_hold_defers`` (no trigger is applied to an IDC while a
+   read of it waits), ``a_hold_ready`` (a waiting read is ready once the walk has ended),
+   ``a_ready_exact`` (ready only without a walk); caches: ``a_cache_in_range``, ``a_cache_src``.
+   Against a reference computed by a loop over all sources in simulation only: ``a_cache_exact``
+   (with no rescan, trigger, held trigger or merge work the cache is the exact minimum),
+   ``a_any_summary`` (the eligibility summary is that loop's "some source is eligible for k" of two
+   cycles before), and the line rule: ``a_deliv_rise_real`` (``deliv`` rises only when a source
+   passes), ``a_deliv_no_drop_quiet`` and ``a_deliv_exact_quiet`` (with no work outstanding
+   ``deliv`` is exactly "a source passes ithreshold"); ``a_known_after_reset``.
 ``esk_idc_any``
    ``a_any_in_dom`` (IDCs outside the hart set never see a source), ``a_known_after_reset``.
 ``esk_idc_snap``
