@@ -251,9 +251,9 @@ fail on it.
   (at most 13 fabric cycles at tensor-array; its claim changes no pending bit, IDC unit page,
   "Register access and ready"); while sources stay eligible for an IDC but none passes its
   ithreshold, its line falls only after a rescan and a drain, and stays high while triggers
-  never stop; no test reaches a trigger of an IDC while a read of it waits (the held-trigger
-  path); the unit has no timing report of its own (its ready is from flops and the claim and
-  configuration pulses by construction, not timed).
+  never stop; no test targets a trigger of an IDC while a read of it waits (the held-trigger
+  path), and whether one reaches it is not measured; the unit has no timing report of its own
+  (its ready is from flops and the claim and configuration pulses by construction, not timed).
 - Direct delivery, not tested: a claimi read racing a wired edge or a DM switch (the untimed
   model takes a read at its AR handshake; the tests keep such reads apart from wire changes),
   and two direct-mode domains sharing one hart line at one privilege level (no shipped
