@@ -76,7 +76,9 @@ What is built and runs at the top level, each part checked by the tests that `ma
   ratified register rules; the decode of the control and status page.
 - Interrupt delivery controllers (`idc`): one IDC per IDC hart (harts 0..3 at tensor-array) in
   each direct-mode domain, with idelivery, iforce, ithreshold, topi and claimi; a cached top per
-  IDC and a pipelined word-by-word rescan, no single-cycle search over the sources.
+  IDC and a pipelined word-by-word rescan per IDC, no single-cycle search over the sources; a
+  topi or claimi read waits at most NumWords + 4 fabric cycles (13 at tensor-array), with the
+  register ready from flops; the line falls 3 cycles after the last eligible source leaves.
 - MSI notifier (`msi_notifier`): a per-domain round-robin scan over a 64-bit word summary,
   address formation, a route check that refuses (masks) a bad configuration instead of misrouting
   it (hart or guest indices that do not fit the address formula, aperture addresses that name no
@@ -263,14 +265,13 @@ fail on it.
   a sleeping cluster closes the window by closing the hart ports first, exactly when the hart
   clock runs, or stays stopped, until ASLEEP (unit testbench tb_esk_csr_channel; no top-level
   test drives a claim across a cluster sleep yet).
-- IDC: a topi or claimi read waits while its IDC rescans, with no bound when triggers for that
-  IDC never stop (for example a level source toggling faster than a rescan), so such a read can
-  hold the APLIC slave (idc_read_toggle and tb_esk_idc_toggle judge it against watchdogs of
-  their own, four rescans, until the unit page states a bound; their toggling, every 2 to 6
-  cycles, has not held a read past them: 37 F at the port and 15 F at the IDC at tensor-array);
-  the IDC's register ready is combinational from the eligibility inputs
-  (about a dozen logic levels, not yet timed in isolation); after the last source is claimed the
-  IDC line stays high until the rescan ends (13 fabric cycles at tensor-array).
+- IDC: a topi or claimi answer may name a level source whose input fell during the read's wait
+  (at most 13 fabric cycles at tensor-array; its claim changes no pending bit, IDC unit page,
+  "Register access and ready"); while sources stay eligible for an IDC but none passes its
+  ithreshold, its line falls only after a rescan and a drain, and stays high while triggers
+  never stop; no test targets a trigger of an IDC while a read of it waits (the held-trigger
+  path), and whether one reaches it is not measured; the unit has no timing report of its own
+  (its ready is from flops and the claim and configuration pulses by construction, not timed).
 - Direct delivery, top level: the scoreboard does not judge an IDC-driven meip or seip whose
   expected level changes before it reached the previous one until the previous deadline (the
   late fall the IDC unit page allows may still show), and gives a line in transition its bound
