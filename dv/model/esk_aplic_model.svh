@@ -42,8 +42,10 @@
 //   * The route check judges the formed address: with msiaddrcfg values other than the block's
 //     own layout, a message goes to whichever file its address names (refused if that file is
 //     not reachable by the domain), or out of the external master when the address is outside
-//     both IMSIC regions. A source held after a failed external write is released by the same
-//     writes as after a refusal (its sourcecfg or target, its domain's domaincfg, msiaddrcfg).
+//     both IMSIC regions. A source held after a failed external write is released by its
+//     sourcecfg or target, or the domaincfg or msiaddrcfg of any domain (register
+//     specification, "Interpretations", external MSI write errors); one held after a refusal
+//     by its sourcecfg or target, its domain's domaincfg, or msiaddrcfg.
 class esk_aplic_model;
 
   // The configuration is kept whole; the APLIC reads only its domain, source and IDC fields.
@@ -73,6 +75,7 @@ class esk_aplic_model;
   bit                       pend        [];
   bit                       en          [];
   bit                       masked      [];
+  bit                       err_held    [];  // masked by a failed external write
   bit                       wire_in     [];  // the input after synchronization
   bit                       prev_rect   [];  // edge detector: last rectified value
   logic              [31:0] target      [];
@@ -128,6 +131,7 @@ class esk_aplic_model;
     pend      = new[num_src + 1];
     en        = new[num_src + 1];
     masked    = new[num_src + 1];
+    err_held  = new[num_src + 1];
     wire_in   = new[num_src + 1];
     prev_rect = new[num_src + 1];
     target    = new[num_src + 1];
@@ -149,6 +153,7 @@ class esk_aplic_model;
       pend[i]      = 1'b0;
       en[i]        = 1'b0;
       masked[i]    = 1'b0;
+      err_held[i]  = 1'b0;
       prev_rect[i] = 1'b0;
       target[i]    = '0;
     end
@@ -419,15 +424,21 @@ class esk_aplic_model;
           pend[i] = 1'b0;
           outbox.push_back(msg);
         end else begin
-          masked[i] = 1'b1;
+          masked[i]   = 1'b1;
+          err_held[i] = 1'b0;
         end
       end
     end
   endfunction
 
+  // A domaincfg write of domain d: releases the sources of d held by a refusal and every source
+  // held by a failed external write, whatever its domain.
   function void unmask_domain(int unsigned d);
     for (int unsigned i = 1; i <= num_src; i++) begin
-      if (owner[i] == d) masked[i] = 1'b0;
+      if (owner[i] == d || err_held[i]) begin
+        masked[i]   = 1'b0;
+        err_held[i] = 1'b0;
+      end
     end
   endfunction
 
@@ -584,7 +595,8 @@ class esk_aplic_model;
   function void msi_failed(esk_model_msg_t msg);
     if (msg.genmsi || !valid_src(msg.src)) return;
     set_req(owner[msg.src], msg.src);
-    masked[msg.src] = 1'b1;
+    masked[msg.src]   = 1'b1;
+    err_held[msg.src] = 1'b1;
   endfunction
 
   // ---------------------------------------------------------------------------------------------

@@ -12,31 +12,55 @@
 //      random hart of its domain (one in ten unreachable: a hart outside the domain, an EIID
 //      out of range, or a guest page of the hart that is no file), most enabled; then every
 //      domain IE 1; every file's eidelivery, eithreshold, enables and every hart's hgeie
-//      random. One hart is chosen as the CSR hart: no source targets it in this round.
+//      random. One hart is chosen as the CSR hart: no APLIC source targets it in this round.
+//      Another hart is the race hart, one of its guest files the race file and one identity the
+//      race identity: only that identity is enabled there (eithreshold 0), and no APLIC source
+//      and no random MSI targets that file.
 //   2. Traffic, all at once with random valid gaps and backpressure on every port:
 //      * the aperture: random MSIs (little- and big-endian, both registers, partial strobes,
-//        identities 0 and above NumIds) to every hart but the CSR hart, INCR bursts, WRAP,
-//        FIXED and reserved bursts (SLVERR), holes (DECERR), reads of every shape, up to 12
-//        outstanding, W before or after AW;
+//        identities 0 and above NumIds) to every hart but the race file, a quarter of them to
+//        the CSR hart's files, INCR bursts, WRAP, FIXED and reserved bursts (SLVERR), holes
+//        (DECERR), reads of every shape, up to 12 outstanding, W before or after AW;
 //      * the APLIC: set/clear pending and enable by number and by word on the round's sources,
 //        random register reads (data not compared while traffic runs, responses compared) and
 //        error bursts;
 //      * the wires of the round's sources, against the fabric or the always-on clock;
-//      * the CSR hart: random accesses of every kind to its files, claims included.
+//      * the CSR hart: random accesses of every kind to its files, claims included, and now
+//        and then a claim followed back to back by eithreshold and eie writes and a topei read,
+//        which land while the claim's rescan runs; the same files take the aperture's MSIs at
+//        the same time. Per file, an access starts only when no aperture write to that file is
+//        between its handshake and its B (an hgeip or hgeie access waits for every guest file),
+//        and no write to the file starts while the access is outstanding: the B leaves only
+//        after the file update committed, so the block and the model, which takes each
+//        access at its request and each beat at its handshake, apply them in one order;
+//      * the race hart: claims and topei reads of the race file racing MSIs that set the race
+//        identity, launched at random offsets of 0 to 12 fabric cycles either way, judged by
+//        the scoreboard's port-level claim oracle (its lines are held while the oracle is open).
 //      A source takes a new register or wire stimulus only after a cool-down longer than the
-//      APLIC latency bound, so the model and the block see each source's events in one order
-//      (scoreboard, windows).
+//      APLIC latency bound, and not while an external MSI of it is outstanding or predicted
+//      (its B may re-pend it), so the model and the block see each source's events in one
+//      order (scoreboard, windows).
 //   3. Quiesce, then exact checks: every pending, enable and input word, sourcecfg and target
 //      of the round's sources; genmsi in every domain in MSI mode (Busy polled); every file of
 //      every hart read through topei and claimed until empty, in parallel over the harts.
-// The external target (MSI manager port) answers OKAY, out of order across IDs, with random
-// ready and now and then a long B stall.
-// Size: 4 rounds, or +txns=<n> (about n stimulus transactions) or +rounds=<n>.
-// +strict_lines: the CSR hart's lines must stay high through every CSR access that leaves a
-// deliverable identity (the line rule), judged at its port (the scoreboard lets a line move
-// while a CSR write may start a rescan).
-// Checks: B, R, CSR, external MSIs and line levels against the model.
+// The external target (MSI manager port) answers out of order across IDs, with random ready,
+// now and then a long B stall, and now and then SLVERR or DECERR (the source is pending again
+// and held; the model does the same and records the error).
+// Size: per configuration a default number of stimulus transactions (DefaultTxnsBringUp,
+// DefaultTxnsTensor), or +txns=<n> (about n stimulus transactions) or +rounds=<n>.
+// +strict_lines: the scoreboard's stable-line mode (a CSR write does not free the lines; a line
+// at the model's level must stay there until the model's level changes), and the CSR hart's
+// lines must stay high through every CSR access that leaves a deliverable identity, judged at
+// its port at every hart clock edge.
+// Checks: B, R, CSR, external MSIs and line levels against the model; the race file's claims
+// against the claim oracle.
 class esk_test_random extends esk_test_base;
+
+  // Default stimulus transactions per run (+txns): sized so that a run of random or
+  // random_lines stays well within the runner's time limit per run at each configuration.
+  localparam int unsigned DefaultTxnsBringUp = 2400;
+  localparam int unsigned DefaultTxnsTensor = 900;
+  localparam int unsigned RaceOffsetMax = 12;  // fabric cycles between a race set and claim
 
   int unsigned rounds;
   int unsigned txns;
@@ -52,6 +76,21 @@ class esk_test_random extends esk_test_base;
   longint unsigned free_at[];  // per source: earliest time of its next stimulus
   longint unsigned cool_ps;
   esk_pkg::axi_addr_t holes[$];
+  // Aperture writes to the CSR hart's files that have not answered, and their files
+  esk_axi_item mix_items[$];
+  int unsigned mix_files[$];
+  bit csr_busy[];  // per file of the CSR hart: a CSR access to it is outstanding
+  int unsigned mix_msis;  // aperture writes sent to the CSR hart's files
+  int unsigned rescan_bursts;  // claims followed back to back by threshold and eie writes
+  // The race file: hart, file, identity; the race's counts
+  int unsigned race_hart;
+  int unsigned race_file;
+  int unsigned race_id;
+  bit race_on;  // the race file exists in this round
+  int unsigned race_ops;  // claim/set pairs per round
+  int unsigned race_claims;
+  int unsigned race_got;  // claims that answered the race identity
+  int unsigned race_sets;
 
   function new(esk_env env_in);
     super.new(env_in, "random");
@@ -60,26 +99,35 @@ class esk_test_random extends esk_test_base;
     claim(ChkCsr);
     claim(ChkLine);
     claim(ChkMsiOut);
-    rounds    = 4;
     ap_writes = (cfg.NumHarts > 4) ? 400 : 200;
     aplic_ops = 120;
     wire_ops  = 120;
     csr_ops   = 150;
-    // +txns=<n>: about n stimulus transactions in all (rounds of the mix above); +rounds=<n>
-    // sets the number of rounds directly.
-    if ($value$plusargs("txns=%d", txns)) begin
-      rounds = (txns + ap_writes + aplic_ops + wire_ops + csr_ops - 1) /
-          (ap_writes + aplic_ops + wire_ops + csr_ops);
-      if (rounds == 0) rounds = 1;
-    end
+    race_ops  = 40;
+    // +txns=<n>: about n stimulus transactions in all (rounds of the mix above, at least one);
+    // +rounds=<n> sets the number of rounds directly.
+    txns      = (cfg.NumHarts > 4) ? DefaultTxnsTensor : DefaultTxnsBringUp;
+    void'($value$plusargs("txns=%d", txns));
+    rounds = (txns + txns_per_round() - 1) / txns_per_round();
+    if (rounds == 0) rounds = 1;
     void'($value$plusargs("rounds=%d", rounds));
     watchdog_cycles = 6000000;
     free_at         = new[cfg.NumSources + 1];
     line_low        = new[cfg.NumGuests + 2];
+    csr_busy        = new[cfg.NumGuests + 2];
+    mix_msis        = 0;
+    rescan_bursts   = 0;
+    race_claims     = 0;
+    race_got        = 0;
+    race_sets       = 0;
     strict_checks   = 0;
     strict_lines    = $test$plusargs("strict_lines");
     cool_ps         = 400 * env_in.fabric_ps;
     add_holes();
+  endfunction
+
+  function int unsigned txns_per_round();
+    return ap_writes + aplic_ops + wire_ops + csr_ops + 2 * race_ops;
   endfunction
 
   function int unsigned pick_hart(int unsigned d);
@@ -117,13 +165,28 @@ class esk_test_random extends esk_test_base;
     return h;
   endfunction
 
+  // A random file of a hart other than the CSR hart, never the race file.
   function int unsigned pick_file_not_csr(output int unsigned hart);
-    do hart = rnd(cfg.NumHarts - 1); while (hart == csr_hart);
-    return rnd(files_per_hart() - 1);
+    int unsigned f;
+    do begin
+      hart = rnd(cfg.NumHarts - 1);
+      f    = rnd(files_per_hart() - 1);
+    end while (hart == csr_hart || (race_on && hart == race_hart && f == race_file));
+    return f;
   endfunction
 
+  // Source s may take a new stimulus: its cool-down is over and no external MSI of it is
+  // predicted by the model or outstanding at the MSI manager port (stimulus choice only: an
+  // error B re-pends the source, which must not race a register write or wire change of it).
   function bit src_free(int unsigned s);
-    return longint'($time) >= free_at[s];
+    if (longint'($time) < free_at[s]) return 1'b0;
+    foreach (env.sb.model.ext_msis[k]) begin
+      if (!env.sb.model.ext_msis[k].genmsi && env.sb.model.ext_msis[k].src == s) return 1'b0;
+    end
+    foreach (env.sb.ext_out[k]) begin
+      if (!env.sb.ext_out[k].msg.genmsi && env.sb.ext_out[k].msg.src == s) return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
   // A random one of the round's sources that is free, or 0.
@@ -155,10 +218,21 @@ class esk_test_random extends esk_test_base;
     taken    = new[cfg.NumSources + 1];
     dom_dm   = new[cfg.NumDomains];
     csr_hart = rnd(cfg.NumHarts - 1);
-    what     = r[0] ? "machine-level MSIs external" : "MSIs internal";
+    // The race file: a guest file of another hart (no genmsi reaches a guest file).
+    race_on  = (cfg.NumHarts > 1) && (cfg.NumGuests > 0);
+    if (race_on) begin
+      do race_hart = rnd(cfg.NumHarts - 1); while (race_hart == csr_hart);
+      race_file = esk_pkg::FileS + 1 + rnd(cfg.NumGuests - 1);
+      race_id   = rand_id();
+    end
+    what = r[0] ? "machine-level MSIs external" : "MSIs internal";
     if (r % 4 == 3) what = {what, ", supervisor-level MSIs external"};
     if (r % 4 == 1) what = "every MSI external, random msiaddrcfg fields";
     $display("[%0t ps] round %0d of %0d: CSR hart %0d, %s", $time, r, rounds, csr_hart, what);
+    if (race_on) begin
+      $display("[%0t ps] round %0d: race hart %0d file %0d identity %0d", $time, r, race_hart,
+               race_file, race_id);
+    end
     // Every domain is disabled (IE 0, DM kept) before msiaddrcfg changes. A source of the last
     // round that is still pending and enabled (held by the route check, which every msiaddrcfg
     // write releases) would otherwise be sent between the four msiaddrcfg writes, from whichever
@@ -207,8 +281,10 @@ class esk_test_random extends esk_test_base;
         delegate(s, d);
         env.aplic_write(d, OffSourcecfg + 4 * (s - 1), 32'(sm));
       end
-      h    = pick_hart(d);
-      g    = cfg.DomainIsMachine[d] ? 0 : rnd(cfg.NumGuests);
+      h = pick_hart(d);
+      g = cfg.DomainIsMachine[d] ? 0 : rnd(cfg.NumGuests);
+      // Never the race file (its guest index is race_file - FileS).
+      if (race_on && h == race_hart && g == race_file - esk_pkg::FileS) g = 0;
       eiid = rand_id();
       if (rnd(9) == 0) begin
         sel = rnd(2);
@@ -253,7 +329,23 @@ class esk_test_random extends esk_test_base;
         wait fork;
       end
     join
+    if (race_on) race_file_setup();
     env.wait_quiet();
+  endtask
+
+  // The race file: eidelivery 1, eithreshold 0, only the race identity enabled, so that every
+  // topei of the file answers the race identity or 0 (the claim oracle's condition).
+  task race_file_setup();
+    int unsigned regs;
+    int unsigned step;
+    step = (cfg.HartXlen == 64) ? 2 : 1;
+    regs = (cfg.NumIds + 1) / 32;
+    env.ireg_write(race_hart, race_file, esk_pkg::IselEidelivery, 64'd1);
+    env.ireg_write(race_hart, race_file, esk_pkg::IselEithreshold, 64'd0);
+    for (int unsigned k = 0; k < regs; k += step) begin
+      env.ireg_write(race_hart, race_file, esk_pkg::IselEie0 + 12'(k), '0);
+    end
+    env.eie_set(race_hart, race_file, race_id);
   endtask
 
   task config_hart(int unsigned h);
@@ -277,10 +369,10 @@ class esk_test_random extends esk_test_base;
   // ---------------------------------------------------------------------------------------------
   // 2. Traffic
   // ---------------------------------------------------------------------------------------------
-  function esk_axi_item random_aperture_item();
+  // A random aperture transaction; to_csr_hart: aimed at the CSR hart's file (returned in file).
+  function esk_axi_item random_aperture_item(bit to_csr_hart, output int unsigned file);
     esk_axi_item               it;
     int unsigned               hart;
-    int unsigned               file;
     int unsigned               kind;
     logic               [31:0] id0;
     logic               [31:0] id1;
@@ -290,7 +382,12 @@ class esk_test_random extends esk_test_base;
     esk_pkg::axi_addr_t        page;
     esk_pkg::axi_addr_t        hole;
     esk_pkg::axi_addr_t        a;
-    file = pick_file_not_csr(hart);
+    if (to_csr_hart) begin
+      hart = csr_hart;
+      file = rnd(files_per_hart() - 1);
+    end else begin
+      file = pick_file_not_csr(hart);
+    end
     page = env.file_addr(hart, file);
     hole = holes[rnd(holes.size()-1)];
     id0  = 32'(rand_id());
@@ -337,10 +434,46 @@ class esk_test_random extends esk_test_base;
     return it;
   endfunction
 
+  // Aperture writes to file f of the CSR hart that have not answered (done ones are dropped).
+  function int unsigned mix_open(int unsigned f);
+    int unsigned n;
+    n = 0;
+    for (int k = mix_items.size() - 1; k >= 0; k--) begin
+      if (mix_items[k].done) begin
+        mix_items.delete(k);
+        mix_files.delete(k);
+      end else if (mix_files[k] == f) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  // Any CSR access to a guest file of the CSR hart, or to hgeip/hgeie, is outstanding.
+  function bit guest_busy();
+    for (int unsigned f = esk_pkg::FileS + 1; f < files_per_hart(); f++) begin
+      if (csr_busy[f]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   task aperture_thread();
+    esk_axi_item it;
+    int unsigned file;
+    bit          mix;
     for (int unsigned n = 0; n < ap_writes; n++) begin
       while (env.imsic.drv.wr_out.size() + env.imsic.drv.rd_out.size() >= 12) env.wait_fabric(1);
-      env.axi_send(PortImsic, random_aperture_item());
+      mix = (rnd(3) == 0);
+      it  = random_aperture_item(mix, file);
+      if (mix) begin
+        // No write to a file of the CSR hart while a CSR access to it is outstanding (a guest
+        // file also waits for an hgeip or hgeie access, which reads or masks its line).
+        while (csr_busy[file] || (file > esk_pkg::FileS && guest_busy())) env.wait_fabric(1);
+        mix_items.push_back(it);
+        mix_files.push_back(file);
+        mix_msis++;
+      end
+      env.axi_send(PortImsic, it);
       env.wait_fabric(rnd(3));
     end
   endtask
@@ -430,10 +563,25 @@ class esk_test_random extends esk_test_base;
     end
   endtask
 
+  // Waits until no aperture write to file f of the CSR hart (every guest file when all) is
+  // between its handshake and its B, then marks the file busy; csr_done() clears the mark.
+  task csr_claim_file(int unsigned f, bit all);
+    bit wait_more;
+    do begin
+      wait_more = 1'b0;
+      for (int unsigned k = 0; k < files_per_hart(); k++) begin
+        if ((k == f || (all && k > esk_pkg::FileS)) && mix_open(k) != 0) wait_more = 1'b1;
+      end
+      if (wait_more) env.wait_fabric(1);
+    end while (wait_more);
+    csr_busy[f] = 1'b1;
+  endtask
+
   task csr_checked(esk_pkg::esk_csr_op_e op, esk_pkg::esk_csr_reg_e r, int unsigned file,
                    logic [11:0] isel, logic [63:0] wdata);
     esk_pkg::csr_rsp_t rsp;
     bit                held_line;
+    csr_claim_file(file, 1'b0);
     held_line      = env.sb.model.file_of(csr_hart, file).line() && port_line(file) === 1'b1;
     line_low[file] = 1'b0;
     env.csr_access(csr_hart, op, r, env.file_priv(file), env.file_vgein(file), isel, wdata, rsp);
@@ -453,11 +601,35 @@ class esk_test_random extends esk_test_base;
                         ));
       end
     end
+    csr_busy[file] = 1'b0;
+  endtask
+
+  // hgeip or hgeie of the CSR hart: every guest file's line is read or masked.
+  task csr_guest_vector(esk_pkg::esk_csr_op_e op, esk_pkg::esk_csr_reg_e r, logic [63:0] wdata);
+    esk_pkg::csr_rsp_t rsp;
+    csr_claim_file(esk_pkg::FileS + 1, 1'b1);
+    env.csr_access(csr_hart, op, r, esk_pkg::PrivM, 0, '0, wdata, rsp);
+    csr_busy[esk_pkg::FileS+1] = 1'b0;
+  endtask
+
+  // A claim, then back to back an eithreshold write, an eie write of a random register and a
+  // topei read of the same file: the writes land while the claim's rescan runs (and start
+  // rescans of their own).
+  task rescan_burst(int unsigned file);
+    int unsigned        k;
+    logic        [63:0] thr;
+    k = (cfg.HartXlen == 64) ? 2 * rnd((cfg.NumIds + 1) / 64 - 1) : rnd((cfg.NumIds + 1) / 32 - 1);
+    thr = (rnd(2) == 0) ? 64'd0 : 64'(rand_id());
+    rescan_bursts++;
+    csr_checked(esk_pkg::CsrOpWrite, esk_pkg::CsrRegTopei, file, '0, '0);
+    csr_checked(esk_pkg::CsrOpWrite, esk_pkg::CsrRegIreg, file, esk_pkg::IselEithreshold, thr);
+    csr_checked(esk_pkg::esk_csr_op_e'(1 + rnd(2)), esk_pkg::CsrRegIreg, file,
+                esk_pkg::IselEie0 + 12'(k), {$urandom(), $urandom()});
+    csr_checked(esk_pkg::CsrOpRead, esk_pkg::CsrRegTopei, file, '0, '0);
   endtask
 
   task csr_thread();
     int unsigned                 sel;
-    esk_pkg::csr_rsp_t           rsp;
     int unsigned                 file;
     int unsigned                 k;
     logic                 [11:0] isel;
@@ -469,6 +641,10 @@ class esk_test_random extends esk_test_base;
       wdata = {$urandom(), $urandom()};
       k = (cfg.HartXlen == 64) ? 2 * rnd((cfg.NumIds + 1) / 64 - 1) :
           rnd((cfg.NumIds + 1) / 32 - 1);
+      if (rnd(6) == 0) begin
+        rescan_burst(file);
+        continue;
+      end
       sel = rnd(9);
       case (sel)
         0:       isel = esk_pkg::IselEidelivery;
@@ -481,10 +657,8 @@ class esk_test_random extends esk_test_base;
       sel = rnd(9);
       case (sel)
         0, 1, 2: csr_checked(esk_pkg::esk_csr_op_e'(rnd(1)), esk_pkg::CsrRegTopei, file, '0, '0);
-        3:
-        env.csr_access(csr_hart, esk_pkg::CsrOpRead, esk_pkg::CsrRegHgeip, esk_pkg::PrivM, 0, '0,
-                       '0, rsp);
-        4: env.csr_access(csr_hart, op, esk_pkg::CsrRegHgeie, esk_pkg::PrivM, 0, '0, wdata, rsp);
+        3:       csr_guest_vector(esk_pkg::CsrOpRead, esk_pkg::CsrRegHgeip, '0);
+        4:       csr_guest_vector(op, esk_pkg::CsrRegHgeie, wdata);
         default: begin
           if (isel == 12'h0) isel = esk_pkg::IselEip0;
           if (rnd(1) != 0) wdata = 64'(rand_id());
@@ -494,6 +668,81 @@ class esk_test_random extends esk_test_base;
     end
   endtask
 
+  // Claims and topei reads of the race file racing MSIs that set the race identity, each pair
+  // launched with a random offset either way; judged by the scoreboard's claim oracle at the
+  // ports. The oracle closes when every set has answered (a set in the last claim's window:
+  // one more claim, then again).
+  task race_thread();
+    esk_axi_item it;
+    esk_axi_item sets      [$];
+    int unsigned id;
+    int unsigned d_set;
+    int unsigned d_claim;
+    int unsigned st;
+    bit          read_only;
+    if (!race_on) return;
+    env.sb.claim_oracle_begin(race_hart, race_file, race_id);
+    for (int unsigned n = 0; n < race_ops; n++) begin
+      if (rnd(1) != 0) begin
+        d_set   = rnd(RaceOffsetMax);
+        d_claim = 0;
+      end else begin
+        d_set   = 0;
+        d_claim = rnd(RaceOffsetMax);
+      end
+      read_only = (rnd(7) == 0);
+      if (rnd(1) != 0) begin
+        it = esk_axi_item::new_write1(
+            env.rand_id(),
+            env.file_addr(
+                race_hart, race_file
+            ),
+            3'd2,
+            {
+              32'($urandom()), 32'(race_id)
+            },
+            8'h0F
+        );
+      end else begin
+        it = esk_axi_item::new_write1(
+            env.rand_id(),
+            env.file_addr(
+                race_hart, race_file
+            ) + 4,
+            3'd2,
+            {
+              esk_model_pkg::bswap32(32'(race_id)), 32'($urandom())
+            },
+            8'hF0
+        );
+      end
+      fork
+        begin
+          env.wait_fabric(d_set);
+          sets.push_back(it);
+          env.axi_send(PortImsic, it);
+          race_sets++;
+        end
+        begin
+          env.wait_fabric(d_claim);
+          env.topei(race_hart, race_file, !read_only, id);
+          if (!read_only) race_claims++;
+          if (!read_only && id == race_id) race_got++;
+        end
+      join
+      env.wait_fabric(rnd(20));
+    end
+    foreach (sets[k]) while (!sets[k].done) env.wait_fabric(1);
+    for (int unsigned n = 0; n < 8; n++) begin
+      st = env.sb.claim_oracle_end();
+      if (st != 2) break;
+      env.topei(race_hart, race_file, 1'b1, id);
+      race_claims++;
+      if (id == race_id) race_got++;
+    end
+    if (env.sb.oracle_on) env.sb.mismatch("claim oracle: a set stayed in the last claim's window");
+  endtask
+
   task traffic();
     env.sb.aplic_rdata_check = 1'b0;
     fork
@@ -501,6 +750,7 @@ class esk_test_random extends esk_test_base;
       aplic_thread();
       wire_thread();
       csr_thread();
+      race_thread();
     join
     env.wait_quiet();
     env.sb.aplic_rdata_check = 1'b1;
@@ -586,11 +836,18 @@ class esk_test_random extends esk_test_base;
     env.msi.drv.b_ooo        = 1'b1;
     env.msi.drv.stall_pct    = 3;
     env.msi.drv.stall_max    = 200;
+    // ... and now and then with an error response.
+    env.msi.drv.slverr_pct   = 2;
+    env.msi.drv.decerr_pct   = 2;
     foreach (env.csr[h]) env.csr[h].drv.rsp_ready_pct = 50;
   endfunction
 
   virtual task body();
     set_backpressure();
+    // The scoreboard's stable-line mode under the strict line rule.
+    if (strict_lines) env.sb.stable_lines = 1'b1;
+    $display("TEST random: %0d rounds (%0d stimulus transactions asked, %0d a round)", rounds,
+             txns, txns_per_round());
     fork
       line_watcher();
     join_none
@@ -601,6 +858,14 @@ class esk_test_random extends esk_test_base;
     end
     $display("TEST random: %0d rounds, %0d CSR accesses judged by the strict line rule", rounds,
              strict_checks);
+    $display("%s",
+             $sformatf(
+                 {"TEST random: %0d MSIs to the CSR hart's files, %0d claim bursts with threshold ",
+                  "and eie writes; race file: %0d sets, %0d claims, %0d answered the race identity"
+                   }, mix_msis, rescan_bursts, race_sets, race_claims, race_got));
+    if (mix_msis == 0 || rescan_bursts == 0 || (race_on && (race_got == 0 || race_sets == 0))) begin
+      env.sb.mismatch("random: the CSR/MSI mix, the claim bursts or the claim race did not happen");
+    end
   endtask
 
   function void add_holes();
