@@ -79,7 +79,9 @@
 //                              longer frees the hart's lines; a line gets a deadline only when
 //                              the model's level changes, and a line at the model's level that
 //                              leaves it (a drop while the model says a deliverable identity
-//                              exists) is a mismatch at once.
+//                              exists) is a mismatch at once, except within the bound of a
+//                              level change that came within the bound of the opposite change
+//                              before it (the earlier change may reach the port late: a pulse).
 //   msi_attr_check (knob, 1)   compare AWPROT, AWCACHE, AWQOS of external MSIs with msiaxattr;
 //                              a test that writes msiaxattr with MSIs in flight clears it.
 //   msi_timeout_poll()         apply every external write's timeout that is certain by now (a
@@ -209,6 +211,11 @@ class esk_scoreboard extends esk_dv_subscriber;
   logic [MaxLines-1:0] line_reached[];
   logic [MaxLines-1:0] line_failed[];
   longint unsigned line_deadline[];
+  // Per hart and line: the deadline of the last change of the expected level, and the time until
+  // which a reached line may still leave its level: the level changed back within the bound of
+  // the change before, whose effect may still be on its way to the port (a pulse is allowed)
+  longint unsigned line_change_due[];
+  longint unsigned line_toggle_until[];
   // Per hart: a CSR write is outstanding (its rescan may take the lines low at any time until
   // its response), and the time until which the lines may still move after that response
   bit line_touch_open[];
@@ -259,13 +266,19 @@ class esk_scoreboard extends esk_dv_subscriber;
       held_csr_out[h] = 1'b0;
     end
     foreach (checks[k]) checks[k] = 0;
-    csr_exp         = new[num_harts];
-    csr_req_q       = new[num_harts];
-    csr_out         = new[num_harts];
-    line_exp        = new[num_harts];
-    line_reached    = new[num_harts];
-    line_failed     = new[num_harts];
-    line_deadline   = new[num_harts * MaxLines];
+    csr_exp           = new[num_harts];
+    csr_req_q         = new[num_harts];
+    csr_out           = new[num_harts];
+    line_exp          = new[num_harts];
+    line_reached      = new[num_harts];
+    line_failed       = new[num_harts];
+    line_deadline     = new[num_harts * MaxLines];
+    line_change_due   = new[num_harts * MaxLines];
+    line_toggle_until = new[num_harts * MaxLines];
+    foreach (line_change_due[k]) begin
+      line_change_due[k]   = 0;
+      line_toggle_until[k] = 0;
+    end
     line_touch_open = new[num_harts];
     line_settle     = new[num_harts];
     foreach (line_settle[h]) begin
@@ -358,6 +371,10 @@ class esk_scoreboard extends esk_dv_subscriber;
     for (int unsigned k = 0; k < num_lines; k++) begin
       if (touched || v[k] != line_exp[h][k]) begin
         idx = h * MaxLines + k;
+        if (v[k] != line_exp[h][k]) begin
+          if (longint'($time) <= line_change_due[idx]) line_toggle_until[idx] = deadline;
+          line_change_due[idx] = deadline;
+        end
         if (line_reached[h][k] || deadline > line_deadline[idx]) line_deadline[idx] = deadline;
         line_exp[h][k]     = v[k];
         line_reached[h][k] = 1'b0;
@@ -414,6 +431,10 @@ class esk_scoreboard extends esk_dv_subscriber;
           line_failed[hart][k]  = 1'b0;
           checks[ChkLine]++;
         end
+      end else if (line_reached[hart][k] && now <= line_toggle_until[idx]) begin
+        // The level changed and changed back within one bound: the earlier change may reach
+        // the port after the line had reached the later level (a pulse); wait for the deadline.
+        line_reached[hart][k] = 1'b0;
       end else if (line_reached[hart][k]) begin
         mismatch($sformatf(
                  "hart %0d %s is %0d: it left the expected level %0d without a change",
@@ -941,6 +962,10 @@ class esk_scoreboard extends esk_dv_subscriber;
       line_failed[h]     = '0;
       line_touch_open[h] = 1'b0;
       line_settle[h]     = 0;
+    end
+    foreach (line_change_due[k]) begin
+      line_change_due[k]   = 0;
+      line_toggle_until[k] = 0;
     end
     oracle_on        = 1'b0;
     o_claim_out      = 1'b0;

@@ -44,8 +44,9 @@
 //      of the round's sources; genmsi in every domain in MSI mode (Busy polled); every file of
 //      every hart read through topei and claimed until empty, in parallel over the harts.
 // The external target (MSI manager port) answers out of order across IDs, with random ready,
-// now and then a long B stall, and now and then SLVERR or DECERR (the source is pending again
-// and held; the model does the same and records the error).
+// now and then a long B stall, and during the traffic phase now and then SLVERR or DECERR (the
+// source is pending again and held; the model does the same and records the error); before the
+// next configuration an unchanged root domaincfg write releases the held sources.
 // Size: per configuration a default number of stimulus transactions (DefaultTxnsBringUp,
 // DefaultTxnsTensor), or +txns=<n> (about n stimulus transactions) or +rounds=<n>.
 // +strict_lines: the scoreboard's stable-line mode (a CSR write does not free the lines; a line
@@ -175,18 +176,10 @@ class esk_test_random extends esk_test_base;
     return f;
   endfunction
 
-  // Source s may take a new stimulus: its cool-down is over and no external MSI of it is
-  // predicted by the model or outstanding at the MSI manager port (stimulus choice only: an
-  // error B re-pends the source, which must not race a register write or wire change of it).
+  // Source s may take a new stimulus: its cool-down is over (ext_guard extends it while an
+  // external MSI of the source is predicted or outstanding).
   function bit src_free(int unsigned s);
-    if (longint'($time) < free_at[s]) return 1'b0;
-    foreach (env.sb.model.ext_msis[k]) begin
-      if (!env.sb.model.ext_msis[k].genmsi && env.sb.model.ext_msis[k].src == s) return 1'b0;
-    end
-    foreach (env.sb.ext_out[k]) begin
-      if (!env.sb.ext_out[k].msg.genmsi && env.sb.ext_out[k].msg.src == s) return 1'b0;
-    end
-    return 1'b1;
+    return longint'($time) >= free_at[s];
   endfunction
 
   // A random one of the round's sources that is free, or 0.
@@ -239,6 +232,19 @@ class esk_test_random extends esk_test_base;
     // mix of old and new fields the block's issue stage meets; a write before the issue stage
     // cancels the message and the source is sent again from the next mix, while the reference
     // model commits at the write, so the two would name different addresses.
+    // A source held after a failed external write is released by a domaincfg write of any
+    // domain (register specification, "Interpretations", external MSI write errors), so the
+    // disables below would release it while other domains are still enabled: the model sends
+    // it at once, the block only after its scan, which a later disable cancels. So the external
+    // target answers OKAY from here on in the round, an unchanged root domaincfg write releases
+    // every such source while all domains are enabled, and their messages go out first.
+    env.msi.drv.slverr_pct = 0;
+    env.msi.drv.decerr_pct = 0;
+    env.aplic_read(0, OffDomaincfg, dcfg);
+    env.aplic_write(0, OffDomaincfg, dcfg);
+    env.wait_quiet();
+    for (int unsigned n = 0; n < 20000 && env.sb.ext_msis_pending() != 0; n++) env.wait_fabric(1);
+    env.wait_quiet();
     for (int unsigned dd = 0; dd < cfg.NumDomains; dd++) begin
       env.aplic_read(dd, OffDomaincfg, dcfg);
       domaincfg(dd, 1'b0, dcfg[2]);
@@ -743,7 +749,29 @@ class esk_test_random extends esk_test_base;
     if (env.sb.oracle_on) env.sb.mismatch("claim oracle: a set stayed in the last claim's window");
   endtask
 
+  // Keeps every source with an external MSI predicted or outstanding free of new stimulus until
+  // 64 fabric cycles after it has answered (an error B re-pends the source a few cycles after
+  // the B at the port; a register write or wire change must not race that).
+  task ext_guard();
+    longint unsigned hold_to;
+    int unsigned     s;
+    forever begin
+      env.wait_fabric(1);
+      hold_to = longint'($time) + 64 * env.fabric_ps;
+      foreach (env.sb.model.ext_msis[k]) begin
+        s = env.sb.model.ext_msis[k].src;
+        if (!env.sb.model.ext_msis[k].genmsi && free_at[s] < hold_to) free_at[s] = hold_to;
+      end
+      foreach (env.sb.ext_out[k]) begin
+        s = env.sb.ext_out[k].msg.src;
+        if (!env.sb.ext_out[k].msg.genmsi && free_at[s] < hold_to) free_at[s] = hold_to;
+      end
+    end
+  endtask
+
   task traffic();
+    env.msi.drv.slverr_pct   = 2;
+    env.msi.drv.decerr_pct   = 2;
     env.sb.aplic_rdata_check = 1'b0;
     fork
       aperture_thread();
@@ -836,9 +864,6 @@ class esk_test_random extends esk_test_base;
     env.msi.drv.b_ooo        = 1'b1;
     env.msi.drv.stall_pct    = 3;
     env.msi.drv.stall_max    = 200;
-    // ... and now and then with an error response.
-    env.msi.drv.slverr_pct   = 2;
-    env.msi.drv.decerr_pct   = 2;
     foreach (env.csr[h]) env.csr[h].drv.rsp_ready_pct = 50;
   endfunction
 
@@ -850,6 +875,7 @@ class esk_test_random extends esk_test_base;
              txns, txns_per_round());
     fork
       line_watcher();
+      ext_guard();
     join_none
     for (int unsigned r = 0; r < rounds; r++) begin
       configure(r);
