@@ -105,7 +105,19 @@ test               stimulus
 ``delegation``     static delegation to each child domain, ownership, read-zero in other domains
 ``random``         constrained-random traffic on all ports with backpressure and error bursts,
                    then exact checks of all state; internal and external MSIs; each domain's DM
-                   written before its targets
+                   written before its targets; random msiaddrcfg fields and guest indices (also
+                   unreachable ones); the CSR hart's files take the aperture's MSIs while its
+                   CSR accesses run (eip, eie, eithreshold, eidelivery, topei reads and claims,
+                   hgeip, hgeie), one access and the writes to its file never overlapping, so
+                   the model's order is the block's; claims followed back to back by eithreshold
+                   and eie writes that land during the rescan; on a race file of another hart,
+                   claims racing MSIs of one identity at offsets of 0 to 12 fabric cycles either
+                   way, judged by the scoreboard's claim oracle; the external target answers out
+                   of order, with long stalls and now and then SLVERR or DECERR. Size: a default
+                   per configuration, or ``+txns=<n>``. ``random_lines`` adds ``+strict_lines``:
+                   the scoreboard's stable-line mode (a line at the model's level must stay
+                   there, also through CSR writes and rescans) and the CSR hart's lines judged
+                   at every hart clock edge of each access that leaves a deliverable identity
 ``reset_traffic``  a whole-block reset in the middle of random traffic, three times
 ``claim_race``     a claim and an MSI re-setting the claimed identity under load (one aperture
                    write per cycle to the same bank, other harts' back-to-back CSR accesses), the
@@ -118,6 +130,14 @@ test               stimulus
 ``level_drop``     a level source falling at each cycle between the notifier's scan and its commit
 ``cfg_race``       re-delegation and domain disable written at each cycle around the issue of a
                    message in flight
+``msiaddr_race``   mmsiaddrcfg (root source, machine file) and smsiaddrcfg (child source,
+                   supervisor file) written at each cycle from 4 before a wired edge to 8 after
+                   its message's issue, moving the base from the block's files to an external
+                   address; the model ordered by the commit point seen at the notifier's issue;
+                   at the ports: exactly one message, at the old address (the file, no external
+                   write) when issued before the write's notice, else at the new address (one
+                   external write at the address of the formula, data the identity, the file
+                   empty); each variant must cancel at least one message between scan and issue
 ``driver``         the bare-metal driver of ``sw/`` run on the block through a DPI-C coroutine
                    bridge, every access through the agents: MSI-mode bring-up, delegation,
                    source and file setup, random edges serviced by the driver's claim loop on
@@ -195,9 +215,11 @@ Soak
 
 ``make soak`` (not in CI) runs the test ``random`` over seeds ``SOAK_SEEDS`` (default 1-40) at
 each configuration of ``CONFIG`` with ``+txns=SOAK_TXNS`` (default 30,000 stimulus transactions
-a run) and prints, per configuration and in total, the runs, the checked transactions (the
-scoreboard's comparisons with the reference model, summed from each run's ``SCOREBOARD`` line)
-and the mismatches. A run without its ``SCOREBOARD`` line fails.
+a run) and the plusargs ``SOAK_PLUSARGS`` (default ``+strict_lines``: the stable-line mode of
+``random_lines``), and prints, per configuration and in total, the runs, the checked
+transactions (the scoreboard's comparisons with the reference model, summed from each run's
+``SCOREBOARD`` line) and the mismatches. A run without its ``SCOREBOARD`` line fails. A
+mismatch is kept with its seed and analysed from the run's log.
 
 Power tests (``dv/tests/esk_test_pwr_*.svh``) use three more agents: the Q-channel agent
 (``dv/agents/qchannel``: the SoC's controller, with random request timing, and a monitor that
@@ -256,8 +278,9 @@ Cover points
 domaincfg, files (machine, supervisor, guest), CSR selects and operations, thresholds, response
 kinds per port, and the three corner cases: the claim/set offset (-3..+3), the phase of a level
 drop relative to scan and commit, and the phase of a configuration write relative to a message in
-flight. ``random`` reaches the configuration-write phases but not the claim/set offsets nor the
-level-drop phases other than idle; those are reached only by their directed tests.
+flight. ``random`` reaches the configuration-write phases; it races claims against sets on its
+race file, but which claim/set offsets it reaches has not been read from the coverage database;
+it reaches no level-drop phase other than idle, which only ``level_drop`` reaches.
 
 ``dv/coverage/esk_idc_coverage.svh``, sampled by the APLIC port, CSR and wire monitors ahead of
 the scoreboard: delivery mode crossed with source mode and owner domain (per wire change,
@@ -340,16 +363,18 @@ Not covered yet
   the known way listed in the README. The reference model has no power states: the power
   oracles are port-level, from the power controller unit page.
 * Direct delivery mode (the IDCs) does not exist; domains are tested in MSI mode only.
-* The reference model has no rule for an error answer at the MSI manager port: the random test's
-  responder answers OKAY (out of order, with stalls); errors are tested only by ``msi_error``,
-  with its own oracle.
-* CSR accesses and MSIs to the same file at the same time: the scoreboard applies a CSR access at
-  its request handshake, the block between request and response, so the random test keeps the
-  CSR hart's files free of MSIs; only ``claim_race`` races them, with its port-level oracle.
+* CSR accesses overlapping an MSI to the same file: the scoreboard applies a CSR access at its
+  request handshake, the block between request and response, so ``random`` mixes them on the
+  same files without overlap on one file (an access waits for the B of every write to its file,
+  and no write to the file starts during the access); only claims and topei reads race sets,
+  on ``random``'s race file and in ``claim_race``, under port-level oracles. An eip, eie or
+  eithreshold write racing an MSI to its file is not judged.
+* An APLIC message to the CSR hart's files during ``random``'s traffic (the model's line timing
+  there would be exact only with the commit point's order): the CSR hart takes aperture MSIs
+  only.
 * Direct delivery: a claimi read racing an edge or a DM switch is not tested (the untimed model
   takes a read at its AR; the tests keep such reads apart from wire changes), nor two
   direct-mode domains sharing a hart's line at one privilege level (no shipped configuration
   has two). The random direct-mode test does not switch DM (``direct_switch`` does).
-* The MSI manager port's responder answers OKAY only; error responses there are not tested.
 * Line, branch and toggle coverage of the RTL are not collected by ``make test``; the covergroup
   counts are read with ``verilator_coverage`` from a ``--coverage-user`` build by hand.

@@ -48,7 +48,8 @@
 // source is pending again and held; the model does the same and records the error); before the
 // next configuration an unchanged root domaincfg write releases the held sources.
 // Size: per configuration a default number of stimulus transactions (DefaultTxnsBringUp,
-// DefaultTxnsTensor), or +txns=<n> (about n stimulus transactions) or +rounds=<n>.
+// DefaultTxnsTensor), or +txns=<n> (about n stimulus transactions, at least two rounds) or
+// +rounds=<n>.
 // +strict_lines: the scoreboard's stable-line mode (a CSR write does not free the lines; a line
 // at the model's level must stay there until the model's level changes), and the CSR hart's
 // lines must stay high through every CSR access that leaves a deliverable identity, judged at
@@ -105,12 +106,12 @@ class esk_test_random extends esk_test_base;
     wire_ops  = 120;
     csr_ops   = 150;
     race_ops  = 40;
-    // +txns=<n>: about n stimulus transactions in all (rounds of the mix above, at least one);
-    // +rounds=<n> sets the number of rounds directly.
+    // +txns=<n>: about n stimulus transactions in all (rounds of the mix above, at least two, so
+    // that a round with external MSIs comes); +rounds=<n> sets the number of rounds directly.
     txns      = (cfg.NumHarts > 4) ? DefaultTxnsTensor : DefaultTxnsBringUp;
     void'($value$plusargs("txns=%d", txns));
     rounds = (txns + txns_per_round() - 1) / txns_per_round();
-    if (rounds == 0) rounds = 1;
+    if (rounds < 2) rounds = 2;
     void'($value$plusargs("rounds=%d", rounds));
     watchdog_cycles = 6000000;
     free_at         = new[cfg.NumSources + 1];
