@@ -244,7 +244,7 @@ class esk_test_random extends esk_test_base;
     env.aplic_read(0, OffDomaincfg, dcfg);
     env.aplic_write(0, OffDomaincfg, dcfg);
     env.wait_quiet();
-    for (int unsigned n = 0; n < 20000 && env.sb.ext_msis_pending() != 0; n++) env.wait_fabric(1);
+    for (int unsigned w = 0; w < 20000 && env.sb.ext_msis_pending() != 0; w++) env.wait_fabric(1);
     env.wait_quiet();
     for (int unsigned dd = 0; dd < cfg.NumDomains; dd++) begin
       env.aplic_read(dd, OffDomaincfg, dcfg);
