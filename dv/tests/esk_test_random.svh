@@ -476,9 +476,13 @@ class esk_test_random extends esk_test_base;
         // No write to a file of the CSR hart while a CSR access to it is outstanding (a guest
         // file also waits for an hgeip or hgeie access, which reads or masks its line).
         while (csr_busy[file] || (file > esk_pkg::FileS && guest_busy())) env.wait_fabric(1);
-        mix_items.push_back(it);
-        mix_files.push_back(file);
-        mix_msis++;
+        // With the stimulus off (a reset of the block under traffic) nothing is sent and the
+        // item never answers.
+        if (!env.stim_off) begin
+          mix_items.push_back(it);
+          mix_files.push_back(file);
+          mix_msis++;
+        end
       end
       env.axi_send(PortImsic, it);
       env.wait_fabric(rnd(3));
@@ -726,9 +730,11 @@ class esk_test_random extends esk_test_base;
       fork
         begin
           env.wait_fabric(d_set);
-          sets.push_back(it);
+          if (!env.stim_off) begin
+            sets.push_back(it);
+            race_sets++;
+          end
           env.axi_send(PortImsic, it);
-          race_sets++;
         end
         begin
           env.wait_fabric(d_claim);

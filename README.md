@@ -270,10 +270,12 @@ fail on it.
 - The AXI4 register slice's formal proof (`make formal`) covers the channel slice
   (`esk_axi_slice_chan`) only: the hold, the owed-W count and `req_pending_o` of `esk_axi_slice`
   are checked in simulation only (`tb_esk_axi_slice`, and the power tests at the top level).
-- The random test does not yet mix CSR accesses and MSIs on one file or race claims against
-  sets (claim_race and isolation do, directed), and no test judges an msiaddrcfg write that lands
-  while a message is between scan and issue (the design cancels it through dom_cfg_wr; cfg_race
-  sweeps domaincfg and sourcecfg writes only).
+- The random test mixes CSR accesses and MSIs on the same files without overlap on one file (an
+  access waits for the B of every aperture write to its file): an eip, eie or eithreshold write
+  overlapping an MSI to its file is not judged (only claims and topei reads race sets, on its
+  race file under the claim oracle, and in claim_race); APLIC messages never target its CSR
+  hart's files during traffic; which claim/set offsets it reaches has not been read from the
+  coverage database.
 
 ## Repository layout
 
