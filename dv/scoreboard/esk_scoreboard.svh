@@ -81,7 +81,9 @@
 //                              leaves it (a drop while the model says a deliverable identity
 //                              exists) is a mismatch at once, except within the bound of a
 //                              level change that came within the bound of the opposite change
-//                              before it (the earlier change may reach the port late: a pulse).
+//                              before it (the earlier change may reach the port late: a pulse);
+//                              while a CSR write of the hart is outstanding its lines' deadlines
+//                              wait, and after its response they are at least 24 F + 4 H.
 //   msi_attr_check (knob, 1)   compare AWPROT, AWCACHE, AWQOS of external MSIs with msiaxattr;
 //                              a test that writes msiaxattr with MSIs in flight clears it.
 //   msi_timeout_poll()         apply every external write's timeout that is certain by now (a
@@ -219,6 +221,9 @@ class esk_scoreboard extends esk_dv_subscriber;
   // Per hart: a CSR write is outstanding (its rescan may take the lines low at any time until
   // its response), and the time until which the lines may still move after that response
   bit line_touch_open[];
+  // Per hart, stable-line mode: a CSR write is outstanding; its lines' deadlines wait for its
+  // response (the shared CSR row port may hold the access without a specified bound)
+  bit line_csr_wait[];
   longint unsigned line_settle[];
 
   function new(esk_pkg::esk_cfg_t cfg_in, longint unsigned fabric_ps_in,
@@ -281,7 +286,9 @@ class esk_scoreboard extends esk_dv_subscriber;
     end
     line_touch_open = new[num_harts];
     line_settle     = new[num_harts];
+    line_csr_wait   = new[num_harts];
     foreach (line_settle[h]) begin
+      line_csr_wait[h]   = 1'b0;
       line_touch_open[h] = 1'b0;
       line_settle[h]     = 0;
     end
@@ -447,7 +454,7 @@ class esk_scoreboard extends esk_dv_subscriber;
                  ));
         line_reached[hart][k] = 1'b0;
         line_failed[hart][k]  = 1'b1;
-      end else if (!line_failed[hart][k] && now > line_deadline[idx]) begin
+      end else if (!line_failed[hart][k] && !line_csr_wait[hart] && now > line_deadline[idx]) begin
         mismatch($sformatf(
                  "hart %0d %s is %0d: expected %0d by %0d ps",
                  hart,
@@ -834,6 +841,7 @@ class esk_scoreboard extends esk_dv_subscriber;
     csr_exp[hart]   = model.csr_access(hart, req);
     csr_req_q[hart] = req;
     csr_out[hart]   = 1'b1;
+    if (stable_lines && req.op != esk_pkg::CsrOpRead) line_csr_wait[hart] = 1'b1;
     update_hart(hart, csr_bound(), req.op != esk_pkg::CsrOpRead && !stable_lines);
   endfunction
 
@@ -923,6 +931,17 @@ class esk_scoreboard extends esk_dv_subscriber;
         end
       end
     end
+    // Stable-line mode: after a write's response its lines are due within the same settling
+    // time (they were never free to move meanwhile).
+    if (line_csr_wait[hart]) begin
+      line_csr_wait[hart] = 1'b0;
+      for (int unsigned k = 0; k < num_lines; k++) begin
+        if (!line_reached[hart][k] && line_deadline[hart*MaxLines+k] < longint'($time) + 24 *
+            fabric_ps + 4 * hart_ps) begin
+          line_deadline[hart*MaxLines+k] = longint'($time) + 24 * fabric_ps + 4 * hart_ps;
+        end
+      end
+    end
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -961,6 +980,7 @@ class esk_scoreboard extends esk_dv_subscriber;
       line_reached[h]    = '0;
       line_failed[h]     = '0;
       line_touch_open[h] = 1'b0;
+      line_csr_wait[h]   = 1'b0;
       line_settle[h]     = 0;
     end
     foreach (line_change_due[k]) begin
@@ -1042,7 +1062,8 @@ class esk_scoreboard extends esk_dv_subscriber;
         !csr_exp[hart].error) begin
       model.claim_rollback(hart, f, 32'(csr_exp[hart].rdata[26:16]));
     end
-    csr_out[hart] = 1'b0;
+    csr_out[hart]       = 1'b0;
+    line_csr_wait[hart] = 1'b0;
     update_hart(hart, csr_bound(), 1'b1);
   endfunction
 
