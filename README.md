@@ -175,9 +175,16 @@ The unit testbenches print the same kinds of figures for their units (for exampl
 `PERF next_top` of `tb_esk_top_identity`). The test `isolation` measures at the hart port under
 load (`PERF claim_response_loaded`, `PERF next_top_at_port_loaded`; hart clock 2.22 ns).
 
-Soak (`make soak CONFIG=bringup`: the test `random` with its strict line rule, seeds 1 to 40,
-30,000 stimulus transactions a run, 51 rounds each): 40 runs, 2,013,941 checked transactions, 0
-mismatches. Not run at tensor-array.
+Soak (`make soak CONFIG=bringup`: the test `random` with `+strict_lines` (the scoreboard's
+stable-line mode and the CSR hart's line rule), seeds 1 to 40, 30,000 stimulus transactions a
+run, 45 rounds each, CSR accesses and MSIs on the same files, claims racing sets on the race
+file, external error responses): 40 runs, 1,805,643 checked transactions, 0 mismatches (B
+571,867, R 468,854, CSR 685,547, external MSI 20,548, line 58,827; 19 to 34 s a run).
+The same soak at tensor-array (`make soak CONFIG=tensor SOAK_SEEDS=1-20 SOAK_TXNS=20000`, 23
+rounds a run) ran on the scoreboard before its last stable-line change: each of the first ten
+runs printed 102,550 to 103,100 checked transactions in about 233 s (about 26,000 a minute per
+core), nine of them line-deadline mismatches (see the known issues); the soak's total has not
+been printed yet. The tensor-array figures above do not come from a finished soak.
 
 Synthesis with the OpenROAD flow on ASAP7 (`make synth`: synthesis with each top-level unit kept
 as its own module, then static timing at the slow corner before placement: ideal clocks, no wire
@@ -226,9 +233,18 @@ fail on it.
   a CSR request is nearly always waiting, so every quiesce request is denied (correctly); the
   stimulus needs quiet windows at tensor-array. No mismatch against the model.
 - test pwr_deep_wired.tensor: seed 2 fails the same reach check as pwr_deep.tensor.
-- The top-level tests aplic_regs, src_modes, random, random_lines, reset_traffic and pwr_random
-  run at bring-up only: at tensor-array each takes longer than the runner's 300 s limit per run.
-  `make soak` has run at bring-up only (figures in "Measured results").
+- test random_lines.tensor: seed 1 printed one mismatch, sgeip of hart 4 rising 240 ps after its
+  bound during the configuration's CSR writes from all 32 harts: from the run's trace, the
+  scoreboard's stable-line mode counted the deadline from the eie write's request while the
+  write waited at the shared CSR row port; the scoreboard now holds the deadline until the
+  write's response, which has not been rerun at tensor-array.
+- `make soak` at tensor-array (seeds 1 to 20, 20,000 transactions) has not finished; its runs 1
+  to 7, 9 and 10 printed 1 to 21 mismatches each, all of the kind "line expected by a deadline"
+  (meip, seip, geip, sgeip late by 0.2 to 3 ns, one geip high late), on the scoreboard before
+  the change of the line above; only the random_lines case was analysed from a trace, the others
+  are the same kind and not each analysed.
+- The top-level tests aplic_regs, src_modes, reset_traffic and pwr_random run at bring-up only:
+  at tensor-array each takes longer than the runner's 300 s limit per run.
 - Timing is known only before placement (`make synth`): no wire delay, ideal clocks, no
   recovery/removal checks, the platform's SRAM macro libraries exist only at the typical corner;
   `make pnr` (place, route, both corners, hold) has not been run. The tightest paths are the
