@@ -240,7 +240,7 @@ fail on it.
   write's response, which has not been rerun at tensor-array.
 - `make soak` at tensor-array (seeds 1 to 20, 20,000 transactions) has not finished; its runs 1
   to 7, 9 and 10 printed 1 to 21 mismatches each, all of the kind "line expected by a deadline"
-  (meip, seip, geip, sgeip late by 0.2 to 3 ns, one geip high late), on the scoreboard before
+  (meip, seip, geip, sgeip late by 0.24 to 2.81 ns, one geip high late), on the scoreboard before
   the change of the line above; only the random_lines case was analysed from a trace, the others
   are the same kind and not each analysed.
 - The top-level tests aplic_regs, src_modes, reset_traffic and pwr_random run at bring-up only:
