@@ -96,7 +96,11 @@
 //                              longer frees the hart's lines; a line gets a deadline only when
 //                              the model's level changes, and a line at the model's level that
 //                              leaves it (a drop while the model says a deliverable identity
-//                              exists) is a mismatch at once.
+//                              exists) is a mismatch at once, except within the bound of a
+//                              level change that came within the bound of the opposite change
+//                              before it (the earlier change may reach the port late: a pulse);
+//                              while a CSR write of the hart is outstanding its lines' deadlines
+//                              wait, and after its response they are at least 24 F + 4 H.
 //   msi_attr_check (knob, 1)   compare AWPROT, AWCACHE, AWQOS of external MSIs with msiaxattr;
 //                              a test that writes msiaxattr with MSIs in flight clears it.
 //   msi_timeout_poll()         apply every external write's timeout that is certain by now (a
@@ -266,9 +270,17 @@ class esk_scoreboard extends esk_dv_subscriber;
   logic [MaxLines-1:0] line_failed[];
   longint unsigned line_deadline[];
   longint unsigned line_free[];  // per hart and line: not judged until then (IDC lines)
+  // Per hart and line: the deadline of the last change of the expected level, and the time until
+  // which a reached line may still leave its level: the level changed back within the bound of
+  // the change before, whose effect may still be on its way to the port (a pulse is allowed)
+  longint unsigned line_change_due[];
+  longint unsigned line_toggle_until[];
   // Per hart: a CSR write is outstanding (its rescan may take the lines low at any time until
   // its response), and the time until which the lines may still move after that response
   bit line_touch_open[];
+  // Per hart, stable-line mode: a CSR write is outstanding; its lines' deadlines wait for its
+  // response (the shared CSR row port may hold the access without a specified bound)
+  bit line_csr_wait[];
   longint unsigned line_settle[];
 
   function new(esk_pkg::esk_cfg_t cfg_in, longint unsigned fabric_ps_in,
@@ -316,17 +328,25 @@ class esk_scoreboard extends esk_dv_subscriber;
       held_csr_out[h] = 1'b0;
     end
     foreach (checks[k]) checks[k] = 0;
-    csr_exp         = new[num_harts];
-    csr_req_q       = new[num_harts];
-    csr_out         = new[num_harts];
-    line_exp        = new[num_harts];
-    line_reached    = new[num_harts];
-    line_failed     = new[num_harts];
-    line_deadline   = new[num_harts * MaxLines];
-    line_free       = new[num_harts * MaxLines];
+    csr_exp           = new[num_harts];
+    csr_req_q         = new[num_harts];
+    csr_out           = new[num_harts];
+    line_exp          = new[num_harts];
+    line_reached      = new[num_harts];
+    line_failed       = new[num_harts];
+    line_deadline     = new[num_harts * MaxLines];
+    line_free         = new[num_harts * MaxLines];
+    line_change_due   = new[num_harts * MaxLines];
+    line_toggle_until = new[num_harts * MaxLines];
+    foreach (line_change_due[k]) begin
+      line_change_due[k]   = 0;
+      line_toggle_until[k] = 0;
+    end
     line_touch_open = new[num_harts];
     line_settle     = new[num_harts];
+    line_csr_wait   = new[num_harts];
     foreach (line_settle[h]) begin
+      line_csr_wait[h]   = 1'b0;
       line_touch_open[h] = 1'b0;
       line_settle[h]     = 0;
     end
@@ -481,6 +501,10 @@ class esk_scoreboard extends esk_dv_subscriber;
         line_free[idx] = line_deadline[idx];
       end
       if (touched || v[k] != line_exp[h][k]) begin
+        if (v[k] != line_exp[h][k]) begin
+          if (longint'($time) <= line_change_due[idx]) line_toggle_until[idx] = deadline;
+          line_change_due[idx] = deadline;
+        end
         if (line_reached[h][k] || deadline > line_deadline[idx]) line_deadline[idx] = deadline;
         line_exp[h][k]     = v[k];
         line_reached[h][k] = 1'b0;
@@ -559,6 +583,10 @@ class esk_scoreboard extends esk_dv_subscriber;
           line_failed[hart][k]  = 1'b0;
           checks[ChkLine]++;
         end
+      end else if (line_reached[hart][k] && now <= line_toggle_until[idx]) begin
+        // The level changed and changed back within one bound: the earlier change may reach
+        // the port after the line had reached the later level (a pulse); wait for the deadline.
+        line_reached[hart][k] = 1'b0;
       end else if (line_reached[hart][k]) begin
         mismatch($sformatf(
                  "hart %0d %s is %0d: it left the expected level %0d without a change",
@@ -571,7 +599,7 @@ class esk_scoreboard extends esk_dv_subscriber;
                  ));
         line_reached[hart][k] = 1'b0;
         line_failed[hart][k]  = 1'b1;
-      end else if (!line_failed[hart][k] && now > line_deadline[idx]) begin
+      end else if (!line_failed[hart][k] && !line_csr_wait[hart] && now > line_deadline[idx]) begin
         mismatch($sformatf(
                  "hart %0d %s is %0d: expected %0d by %0d ps",
                  hart,
@@ -973,6 +1001,7 @@ class esk_scoreboard extends esk_dv_subscriber;
     csr_exp[hart]   = model.csr_access(hart, req);
     csr_req_q[hart] = req;
     csr_out[hart]   = 1'b1;
+    if (stable_lines && req.op != esk_pkg::CsrOpRead) line_csr_wait[hart] = 1'b1;
     update_hart(hart, csr_bound(), req.op != esk_pkg::CsrOpRead && !stable_lines);
   endfunction
 
@@ -1062,6 +1091,17 @@ class esk_scoreboard extends esk_dv_subscriber;
         end
       end
     end
+    // Stable-line mode: after a write's response its lines are due within the same settling
+    // time (they were never free to move meanwhile).
+    if (line_csr_wait[hart]) begin
+      line_csr_wait[hart] = 1'b0;
+      for (int unsigned k = 0; k < num_lines; k++) begin
+        if (!line_reached[hart][k] && line_deadline[hart*MaxLines+k] < longint'($time) + 24 *
+            fabric_ps + 4 * hart_ps) begin
+          line_deadline[hart*MaxLines+k] = longint'($time) + 24 * fabric_ps + 4 * hart_ps;
+        end
+      end
+    end
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -1102,7 +1142,12 @@ class esk_scoreboard extends esk_dv_subscriber;
       line_reached[h]    = '0;
       line_failed[h]     = '0;
       line_touch_open[h] = 1'b0;
+      line_csr_wait[h]   = 1'b0;
       line_settle[h]     = 0;
+    end
+    foreach (line_change_due[k]) begin
+      line_change_due[k]   = 0;
+      line_toggle_until[k] = 0;
     end
     oracle_on        = 1'b0;
     o_claim_out      = 1'b0;
@@ -1180,7 +1225,8 @@ class esk_scoreboard extends esk_dv_subscriber;
         !csr_exp[hart].error) begin
       model.claim_rollback(hart, f, 32'(csr_exp[hart].rdata[26:16]));
     end
-    csr_out[hart] = 1'b0;
+    csr_out[hart]       = 1'b0;
+    line_csr_wait[hart] = 1'b0;
     update_hart(hart, csr_bound(), 1'b1);
   endfunction
 
