@@ -492,7 +492,8 @@ Not covered yet
   the block idle (1 while enabled) and with light idle disabled (0).
   A cluster quiesce against a claim's answer at the hart port is tested by the unit testbench
   ``tb_esk_csr_channel`` only, not at the top level.
-* Direct delivery mode (the IDCs) does not exist; domains are tested in MSI mode only.
+* Direct delivery: two direct-mode domains sharing one hart line at one privilege level (no
+  shipped configuration has two).
 * CSR accesses overlapping an MSI to the same file: the scoreboard applies a CSR access at its
   request handshake, the block between request and response, so ``random`` mixes them on the
   same files without overlap on one file (an access waits for the B of every write to its file,

@@ -127,9 +127,9 @@ port                             dir   clock      meaning
 ``hold_o``                       out   fabric     hold of both slave ports' register slices
 ``imsic_req_pending_i``,         in    fabric     a new AW or AR waits at a held slave port
 ``aplic_req_pending_i``
-``bank_clk_req_i``,              in    fabric     clock requests (combinational at the source)
-``notifier_clk_req_i``,
-``cluster_clk_req_i[c]``
+``bank_clk_req_i``,              in    fabric     clock requests (file bank and notifier:
+``notifier_clk_req_i``,                           from registered terms; clusters:
+``cluster_clk_req_i[c]``                          combinational at the source)
 ``clk_bank_o``,                  out   --         gated clocks of the file bank, the MSI
 ``clk_notifier_o``,                               notifier and the fabric half of cluster c's
 ``clk_cluster_o[c]``                              crossings and engines
@@ -168,7 +168,8 @@ deep idle      the Q-channel is in Q_STOPPED: the fabric may have been quiesced 
 =============  ================================================================================
 
 Gate enable: ``en = clk_req | ~light_idle_en`` into ``esk_clk_gate`` (which ORs in
-``test_en_i``). The enable is combinational from the unit's registers and input valids and is
+``test_en_i``). The enable comes from the unit's registered terms and input valids (the file bank's
+and the notifier's unit pages, "Clock request"; the clusters' from the CSR channel) and is
 captured by the gate's latch at the rising edge, so the gated clock never carries a cut pulse.
 ``pwr_light_idle_o`` is 1 in a cycle after one in which at least one of the gates was closed.
 
