@@ -253,7 +253,9 @@ test               stimulus
                    esk_idc_claim_loop on the lines at the hart port; each edge claimed exactly
                    once by its source number; the driver's cluster sleep and wake
 ``direct_random``  random direct-mode domains beside MSI-mode ones, random source modes, targets
-                   and IPRIOs, wire bursts, register operations and service rounds kept apart
+                   and IPRIOs, wire bursts, register operations and service rounds kept apart;
+                   each register operation waits out the scoreboard's APLIC bound, so that no
+                   clear or IE = 0 write cancels a message the untimed model has already sent
 =================  ================================================================================
 
 The tests ``route``, ``stable_lines``, ``isolation``, ``no_hol`` and ``msi_error`` judge the

@@ -50,6 +50,11 @@
 //     MSIs on disjoint files, or quiesce first;
 //   * an APLIC read of pending state (setip, in_clrip) or of a target while MSIs or wire changes
 //     are in flight: the model sends at once, the block after the notifier's latency;
+//   * a clear (clripnum, in_clrip), clrie, clrienum or domaincfg IE = 0 write of a source within
+//     the APLIC bound of the event that made it sendable (a wire edge, setipnum, setienum, or an
+//     IE = 1 write that releases every pending source of the domain at once): the model has sent
+//     it at that event, while the block may still hold it in the notifier and then cancels it by
+//     the commit-point rule; tests wait out aplic_bound() between such operations;
 //     aplic_rdata_check = 0 makes such reads unchecked in data (responses still checked);
 //   * a level source that drops within the commit latency of its rise: the block may send
 //     nothing, the model has sent (the corner case of a level source dropping before commit);

@@ -13,7 +13,11 @@
 // service phase: each direct-mode IDC runs its claimi loop (or reads topi), each used file its
 // topei claim loop. Stimulus, register operations and service are kept apart (each ends with
 // every transaction answered and the lines settled), since the untimed model cannot judge a read
-// racing a wire change.
+// racing a wire change. Each register operation is followed by the scoreboard's APLIC bound: an
+// operation that makes sources sendable (domaincfg IE = 1, setipnum, setienum) has them sent at
+// once in the model, while the block's notifier sends them one at a time within that bound, so
+// a following clripnum, clrienum or IE = 0 write of a source still waiting there would cancel
+// in the block (the commit-point rule) a message the model has already delivered.
 // Checks: every response, claim value and line level against the reference model (scoreboard);
 // and, from the specification, a claimi loop that ended with 0 leaves topi 0 (nothing changed
 // in between) and a claimi never returns a source of another domain or an IPRIO outside
@@ -223,7 +227,14 @@ class esk_test_direct_random extends esk_test_idc_base;
         end
         default: domaincfg(d, rnd(5) != 0, !dom_direct[d]);
       endcase
+      wait_aplic_bound();
     end
+  endtask
+
+  // Waits out the scoreboard's APLIC bound from now: by then the block has sent every source
+  // that the last operation made sendable, as the model did at the operation.
+  task wait_aplic_bound();
+    env.wait_fabric(int'(env.sb.aplic_bound() / env.fabric_ps) + 1);
   endtask
 
   task service();

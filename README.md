@@ -290,12 +290,11 @@ fail on it.
   write leave three cycles early instead of being scanned again, which a bounded model check
   showed at the notifier's ports; every test passes with it removed (test plan, section
   "Deliberate test bugs", which names the test that could catch it).
-- Not analysed: a run of direct_random at bring-up (seed 3) with the block's timing after reset
-  shifted by about 30 fabric cycles (the port hold held through the power controller's whole
-  recovery, a variant of the power controller that is not the design) took another random path
-  and ended with 3 mismatches: identity 4 of hart 0's machine file was missing after a rise of
-  wired source 4 while the root domain's IE was 0, followed by IE = 1; the design as it is passes
-  that seed, and no committed test reproduces the path.
+- No test judges a clear (clripnum, in_clrip), clrie, clrienum or domaincfg IE = 0 write of a
+  source that lands while the notifier still holds that source behind others, for example after
+  an IE = 1 write released every pending source of a domain at once (the block then cancels it by
+  the commit-point rule; the untimed model has sent it at the IE = 1 write): direct_random waits
+  out the scoreboard's APLIC bound after each register operation to stay clear of that window.
 - The AXI4 register slice's formal proof (`make formal`) covers the channel slice
   (`esk_axi_slice_chan`) only: the hold, the owed-W count and `req_pending_o` of `esk_axi_slice`
   are checked in simulation only (`tb_esk_axi_slice`, and the power tests at the top level).
