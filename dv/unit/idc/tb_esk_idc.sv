@@ -8,36 +8,47 @@
 // drives idc_pend, idc_hart and idc_prio from that state, pulses src_cfg_wr with every change of
 // a source's owner, target or IPRIO and dom_cfg_wr with every IE or DM change, removes a claimed
 // source in the cycle after the claim pulse (a level source stays while its input is high), and
-// issues register accesses holding valid and payload until ready. The checker (at rising edges)
+// issues register accesses holding valid and payload until ready. The APLIC's register slave is
+// serial (unit page, sections "Ports", input requirements, and "Register access and ready",
+// commit point): the effects of register accesses (a non-level pending clear, an enable change,
+// a sourcecfg or target write with its pulse, a domaincfg write with its pulse, a claim's
+// removal) reach the inputs no later than the cycle before a topi or claimi read's first cycle
+// and never while it waits; the stimulus holds those events back from that cycle to the read's
+// response. Wire events (an edge setting pending, a level input rising or falling) come in any
+// cycle. The checker (at rising edges)
 // sees only the unit's ports and keeps an independent reference written from the page: the IDC
 // registers, per source the cycle since which it has been eligible with its configuration
 // unchanged, and the rules:
 //   * response exactly one cycle after acceptance with the value before the access; only topi
 //     and claimi reads may wait;
-//   * a topi/claimi answer (first presented in F, accepted in A) names a source eligible for
-//     that IDC in A with its IPRIO, passing ithreshold, and no source eligible since F is better
-//     (lower IPRIO, then lower number); 0 only when none eligible since F passes; a claimi that
-//     answers a source pulses claim with it, one that answers 0 clears iforce;
-//   * read wait: at most NumWords + 4 cycles times one plus the number of possible triggers of
-//     its domain (the page's "Bound of the wait"): cycles after F with a configuration pulse, a
-//     claim or a fall of eligibility, and falls in the LostDelay cycles up to F (a word read
-//     before such a fall can still bring the gone source into a cache, whose loss then
-//     triggers); PERF idc_read_wait takes the reads with none;
-//   * line = IE && !DM && idelivery && (iforce || a source passes): exact after 2 x (NumWords +
-//     4) + 3 cycles without input changes in the domain; never rises unless the rule held in
-//     one of the two cycles before; never falls while a source passing ithreshold has been
-//     eligible for 2 x (NumWords + 4) + 2 cycles (one rescan and one drain) under unchanged
-//     registers.
+//   * a topi/claimi answer (first presented in P, accepted in A; section "Register access and
+//     ready", commit point) is the topi of A: it names a source eligible for that IDC in some
+//     cycle from P-3 to A ("the answer may name a source whose eligibility ended in P-3 or
+//     later") with its configuration of A (the one of P: no configuration changes while the
+//     read waits), its IPRIO, passing ithreshold of A; no source eligible from P-1 to A with
+//     unchanged configuration is better (lower IPRIO, then lower number); 0 only when none such
+//     passes; a claimi that answers a source pulses claim with it, one that answers 0 clears
+//     iforce;
+//   * read wait: accepted at most ReadWaitMax = NumWords + 4 cycles after its first cycle,
+//     whatever the triggers do meanwhile (section "Register access and ready", wait bound);
+//   * line = IE && !DM && idelivery && (iforce || a source passes) (section "Line"): exact after
+//     2 x (NumWords + 4) + 3 cycles without input changes in the domain; never rises unless the
+//     rule held in one of the two cycles before ("never rises without one"); never falls while
+//     a source passing ithreshold has been eligible for 2 x (NumWords + 4) + 2 cycles (one
+//     rescan and one drain) under unchanged registers; low when no source at all was eligible
+//     for the IDC three cycles before and iforce has been 0 for two cycles (the early fall
+//     through the eligibility summary: "the line output is low 3 cycles after the source left
+//     idc_pend ... whatever rescans or configuration pulses are going on").
 // PERF lines (design values of the unit page, section "Latency"; a figure above its target is a
 // FAIL): idc_claim_next_topi (claim pulse to the acceptance of a topi read presented right after
 // the claimi, two sources, the second in the last source word: NumWords + 4), idc_read_wait
 // (worst wait of a topi/claimi read with no trigger after its first cycle: NumWords + 4),
 // idc_rise_to_line (first cycle of an eligibility rise at an idle domain to the line output: 6),
-// idc_fall_after_claim (claim pulse of the last source to the line output low: one rescan, one
-// drain, the top register: 2 x (NumWords + 4) + 1); with +toggle_read also idc_wait_toggling (a
-// topi read while a level source of the IDC toggles every 2 to 6 cycles, against the
-// testbench's own ToggleReadWatchdog of four rescans: the page gives no bound while such
-// triggers continue). Directed scenarios per IDC, then random phases (bursts and quiet windows);
+// idc_fall_after_claim (claim pulse of the last source to the line output low: the claimi
+// accepted in A, its pulse in A+1, the line low in A+5: 4); with +toggle_read also
+// idc_wait_toggling (a topi read while a level source of the IDC toggles every 2 to 6 cycles,
+// against the page's wait bound NumWords + 4; the toggling stops after the testbench's own
+// ToggleReadWatchdog of four rescans so that the run ends with its verdict). Directed scenarios per IDC, then random phases (bursts and quiet windows);
 // a broken line rule is counted and the run goes on to its end. Debug: +tb_trace.
 // Ends with PASS, or FAIL: reason and a non-zero exit. Seed: +verilator+seed+<n>.
 `include "esk_typedef.svh"
@@ -70,7 +81,10 @@ module tb_esk_idc;
   localparam int ClaimNextTarget = NumWords + 4;  // claim pulse to the next valid topi
   localparam int ReadWaitTarget = NumWords + 4;
   localparam int RiseTarget = 6;  // idc_pend rise to idc_meip_o / idc_seip_o
-  localparam int FallAfterClaimTarget = 2 * RescanCycles + 1;
+  // claimi accepted in A, claim pulse in A+1, line output low in A+5 (section "Line")
+  localparam int FallAfterClaimTarget = 4;
+  // The last source out of idc_pend in L, the line output low in L+3 (section "Line")
+  localparam int EarlyFallCycles = 3;
   // Line windows: exact after QuietCycles without input changes; no fall while a source has
   // been eligible for FallWindow cycles
   localparam int QuietCycles = 2 * RescanCycles + 3;
@@ -81,9 +95,9 @@ module tb_esk_idc;
   // The test's own limit on a topi read that waits while a level source of its IDC toggles
   // faster than a rescan (the page gives no bound while such triggers continue): four rescans.
   localparam int ToggleReadWatchdog = 4 * RescanCycles;
-  // Cycles from an eligibility fall to the last cycle in which it can show as the loss of a
-  // cached source: a word issued in the cycle before the fall merges after the three stages.
-  localparam int LostDelay = 4;
+  // An answer may name a source eligible in P-3 or later (section "Register access and ready")
+  localparam int StaleName = 3;
+  localparam int NeverBefore = -32'sh7FFF_FFFF;
   localparam int PoolSize = 24;  // sources that the random phases move
   localparam int Never = 32'h7FFF_FFFF;
 
@@ -194,9 +208,11 @@ module tb_esk_idc;
   logic [NumDom-1:0] e_prev_ie;
   logic [NumDom-1:0] e_prev_dm;
   int dom_chg[NumDom];  // last cycle with an input change of the domain
-  int dom_trig[NumDom];  // last cycle with a possible trigger of the domain
   int dom_iedm[NumDom];  // first cycle of the domain's current IE and DM
-  logic [7:0] fall_hist[NumDom];  // eligibility falls of the domain, bit 0 this cycle
+  // Per domain and source: the last cycle with it in idc_pend under its present configuration
+  int e_last[NumDom][NumSrc+1];
+  // Per domain and IDC: "some source is eligible for k", bit 0 this cycle
+  logic [3:0] any_hist[NumDom][NumIdcPorts];
   // Lines: the rule's value per output in the last cycles, and the outputs
   bit ex_m[NumIdcPorts][3];  // [0] this cycle, [1] one before, [2] two before
   bit ex_s[NumIdcPorts][3];
@@ -205,17 +221,17 @@ module tb_esk_idc;
   // The request being presented
   bit rq_on;
   int rq_first;
-  int rq_trigs;
   esk_idc_req_t rq_q;
   // The accepted access whose response is due
   bit acc_q;
   esk_idc_req_t acc_req;
   logic [31:0] acc_exp;  // expected rdata of a plain access
   bit acc_top;  // a topi/claimi read: judged by the rule below
-  bit acc_elig[NumSrc+1];  // eligible for the IDC in the acceptance cycle
+  bit acc_elig[NumSrc+1];  // eligible for the IDC in some cycle from P-3 to A
   int acc_prio[NumSrc+1];
   int acc_thr;
-  int acc_best;  // best source eligible since the first cycle and passing (0: none)
+  int acc_best;  // best source eligible from P-1 to A and passing (0: none)
+  int acc_first;  // P, the first cycle of the accepted read
   // Claim pulse expected in this cycle and its domain
   // PERF
   int perf_read_wait;
@@ -233,7 +249,6 @@ module tb_esk_idc;
   int last_claim_pulse;  // cycle of the last claim pulse
   int last_topi_accept;  // cycle of the last topi acceptance
   int last_wait;
-  int last_trigs;
 
   function automatic bit elig_for(int s, int d, int k);
     return idc_pend[d][s] && int'(idc_hart[s]) == k && in_dom(d, k);
@@ -276,10 +291,10 @@ module tb_esk_idc;
         m_reg_chg[d][k] = 0;
         gone_at[d][k]   = 0;
       end
-      dom_chg[d]   = 0;
-      dom_trig[d]  = 0;
-      dom_iedm[d]  = 0;
-      fall_hist[d] = '0;
+      dom_chg[d]  = 0;
+      dom_iedm[d] = 0;
+      for (int s = 0; s <= NumSrc; s++) e_last[d][s] = NeverBefore;
+      for (int k = 0; k < NumIdcPorts; k++) any_hist[d][k] = '0;
     end
     for (int s = 0; s <= NumSrc; s++) e_since[s] = Never;
     e_prev_pend = '0;
@@ -339,7 +354,13 @@ module tb_esk_idc;
     if (v != 0) begin
       if (src < 1 || src > NumSrc || !acc_elig[src]) begin
         fail($sformatf(
-             "domain %0d IDC %0d topi 0x%08h: source %0d not eligible at acceptance", d, k, v, src
+             "domain %0d IDC %0d topi 0x%08h: source %0d not eligible in the read's cycles %0d..%0d",
+             d,
+             k,
+             v,
+             src,
+             acc_first - StaleName,
+             cyc - 1
              ));
       end
       if (p != acc_prio[src])
@@ -357,8 +378,8 @@ module tb_esk_idc;
              ));
       end
     end else if (acc_best != 0) begin
-      fail($sformatf(
-           "domain %0d IDC %0d topi 0: source %0d eligible since the first cycle", d, k, acc_best));
+      fail($sformatf("domain %0d IDC %0d topi 0: source %0d eligible from P-1 to A", d, k, acc_best
+           ));
     end
     if (acc_req.word == WClaimi) begin
       if (v != 0) begin
@@ -369,7 +390,6 @@ module tb_esk_idc;
         end
         last_claim_pulse = cyc;
         dom_chg[d]       = cyc;
-        dom_trig[d]      = cyc;
       end else begin
         if (claim_valid !== 1'b0) fail("claim pulse after a claimi that answered 0");
         if (m_ifrc[d][k]) begin
@@ -397,14 +417,24 @@ module tb_esk_idc;
       for (int d = 0; d < NumDom; d++) chg |= (idc_pend[d][s] != e_prev_pend[d][s]);
       if (!e) e_since[s] = Never;
       else if (chg || e_since[s] == Never) e_since[s] = cyc;
+      // an eligibility under an earlier configuration does not count for the new one
+      if (idc_hart[s] != e_prev_hart[s] || idc_prio[s] != e_prev_prio[s] ||
+          (any_cfg && int'(src_cfg_wr_src) == s)) begin
+        for (int d = 0; d < NumDom; d++) e_last[d][s] = NeverBefore;
+      end
+      for (int d = 0; d < NumDom; d++) if (idc_pend[d][s]) e_last[d][s] = cyc;
     end
     for (int d = 0; d < NumDom; d++) begin
       if (idc_pend[d] != e_prev_pend[d] || any_cfg || dom_cfg_wr[d] || dom_ie[d] != e_prev_ie[d] ||
           dom_dm[d] != e_prev_dm[d]) begin
         dom_chg[d] = cyc;
       end
-      fall_hist[d] = {fall_hist[d][6:0], (e_prev_pend[d] & ~idc_pend[d]) != '0};
-      if (fall_hist[d][0] || any_cfg || dom_cfg_wr[d]) dom_trig[d] = cyc;
+      for (int k = 0; k < NumIdcPorts; k++) begin
+        bit a;
+        a = 1'b0;
+        for (int s = 1; s <= NumSrc; s++) a |= elig_for(s, d, k);
+        any_hist[d][k] = {any_hist[d][k][2:0], a};
+      end
       if (dom_ie[d] != e_prev_ie[d] || dom_dm[d] != e_prev_dm[d]) dom_iedm[d] = cyc;
     end
     e_prev_pend = idc_pend;
@@ -448,6 +478,17 @@ module tb_esk_idc;
                   cyc - gone_at[d][h]
                   ));
         if (cyc - dom_iedm[d] <= 2 || cyc - m_reg_chg[d][h] <= 2) rise_on_enable++;
+      end
+      // early fall: no source at all eligible for the IDC in cycle cyc - EarlyFallCycles, and
+      // iforce 0 and unchanged in the two cycles before (its write reaches the line in 2)
+      if (o && !any_hist[d][h][EarlyFallCycles] && !m_ifrc[d][h] && cyc - m_reg_chg[d][h] >= 2)
+      begin
+        fail_line($sformatf(
+                  "%s[%0d] high %0d cycles after no source was eligible for the IDC, iforce 0",
+                  nm,
+                  h,
+                  EarlyFallCycles
+                  ));
       end
       // registers, IE and DM unchanged in the two cycles before the fall
       if (!o && o_prev && cyc - m_reg_chg[d][h] >= 2 && cyc - dom_iedm[d] >= 2 && dom_ie[d] &&
@@ -510,46 +551,37 @@ module tb_esk_idc;
     k        = int'(req.idc);
     top_read = !req.we && (req.word == WTopi || req.word == WClaimi);
     if (!rq_on) begin
-      // A fall in the cycles just before the first one can still take a cached source away
-      // when the merge of a word read before the fall lands (LostDelay)
       rq_on    = 1'b1;
       rq_first = cyc;
-      rq_trigs = $countones(fall_hist[d][LostDelay-1:0]);
       rq_q     = req;
     end else begin
       if (req !== rq_q) fail("request payload changed before ready");
-      if (dom_trig[d] == cyc) rq_trigs++;  // a possible trigger after the first cycle
     end
     wait_c = cyc - rq_first;
-    bound  = RescanCycles * (1 + rq_trigs);
+    bound  = ReadWaitTarget;
     if (!top_read && req_ready !== 1'b1) fail($sformatf("word %0d we %0d waits", req.word, req.we));
     if (wait_c > bound) begin
-      fail($sformatf(
-           "domain %0d IDC %0d read waits %0d cycles: bound %0d with %0d triggers",
-           d,
-           k,
-           wait_c,
-           bound,
-           rq_trigs
-           ));
+      fail($sformatf("domain %0d IDC %0d read waits %0d cycles: bound %0d", d, k, wait_c, bound));
     end
     if (req_ready !== 1'b1) return;
     // Accepted in this cycle
-    rq_on      = 1'b0;
-    acc_q      = 1'b1;
-    acc_req    = req;
-    acc_top    = top_read;
-    acc_exp    = '0;
-    last_wait  = wait_c;
-    last_trigs = rq_trigs;
+    rq_on     = 1'b0;
+    acc_q     = 1'b1;
+    acc_req   = req;
+    acc_top   = top_read;
+    acc_exp   = '0;
+    last_wait = wait_c;
     if (top_read) begin
-      if (rq_trigs == 0 && wait_c > perf_read_wait) perf_read_wait = wait_c;
-      acc_thr  = m_thr[d][k];
-      acc_best = 0;
+      if (wait_c > perf_read_wait) perf_read_wait = wait_c;
+      acc_thr   = m_thr[d][k];
+      acc_best  = 0;
+      acc_first = rq_first;
       for (int s = 1; s <= NumSrc; s++) begin
-        acc_elig[s] = elig_for(s, d, k);
+        acc_elig[s] = int'(idc_hart[s]) == k && in_dom(d, k) &&
+            e_last[d][s] >= rq_first - StaleName;
         acc_prio[s] = prio_of(s);
-        if (acc_elig[s] && passes(d, k, acc_prio[s]) && e_since[s] <= rq_first) begin
+        // eligible from P-1 to A with unchanged configuration
+        if (elig_for(s, d, k) && passes(d, k, acc_prio[s]) && e_since[s] <= rq_first - 1) begin
           if (acc_best == 0 || better(acc_prio[s], s, acc_prio[acc_best], acc_best)) acc_best = s;
         end
       end
@@ -623,6 +655,8 @@ module tb_esk_idc;
   int evt_pct;
   int toggle_src;  // a level source toggled every 2 to 6 cycles (0: none)
   int toggle_next;
+  bit reg_block;  // a topi or claimi read waits: no register access effects
+  int last_reg_cyc;  // the last cycle with the effect of a register access at the inputs
   bit cfg_pulse_q;
   int cfg_src_q;
   logic [NumDom-1:0] dom_pulse_q;
@@ -674,16 +708,23 @@ module tb_esk_idc;
   endtask
 
   function automatic void cfg_pulse(int s);
-    cfg_pulse_q = 1'b1;
-    cfg_src_q   = s;
+    cfg_pulse_q  = 1'b1;
+    cfg_src_q    = s;
+    last_reg_cyc = cyc + 1;  // at the latest in the next cycle's inputs
   endfunction
 
-  // One random event of a source or a domain.
+  // One random event of a source or a domain. A wire event (an edge setting pending, a level
+  // input) may come in any cycle; the effect of a register access (every other event) is held
+  // back while reg_block is set, and its cycle is recorded in last_reg_cyc.
   function automatic void random_event();
     int s;
     int c;
-    s = pool[rnd(PoolSize-1)];
-    c = rnd(99);
+    bit wire_evt;
+    s        = pool[rnd(PoolSize-1)];
+    c        = rnd(99);
+    wire_evt = ((c < 30 || c >= 82) && (s_lvl[s] || !s_pend[s]));
+    if (reg_block && !wire_evt) return;
+    if (!wire_evt) last_reg_cyc = cyc;
     if (c < 30) begin
       if (s_lvl[s]) s_in[s] = !s_in[s];
       else s_pend[s] = 1'b1;
@@ -725,7 +766,10 @@ module tb_esk_idc;
       if (!(s_lvl[claim_pending] && s_in[claim_pending])) s_pend[claim_pending] = 1'b0;
       claim_pending = 0;
     end
-    if (claim_valid === 1'b1) claim_pending = int'(claim_src);
+    if (claim_valid === 1'b1) begin
+      claim_pending = int'(claim_src);
+      last_reg_cyc  = cyc + 1;  // the claimed source leaves idc_pend in the next cycle
+    end
     if (rnd_events && rnd(99) < evt_pct) random_event();
     if (toggle_src != 0 && cyc >= toggle_next) begin
       s_in[toggle_src]   = !s_in[toggle_src];
@@ -746,6 +790,16 @@ module tb_esk_idc;
   // from its first presentation to its acceptance.
   task automatic access (int d, int k, logic [2:0] word, bit we, logic [31:0] wdata,
                          output logic [31:0] rdata, output int cycles);
+    bit top_read;
+    // The APLIC's register slave is serial: a topi or claimi read starts only after the effects
+    // of earlier accesses are at the inputs (no later than the cycle before its first cycle),
+    // and none arrives while it waits (unit page, "Ports", input requirements; "Register access
+    // and ready", commit point).
+    top_read = !we && (word == WTopi || word == WClaimi);
+    if (top_read) begin
+      reg_block = 1'b1;
+      while (cyc <= last_reg_cyc) tick();
+    end
     st_busy   = 1'b1;
     st_done   = 1'b0;
     req.dom   = DomW'(d);
@@ -755,8 +809,9 @@ module tb_esk_idc;
     req.wdata = wdata;
     req_valid = 1'b1;
     while (!st_done) tick();
-    rdata  = st_rdata;
-    cycles = last_wait;
+    reg_block = 1'b0;
+    rdata     = st_rdata;
+    cycles    = last_wait;
   endtask
 
   task automatic write_reg(int d, int k, logic [2:0] word, logic [31:0] v);
@@ -892,6 +947,7 @@ module tb_esk_idc;
     idle_cycles(4);
     t0        = cyc;
     over      = 1'b0;
+    reg_block = 1'b1;
     st_busy   = 1'b1;
     st_done   = 1'b0;
     req.dom   = DomW'(d);
@@ -908,6 +964,7 @@ module tb_esk_idc;
       end
     end
     toggle_src = 0;
+    reg_block  = 1'b0;
     c          = last_wait;
     if (c > perf_toggle_wait) perf_toggle_wait = c;
     s_in[sl]   = 1'b0;
@@ -987,8 +1044,9 @@ module tb_esk_idc;
     last_claim_pulse = 0;
     last_topi_accept = 0;
     last_wait        = 0;
-    last_trigs       = 0;
     claim_pending    = 0;
+    reg_block        = 1'b0;
+    last_reg_cyc     = 0;
     rnd_events       = 1'b0;
     evt_pct          = 0;
     cfg_pulse_q      = 1'b0;
@@ -1080,8 +1138,8 @@ module tb_esk_idc;
     $display("PERF idc_rise_to_line %0d cycles target %0d", perf_rise, RiseTarget);
     $display("PERF idc_fall_after_claim %0d cycles target %0d", perf_fall, FallAfterClaimTarget);
     if (toggle_read) begin
-      $display("PERF idc_wait_toggling %0d cycles target %0d", perf_toggle_wait,
-               ToggleReadWatchdog);
+      $display("PERF idc_wait_toggling %0d cycles target %0d", perf_toggle_wait, ReadWaitTarget);
+      if (perf_toggle_wait > ReadWaitTarget) fail("idc_wait_toggling above its target");
     end
     if (perf_claim_next > ClaimNextTarget) fail("idc_claim_next_topi above its target");
     if (perf_read_wait > ReadWaitTarget) fail("idc_read_wait above its target");
