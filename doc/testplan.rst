@@ -54,26 +54,30 @@ test                   what it checks
                        IDC unit page, the testbench playing the APLIC (per source an owner
                        domain, target IDC, IPRIO, pending, enable and level input; IE and DM per
                        domain; configuration pulses with every change; the claimed source
-                       removed in the cycle after the claim pulse): directed claims, iforce and
-                       reserved words per IDC, then random phases of source, domain and register
-                       traffic ending in quiet windows. Checks from the ports only: responses one
-                       cycle after acceptance with the old value; only topi and claimi reads wait;
-                       every topi/claimi answer against the read's commit point (a source
-                       eligible for the IDC at acceptance, passing ithreshold, and no source
-                       eligible since the read's first cycle better; 0 only when none passes);
-                       the claim pulse and the iforce clear of a claimi that answers 0; the read
-                       wait (NumWords + 4 without a possible trigger after the first cycle, one
-                       rescan more per trigger); the line rule (exact after 2 x (NumWords + 4) + 3
-                       quiet cycles, no rise unless the rule held in one of the two cycles
-                       before, no fall while a passing source has been eligible for one rescan and
-                       one drain). PERF lines, each against the unit page's design value (a FAIL
-                       above it): ``idc_claim_next_topi`` (claim pulse to the acceptance of a topi
-                       read presented right after the claimi, NumWords + 4), ``idc_read_wait``,
-                       ``idc_rise_to_line`` (6), ``idc_fall_after_claim`` (one rescan, one drain
-                       and the top's register). ``tb_esk_idc_toggle`` adds, per IDC, a topi read
-                       while a level source of the IDC toggles every 2 to 6 cycles, against the
-                       testbench's watchdog of four rescans (``PERF idc_wait_toggling``; the page
-                       gives no bound while such triggers continue)
+                       removed in the cycle after the claim pulse; the effects of register
+                       accesses held back from the cycle before a topi or claimi read's first
+                       cycle to its response, since the APLIC's register slave is serial; wire
+                       events in any cycle): directed claims, iforce and reserved words per IDC,
+                       then random phases of source, domain and register traffic ending in quiet
+                       windows. Checks from the ports only: responses one cycle after acceptance
+                       with the old value; only topi and claimi reads wait; every topi/claimi
+                       answer against the read's commit point (first cycle P, acceptance A: a
+                       source eligible for the IDC in some cycle from P-3 to A with the
+                       configuration of A, its IPRIO, passing ithreshold, and no source eligible
+                       from P-1 to A better; 0 only when none such passes); the claim pulse and
+                       the iforce clear of a claimi that answers 0; the read wait (at most
+                       NumWords + 4 cycles, whatever the triggers do); the line rule (exact after
+                       2 x (NumWords + 4) + 3 quiet cycles, no rise unless the rule held in one
+                       of the two cycles before, no fall while a passing source has been eligible
+                       for one rescan and one drain, low when no source at all was eligible for
+                       the IDC three cycles before and iforce has been 0 for two cycles). PERF
+                       lines, each against the unit page's design value (a FAIL above it):
+                       ``idc_claim_next_topi`` (claim pulse to the acceptance of a topi read
+                       presented right after the claimi, NumWords + 4), ``idc_read_wait``
+                       (NumWords + 4), ``idc_rise_to_line`` (6), ``idc_fall_after_claim`` (claim
+                       pulse to the line output low, 4). ``tb_esk_idc_toggle`` adds, per IDC, a
+                       topi read while a level source of the IDC toggles every 2 to 6 cycles,
+                       against the same wait bound (``PERF idc_wait_toggling``, NumWords + 4)
 ``tb_esk_msi_notifier``  scan fairness (a bound on any source's wait), the in-flight limit, the
                        commit point swept cycle by cycle for a pending fall and for six kinds of
                        configuration write, bad targets (also hart or guest indices that do not

@@ -177,9 +177,9 @@ direct delivery.
 | deep idle to QACTIVE on a wired edge | 3 always-on cycles | 3 A (both configurations, seeds 1 to 3) | `make test` (pwr_edge) |
 | wired edge to meip at the hart port, direct mode (IDC unit page budget) | 10 F + 3 H | bring-up, seeds 1 to 3: 24,899 ps against 25,370 ps (hart 1.79 ns), 28,112 against 28,190 (2.73 ns), 28,319 against 29,930 (3.31 ns); tensor-array: 25,359 against 25,370, 28,112 against 28,190, 28,709 against 29,930 | `make test` (idc_perf) |
 | claimi to the next topi at the IDC's register port, from the claim pulse (IDC unit page, NumWords + 4) | 5 F at bring-up, 13 F at tensor-array | 5 F at bring-up, 13 F at tensor-array, seeds 1 to 3 | `make test` (tb_esk_idc) |
-| topi/claimi read wait at the IDC with no trigger after its first cycle (IDC unit page, NumWords + 4) | 5 F at bring-up, 13 F at tensor-array | 5 F at bring-up, 13 F at tensor-array, seeds 1 to 3 | `make test` (tb_esk_idc) |
+| topi/claimi read wait at the IDC, first cycle to acceptance, every read (IDC unit page, NumWords + 4) | 5 F at bring-up, 13 F at tensor-array | 5 F at bring-up, seeds 1 to 3; TENSORWAIT | `make test` (tb_esk_idc) |
 | idc_pend rise to the IDC line output, idle domain (IDC unit page) | 6 F | 6 F at both configurations, seeds 1 to 3 | `make test` (tb_esk_idc) |
-| claim pulse of the last source to the IDC line output low (IDC unit page: one rescan, one drain, the top's register) | 11 F at bring-up, 27 F at tensor-array | 6 F at bring-up, 14 F at tensor-array, seeds 1 to 3 | `make test` (tb_esk_idc) |
+| claim pulse of the last source to the IDC line output low (IDC unit page, section "Line": claimi accepted in A, line low in A+5) | 4 F | 4 F at bring-up, seeds 1 to 3; TENSORFALL | `make test` (tb_esk_idc) |
 | claimi R to the next topi R at the APLIC port (the larger of the slave's read-to-read spacing, idc_claim_next_read, and NumWords + 5) | 10 F at bring-up (spacing 10), 14 F at tensor-array (spacing 10) | 10 F at bring-up, 14 F at tensor-array, seeds 1 to 3 | `make test` (idc_perf) |
 | topi or claimi read, AR to R, while a level source of its IDC toggles every 2 to 6 F (the test's watchdog: the slave's round trip and four rescans; the unit page gives no bound) | 29 F at bring-up, 61 F at tensor-array | 21 F at bring-up, 37 F at tensor-array, seeds 1 and 2 | `make test` (idc_read_toggle) |
 | MSI handshake to wake request, sleeping cluster | 6 F + 4 A = 52,000 ps (power controller unit page) | 51,980 ps worst (tensor-array seeds 1 to 3: 44,950, 49,712, 51,980; bring-up: 42,950, 49,712, 49,980) | `make test` (pwr_wake) |
@@ -228,17 +228,21 @@ One line each for a failing test, a missed target and a feature not yet built. A
 is written `- test <name>[.<config>]: <reason>`; `make test` reports it as XFAIL and does not
 fail on it.
 
-- test tb_esk_idc: the IDC line rises with no eligible source and iforce 0 when domaincfg IE
-  or DM (once: an idelivery write) enables it while the IDC's stable line (deliv) is still high
-  after the last passing source left (a late fall, which the unit page allows), so the enable
-  passes a stale deliv through, against the page's rule that the line never rises without a
-  deliverable source (IDC unit page, section "Line"); at bring-up in 9 of seeds 1 to 12, 1 to
-  4 times a run, 0 to 24 cycles after the last cycle with a passing source (0: the line rose a
-  cycle before a new source arrived); at tensor-array in seeds 1 and 2 (seed 3 passes), 12 to
-  70 cycles after it (whether the long ones come from rescans that configuration pulses keep
-  restarting was not traced); no other rule failed.
-- test tb_esk_idc_toggle: the same line rule failure as tb_esk_idc (the same random phases; both
-  seeds at both configurations).
+- test tb_esk_idc.bringup: seed 3 (seeds 1 and 2 pass) breaks the line rule of the IDC unit page,
+  section "Line" ("every hold ends as soon as no source at all is eligible for the IDC ... deliv
+  falls in the cycle that OR is 0"): in domain 1 IDC 0, source 32 is in idc_pend in cycles 15618
+  and 15619, out in 15620 to 15622 and back from 15623; idc_seip[0] is high in cycle 15624 (six
+  cycles after the rise of 15618) while no source was eligible for the IDC in 15621, so the
+  summary of cycle 15623 was 0, then low in 15625 (a one-cycle pulse for a source that is
+  eligible again; the rule "never rises without one" holds); no other check failed.
+- test tb_esk_idc_toggle.bringup: seed 1 (seed 2 passes) breaks the read commit point of the IDC
+  unit page, section "Register access and ready": a topi read of domain 0 IDC 0 first presented
+  and accepted in cycle 2124 answers 0x00090004 (source 9, IPRIO 4), but source 9 left idc_pend
+  in 2121 (last eligible in 2120, P-4), with no claim, configuration pulse or other change of
+  the domain in 2121 to 2124; the page accepts a read in its first cycle only with the cache
+  exact over the eligibility of P-1, and lets an answer name only a source eligible in P-3 or
+  later (the read before, first presented in 2122 and accepted in 2123, answered source 9 too,
+  which the page allows).
 - Stimulus at tensor-array is smaller than at bring-up in three top-level tests, to stay within
   the runner's limit: claim_race sweeps every launch distance once per file (four times at
   bring-up) with 16 and 4 steered attempts (64 and 8), and races M and the first guest file on
