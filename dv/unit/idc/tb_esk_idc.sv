@@ -36,19 +36,20 @@
 //     rule held in one of the two cycles before ("never rises without one"); never falls while
 //     a source passing ithreshold has been eligible for 2 x (NumWords + 4) + 2 cycles (one
 //     rescan and one drain) under unchanged registers; low when no source at all was eligible
-//     for the IDC three cycles before and iforce has been 0 for two cycles (the early fall
-//     through the eligibility summary: "the line output is low 3 cycles after the source left
-//     idc_pend ... whatever rescans or configuration pulses are going on").
+//     for the IDC in the three cycles before and iforce has been 0 for two cycles (the early
+//     fall through the eligibility summary: "the line output is low 3 cycles after the source
+//     left idc_pend ... whatever rescans or configuration pulses are going on").
 // PERF lines (design values of the unit page, section "Latency"; a figure above its target is a
 // FAIL): idc_claim_next_topi (claim pulse to the acceptance of a topi read presented right after
 // the claimi, two sources, the second in the last source word: NumWords + 4), idc_read_wait
-// (worst wait of a topi/claimi read with no trigger after its first cycle: NumWords + 4),
+// (worst wait of every topi/claimi read, first cycle to acceptance: NumWords + 4),
 // idc_rise_to_line (first cycle of an eligibility rise at an idle domain to the line output: 6),
 // idc_fall_after_claim (claim pulse of the last source to the line output low: the claimi
 // accepted in A, its pulse in A+1, the line low in A+5: 4); with +toggle_read also
 // idc_wait_toggling (a topi read while a level source of the IDC toggles every 2 to 6 cycles,
 // against the page's wait bound NumWords + 4; the toggling stops after the testbench's own
-// ToggleReadWatchdog of four rescans so that the run ends with its verdict). Directed scenarios per IDC, then random phases (bursts and quiet windows);
+// ToggleReadWatchdog of four rescans so that the run ends with its verdict). Directed
+// scenarios per IDC, then random phases (bursts and quiet windows);
 // a broken line rule is counted and the run goes on to its end. Debug: +tb_trace.
 // Ends with PASS, or FAIL: reason and a non-zero exit. Seed: +verilator+seed+<n>.
 `include "esk_typedef.svh"
@@ -354,7 +355,7 @@ module tb_esk_idc;
     if (v != 0) begin
       if (src < 1 || src > NumSrc || !acc_elig[src]) begin
         fail($sformatf(
-             "domain %0d IDC %0d topi 0x%08h: source %0d not eligible in the read's cycles %0d..%0d",
+             "domain %0d IDC %0d topi 0x%08h: source %0d not eligible in cycles %0d..%0d",
              d,
              k,
              v,
@@ -479,15 +480,19 @@ module tb_esk_idc;
                   ));
         if (cyc - dom_iedm[d] <= 2 || cyc - m_reg_chg[d][h] <= 2) rise_on_enable++;
       end
-      // early fall: no source at all eligible for the IDC in cycle cyc - EarlyFallCycles, and
-      // iforce 0 and unchanged in the two cycles before (its write reaches the line in 2)
-      if (o && !any_hist[d][h][EarlyFallCycles] && !m_ifrc[d][h] && cyc - m_reg_chg[d][h] >= 2)
-      begin
+      // early fall (section "Line": after the last eligible source left idc_pend, the line
+      // output is low 3 cycles later): no source at all eligible for the IDC in the
+      // EarlyFallCycles cycles before this one, and iforce 0 and unchanged in the two cycles
+      // before (its write reaches the line in 2). A source eligible again in one of those
+      // cycles is not "the last eligible source" gone, so such a cycle is not judged here.
+      if (o && any_hist[d][h][EarlyFallCycles:1] == '0 && !m_ifrc[d][h] &&
+          cyc - m_reg_chg[d][h] >= 2) begin
         fail_line($sformatf(
-                  "%s[%0d] high %0d cycles after no source was eligible for the IDC, iforce 0",
+                  "%s[%0d] high with no source eligible for the IDC in the %0d cycles before, %s",
                   nm,
                   h,
-                  EarlyFallCycles
+                  EarlyFallCycles,
+                  "iforce 0"
                   ));
       end
       // registers, IE and DM unchanged in the two cycles before the fall

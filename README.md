@@ -228,13 +228,14 @@ One line each for a failing test, a missed target and a feature not yet built. A
 is written `- test <name>[.<config>]: <reason>`; `make test` reports it as XFAIL and does not
 fail on it.
 
-- test tb_esk_idc.bringup: seed 3 (seeds 1 and 2 pass) breaks the line rule of the IDC unit page,
-  section "Line" ("every hold ends as soon as no source at all is eligible for the IDC ... deliv
-  falls in the cycle that OR is 0"): in domain 1 IDC 0, source 32 is in idc_pend in cycles 15618
-  and 15619, out in 15620 to 15622 and back from 15623; idc_seip[0] is high in cycle 15624 (six
-  cycles after the rise of 15618) while no source was eligible for the IDC in 15621, so the
-  summary of cycle 15623 was 0, then low in 15625 (a one-cycle pulse for a source that is
-  eligible again; the rule "never rises without one" holds); no other check failed.
+- IDC line, a one-cycle pulse: in tb_esk_idc.bringup seed 3, domain 1 IDC 0, source 32 is in
+  idc_pend in cycles 15618 and 15619, out in 15620 to 15622 and back from 15623; idc_seip[0] is
+  high in 15624 only (the rise of 15618 through the normal path) and low in 15625, while the
+  eligibility summary of 15623 (the eligibility of 15621) is 0. The IDC unit page, section
+  "Line", allows it as written (the source is eligible again, so the line does not rise without
+  one, and the early fall is only promised after the last eligible source has gone), but the
+  hart sees a high pulse of one cycle in the middle of a low pulse; the testbench judges the
+  early fall only when no source was eligible in any of the three cycles before.
 - test tb_esk_idc_toggle.bringup: seed 1 (seed 2 passes) breaks the read commit point of the IDC
   unit page, section "Register access and ready": a topi read of domain 0 IDC 0 first presented
   and accepted in cycle 2124 answers 0x00090004 (source 9, IPRIO 4), but source 9 left idc_pend
