@@ -471,12 +471,14 @@ module tb_esk_idc;
         else if (cyc - m_reg_chg[d][h] <= 2) why = "an IDC register changed in the last two cycles";
         else why = "IE, DM and the IDC registers unchanged";
         fail_line($sformatf(
-                  "%s[%0d] rose with no source passing and iforce 0 (%s; %s %0d cycles before)",
+                  "%s[%0d] rose with no source passing and iforce 0 (%s; %s %0d %s%b)",
                   nm,
                   h,
                   why,
                   "the last cycle with a passing source was",
-                  cyc - gone_at[d][h]
+                  cyc - gone_at[d][h],
+                  "cycles before; some source eligible for the IDC, cycle-3 to this cycle: ",
+                  any_hist[d][h]
                   ));
         if (cyc - dom_iedm[d] <= 2 || cyc - m_reg_chg[d][h] <= 2) rise_on_enable++;
       end

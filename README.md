@@ -177,9 +177,9 @@ direct delivery.
 | deep idle to QACTIVE on a wired edge | 3 always-on cycles | 3 A (both configurations, seeds 1 to 3) | `make test` (pwr_edge) |
 | wired edge to meip at the hart port, direct mode (IDC unit page budget) | 10 F + 3 H | bring-up, seeds 1 to 3: 24,899 ps against 25,370 ps (hart 1.79 ns), 28,112 against 28,190 (2.73 ns), 28,319 against 29,930 (3.31 ns); tensor-array: 25,359 against 25,370, 28,112 against 28,190, 28,709 against 29,930 | `make test` (idc_perf) |
 | claimi to the next topi at the IDC's register port, from the claim pulse (IDC unit page, NumWords + 4) | 5 F at bring-up, 13 F at tensor-array | 5 F at bring-up, 13 F at tensor-array, seeds 1 to 3 | `make test` (tb_esk_idc) |
-| topi/claimi read wait at the IDC, first cycle to acceptance, every read (IDC unit page, NumWords + 4) | 5 F at bring-up, 13 F at tensor-array | 5 F at bring-up, seeds 1 to 3; TENSORWAIT | `make test` (tb_esk_idc) |
+| topi/claimi read wait at the IDC, first cycle to acceptance, every read (IDC unit page, NumWords + 4) | 5 F at bring-up, 13 F at tensor-array | 5 F at bring-up, 13 F at tensor-array, seeds 1 to 3 | `make test` (tb_esk_idc) |
 | idc_pend rise to the IDC line output, idle domain (IDC unit page) | 6 F | 6 F at both configurations, seeds 1 to 3 | `make test` (tb_esk_idc) |
-| claim pulse of the last source to the IDC line output low (IDC unit page, section "Line": claimi accepted in A, line low in A+5) | 4 F | 4 F at bring-up, seeds 1 to 3; TENSORFALL | `make test` (tb_esk_idc) |
+| claim pulse of the last source to the IDC line output low (IDC unit page, section "Line": claimi accepted in A, line low in A+5) | 4 F | 4 F at both configurations, seeds 1 to 3 | `make test` (tb_esk_idc) |
 | claimi R to the next topi R at the APLIC port (the larger of the slave's read-to-read spacing, idc_claim_next_read, and NumWords + 5) | 10 F at bring-up (spacing 10), 14 F at tensor-array (spacing 10) | 10 F at bring-up, 14 F at tensor-array, seeds 1 to 3 | `make test` (idc_perf) |
 | topi or claimi read, AR to R, while a level source of its IDC toggles every 2 to 6 F (the test's watchdog: the slave's round trip and four rescans; the unit page gives no bound) | 29 F at bring-up, 61 F at tensor-array | 21 F at bring-up, 37 F at tensor-array, seeds 1 and 2 | `make test` (idc_read_toggle) |
 | MSI handshake to wake request, sleeping cluster | 6 F + 4 A = 52,000 ps (power controller unit page) | 51,980 ps worst (tensor-array seeds 1 to 3: 44,950, 49,712, 51,980; bring-up: 42,950, 49,712, 49,980) | `make test` (pwr_wake) |
@@ -244,6 +244,12 @@ fail on it.
   exact over the eligibility of P-1, and lets an answer name only a source eligible in P-3 or
   later (the read before, first presented in 2122 and accepted in 2123, answered source 9 too,
   which the page allows).
+- test tb_esk_idc_toggle.tensor: seed 2 (seed 1 passes) breaks the line rule of the IDC unit
+  page, section "Line" ("never rises without one"): in domain 1 IDC 2 the last eligible source
+  leaves idc_pend in cycle 10329 (eligible in 10328), an idelivery write accepted in 10329
+  enables the IDC in 10330, and idc_seip[2] rises in 10331 with no source eligible for the IDC
+  in 10329 to 10331 and iforce 0: the enable passes the stable line (deliv), which by the page
+  falls only in the cycle the two-cycle-late eligibility summary is 0 (10331).
 - Stimulus at tensor-array is smaller than at bring-up in three top-level tests, to stay within
   the runner's limit: claim_race sweeps every launch distance once per file (four times at
   bring-up) with 16 and 4 steered attempts (64 and 8), and races M and the first guest file on
