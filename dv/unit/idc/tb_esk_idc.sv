@@ -93,8 +93,8 @@ module tb_esk_idc;
   localparam int WatchdogCycles = 400000;
   // topi/claimi fields: source 25:16, IPRIO 7:0
   localparam logic [31:0] TopiFields = 32'h03FF_00FF;
-  // The test's own limit on a topi read that waits while a level source of its IDC toggles
-  // faster than a rescan (the page gives no bound while such triggers continue): four rescans.
+  // When the toggling of a level source stops under a topi read that still waits (four
+  // rescans; the page's bound is one, judged in check_request), so that the run ends.
   localparam int ToggleReadWatchdog = 4 * RescanCycles;
   // An answer may name a source eligible in P-3 or later (section "Register access and ready")
   localparam int StaleName = 3;
