@@ -245,9 +245,13 @@ read zero and ignore writes. idelivery and iforce hold bit 0, ithreshold the low
 A topi or claimi read of IDC k first presented in cycle P (the read's first cycle):
 
 * It is accepted in P when, in P-1, the domain was quiet (no dirty word, including the rises of
-  that cycle; no entry in the pipeline; no walk) and k had no rescan and no trigger, and in P
-  neither a claim pulse of k nor a configuration pulse of the domain arrives. Then k's cache in P
-  is the exact minimum over the eligibility of cycle P-1.
+  that cycle; no entry in the pipeline; no walk) and k had no rescan and no trigger, present or
+  held (``defer_d``: a trigger that arrived while an earlier read of k waited, left to be applied
+  in P because that read was accepted in P-1), and in P neither a claim pulse of k nor a
+  configuration pulse of the domain arrives. Then k's cache in P is the exact minimum over the
+  eligibility of cycle P-1. A read that finds a held trigger pending waits: the trigger is
+  applied in P, the read's walk starts in P, and the wait is the one of a trigger in P, within
+  the bound below.
 * Otherwise it waits. In P, if k has no walk in progress, or a source of the domain has become
   eligible since k's walk started (``rise_since``: the walk may have passed it), the read
   refreshes k; if no source of the domain has become eligible since k's walk in progress
@@ -256,7 +260,9 @@ A topi or claimi read of IDC k first presented in cycle P (the read's first cycl
 
 Wait bound: a topi or claimi read is accepted at most ReadWaitMax = NumWords + 4 cycles after
 its first cycle (13 at tensor-array, 5 at bring-up), whatever the triggers do meanwhile; its
-response follows one cycle later. ``a_read_wait_bound`` in ``esk_idc`` asserts it.
+response follows one cycle later. ``a_read_wait_bound`` in ``esk_idc`` asserts it, and
+``a_ready_no_defer`` in ``esk_idc_dom`` that a read accepted in its first cycle finds no held
+trigger of its IDC pending.
 
 Commit point. The read takes effect in its acceptance cycle A: the answer is k's topi in A, and a
 claimi's claim pulse is in A+1. The answer reflects every eligibility change, claim and
@@ -291,9 +297,10 @@ clears iforce.
 Line
 ----
 
-``line = IE && !DM && idelivery && (iforce || deliv)``, where IE and DM are the domain's
-domaincfg bits (a domain in MSI mode signals nothing through its IDCs, iforce included) and
-``deliv`` is the stable form of "topi != 0":
+``line = IE && !DM && idelivery && (iforce || deliv)`` while the line is high, where IE and DM
+are the domain's domaincfg bits (a domain in MSI mode signals nothing through its IDCs, iforce
+included) and ``deliv`` is the stable form of "topi != 0"; a low line rises only on iforce or
+the rise term of ``deliv`` (below):
 
 * ``deliv`` rises, or stays high, when topi != 0 and no trigger is present or held (the cached
   source is eligible now, so the line never rises for a source that is gone);
@@ -304,6 +311,16 @@ domaincfg bits (a domain in MSI mode signals nothing through its IDCs, iforce in
 * every hold ends as soon as no source at all is eligible for the IDC: ``esk_idc_any`` keeps per
   IDC the OR over the sources of ``pend && hart == k`` (a per-word OR registered, then the OR over
   the words registered; two cycles late), and ``deliv`` falls in the cycle that OR is 0.
+
+The line rises from low only on a live deliverable source or iforce:
+``line = IE && !DM && idelivery && (iforce || pass || (line_q && deliv))``, where ``pass`` is the
+rise term of ``deliv`` (topi != 0 with no trigger present or held: the cached source is eligible
+in this cycle and passes ithreshold) and ``line_q`` the IDC's line of the previous cycle. ``deliv``
+may still be high from a source that has gone (its holds end only when the two-cycle-late summary
+is 0), so it keeps a high line up but never raises a low one: an idelivery write or an IE change
+that meets a stale ``deliv`` leaves the line low. ``a_line_rise_real`` asserts that
+a low line rises only with iforce or a deliverable source in the live inputs, ``a_line_keeps``
+that a high line stays high while IE, idelivery and ``deliv`` are.
 
 So the line never falls while a deliverable source that was already eligible when the fall began
 exists (for the summary rule: eligible two cycles before the fall), and never rises without one.
@@ -346,7 +363,11 @@ topi or claimi read, first cycle to acceptance       0 (quiet domain), at most
 last eligible source out of ``idc_pend`` to          3 (``idc_meip_o``, ``idc_seip_o``;
 the line low                                         claimi accepted in A: low in A+5)
 configuration pulse to exact caches                  NumWords + 4
-ithreshold, idelivery, iforce write to topi, line    1 (topi), 2 (line output)
+ithreshold, idelivery, iforce write to topi, line    1 (topi), 2 (line output, with
+                                                     topi != 0 and no trigger present
+                                                     or held; otherwise the line rises
+                                                     with the first deliverable source
+                                                     in the cache)
 register request to response                         1
 ==================================================== =================================
 
@@ -363,8 +384,9 @@ round-robin pointer, the pipeline (valid, and per IDC accept and last, per stage
 leaves per IDC and 64 IPRIOs in S1, eight group minima per IDC in S2, one per IDC in S3), the
 eligibility summary (NumWords x IDCs word flops and one flop per IDC), and per IDC the cache, the
 rescan set bit and count (``$clog2(NumWords + 1)`` bits), ``rise_since``, ``hold``, ``defer``,
-``rdy``, idelivery, iforce, ithreshold, ``deliv`` and its fall snapshot (NumWords + 4 bits). At
-tensor-array that is about 1,350 flops per domain, 2,700 in all (structural count). All control
+``rdy``, idelivery, iforce, ithreshold, ``deliv``, ``line_q`` and ``deliv``'s fall snapshot
+(NumWords + 4 bits). At tensor-array that is about 1,350 flops per domain, 2,700 in all
+(structural count; ``line_q`` adds one flop per IDC). All control
 state and the IDC registers are reset; the pipeline's datapath registers are loaded only with a
 valid entry. Comparators: per IDC 63 nodes of the min-tree (4-bit compares at tensor-array) and the
 merge compare. The widest multiplexers are the issue stage's word select (NumWords:1 over 64 x (1 +
@@ -398,12 +420,15 @@ SYNTHESIS``.
    flight), ``a_one_last_in_flight``, ``a_scan_ends`` (with no new trigger or refresh a walk ends
    NumWords + 4 cycles after it started), ``a_hold_defers`` (no trigger is applied to an IDC while a
    read of it waits), ``a_hold_ready`` (a waiting read is ready once the walk has ended),
-   ``a_ready_exact`` (ready only without a walk); caches: ``a_cache_in_range``, ``a_cache_src``.
+   ``a_ready_exact`` (ready only without a walk), ``a_ready_no_defer`` (a read accepted in its
+   first cycle finds no held trigger pending); caches: ``a_cache_in_range``, ``a_cache_src``.
    Against a reference computed by a loop over all sources in simulation only: ``a_cache_exact``
    (with no rescan, trigger, held trigger or merge work the cache is the exact minimum),
    ``a_any_summary`` (the eligibility summary is that loop's "some source is eligible for k" of two
    cycles before), and the line rule: ``a_deliv_rise_real`` (``deliv`` rises only when a source
-   passes), ``a_deliv_no_drop_quiet`` and ``a_deliv_exact_quiet`` (with no work outstanding
+   passes), ``a_line_rise_real`` (a low line rises only with iforce or a passing source),
+   ``a_line_keeps`` (a high line stays high while IE, idelivery and ``deliv`` are),
+   ``a_deliv_no_drop_quiet`` and ``a_deliv_exact_quiet`` (with no work outstanding
    ``deliv`` is exactly "a source passes ithreshold"); ``a_known_after_reset``.
 ``esk_idc_any``
    ``a_any_in_dom`` (IDCs outside the hart set never see a source), ``a_known_after_reset``.
@@ -430,3 +455,7 @@ Interpretations
 #. The line falls within 3 cycles after no source is eligible for its IDC; while sources remain
    eligible but none passes ithreshold it may stay high until the rescan and the drain have
    ended (section "Line").
+#. The specification asserts an IDC's interrupt while topi != 0 (with IE and idelivery) or
+   iforce; the unit raises a low line only for a source eligible in that cycle or iforce, and
+   after an idelivery, IE or ithreshold change that finds its IDC being rescanned it raises the
+   line with the first deliverable source the rescan finds (section "Line").

@@ -429,8 +429,10 @@ module esk_idc_dom #(
   // rdy_q[k]: a topi/claimi read of k may be accepted in this cycle. While a read waits (hold),
   // that is when k's walk has ended; otherwise it needs a quiet domain in the previous cycle
   // (no dirty word, no entry in flight, no walk: every cache is exact for that cycle's
-  // eligibility) and no walk of k. A claim or configuration pulse of this cycle, which would
-  // make the cache stale in the next, also stops a read in its first cycle.
+  // eligibility), no walk of k and no trigger of k held in that cycle (defer_d: a read accepted
+  // then leaves it to be applied in this cycle, after the cache was read). A claim or
+  // configuration pulse of this cycle, which would make the cache stale in the next, also stops
+  // a read in its first cycle.
   logic              quiet_now;
   logic [NumIdc-1:0] rdy_d;
   logic [NumIdc-1:0] rdy_q;
@@ -441,7 +443,7 @@ module esk_idc_dom #(
 
   always_comb begin : p_rdy_next
     for (int unsigned k = 0; k < NumIdc; k++) begin
-      rdy_d[k] = InDom[k] && !walk_set_d[k] && (hold_d[k] || quiet_now);
+      rdy_d[k] = InDom[k] && !walk_set_d[k] && (hold_d[k] || (quiet_now && !defer_d[k]));
     end
   end
 
@@ -503,7 +505,9 @@ module esk_idc_dom #(
   // still eligible and current (no trigger, held or not); while the IDC is rescanned it holds;
   // when the cache stops passing outside a rescan it falls only after the merge work outstanding
   // at that cycle has drained (a drain snapshot), so a source that was eligible then is never
-  // missed. Every hold ends as soon as the summary shows no eligible source for k.
+  // missed. Every hold ends as soon as the summary shows no eligible source for k. The line
+  // itself rises from low only on pass_now or iforce: deliv may still be high from a source that
+  // is gone (the summary is two cycles late), so it keeps the line up but never raises it.
   logic [NumIdc-1:0] deliv_d;
   logic [NumIdc-1:0] deliv_q;
   logic [NumIdc-1:0] want_fall;
@@ -513,6 +517,8 @@ module esk_idc_dom #(
   logic [NumIdc-1:0] pass_now;
   logic [NumIdc-1:0] line_hold;
   logic [NumIdc-1:0] deliv_keep;
+  logic [NumIdc-1:0] line_up;
+  logic [NumIdc-1:0] line_q;
 
   for (genvar k = 0; k < NumIdc; k++) begin : gen_fall
     esk_idc_snap #(
@@ -542,7 +548,8 @@ module esk_idc_dom #(
       fall_wait_d[k] = want_fall[k] && fall_busy[k];
       deliv_keep[k]  = deliv_q[k] && any_elig[k] && (line_hold[k] || fall_busy[k]);
       deliv_d[k]     = pass_now[k] || deliv_keep[k];
-      line_d_o[k]    = InDom[k] && ie_i && idel_q[k] && (iforce_q[k] || deliv_d[k]);
+      line_up[k]     = iforce_q[k] || pass_now[k] || (line_q[k] && deliv_d[k]);
+      line_d_o[k]    = InDom[k] && ie_i && idel_q[k] && line_up[k];
     end
   end
 
@@ -569,6 +576,7 @@ module esk_idc_dom #(
       ithr_q       <= '0;
       deliv_q      <= '0;
       fall_wait_q  <= '0;
+      line_q       <= '0;
     end else begin
       prev_q       <= pend_i;
       dirty_q      <= dirty_d;
@@ -588,6 +596,7 @@ module esk_idc_dom #(
       ithr_q       <= ithr_d;
       deliv_q      <= deliv_d;
       fall_wait_q  <= fall_wait_d;
+      line_q       <= line_d_o;
     end
   end
 
@@ -658,6 +667,9 @@ module esk_idc_dom #(
     assert property (hold_q[k] && !walk_set_q[k] |-> rd_ready_o[k]);
     a_ready_exact :
     assert property (rd_ready_o[k] |-> !walk_set_q[k]);
+    // A read accepted in its first cycle finds no trigger of k left over from a read before it.
+    a_ready_no_defer :
+    assert property (rd_ready_o[k] && !hold_q[k] |-> !defer_q[k]);
   end
   // Caches: a cached source is a real source; IDCs outside the hart set stay empty and idle.
   a_cache_in_range :
@@ -730,6 +742,10 @@ module esk_idc_dom #(
                                        && (cache_src_q[k] == shd_src[k]))));
     a_deliv_rise_real :
     assert property (!deliv_q[k] && deliv_d[k] |-> shd_pass[k]);
+    a_line_rise_real :
+    assert property (!line_q[k] && line_d_o[k] |-> (iforce_q[k] || shd_pass[k]));
+    a_line_keeps :
+    assert property (line_q[k] && ie_i && idel_q[k] && deliv_d[k] |-> line_d_o[k]);
     a_deliv_no_drop_quiet :
     assert property (quiet && deliv_q[k] && shd_pass[k] |-> deliv_d[k]);
     a_deliv_exact_quiet :
