@@ -236,20 +236,6 @@ fail on it.
   one, and the early fall is only promised after the last eligible source has gone), but the
   hart sees a high pulse of one cycle in the middle of a low pulse; the testbench judges the
   early fall only when no source was eligible in any of the three cycles before.
-- test tb_esk_idc_toggle.bringup: seed 1 (seed 2 passes) breaks the read commit point of the IDC
-  unit page, section "Register access and ready": a topi read of domain 0 IDC 0 first presented
-  and accepted in cycle 2124 answers 0x00090004 (source 9, IPRIO 4), but source 9 left idc_pend
-  in 2121 (last eligible in 2120, P-4), with no claim, configuration pulse or other change of
-  the domain in 2121 to 2124; the page accepts a read in its first cycle only with the cache
-  exact over the eligibility of P-1, and lets an answer name only a source eligible in P-3 or
-  later (the read before, first presented in 2122 and accepted in 2123, answered source 9 too,
-  which the page allows).
-- test tb_esk_idc_toggle.tensor: seed 2 (seed 1 passes) breaks the line rule of the IDC unit
-  page, section "Line" ("never rises without one"): in domain 1 IDC 2 the last eligible source
-  leaves idc_pend in cycle 10329 (eligible in 10328), an idelivery write accepted in 10329
-  enables the IDC in 10330, and idc_seip[2] rises in 10331 with no source eligible for the IDC
-  in 10329 to 10331 and iforce 0: the enable passes the stable line (deliv), which by the page
-  falls only in the cycle the two-cycle-late eligibility summary is 0 (10331).
 - Stimulus at tensor-array is smaller than at bring-up in three top-level tests, to stay within
   the runner's limit: claim_race sweeps every launch distance once per file (four times at
   bring-up) with 16 and 4 steered attempts (64 and 8), and races M and the first guest file on
