@@ -195,11 +195,12 @@ stable-line mode and the CSR hart's line rule), seeds 1 to 40, 30,000 stimulus t
 run, 45 rounds each, CSR accesses and MSIs on the same files, claims racing sets on the race
 file, external error responses): 40 runs, 1,805,643 checked transactions, 0 mismatches (B
 571,867, R 468,854, CSR 685,547, external MSI 20,548, line 58,827; 19 to 34 s a run).
-The same soak at tensor-array (`make soak CONFIG=tensor SOAK_SEEDS=1-20 SOAK_TXNS=20000`, 23
-rounds a run) ran on the scoreboard before its last stable-line change: each of the first ten
-runs printed 102,550 to 103,100 checked transactions in about 233 s (about 26,000 a minute per
-core), nine of them line-deadline mismatches (see the known issues); the soak's total has not
-been printed yet. The tensor-array figures above do not come from a finished soak.
+The same soak at tensor-array (`make soak CONFIG=tensor SOAK_SEEDS=1-12 SOAK_TXNS=20000`,
+run as the runner's soak mode with 3 runs at a time, 23 rounds a run): 12 runs, 1,233,719
+checked transactions, 0 mismatches (249 to 334 s a run). It ran on the design before the IDC's
+last change (a read waits for a held trigger of its IDC; a low IDC line rises only on a live
+source); the test `random` puts child domains in direct mode in some rounds, so that change
+is not covered by this soak.
 
 Synthesis with the OpenROAD flow on ASAP7 (`make synth`: synthesis with each top-level unit kept
 as its own module, then static timing at the slow corner before placement: ideal clocks, no wire
@@ -248,11 +249,6 @@ fail on it.
   scoreboard's stable-line mode counted the deadline from the eie write's request while the
   write waited at the shared CSR row port; the scoreboard now holds the deadline until the
   write's response, which has not been rerun at tensor-array.
-- `make soak` at tensor-array (seeds 1 to 20, 20,000 transactions) has not finished; its runs 1
-  to 7, 9 and 10 printed 1 to 21 mismatches each, all of the kind "line expected by a deadline"
-  (meip, seip, geip, sgeip late by 0.24 to 2.81 ns, one geip high late), on the scoreboard before
-  the change of the line above; only the random_lines case was analysed from a trace, the others
-  are the same kind and not each analysed.
 - Timing is known only before placement (`make synth`): no wire delay, ideal clocks, no
   recovery/removal checks, the platform's SRAM macro libraries exist only at the typical corner;
   `make pnr` (place, route, both corners, hold) has not been run. The tightest fabric paths are
