@@ -190,11 +190,12 @@ The unit testbenches print the same kinds of figures for their units (for exampl
 `PERF next_top` of `tb_esk_top_identity`). The test `isolation` measures at the hart port under
 load (`PERF claim_response_loaded`, `PERF next_top_at_port_loaded`; hart clock 2.22 ns).
 
-Soak (`make soak CONFIG=bringup`: the test `random` with `+strict_lines` (the scoreboard's
-stable-line mode and the CSR hart's line rule), seeds 1 to 40, 30,000 stimulus transactions a
-run, 45 rounds each, CSR accesses and MSIs on the same files, claims racing sets on the race
-file, external error responses): 40 runs, 1,805,643 checked transactions, 0 mismatches (B
-571,867, R 468,854, CSR 685,547, external MSI 20,548, line 58,827; 19 to 34 s a run).
+Soak on the design as it is (`make soak CONFIG=bringup`: the test `random` with
+`+strict_lines` (the scoreboard's stable-line mode and the CSR hart's line rule), seeds 1 to 40,
+30,000 stimulus transactions a run, 45 rounds each, CSR accesses and MSIs on the same files,
+claims racing sets on the race file, external error responses): 40 runs, 1,805,643 checked
+transactions, 0 mismatches (B 571,867, R 468,854, CSR 685,547, external MSI 20,548, line
+58,827; 21 to 44 s a run).
 The same soak at tensor-array (`make soak CONFIG=tensor SOAK_SEEDS=1-12 SOAK_TXNS=20000`,
 run as the runner's soak mode with 3 runs at a time, 23 rounds a run): 12 runs, 1,233,719
 checked transactions, 0 mismatches (249 to 334 s a run). It ran on the design before the IDC's
@@ -244,11 +245,6 @@ fail on it.
   +all_files); aplic_access runs one round over the domains (three); aplic_regs reads the
   reserved ranges and the sourcecfg and target words above NumSources by their first and last
   16 words only (every word with +full_regions).
-- test random_lines.tensor: seed 1 printed one mismatch, sgeip of hart 4 rising 240 ps after its
-  bound during the configuration's CSR writes from all 32 harts: from the run's trace, the
-  scoreboard's stable-line mode counted the deadline from the eie write's request while the
-  write waited at the shared CSR row port; the scoreboard now holds the deadline until the
-  write's response, which has not been rerun at tensor-array.
 - Timing is known only before placement (`make synth`): no wire delay, ideal clocks, no
   recovery/removal checks, the platform's SRAM macro libraries exist only at the typical corner;
   `make pnr` (place, route, both corners, hold) has not been run. The tightest fabric paths are
@@ -257,14 +253,11 @@ fail on it.
   requests.
 - CI stages not in place yet: coverage of lines and branches (90%) with the test plan's cover
   points, the mutant table, and `make pnr`.
-- CI (`bash .ci/run` in a fresh clone, 8 cores) took about 31 minutes before the runner shared
-  one CPU budget between builds and runs and before lint, elab and formal ran beside the tests:
-  `make lint` 109 s, `make elab` 83 s, `make formal` 5 s, `make test` 1631 s (278 runs, 262
-  passed, 16 listed failures; the tensor-array build of the top-level testbench 464 s at -j 4).
-  It has not been run in full since, so its present duration is not known; the aim is the
-  requirements' ten minutes for lint, test and elab. `make test CONFIG=tensor
-  TESTS=claim_race,aplic_access,aplic_regs,src_modes,reset_traffic` in a fresh clone on the
-  shared machine took 386 s: the top-level build 242 s at -j 8, 14 runs of 22 to 80 s each.
+- CI (`bash .ci/run` in a fresh clone, 8 cores, on a machine shared with other work) takes
+  about 21 minutes, against the requirements' aim of ten minutes for lint, test and elab:
+  `make test` 1263 s (339 runs, 339 passed, 0 failed; the builds 4169 s and the runs 3070 s of
+  CPU time in all), with `make lint` (123 s), `make elab` (113 s) and `make formal` (13 s) run
+  beside it.
 - A claim whose answer the hart took within about four fabric cycles before an asynchronous
   reset of its cluster (rst_hart_ni) is rolled back anyway: the identity is pending again and is
   delivered a second time, never lost (a stated limit: the hart is being reset and cannot have
@@ -294,14 +287,6 @@ fail on it.
   per domain every two cycles; each external completion releases every deferred source.
 - Power: the gateway's hand-over across a fabric clock stop and the pwrstatus crossing assume the
   fabric clock runs more than about twice the always-on clock.
-- test pwr_fab_reset: a fabric reset alone (rst_fabric_ni without the always-on reset) in Q_EXIT
-  about 1 to 4 always-on cycles after QREQn rose (once the exit sequence has lowered its quiesce
-  request) leaves the Q-channel in Q_EXIT for good: the fabric half leaves reset idle and never
-  gives the gateway's resume (power controller unit page, "Known limits"; integration rule until
-  then: assert it with the always-on reset, or in Q_RUN); in some runs the gateway's assertion
-  a_resume_first (esk_gateway_fab) fails right after such a reset, which ends the run
-  (tensor-array seeds 2 and 3, bring-up seed 2). Resets in Q_REQUEST before the decision, in
-  Q_STOPPED and later in Q_EXIT complete. The test waits for the fabric-reset rule in the RTL.
 - No test observes the notifier's record of the previous cycle's domain configuration write
   (`prev_dom_q`): removing it makes a candidate chosen from a summary older than a domaincfg
   write leave three cycles early instead of being scanned again, which a bounded model check
