@@ -594,7 +594,9 @@ The units stay separate modules in the netlist, so every cell is counted in its 
 square micrometres, the SRAM macros included.
 
 Totals (``make synth CONFIG=tensor`` and ``make synth CONFIG=bringup``; cell, flop and macro
-counts of the netlist, flops without the macros), both of the design as it is:
+counts of the netlist, flops without the macros), both of the design before the last changes
+of the power controller, the CSR channel's quiesce and the IDC, which have not been synthesized
+since:
 
 =============  ==========  =======  ======  =========================  ============================
 configuration  area (um2)  cells    flops   SRAM macros                worst setup slack, fabric /
@@ -672,8 +674,9 @@ Known limits
 * The clock-gate enables are checked against the gates' latches before placement only; the
   file bank's and the notifier's are built from registered terms, the clusters' are the CSR
   channel's combinational requests (section "Synthesized area and timing").
-* A claim answer that the hart took within about four fabric cycles before its cluster's reset
-  is rolled back: the identity is delivered again (never lost).
+* A claim answer that the hart took within about four fabric cycles before an asynchronous reset
+  of its cluster (``rst_hart_ni``) is rolled back: the identity is delivered again (never lost).
+  The quiesce of a sleeping cluster closes its hart ports first and has no such window.
 * Interrupt state is not protected by ECC (planned for the next release, with SECDED on the
   file and domain RAMs).
 * The README's known-issues list has every failing test, missed target and feature not yet

@@ -184,7 +184,7 @@ direct delivery.
 | topi or claimi read, AR to R, while a level source of its IDC toggles every 2 to 6 F (the test's watchdog: the slave's round trip and four rescans; the unit page gives no bound) | 29 F at bring-up, 61 F at tensor-array | 21 F at bring-up, 37 F at tensor-array, seeds 1 and 2 | `make test` (idc_read_toggle) |
 | MSI handshake to wake request, sleeping cluster | 6 F + 4 A = 52,000 ps (power controller unit page) | 51,980 ps worst (tensor-array seeds 1 to 3: 44,950, 49,712, 51,980; bring-up: 42,950, 49,712, 49,980) | `make test` (pwr_wake) |
 | claim response, aperture one write per cycle and every other hart's CSR traffic | 8 H | 7 H (perf_loaded); 8 H at the hart port (isolation, both configurations) | `make test` (perf_loaded, isolation) |
-| claim answer to the next topei answer at the port, same load | 8 H + 12 F (21 F) | 16 F at tensor-array, 10 F at bring-up (isolation) | `make test` (isolation) |
+| claim answer to the next topei answer at the port, same load | 8 H + 12 F (21 F) | 15 F at tensor-array (14 and 15 at seeds 1 and 2), 10 F at bring-up (isolation) | `make test` (isolation) |
 
 The unit testbenches print the same kinds of figures for their units (for example
 `PERF next_top` of `tb_esk_top_identity`). The test `isolation` measures at the hart port under
@@ -215,7 +215,10 @@ input port to an output port. The per-unit breakdown is in the integration guide
 | tensor | 68,035 um2 | 418,147 | 60,343 | 18: 16 x 256x64, 2 x 256x32 | +345.7 / +817.5 / +4861.6 ps | `make synth CONFIG=tensor` |
 | bringup | 8,258 um2 | 56,320 | 11,218 | none | +459.0 / +902.0 / +4848.5 ps | `make synth CONFIG=bringup` |
 
-Both rows are of the design as it is. The worst fabric paths end at the latches of the
+Both rows are of the design before the last changes of the power controller (fabric-reset
+recovery), the CSR channel (the quiesce's closing of the hart ports) and the IDC (bounded read
+wait, registered ready, early line fall, the wait for a held trigger), which have not been
+synthesized since. The worst fabric paths end at the latches of the
 light-idle clock gates, whose enables are checked against the falling edge (the latch opens
 there; a later arrival would borrow time), and none borrows: at tensor-array the notifier's
 enable (from the APLIC's `msi_pend` registers through the notifier's request, 11 gate levels)
