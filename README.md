@@ -213,17 +213,20 @@ input port to an output port. The per-unit breakdown is in the integration guide
 | configuration | area | cells | flops | SRAM macros | worst setup slack, fabric / hart / always-on | make target |
 |---------------|------|-------|-------|-------------|----------------------------------------------|-------------|
 | tensor | 68,035 um2 | 418,147 | 60,343 | 18: 16 x 256x64, 2 x 256x32 | +345.7 / +817.5 / +4861.6 ps | `make synth CONFIG=tensor` |
-| bringup | 8,258 um2 | 56,320 | 11,218 | none | +459.0 / +902.0 / +4848.5 ps | `make synth CONFIG=bringup` |
+| bringup | 8,281 um2 | 56,596 | 11,233 | none | +457.7 / +902.0 / +4857.2 ps | `make synth CONFIG=bringup` |
 
-Both rows are of the design before the last changes of the power controller (fabric-reset
-recovery), the CSR channel (the quiesce's closing of the hart ports) and the IDC (bounded read
-wait, registered ready, early line fall, the wait for a held trigger), which have not been
-synthesized since. The worst fabric paths end at the latches of the
+The bring-up row is of the design as it is. The tensor-array row is of the design before the
+last changes of the power controller (fabric-reset recovery), the CSR channel (the quiesce's
+closing of the hart ports) and the IDC (bounded read wait, registered ready, early line fall,
+the wait for a held trigger), which have not been synthesized at tensor-array since; the
+integration guide's per-unit figures are of that earlier design at both configurations. The
+worst fabric paths end at the latches of the
 light-idle clock gates, whose enables are checked against the falling edge (the latch opens
 there; a later arrival would borrow time), and none borrows: at tensor-array the notifier's
 enable (from the APLIC's `msi_pend` registers through the notifier's request, 11 gate levels)
 has +345.7 ps, the cluster gates' +510.0 ps and more, the file bank's +622.8 ps or more (not
-among the 20 worst paths); at bring-up the notifier's +459.0 ps, the file bank's +652.2 ps.
+among the 20 worst paths); at bring-up, on that earlier design, the notifier's +459.0 ps, the
+file bank's +652.2 ps.
 The worst register-to-register slack at tensor-array is +611.7 ps (the file bank's claim
 holding register, from its reset-sweep flag through the claim port's arbitration).
 
