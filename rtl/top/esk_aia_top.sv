@@ -520,17 +520,13 @@ module esk_aia_top #(
   // ---------------------------------------------------------------------------------------------
   // APLIC domain block
   // ---------------------------------------------------------------------------------------------
-  // Direct-mode outputs and inputs of the APLIC, the IDC register port and the control and
-  // status page port. The IDCs and the page are separate units: until they are instantiated
-  // here, the ports below are answered by the zero responders further down, the re-pend and
-  // claim inputs are tied low, and the direct-mode outputs are unused.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Direct-mode outputs and inputs of the APLIC, its IDC register port and its control and
+  // status page port: they connect the APLIC to the IDC unit and to the page, both below.
   logic         [                NumSources:0] aplic_idc_pend        [  NumDomains];
   logic         [esk_pkg::idc_hart_w(Cfg)-1:0] aplic_idc_hart        [NumSources:0];
   logic         [           Cfg.IprioBits-1:0] aplic_idc_prio        [NumSources:0];
   esk_idc_req_t                                aplic_idc_req;
   esk_csp_req_t                                aplic_csp_req;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                        aplic_idc_valid;
   logic                                        aplic_idc_ready;
   esk_idc_rsp_t                                aplic_idc_rsp;
