@@ -836,8 +836,8 @@ module tb_esk_idc;
     repeat (n) tick();
   endtask
 
-  // Every source inactive (never eligible), every domain direct with IE 1.
-  task automatic clear_sources();
+  // Every source inactive (never eligible); every domain with an IDC direct, with IE as given.
+  function automatic void reset_sources(bit ie);
     for (int s = 1; s <= NumSrc; s++) begin
       s_owner[s] = 0;
       s_tgt[s]   = 0;
@@ -848,9 +848,14 @@ module tb_esk_idc;
       s_in[s]    = 1'b0;
     end
     for (int d = 0; d < NumDom; d++) begin
-      s_ie[d] = 1'b1;
+      s_ie[d] = ie;
       s_dm[d] = !has_idc(d);
     end
+  endfunction
+
+  // Every source inactive (never eligible), every domain direct with IE 1.
+  task automatic clear_sources();
+    reset_sources(1'b1);
     dom_pulse_q = '1;
     tick();
     idle_cycles(QuietCycles + 4);
@@ -1065,19 +1070,7 @@ module tb_esk_idc;
     req_valid        = 1'b0;
     n_phases         = (NumSrc > 64) ? 24 : 60;
     void'($value$plusargs("phases=%d", n_phases));
-    for (int s = 1; s <= NumSrc; s++) begin
-      s_owner[s] = 0;
-      s_tgt[s]   = 0;
-      s_pr[s]    = 1;
-      s_pend[s]  = 1'b0;
-      s_en[s]    = 1'b0;
-      s_lvl[s]   = 1'b0;
-      s_in[s]    = 1'b0;
-    end
-    for (int d = 0; d < NumDom; d++) begin
-      s_ie[d] = 1'b0;
-      s_dm[d] = !has_idc(d);
-    end
+    reset_sources(1'b0);
     // The line checks take one direct-mode domain per hart and privilege level (shipped
     // configurations); a configuration with two would need the OR of their rules here.
     for (int h = 0; h < NumIdc; h++) begin
