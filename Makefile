@@ -3,8 +3,8 @@
 #   make elab   [CONFIG=...]                 Yosys: no latch, loop, undriven or multiple driver
 #   make test   [CONFIG=...] [TESTS=a,b] [JOBS=n]  the tests in dv/tests.list on n CPU slots
 #                                            (default nproc)
-#   make soak   [CONFIG=...] [SOAK_SEEDS=a-b] [SOAK_TXNS=n]  the random test over many seeds
-#                                            (not in CI); prints the checked transactions
+#   make soak   [CONFIG=...] [SOAK_SEEDS=a-b] [SOAK_TXNS=n] [JOBS=n]  the random test over many
+#                                            seeds (not in CI); prints the checked transactions
 #   make formal                              the SymbiYosys proofs in dv/formal/*.sby
 #   make synth  [CONFIG=...]                 ASAP7 synthesis (OpenROAD flow), slow-corner timing
 #   make clean                               remove the outputs of these targets
@@ -40,7 +40,7 @@ test:
 soak:
 	$(PYTHON) dv/run_tests.py --config $(CONFIG) --tests random --soak --seeds $(SOAK_SEEDS) \
 	  --plusarg +txns=$(SOAK_TXNS) $(addprefix --plusarg ,$(SOAK_PLUSARGS)) --timeout 3600 \
-	  --build-dir $(BUILD_DIR)/soak
+	  --build-dir $(BUILD_DIR)/soak $(if $(JOBS),--jobs $(JOBS))
 
 formal:
 	bash dv/run_formal.sh
