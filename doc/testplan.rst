@@ -57,16 +57,29 @@ test                   what it checks
                        removed in the cycle after the claim pulse; the effects of register
                        accesses held back from the cycle before a topi or claimi read's first
                        cycle to its response, since the APLIC's register slave is serial; wire
-                       events in any cycle): directed claims, iforce and reserved words per IDC,
+                       events in any cycle): directed claims, iforce and reserved words per IDC;
+                       per IDC and for a topi and a claimi read, a rescan trigger of the page's
+                       kinds that can meet a waiting read (the cached level source falling, an
+                       IPRIO rewrite of the cached source with its src_cfg_wr, a domaincfg
+                       rewrite, a DM switch to MSI delivery) in every cycle from two before the
+                       read's first cycle P to two after the bound, the read made to wait by a
+                       rise in P-1, a topi read presented in the cycle after its acceptance;
                        then random phases of source, domain and register traffic ending in quiet
                        windows. Checks from the ports only: responses one cycle after acceptance
                        with the old value; only topi and claimi reads wait; every topi/claimi
                        answer against the read's commit point (first cycle P, acceptance A: a
                        source eligible for the IDC in some cycle from P-3 to A with the
-                       configuration of A, its IPRIO, passing ithreshold, and no source eligible
-                       from P-1 to A better; 0 only when none such passes); the claim pulse and
-                       the iforce clear of a claimi that answers 0; the read wait (at most
-                       NumWords + 4 cycles, whatever the triggers do); the line rule (exact after
+                       configuration of A, or with the configuration of P while it lasted, its
+                       IPRIO, passing ithreshold, and no source eligible from P-1 to A with
+                       unchanged configuration better; 0 only when none such passes); held
+                       triggers: a trigger after P leaves the read's acceptance cycle unchanged,
+                       a read presented in the cycle after the acceptance of one that held a
+                       trigger waits, and after a held IPRIO rewrite it answers the second
+                       source; the count of reads that met a held trigger (the IDC's internal
+                       held flag, read for coverage only) is printed and must not be 0; the
+                       claim pulse and the iforce clear of a claimi that answers 0; the read
+                       wait (at most NumWords + 4 cycles, whatever the triggers do); the line
+                       rule (exact after
                        2 x (NumWords + 4) + 3 quiet cycles, no rise unless the rule held in one
                        of the two cycles before, no fall while a passing source has been eligible
                        for one rescan and one drain, low when no source at all was eligible for
@@ -460,6 +473,14 @@ on the design as it is.
        (the candidate is dropped and scanned again); at the block, the same timing through a
        wired edge and an unchanged domaincfg write, judged by the wired-edge-to-pending figure
        against the budget plus the rescan. Not written: the tests have another owner
+   * - ``esk_idc_dom.sv`` 190 (a held trigger of a waiting read is kept until the acceptance)
+     - ``defer_d[k] = hold_q[k] && (raw_trig[k] || defer_q[k]);``
+     - ``defer_d[k] = hold_q[k] && raw_trig[k];``
+     - ``tb_esk_idc`` fails at seeds 1 to 3 (bring-up), in its held-trigger scenario: the
+       design's ``a_cache_exact`` (the cache left stale after the read) and, run again with
+       ``+verilator+noassert``, the testbench's own model: "topi 0x00040001: IPRIO 1, the source
+       has 7" (an IPRIO rewrite of the cached source during a topi read's wait is held, then
+       forgotten, and the next read answers the old IPRIO)
    * - ``esk_file_bank.sv`` 317 (the claim's stand-in in the clock request)
      - ``~(&cluster_idle_i);``
      - ``1'b0;``

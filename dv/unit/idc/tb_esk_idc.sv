@@ -49,7 +49,9 @@
 // idc_wait_toggling (a topi read while a level source of the IDC toggles every 2 to 6 cycles,
 // against the page's wait bound NumWords + 4; the toggling stops after the testbench's own
 // ToggleReadWatchdog of four rescans so that the run ends with its verdict). Directed
-// scenarios per IDC, then random phases (bursts and quiet windows);
+// scenarios per IDC, a rescan trigger in every cycle around a read's wait (held triggers, rules
+// at held_triggers; a count of the reads that met one, which must not be 0), then random phases
+// (bursts and quiet windows);
 // a broken line rule is counted and the run goes on to its end. Debug: +tb_trace.
 // Ends with PASS, or FAIL: reason and a non-zero exit. Seed: +verilator+seed+<n>.
 `include "esk_typedef.svh"
@@ -156,6 +158,18 @@ module tb_esk_idc;
   initial clk = 1'b0;
   always #1 clk = !clk;
 
+  // Coverage only, never an expected value: per domain and IDC the IDC's own held-trigger flag
+  // (defer_d: a trigger arrived while a read of the IDC waits, to be applied after its answer),
+  // read through the hierarchy to count the reads that met a held trigger.
+  logic [NumDom-1:0][NumIdcPorts-1:0] probe_defer;
+  for (genvar gd = 0; gd < NumDom; gd++) begin : gen_probe
+    if (has_idc(gd)) begin : gen_idc
+      assign probe_defer[gd] = NumIdcPorts'(i_dut.gen_dom[gd].gen_idc.i_dom.defer_d);
+    end else begin : gen_none
+      assign probe_defer[gd] = '0;
+    end
+  end
+
   // ---------------------------------------------------------------------------------------------
   // Configuration, from the unit page's rules over the configuration struct
   // ---------------------------------------------------------------------------------------------
@@ -233,6 +247,18 @@ module tb_esk_idc;
   int acc_thr;
   int acc_best;  // best source eligible from P-1 to A and passing (0: none)
   int acc_first;  // P, the first cycle of the accepted read
+  // The configuration of P (section "Register access and ready", commit point: the answer never
+  // reflects a configuration older than the one in P and may or may not reflect a change after
+  // P-1): per source its target IDC and IPRIO in P, and "eligible for the IDC in some cycle
+  // from P-3 on while that configuration lasted", for a read that is waiting (rq_*) and for the
+  // accepted one (acc_*). Only the unit-level held-trigger scenario changes a configuration
+  // while a read waits; the serial register stimulus never does.
+  int rq_cfg_hart[NumSrc+1];
+  int rq_cfg_prio[NumSrc+1];
+  bit rq_cfg_elig[NumSrc+1];
+  bit rq_cfg_same[NumSrc+1];
+  bit acc_cfg_elig[NumSrc+1];
+  int acc_cfg_prio[NumSrc+1];
   // Claim pulse expected in this cycle and its domain
   // PERF
   int perf_read_wait;
@@ -353,7 +379,7 @@ module tb_esk_idc;
     src = int'(v[25:16]);
     p   = int'(v[7:0]);
     if (v != 0) begin
-      if (src < 1 || src > NumSrc || !acc_elig[src]) begin
+      if (src < 1 || src > NumSrc || !(acc_elig[src] || acc_cfg_elig[src])) begin
         fail($sformatf(
              "domain %0d IDC %0d topi 0x%08h: source %0d not eligible in cycles %0d..%0d",
              d,
@@ -364,8 +390,18 @@ module tb_esk_idc;
              cyc - 1
              ));
       end
-      if (p != acc_prio[src])
-        fail($sformatf("topi 0x%08h: IPRIO %0d, the source has %0d", v, p, acc_prio[src]));
+      // the IPRIO of the configuration of A, or of the one of P while the source was eligible
+      // under it
+      if (!((acc_elig[src] && p == acc_prio[src]) || (acc_cfg_elig[src] && p == acc_cfg_prio[src])))
+      begin
+        fail($sformatf(
+             "topi 0x%08h: IPRIO %0d, the source has %0d (%0d in the read's first cycle)",
+             v,
+             p,
+             acc_prio[src],
+             acc_cfg_prio[src]
+             ));
+      end
       if (!(acc_thr == 0 || p < acc_thr))
         fail($sformatf("topi 0x%08h fails ithreshold %0d", v, acc_thr));
       if (acc_best != 0 && better(acc_prio[acc_best], acc_best, p, src)) begin
@@ -561,8 +597,20 @@ module tb_esk_idc;
       rq_on    = 1'b1;
       rq_first = cyc;
       rq_q     = req;
+      for (int s = 1; s <= NumSrc; s++) begin
+        rq_cfg_hart[s] = int'(idc_hart[s]);
+        rq_cfg_prio[s] = prio_of(s);
+        rq_cfg_same[s] = 1'b1;
+        rq_cfg_elig[s] = int'(idc_hart[s]) == k && in_dom(d, k) && e_last[d][s] >= cyc - StaleName;
+      end
     end else begin
       if (req !== rq_q) fail("request payload changed before ready");
+      for (int s = 1; s <= NumSrc; s++) begin
+        if (int'(idc_hart[s]) != rq_cfg_hart[s] || prio_of(s) != rq_cfg_prio[s]) begin
+          rq_cfg_same[s] = 1'b0;
+        end
+        if (rq_cfg_same[s] && elig_for(s, d, k)) rq_cfg_elig[s] = 1'b1;
+      end
     end
     wait_c = cyc - rq_first;
     bound  = ReadWaitTarget;
@@ -580,6 +628,12 @@ module tb_esk_idc;
     last_wait = wait_c;
     if (top_read) begin
       if (wait_c > perf_read_wait) perf_read_wait = wait_c;
+      // Coverage only: a trigger of the IDC held during this read's wait (the IDC's own held
+      // flag, read through the hierarchy), to be applied in the next cycle
+      if (probe_defer[d][k]) begin
+        n_held_reads++;
+        if (held_dir) n_held_reads_dir++;
+      end
       acc_thr   = m_thr[d][k];
       acc_best  = 0;
       acc_first = rq_first;
@@ -587,6 +641,8 @@ module tb_esk_idc;
         acc_elig[s] = int'(idc_hart[s]) == k && in_dom(d, k) &&
             e_last[d][s] >= rq_first - StaleName;
         acc_prio[s] = prio_of(s);
+        acc_cfg_elig[s] = rq_cfg_elig[s];
+        acc_cfg_prio[s] = rq_cfg_prio[s];
         // eligible from P-1 to A with unchanged configuration
         if (elig_for(s, d, k) && passes(d, k, acc_prio[s]) && e_since[s] <= rq_first - 1) begin
           if (acc_best == 0 || better(acc_prio[s], s, acc_prio[acc_best], acc_best)) acc_best = s;
@@ -994,6 +1050,210 @@ module tb_esk_idc;
   endtask
 
   // ---------------------------------------------------------------------------------------------
+  // Held triggers: a rescan trigger of an IDC in every cycle around the wait of a topi or claimi
+  // read of it (unit page, sections "Rescan triggers" (held triggers) and "Register access and
+  // ready")
+  // ---------------------------------------------------------------------------------------------
+  // The page's triggers that can arrive while a read of IDC k waits (a claim of k cannot: one
+  // access at a time): the cached source no longer eligible (a level input falling), src_cfg_wr
+  // (here: the cached source's IPRIO rewritten worse than the second source's), dom_cfg_wr of the
+  // domain with nothing changed, and a DM switch to MSI delivery (dom_cfg_wr, every source of the
+  // domain leaves idc_pend).
+  localparam int HtLost = 0;
+  localparam int HtIprio = 1;
+  localparam int HtDomCfg = 2;
+  localparam int HtDm = 3;
+  localparam int HtNone = 4;  // the baseline read, no trigger
+  // Offsets of the trigger from the first read's first cycle P: two cycles before, P itself,
+  // every cycle of the wait (at most ReadWaitTarget) and the cycles after its acceptance.
+  localparam int HtFirstOff = -2;
+  localparam int HtLastOff = ReadWaitTarget + 2;
+  int n_held_reads;  // reads that met a held trigger (probe, coverage only)
+  int n_held_reads_dir;  // the same, in the directed held-trigger scenario
+  bit held_dir;
+  int n_held_runs;
+
+  // One run: the domain quiet with the level source st (IPRIO 1, the cached top) and the edge
+  // source s2 (IPRIO 2) eligible for IDC k; the edge source sr (IPRIO 3) rises in P-1, so that
+  // the domain is not quiet in P-1 and a read presented in P waits (section "Register access
+  // and ready": no dirty word in P-1); the first read (topi or claimi, word w) is presented in
+  // P, the trigger comes in P + off, and a topi read is presented in the cycle after the first
+  // read's acceptance A1 (its response cycle). Returns the waits of both reads and their
+  // answers. The checker judges every answer, the waits against ReadWaitTarget and the lines.
+  task automatic held_run(int d, int k, int st, int s2, int sr, logic [2:0] w, int kind, int off,
+                          output int wait1, output int wait2, output logic [31:0] ans1,
+                          output logic [31:0] ans2);
+    int p;
+    int t;
+    int phase;  // 0: before the first read, 1: first read, 2: second read, 3: done
+    // Restore: st level with its input high and IPRIO 1, s2 pending, sr not pending, direct
+    // delivery, then quiet.
+    s_lvl[st]  = 1'b1;
+    s_in[st]   = 1'b1;
+    s_pend[st] = 1'b1;
+    if (s_pr[st] != 1) begin
+      s_pr[st] = 1;
+      cfg_pulse(st);
+    end
+    s_pend[s2] = 1'b1;
+    s_pend[sr] = 1'b0;
+    if (s_dm[d]) begin
+      s_dm[d]        = 1'b0;
+      dom_pulse_q[d] = 1'b1;
+    end
+    idle_cycles(QuietCycles + 4);
+    p     = cyc + 3;
+    t     = p + off;
+    phase = 0;
+    wait1 = -1;
+    wait2 = -1;
+    ans1  = '0;
+    ans2  = '0;
+    while (phase < 3 || cyc < t) begin
+      // Here the inputs of cycle cyc are driven; a request set now is presented in cyc, a
+      // stimulus change takes effect in cyc + 1.
+      if (phase == 0 && cyc == p) begin
+        phase = 1;
+        present(d, k, w);
+      end
+      if (cyc + 1 == p - 1) s_pend[sr] = 1'b1;
+      if (cyc + 1 == t) begin
+        unique case (kind)
+          HtLost: begin
+            s_in[st]   = 1'b0;
+            s_pend[st] = 1'b0;
+          end
+          HtIprio: begin
+            s_pr[st] = PrioMax;
+            cfg_pulse(st);
+          end
+          HtDomCfg: dom_pulse_q[d] = 1'b1;
+          HtDm: begin
+            s_dm[d]        = 1'b1;
+            dom_pulse_q[d] = 1'b1;
+          end
+          default:  ;
+        endcase
+      end
+      tick();
+      if (st_done && phase == 1) begin
+        // the response cycle A1 + 1 of the first read: the second read starts now
+        phase = 2;
+        wait1 = last_wait;
+        ans1  = st_rdata;
+        present(d, k, WTopi);
+      end else if (st_done && phase == 2) begin
+        phase = 3;
+        wait2 = last_wait;
+        ans2  = st_rdata;
+      end
+      if (cyc > p + 4 * RescanCycles + 40) fail("held trigger: the reads did not complete");
+    end
+    idle_cycles(2);
+  endtask
+
+  // Presents a register read in the current cycle (called right after tick).
+  task automatic present(int d, int k, logic [2:0] w);
+    st_busy   = 1'b1;
+    st_done   = 1'b0;
+    req.dom   = DomW'(d);
+    req.idc   = IdcW'(k);
+    req.word  = w;
+    req.we    = 1'b0;
+    req.wdata = '0;
+    req_valid = 1'b1;
+  endtask
+
+  // The page's rules judged here, besides the checker's answer, wait and line rules:
+  //   * a trigger after P is held and never restarts the walk the read waits for ("The walk a
+  //     held read waits for is therefore never restarted"): with the trigger in P+1 .. A1, the
+  //     first read is accepted when the same read without a trigger is;
+  //   * a held trigger is applied in the cycle after the acceptance, so a read presented then
+  //     waits ("A read that finds a held trigger pending waits: the trigger is applied in P");
+  //   * the held trigger is applied: after a held IPRIO rewrite of the cached top to PrioMax,
+  //     the second read (presented after the first was answered) answers s2 with IPRIO 2, the
+  //     only answer the commit point allows (s2 eligible from before P to A, the rewritten
+  //     source worse, its old configuration older than the one in P).
+  task automatic held_triggers(int d, int k);
+    int           st;
+    int           s2;
+    int           sr;
+    int           w0;
+    int           w1;
+    int           w2;
+    int           b2;
+    logic  [31:0] a1;
+    logic  [31:0] a2;
+    logic  [ 2:0] w;
+    string        kname;
+    st = 4 + 3 * d + k;
+    s2 = NumSrc - 8 - k;
+    sr = 20 + 3 * d + k;
+    $display("tb_esk_idc: cycle %0d: held triggers of domain %0d IDC %0d", cyc, d, k);
+    held_dir = 1'b1;
+    clear_sources();
+    write_reg(d, k, WIdelivery, 32'd1);
+    write_reg(d, k, WIthreshold, '0);
+    write_reg(d, k, WIforce, '0);
+    set_source(st, d, k, 1, 1'b1);
+    tick();
+    set_source(s2, d, k, 2, 1'b0);
+    tick();
+    set_source(sr, d, k, 3, 1'b0);
+    tick();
+    for (int wi = 0; wi < 2; wi++) begin
+      w = (wi == 0) ? WTopi : WClaimi;
+      held_run(d, k, st, s2, sr, w, HtNone, 0, w0, b2, a1, a2);
+      if (w0 < 1) fail($sformatf("held trigger: word %0d read not made to wait (its baseline)", w));
+      for (int kind = HtLost; kind <= HtDm; kind++) begin
+        unique case (kind)
+          HtLost:   kname = "cached level source falls";
+          HtIprio:  kname = "IPRIO rewrite of the cached source";
+          HtDomCfg: kname = "domaincfg rewrite";
+          default:  kname = "DM switch to MSI delivery";
+        endcase
+        for (int off = HtFirstOff; off <= HtLastOff; off++) begin
+          held_run(d, k, st, s2, sr, w, kind, off, w1, w2, a1, a2);
+          n_held_runs++;
+          if (off >= 1 && w1 != w0) begin
+            fail($sformatf(
+                 "held trigger (%s in P+%0d): word %0d read accepted after %0d cycles, %s %0d",
+                 kname,
+                 off,
+                 w,
+                 w1,
+                 "without the trigger after",
+                 w0
+                 ));
+          end
+          if (off >= 1 && off <= w1 && w2 < 1) begin
+            fail($sformatf(
+                 "held trigger (%s in P+%0d, first read accepted in P+%0d): %s",
+                 kname,
+                 off,
+                 w1,
+                 "the next read was accepted in its first cycle, before the held trigger"
+                 ));
+          end
+          if (kind == HtIprio && off >= 1 && off <= w1 && w == WTopi &&
+              a2 != {6'd0, 10'(s2), 8'd0, 8'd2}) begin
+            fail($sformatf(
+                 "held trigger (%s in P+%0d): the next topi answered 0x%08h, %s %0d",
+                 kname,
+                 off,
+                 a2,
+                 "expected the held rewrite applied: source",
+                 s2
+                 ));
+          end
+        end
+      end
+    end
+    held_dir = 1'b0;
+    clear_sources();
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
   // Random phases
   // ---------------------------------------------------------------------------------------------
   task automatic random_phase(int cycles, bit quiet_end);
@@ -1056,6 +1316,10 @@ module tb_esk_idc;
     last_claim_pulse = 0;
     last_topi_accept = 0;
     last_wait        = 0;
+    n_held_reads     = 0;
+    n_held_reads_dir = 0;
+    held_dir         = 1'b0;
+    n_held_runs      = 0;
     claim_pending    = 0;
     reg_block        = 1'b0;
     last_reg_cyc     = 0;
@@ -1095,6 +1359,9 @@ module tb_esk_idc;
     for (int d = 0; d < NumDom; d++) begin
       for (int k = 0; k < NumIdc; k++) if (in_dom(d, k)) directed(d, k);
     end
+    for (int d = 0; d < NumDom; d++) begin
+      for (int k = 0; k < NumIdc; k++) if (in_dom(d, k)) held_triggers(d, k);
+    end
     // Random: a pool of sources across the words (the first and last of each word among them)
     for (int i = 0; i < PoolSize; i++) begin
       case (i % 4)
@@ -1133,6 +1400,14 @@ module tb_esk_idc;
     if (n_top_reads == 0 || n_claims == 0 || n_quiet_checks == 0 || n_fall_checks == 0) begin
       fail("a check never ran");
     end
+    $display(
+        "%s",
+        $sformatf(
+            {"tb_esk_idc: %0d topi/claimi reads met a held trigger (%0d in the %0d held-trigger ",
+             "runs, %0d in the other scenarios and the random phases)"}, n_held_reads,
+              n_held_reads_dir, n_held_runs, n_held_reads - n_held_reads_dir));
+    if (n_held_reads_dir == 0) fail("no read of the held-trigger scenario met a held trigger");
+    if (n_held_reads == 0) fail("no read met a held trigger");
     $display("PERF idc_claim_next_topi %0d cycles target %0d", perf_claim_next, ClaimNextTarget);
     $display("PERF idc_read_wait %0d cycles target %0d", perf_read_wait, ReadWaitTarget);
     $display("PERF idc_rise_to_line %0d cycles target %0d", perf_rise, RiseTarget);

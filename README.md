@@ -275,8 +275,13 @@ fail on it.
   (at most 13 fabric cycles at tensor-array; its claim changes no pending bit, IDC unit page,
   "Register access and ready"); while sources stay eligible for an IDC but none passes its
   ithreshold, its line falls only after a rescan and a drain, and stays high while triggers
-  never stop; no test targets a trigger of an IDC while a read of it waits (the held-trigger
-  path), and whether one reaches it is not measured; the unit has no timing report of its own
+  never stop; the held-trigger path (a trigger of an IDC while a read of it waits) is targeted at
+  the unit's ports only, by tb_esk_idc's held-trigger scenario (856 reads of its 1,152 runs at
+  tensor-array and 86 of 160 at bring-up met a held trigger, as printed): no top-level test
+  targets it and how often the top-level tests reach it is not measured, and tb_esk_idc's other
+  scenarios and random phases reach it rarely (1 read a run in tb_esk_idc at tensor-array,
+  seeds 1 to 3; 9 to 23 at bring-up), since the serial register stimulus leaves only wire
+  events during a read's wait; the unit has no timing report of its own
   (its ready is from flops and the claim and configuration pulses by construction, not timed).
 - Direct delivery, top level: the scoreboard does not judge an IDC-driven meip or seip whose
   expected level changes before it reached the previous one until the previous deadline (the
