@@ -93,7 +93,12 @@ test                   what it checks
                        against the same wait bound (``PERF idc_wait_toggling``, NumWords + 4)
 ``tb_esk_msi_notifier``  scan fairness (a bound on any source's wait), the in-flight limit, the
                        commit point swept cycle by cycle for a pending fall and for six kinds of
-                       configuration write, bad targets (also hart or guest indices that do not
+                       configuration write; the staleness rule at exact cycles: a source eligible
+                       from cycle v and an unchanged domaincfg or sourcecfg write of it (and of
+                       another domain or source) in v-2 to v+6, every target read and message
+                       of the source compared with the cycles that the unit page's stage table,
+                       staleness, tag and commit rules give; bad targets (also hart or guest
+                       indices that do not
                        fit the address formula) held until rewritten, genmsi busy, MSI address
                        formation; internal tags and external entries counted apart, external
                        messages never stalled by the router model
@@ -454,25 +459,17 @@ on the design as it is.
    * - ``esk_msi_notifier.sv`` 131 (previous domain configuration)
      - ``prev_dom_q       <= dom_cfg_wr_i;``
      - ``prev_dom_q       <= '0;``
-     - survives ``cfg_race``, ``level_drop``, ``random``, ``dropped_msgs``,
-       ``ext_backpressure``, ``smoke`` and ``delegation`` (19 runs) and
-       ``tb_esk_msi_notifier`` (seeds 1 to 3 at both configurations). Not equivalent: the
-       behaviour is observable at the notifier's ports and, through them, at the block's. A
-       bounded model check of the notifier against the copy (bring-up, both fed by one
-       stimulus, each with its own pending bits cleared by its own ``msi_sent``, target reads
-       answered in the next cycle, IE and DM set, domain configuration writes at least four
-       cycles apart; not part of the repository) found at depth 7: source 32 of domain 1
-       pending from cycle 2 and a ``dom_cfg_wr`` of domain 1 in cycle 2 that changes nothing.
-       The design drops the candidate chosen in cycle 3 from the summary of cycle 2 (the unit
-       page's staleness rule), scans the source again and reads its target in cycle 7; the copy
-       reads it in cycle 4 and issues the message in cycle 7, three cycles ahead of the design,
-       so the IMSIC pending bit (or the external write) comes three cycles earlier. A test that could catch it: in
-       ``tb_esk_msi_notifier``, a directed sequence that pends a source and writes its domain's
-       configuration unchanged in the cycle its pending bit becomes visible, with the check,
-       from the staleness rule, that no target read of the source comes in the next two cycles
-       (the candidate is dropped and scanned again); at the block, the same timing through a
-       wired edge and an unchanged domaincfg write, judged by the wired-edge-to-pending figure
-       against the budget plus the rescan. Not written: the tests have another owner
+     - ``tb_esk_msi_notifier`` fails at seeds 1 to 3 at both configurations (this row's copy was
+       run at tensor-array too), in its staleness phase, at the first case that differs: a
+       source of domain 0 eligible from cycle v and a domaincfg rewrite of its domain in v,
+       "reads v+2; sent v+5, expected reads v+5; sent v+8" (the candidate chosen from the
+       summary of v is launched instead of dropped and scanned again, so the message leaves
+       three cycles early). As recorded earlier for this row, the top-level tests
+       ``cfg_race``, ``level_drop``, ``random``, ``dropped_msgs``, ``ext_backpressure``,
+       ``smoke`` and ``delegation`` (19 runs) and the version of ``tb_esk_msi_notifier``
+       without the staleness phase passed with this line, and a bounded model check of the
+       notifier against the copy (bring-up, not part of the repository) showed the same
+       difference at depth 7
    * - ``esk_idc_dom.sv`` 190 (a held trigger of a waiting read is kept until the acceptance)
      - ``defer_d[k] = hold_q[k] && (raw_trig[k] || defer_q[k]);``
      - ``defer_d[k] = hold_q[k] && raw_trig[k];``

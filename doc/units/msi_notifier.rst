@@ -228,7 +228,10 @@ domains.
 
 Staleness of a candidate: ``cand_ok`` is cleared by a ``src_cfg_wr`` of the candidate's source or
 a ``dom_cfg_wr`` of its domain seen from the cycle of its summary on (the previous cycle's pulses
-count, since that cycle's ``msi_pend_i`` predates them). A stale candidate that is not presented
+count, since that cycle's ``msi_pend_i`` predates them). Counted from a source whose
+``msi_pend_i`` bit is first set in F4: a pulse in F4 (the summary cycle, the previous cycle of
+the choice in F5) or in F5 makes the candidate stale before its launch in F6; a pulse in F3 does
+not, since the ``msi_pend_i`` of F4 already follows it. A stale candidate that is not presented
 to the target read port is dropped and its source is scanned again. A candidate presented and not
 yet accepted is locked: the launch arbiter sees only that requester, so the read's valid and
 payload hold until ready, as the handshake rule requires; if it turns stale meanwhile it is

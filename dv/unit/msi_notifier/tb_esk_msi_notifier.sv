@@ -14,9 +14,10 @@
 // under full load; at most MsiInFlight messages issued and not done; bad targets never sent and
 // held until their configuration is written; genmsi done only after its message and the earlier
 // messages of its domain; valid/payload stable until ready; idle_o.
-// Phases: latency, commit sweeps, bad targets, genmsi, in-flight limit, full load, random, reset
-// under traffic, final drain. Ends with PASS, or FAIL: reason and a non-zero exit. Seed:
-// +verilator+seed+<n>. Configuration from +define+ESK_DEFAULT_CFG; tensor-array runs shorter.
+// Phases: latency, commit sweeps, staleness of configuration pulses at exact cycles, bad targets,
+// genmsi, in-flight limit, full load, random, reset under traffic, final drain. Ends with PASS,
+// or FAIL: reason and a non-zero exit. Seed: +verilator+seed+<n>. Configuration from
+// +define+ESK_DEFAULT_CFG; tensor-array runs shorter.
 `include "esk_typedef.svh"
 `include "esk_cfg_default.svh"
 module tb_esk_msi_notifier #(
@@ -462,6 +463,12 @@ module tb_esk_msi_notifier #(
   int                            cnt_reread;
   int                            cnt_bad_seen;
   int                            cnt_cancel_chk;
+  // The source watched by phase_stale_cfg: every cycle of a target read request of it and every
+  // cycle of msi_sent for it
+  int                            watch_src;
+  int                            watch_rd       [           $];
+  int                            watch_msg      [           $];
+  int                            cnt_stale;
 
   // ---------------------------------------------------------------------------------------------
   // Helpers
@@ -902,6 +909,8 @@ module tb_esk_msi_notifier #(
     end
     msg_q = msg;
     // Target reads
+    if (tgt_rd_valid && int'(tgt_rd_req.src) == watch_src) watch_rd.push_back(cyc);
+    if (msi_sent_valid && int'(msi_sent_src) == watch_src) watch_msg.push_back(cyc);
     if (tgt_rd_valid && !rd_wait) rd_pres = cyc;
     rd_wait = tgt_rd_valid && !tgt_rd_ready;
     if (tgt_rd_valid && tgt_rd_ready) begin
@@ -1617,6 +1626,147 @@ module tb_esk_msi_notifier #(
     drain("config sweep");
   endtask
 
+  // Staleness of a configuration pulse that changes nothing, at exact cycles. A source becomes
+  // eligible (msi_pend visible) in cycle v, notifier idle, every target read ready at once and
+  // answered in the next cycle, the router ready; a pulse that changes nothing comes in cycle
+  // v + k, k = -2 .. 6. The cycles come from the MSI notifier unit page:
+  //   * section "Pipeline, stage by stage": msi_pend visible in F4 (= v), stage A summarizes it
+  //     in F4, stage B chooses in F5, the launch presents the target read in F6 (v + StRead)
+  //     and the issue stage sends in F9 (v + StIssue);
+  //   * section "Scan": a source dropped from the pipeline in cycle t leaves the busy mask, a
+  //     register, at the end of t; stage A summarizes it in t + 1, stage B chooses it in t + 2
+  //     and it is presented in t + 3 (StRescan), then sent StIssue - StRead cycles later;
+  //   * section "Scan", staleness: a src_cfg_wr of the candidate's source or a dom_cfg_wr of its
+  //     domain seen from the cycle of its summary on clears cand_ok; at the choice in F5 the
+  //     pulses of the previous cycle F4 (the summary cycle, whose msi_pend predates them) and
+  //     of F5 count, a pulse of F3 does not (F4's msi_pend already follows it). So k = 0 and
+  //     k = 1 make the candidate stale before it is presented: it is dropped in F6 without a
+  //     target read and scanned again (read v + 2 + 3, message v + 5 + 3);
+  //   * section "Tags": the ok flag starts as cand_ok less a pulse of the launch cycle, and is
+  //     cleared by every later pulse until the message is issued; section "Commit point and
+  //     cancel rules": a message is sent only when its ok flag is set and no pulse arrives in
+  //     its issue cycle, else it is dropped there and its tag released, and a stale source
+  //     still eligible is scanned again. So k = 2 (F6) to k = 5 (F9) give a target read in
+  //     v + 2, no message in v + 5, the drop in F9, a second read in v + 5 + 3 and the message
+  //     in v + 8 + 3;
+  //   * k = -2, -1 (before the summary cycle) and k = 6 (after the commit) change nothing: the
+  //     read in v + 2 and the message in v + 5.
+  // A pulse of another domain or of another source never makes the candidate stale (the rules
+  // name the candidate's source and domain only). Every target read of the source and every
+  // msi_sent for it in the window is compared with this list, so no read comes in a cycle the
+  // rules exclude, and exactly one message is sent.
+  localparam int StRead = 2;
+  localparam int StIssue = IdleLatency;
+  localparam int StRescan = 3;
+  localparam int StKindDom = 0;  // dom_cfg_wr of the source's domain (domaincfg, IE and DM kept)
+  localparam int StKindSrc = 1;  // src_cfg_wr of the source (sourcecfg rewritten unchanged)
+  localparam int StKindOtherDom = 2;  // dom_cfg_wr of another domain
+  localparam int StKindOtherSrc = 3;  // src_cfg_wr of another source
+
+  function automatic string rel_v(int x);
+    return (x < 0) ? $sformatf("v-%0d", -x) : $sformatf("v+%0d", x);
+  endfunction
+
+  task automatic phase_stale_cfg();
+    int    v;
+    int    s;
+    int    other;
+    int    od;
+    int    pulse_at;
+    int    c_lo;
+    int    c_hi;
+    int    exp_rd   [$];
+    int    exp_msg  [$];
+    string kname;
+    string got;
+    string want;
+    idle_router();
+    for (int d = 0; d < n_dom; d++) begin
+      for (int kind = StKindDom; kind <= StKindOtherSrc; kind++) begin
+        for (int k = -2; k <= StIssue + 1; k++) begin
+          s     = src_of_dom(d);
+          other = (s % NumSources) + 1;
+          od    = (d + 1) % NumDomains;
+          drain("staleness: before");
+          exp_rd.delete();
+          exp_msg.delete();
+          if (kind == StKindDom || kind == StKindSrc) begin
+            if (k == 0 || k == 1) begin
+              // stale before the launch: dropped in F6 (v + StRead) without a read
+              exp_rd.push_back(StRead + StRescan);
+              exp_msg.push_back(StIssue + StRescan);
+            end else if (k >= StRead && k <= StIssue) begin
+              // launched with its ok flag clear or cleared later: dropped at the issue stage
+              exp_rd.push_back(StRead);
+              exp_rd.push_back(StIssue + StRescan);
+              exp_msg.push_back(StIssue + StRescan + StIssue - StRead);
+            end else begin
+              exp_rd.push_back(StRead);
+              exp_msg.push_back(StIssue);
+            end
+          end else begin
+            exp_rd.push_back(StRead);
+            exp_msg.push_back(StIssue);
+          end
+          unique case (kind)
+            StKindDom:      kname = "domaincfg rewrite of its domain";
+            StKindSrc:      kname = "sourcecfg rewrite of the source";
+            StKindOtherDom: kname = $sformatf("domaincfg rewrite of domain %0d", od);
+            default:        kname = $sformatf("sourcecfg rewrite of source %0d", other);
+          endcase
+          v         = cyc + 4;
+          pulse_at  = v + k;
+          watch_src = s;
+          watch_rd.delete();
+          watch_msg.delete();
+          // Commands pushed before cycle c are visible in c; the earlier of the two goes first.
+          c_lo = (pulse_at < v) ? pulse_at : v;
+          c_hi = (pulse_at > v) ? pulse_at : v;
+          for (int c = c_lo; c <= c_hi; c++) begin
+            if (c != v && c != pulse_at) continue;
+            before_cycle(c);
+            if (c == v) push(CmdSetPend, s, 0, 0, 0);
+            if (c == pulse_at) begin
+              unique case (kind)
+                StKindDom:      push(CmdDomCfg, 0, d, 1, 1);
+                StKindSrc:      push(CmdSrcCfg, s, 0, 0, 0);
+                StKindOtherDom: push(CmdDomCfg, 0, od, 1, 1);
+                default:        push(CmdSrcCfg, other, 0, 0, 0);
+              endcase
+            end
+          end
+          before_cycle(v + StIssue + 2 * StRescan + StIssue + 8);
+          got  = "";
+          want = "";
+          foreach (watch_rd[i]) got = {got, " ", rel_v(watch_rd[i] - v)};
+          foreach (exp_rd[i]) want = {want, " ", rel_v(exp_rd[i])};
+          got  = {got, "; sent"};
+          want = {want, "; sent"};
+          foreach (watch_msg[i]) got = {got, " ", rel_v(watch_msg[i] - v)};
+          foreach (exp_msg[i]) want = {want, " ", rel_v(exp_msg[i])};
+          if (got != want) begin
+            kname = {kname, " in ", rel_v(k)};
+            fail($sformatf(
+                 "staleness: source %0d of domain %0d eligible from v = %0d, %s: reads%s, %s%s",
+                 s,
+                 d,
+                 v,
+                 kname,
+                 got,
+                 "expected reads",
+                 want
+                 ));
+          end
+          cnt_stale++;
+          watch_src = -1;
+        end
+      end
+    end
+    $display("staleness: %0d cases of a configuration pulse around a source's first eligible %s",
+             cnt_stale, "cycle, exact target read and issue cycles");
+    drain("staleness");
+  endtask
+
   // Bad targets: never sent, read at most once while held, released only by a configuration
   // write of the source or of its domain, sent once after the target is fixed.
   task automatic phase_bad();
@@ -1997,6 +2147,8 @@ module tb_esk_msi_notifier #(
     cnt_reread     = 0;
     cnt_bad_seen   = 0;
     cnt_cancel_chk = 0;
+    cnt_stale      = 0;
+    watch_src      = -1;
     cnt_gm_done    = 0;
     cnt_gm_drop    = 0;
     lat_idle       = IdleLatency;
@@ -2035,6 +2187,7 @@ module tb_esk_msi_notifier #(
     phase_latency();
     phase_commit_fall();
     phase_commit_cfg();
+    phase_stale_cfg();
     phase_bad();
     phase_genmsi();
     phase_mass_hold();

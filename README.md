@@ -298,11 +298,6 @@ fail on it.
   per domain every two cycles; each external completion releases every deferred source.
 - Power: the gateway's hand-over across a fabric clock stop and the pwrstatus crossing assume the
   fabric clock runs more than about twice the always-on clock.
-- No test observes the notifier's record of the previous cycle's domain configuration write
-  (`prev_dom_q`): removing it makes a candidate chosen from a summary older than a domaincfg
-  write leave three cycles early instead of being scanned again, which a bounded model check
-  showed at the notifier's ports; every test passes with it removed (test plan, section
-  "Deliberate test bugs", which names the test that could catch it).
 - No test judges a clear (clripnum, in_clrip), clrie, clrienum or domaincfg IE = 0 write of a
   source that lands while the notifier still holds that source behind others, for example after
   an IE = 1 write released every pending source of a domain at once (the block then cancels it by
