@@ -90,7 +90,9 @@ test                   what it checks
                        (NumWords + 4), ``idc_rise_to_line`` (6), ``idc_fall_after_claim`` (claim
                        pulse to the line output low, 4). ``tb_esk_idc_toggle`` adds, per IDC, a
                        topi read while a level source of the IDC toggles every 2 to 6 cycles,
-                       against the same wait bound (``PERF idc_wait_toggling``, NumWords + 4)
+                       against the same wait bound (``PERF idc_wait_toggling``, NumWords + 4),
+                       and leaves out the held-trigger scenario (its stimulus does not depend
+                       on the seed)
 ``tb_esk_msi_notifier``  scan fairness (a bound on any source's wait), the in-flight limit, the
                        commit point swept cycle by cycle for a pending fall and for six kinds of
                        configuration write; the staleness rule at exact cycles: a source eligible
@@ -477,7 +479,18 @@ on the design as it is.
        design's ``a_cache_exact`` (the cache left stale after the read) and, run again with
        ``+verilator+noassert``, the testbench's own model: "topi 0x00040001: IPRIO 1, the source
        has 7" (an IPRIO rewrite of the cached source during a topi read's wait is held, then
-       forgotten, and the next read answers the old IPRIO)
+       forgotten, and the next read answers the old IPRIO). The version of ``tb_esk_idc``
+       without that scenario passes with this line (``tb_esk_idc`` seeds 1 to 3 and
+       ``tb_esk_idc_toggle`` seeds 1 and 2, bring-up)
+   * - ``esk_idc_dom.sv`` 182 (no trigger is applied while a read of the IDC waits)
+     - ``trig[k] = !hold_q[k] && (raw_trig[k] || defer_q[k]);``
+     - ``trig[k] = raw_trig[k] || defer_q[k];``
+     - ``tb_esk_idc`` fails at seeds 1 to 3 (bring-up), in its held-trigger scenario: the
+       design's ``a_hold_defers`` and, run again with ``+verilator+noassert``, the testbench's
+       wait bound: "domain 0 IDC 0 read waits 6 cycles: bound 5" (a trigger during the wait
+       restarts the walk the read waits for). The version of ``tb_esk_idc`` without that
+       scenario fails too, through ``a_hold_defers`` only (in its random phases at seeds 1 to 3
+       and in the toggling read of ``tb_esk_idc_toggle``)
    * - ``esk_file_bank.sv`` 317 (the claim's stand-in in the clock request)
      - ``~(&cluster_idle_i);``
      - ``1'b0;``

@@ -50,8 +50,8 @@
 // against the page's wait bound NumWords + 4; the toggling stops after the testbench's own
 // ToggleReadWatchdog of four rescans so that the run ends with its verdict). Directed
 // scenarios per IDC, a rescan trigger in every cycle around a read's wait (held triggers, rules
-// at held_triggers; a count of the reads that met one, which must not be 0), then random phases
-// (bursts and quiet windows);
+// at held_triggers, not in the +toggle_read run; a count of the reads that met one, which must
+// not be 0), then random phases (bursts and quiet windows);
 // a broken line rule is counted and the run goes on to its end. Debug: +tb_trace.
 // Ends with PASS, or FAIL: reason and a non-zero exit. Seed: +verilator+seed+<n>.
 `include "esk_typedef.svh"
@@ -1359,8 +1359,12 @@ module tb_esk_idc;
     for (int d = 0; d < NumDom; d++) begin
       for (int k = 0; k < NumIdc; k++) if (in_dom(d, k)) directed(d, k);
     end
-    for (int d = 0; d < NumDom; d++) begin
-      for (int k = 0; k < NumIdc; k++) if (in_dom(d, k)) held_triggers(d, k);
+    // The held-trigger scenario's stimulus does not depend on the seed; the +toggle_read run,
+    // which repeats the directed scenarios for its toggling read, leaves it out.
+    if (!toggle_read) begin
+      for (int d = 0; d < NumDom; d++) begin
+        for (int k = 0; k < NumIdc; k++) if (in_dom(d, k)) held_triggers(d, k);
+      end
     end
     // Random: a pool of sources across the words (the first and last of each word among them)
     for (int i = 0; i < PoolSize; i++) begin
@@ -1406,7 +1410,9 @@ module tb_esk_idc;
             {"tb_esk_idc: %0d topi/claimi reads met a held trigger (%0d in the %0d held-trigger ",
              "runs, %0d in the other scenarios and the random phases)"}, n_held_reads,
               n_held_reads_dir, n_held_runs, n_held_reads - n_held_reads_dir));
-    if (n_held_reads_dir == 0) fail("no read of the held-trigger scenario met a held trigger");
+    if (!toggle_read && n_held_reads_dir == 0) begin
+      fail("no read of the held-trigger scenario met a held trigger");
+    end
     if (n_held_reads == 0) fail("no read met a held trigger");
     $display("PERF idc_claim_next_topi %0d cycles target %0d", perf_claim_next, ClaimNextTarget);
     $display("PERF idc_read_wait %0d cycles target %0d", perf_read_wait, ReadWaitTarget);

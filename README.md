@@ -263,7 +263,9 @@ fail on it.
   about 21 minutes, against the requirements' aim of ten minutes for lint, test and elab:
   `make test` 1263 s (339 runs, 339 passed, 0 failed; the builds 4169 s and the runs 3070 s of
   CPU time in all), with `make lint` (123 s), `make elab` (113 s) and `make formal` (13 s) run
-  beside it.
+  beside it. Measured before tb_esk_idc's held-trigger scenario, which makes each of its three
+  tensor-array runs about 70 s longer (81 to 86 s a run on the shared machine, against 13 s for
+  tb_esk_idc_toggle, which leaves the scenario out); CI has not been run since.
 - A claim whose answer the hart took within about four fabric cycles before an asynchronous
   reset of its cluster (rst_hart_ni) is rolled back anyway: the identity is pending again and is
   delivered a second time, never lost (a stated limit: the hart is being reset and cannot have
