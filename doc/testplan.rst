@@ -491,6 +491,14 @@ on the design as it is.
        restarts the walk the read waits for). The version of ``tb_esk_idc`` without that
        scenario fails too, through ``a_hold_defers`` only (in its random phases at seeds 1 to 3
        and in the toggling read of ``tb_esk_idc_toggle``)
+   * - ``esk_idc_dom.sv`` 446 (a read presented after one that held a trigger waits)
+     - ``rdy_d[k] = InDom[k] && !walk_set_d[k] && (hold_d[k] || (quiet_now && !defer_d[k]));``
+     - ``rdy_d[k] = InDom[k] && !walk_set_d[k] && (hold_d[k] || quiet_now);``
+     - ``tb_esk_idc`` fails at seeds 1 to 3 (bring-up), in its held-trigger scenario: the
+       design's ``a_ready_no_defer`` and, run again with ``+verilator+noassert``, the
+       testbench's model: "domain 0 IDC 0 topi 0x00040001: source 4 not eligible in cycles
+       370..373" (the second read is accepted in its first cycle, before the held loss of the
+       cached source is applied)
    * - ``esk_file_bank.sv`` 317 (the claim's stand-in in the clock request)
      - ``~(&cluster_idle_i);``
      - ``1'b0;``
