@@ -57,16 +57,29 @@ test                   what it checks
                        removed in the cycle after the claim pulse; the effects of register
                        accesses held back from the cycle before a topi or claimi read's first
                        cycle to its response, since the APLIC's register slave is serial; wire
-                       events in any cycle): directed claims, iforce and reserved words per IDC,
+                       events in any cycle): directed claims, iforce and reserved words per IDC;
+                       per IDC and for a topi and a claimi read, a rescan trigger of the page's
+                       kinds that can meet a waiting read (the cached level source falling, an
+                       IPRIO rewrite of the cached source with its src_cfg_wr, a domaincfg
+                       rewrite, a DM switch to MSI delivery) in every cycle from two before the
+                       read's first cycle P to two after the bound, the read made to wait by a
+                       rise in P-1, a topi read presented in the cycle after its acceptance;
                        then random phases of source, domain and register traffic ending in quiet
                        windows. Checks from the ports only: responses one cycle after acceptance
                        with the old value; only topi and claimi reads wait; every topi/claimi
                        answer against the read's commit point (first cycle P, acceptance A: a
                        source eligible for the IDC in some cycle from P-3 to A with the
-                       configuration of A, its IPRIO, passing ithreshold, and no source eligible
-                       from P-1 to A better; 0 only when none such passes); the claim pulse and
-                       the iforce clear of a claimi that answers 0; the read wait (at most
-                       NumWords + 4 cycles, whatever the triggers do); the line rule (exact after
+                       configuration of A, or with the configuration of P while it lasted, its
+                       IPRIO, passing ithreshold, and no source eligible from P-1 to A with
+                       unchanged configuration better; 0 only when none such passes); held
+                       triggers: a trigger after P leaves the read's acceptance cycle unchanged,
+                       a read presented in the cycle after the acceptance of one that held a
+                       trigger waits, and after a held IPRIO rewrite it answers the second
+                       source; the count of reads that met a held trigger (the IDC's internal
+                       held flag, read for coverage only) is printed and must not be 0; the
+                       claim pulse and the iforce clear of a claimi that answers 0; the read
+                       wait (at most NumWords + 4 cycles, whatever the triggers do); the line
+                       rule (exact after
                        2 x (NumWords + 4) + 3 quiet cycles, no rise unless the rule held in one
                        of the two cycles before, no fall while a passing source has been eligible
                        for one rescan and one drain, low when no source at all was eligible for
@@ -77,10 +90,17 @@ test                   what it checks
                        (NumWords + 4), ``idc_rise_to_line`` (6), ``idc_fall_after_claim`` (claim
                        pulse to the line output low, 4). ``tb_esk_idc_toggle`` adds, per IDC, a
                        topi read while a level source of the IDC toggles every 2 to 6 cycles,
-                       against the same wait bound (``PERF idc_wait_toggling``, NumWords + 4)
+                       against the same wait bound (``PERF idc_wait_toggling``, NumWords + 4),
+                       and leaves out the held-trigger scenario (its stimulus does not depend
+                       on the seed)
 ``tb_esk_msi_notifier``  scan fairness (a bound on any source's wait), the in-flight limit, the
                        commit point swept cycle by cycle for a pending fall and for six kinds of
-                       configuration write, bad targets (also hart or guest indices that do not
+                       configuration write; the staleness rule at exact cycles: a source eligible
+                       from cycle v and an unchanged domaincfg or sourcecfg write of it (and of
+                       another domain or source) in v-2 to v+6, every target read and message
+                       of the source compared with the cycles that the unit page's stage table,
+                       staleness, tag and commit rules give; bad targets (also hart or guest
+                       indices that do not
                        fit the address formula) held until rewritten, genmsi busy, MSI address
                        formation; internal tags and external entries counted apart, external
                        messages never stalled by the router model
@@ -441,25 +461,44 @@ on the design as it is.
    * - ``esk_msi_notifier.sv`` 131 (previous domain configuration)
      - ``prev_dom_q       <= dom_cfg_wr_i;``
      - ``prev_dom_q       <= '0;``
-     - survives ``cfg_race``, ``level_drop``, ``random``, ``dropped_msgs``,
-       ``ext_backpressure``, ``smoke`` and ``delegation`` (19 runs) and
-       ``tb_esk_msi_notifier`` (seeds 1 to 3 at both configurations). Not equivalent: the
-       behaviour is observable at the notifier's ports and, through them, at the block's. A
-       bounded model check of the notifier against the copy (bring-up, both fed by one
-       stimulus, each with its own pending bits cleared by its own ``msi_sent``, target reads
-       answered in the next cycle, IE and DM set, domain configuration writes at least four
-       cycles apart; not part of the repository) found at depth 7: source 32 of domain 1
-       pending from cycle 2 and a ``dom_cfg_wr`` of domain 1 in cycle 2 that changes nothing.
-       The design drops the candidate chosen in cycle 3 from the summary of cycle 2 (the unit
-       page's staleness rule), scans the source again and reads its target in cycle 7; the copy
-       reads it in cycle 4 and issues the message in cycle 7, three cycles ahead of the design,
-       so the IMSIC pending bit (or the external write) comes three cycles earlier. A test that could catch it: in
-       ``tb_esk_msi_notifier``, a directed sequence that pends a source and writes its domain's
-       configuration unchanged in the cycle its pending bit becomes visible, with the check,
-       from the staleness rule, that no target read of the source comes in the next two cycles
-       (the candidate is dropped and scanned again); at the block, the same timing through a
-       wired edge and an unchanged domaincfg write, judged by the wired-edge-to-pending figure
-       against the budget plus the rescan. Not written: the tests have another owner
+     - ``tb_esk_msi_notifier`` fails at seeds 1 to 3 at both configurations (this row's copy was
+       run at tensor-array too), in its staleness phase, at the first case that differs: a
+       source of domain 0 eligible from cycle v and a domaincfg rewrite of its domain in v,
+       "reads v+2; sent v+5, expected reads v+5; sent v+8" (the candidate chosen from the
+       summary of v is launched instead of dropped and scanned again, so the message leaves
+       three cycles early). As recorded earlier for this row, the top-level tests
+       ``cfg_race``, ``level_drop``, ``random``, ``dropped_msgs``, ``ext_backpressure``,
+       ``smoke`` and ``delegation`` (19 runs) and the version of ``tb_esk_msi_notifier``
+       without the staleness phase passed with this line, and a bounded model check of the
+       notifier against the copy (bring-up, not part of the repository) showed the same
+       difference at depth 7
+   * - ``esk_idc_dom.sv`` 190 (a held trigger of a waiting read is kept until the acceptance)
+     - ``defer_d[k] = hold_q[k] && (raw_trig[k] || defer_q[k]);``
+     - ``defer_d[k] = hold_q[k] && raw_trig[k];``
+     - ``tb_esk_idc`` fails at seeds 1 to 3 (bring-up), in its held-trigger scenario: the
+       design's ``a_cache_exact`` (the cache left stale after the read) and, run again with
+       ``+verilator+noassert``, the testbench's own model: "topi 0x00040001: IPRIO 1, the source
+       has 7" (an IPRIO rewrite of the cached source during a topi read's wait is held, then
+       forgotten, and the next read answers the old IPRIO). The version of ``tb_esk_idc``
+       without that scenario passes with this line (``tb_esk_idc`` seeds 1 to 3 and
+       ``tb_esk_idc_toggle`` seeds 1 and 2, bring-up)
+   * - ``esk_idc_dom.sv`` 182 (no trigger is applied while a read of the IDC waits)
+     - ``trig[k] = !hold_q[k] && (raw_trig[k] || defer_q[k]);``
+     - ``trig[k] = raw_trig[k] || defer_q[k];``
+     - ``tb_esk_idc`` fails at seeds 1 to 3 (bring-up), in its held-trigger scenario: the
+       design's ``a_hold_defers`` and, run again with ``+verilator+noassert``, the testbench's
+       wait bound: "domain 0 IDC 0 read waits 6 cycles: bound 5" (a trigger during the wait
+       restarts the walk the read waits for). The version of ``tb_esk_idc`` without that
+       scenario fails too, through ``a_hold_defers`` only (in its random phases at seeds 1 to 3
+       and in the toggling read of ``tb_esk_idc_toggle``)
+   * - ``esk_idc_dom.sv`` 446 (a read presented after one that held a trigger waits)
+     - ``rdy_d[k] = InDom[k] && !walk_set_d[k] && (hold_d[k] || (quiet_now && !defer_d[k]));``
+     - ``rdy_d[k] = InDom[k] && !walk_set_d[k] && (hold_d[k] || quiet_now);``
+     - ``tb_esk_idc`` fails at seeds 1 to 3 (bring-up), in its held-trigger scenario: the
+       design's ``a_ready_no_defer`` and, run again with ``+verilator+noassert``, the
+       testbench's model: "domain 0 IDC 0 topi 0x00040001: source 4 not eligible in cycles
+       370..373" (the second read is accepted in its first cycle, before the held loss of the
+       cached source is applied)
    * - ``esk_file_bank.sv`` 317 (the claim's stand-in in the clock request)
      - ``~(&cluster_idle_i);``
      - ``1'b0;``

@@ -263,7 +263,9 @@ fail on it.
   about 21 minutes, against the requirements' aim of ten minutes for lint, test and elab:
   `make test` 1263 s (339 runs, 339 passed, 0 failed; the builds 4169 s and the runs 3070 s of
   CPU time in all), with `make lint` (123 s), `make elab` (113 s) and `make formal` (13 s) run
-  beside it.
+  beside it. Measured before tb_esk_idc's held-trigger scenario, which makes each of its three
+  tensor-array runs about 70 s longer (81 to 86 s a run on the shared machine, against 13 s for
+  tb_esk_idc_toggle, which leaves the scenario out); CI has not been run since.
 - A claim whose answer the hart took within about four fabric cycles before an asynchronous
   reset of its cluster (rst_hart_ni) is rolled back anyway: the identity is pending again and is
   delivered a second time, never lost (a stated limit: the hart is being reset and cannot have
@@ -275,8 +277,13 @@ fail on it.
   (at most 13 fabric cycles at tensor-array; its claim changes no pending bit, IDC unit page,
   "Register access and ready"); while sources stay eligible for an IDC but none passes its
   ithreshold, its line falls only after a rescan and a drain, and stays high while triggers
-  never stop; no test targets a trigger of an IDC while a read of it waits (the held-trigger
-  path), and whether one reaches it is not measured; the unit has no timing report of its own
+  never stop; the held-trigger path (a trigger of an IDC while a read of it waits) is targeted at
+  the unit's ports only, by tb_esk_idc's held-trigger scenario (856 reads of its 1,152 runs at
+  tensor-array and 86 of 160 at bring-up met a held trigger, as printed): no top-level test
+  targets it and how often the top-level tests reach it is not measured, and tb_esk_idc's other
+  scenarios and random phases reach it rarely (1 read a run in tb_esk_idc at tensor-array,
+  seeds 1 to 3; 9 to 23 at bring-up), since the serial register stimulus leaves only wire
+  events during a read's wait; the unit has no timing report of its own
   (its ready is from flops and the claim and configuration pulses by construction, not timed).
 - Direct delivery, top level: the scoreboard does not judge an IDC-driven meip or seip whose
   expected level changes before it reached the previous one until the previous deadline (the
@@ -293,11 +300,6 @@ fail on it.
   per domain every two cycles; each external completion releases every deferred source.
 - Power: the gateway's hand-over across a fabric clock stop and the pwrstatus crossing assume the
   fabric clock runs more than about twice the always-on clock.
-- No test observes the notifier's record of the previous cycle's domain configuration write
-  (`prev_dom_q`): removing it makes a candidate chosen from a summary older than a domaincfg
-  write leave three cycles early instead of being scanned again, which a bounded model check
-  showed at the notifier's ports; every test passes with it removed (test plan, section
-  "Deliberate test bugs", which names the test that could catch it).
 - No test judges a clear (clripnum, in_clrip), clrie, clrienum or domaincfg IE = 0 write of a
   source that lands while the notifier still holds that source behind others, for example after
   an IE = 1 write released every pending source of a domain at once (the block then cancels it by
