@@ -28,7 +28,9 @@
 // lines of a hart), idc_line (the OR of a hart's IDC lines at one level), hart_deliverable,
 // cluster_pending, cluster_sleep, wake_expected (the wake rule), ext_msi_done (the B or timeout
 // of an external MSI), claim_rollback (a claim whose answer was never taken), file_of (one
-// interrupt file), reset. ext_msis lists the external MSIs not yet matched.
+// interrupt file), aplic_write_cancels (which sources a write beat would make ineligible had
+// their messages not been sent), reset. ext_msis lists the external MSIs not yet matched;
+// sent_log every source message sent, for the scoreboard to pop.
 class esk_aia_model;
 
   // The configuration is kept whole; this class reads only some of its fields.
@@ -42,6 +44,9 @@ class esk_aia_model;
   logic                [63:0] hgeie                  [];  // per hart
   int unsigned                fph;  // files per hart
   esk_model_msg_t             ext_msis               [$                                        ];
+  // Every source message sent (internal and external), oldest first, for the scoreboard's
+  // record of messages the block may still hold; its owner pops the entries.
+  esk_model_sent_t            sent_log               [$                                        ];
 
   function new(esk_pkg::esk_cfg_t cfg_in);
     string err;
@@ -67,6 +72,7 @@ class esk_aia_model;
     aplic.reset();
     csp.reset();
     ext_msis.delete();
+    sent_log.delete();
   endfunction
 
   function esk_imsic_file_model file_of(int unsigned hart, int unsigned file);
@@ -75,11 +81,21 @@ class esk_aia_model;
 
   // The APLIC's messages: internal ones set their file, external ones are recorded.
   function void drain();
-    esk_model_msg_t msg;
+    esk_model_msg_t      msg;
+    esk_model_sent_t     sent;
+    esk_imsic_file_model fm;
     while (aplic.outbox.size() != 0) begin
-      msg = aplic.outbox.pop_front();
-      if (msg.internal) file_of(msg.hart, msg.file).set_pending(32'(msg.id));
-      else ext_msis.push_back(msg);
+      msg        = aplic.outbox.pop_front();
+      sent.msg   = msg;
+      sent.prior = 1'b0;
+      if (msg.internal) begin
+        fm         = file_of(msg.hart, msg.file);
+        sent.prior = fm.eip[msg.id];
+        fm.set_pending(32'(msg.id));
+      end else begin
+        ext_msis.push_back(msg);
+      end
+      if (!msg.genmsi && msg.src != 0) sent_log.push_back(sent);
     end
   endfunction
 
@@ -235,6 +251,30 @@ class esk_aia_model;
       end
     end
     return resp;
+  endfunction
+
+  // What one APLIC write beat (address a, one 64-bit data word and its strobes, burst type)
+  // would do to the sources srcs had their messages not been sent: each is taken as pending with
+  // the value in pend_in (1 for a message the model sent at an earlier event and the block may
+  // still hold in its notifier), the beat's registers are applied, and for each source cancels
+  // says whether it is no longer eligible (by the commit-point rule the block then cancels a
+  // message it still holds) and pend_out its pending bit then. Nothing of the model changes and
+  // nothing is sent; a beat outside the domain regions, of another burst type or to genmsi is
+  // taken as changing nothing.
+  function void aplic_write_cancels(logic [63:0] a, logic [63:0] data, logic [7:0] strb,
+                                    logic [1:0] burst, int unsigned srcs[$], bit pend_in[$],
+                                    output bit cancels[$], output bit pend_out[$]);
+    int unsigned        d;
+    logic        [14:0] off;
+    aplic.cf_begin(srcs, pend_in);
+    if (burst == MBurstIncr && aplic_decode(a, d, off)) begin
+      off[2:0] = 3'd0;
+      if (off != MOffGenmsi) begin
+        if (strb[3:0] == 4'hF) aplic.reg_write(d, off, data[31:0]);
+        if (strb[7:4] == 4'hF) aplic.reg_write(d, off | 15'h4, data[63:32]);
+      end
+    end
+    aplic.cf_end(srcs, cancels, pend_out);
   endfunction
 
   // A single-beat write of one 32-bit register (4-byte aligned address, size 2).

@@ -15,6 +15,9 @@
 // counted in the control and status page; its source stays pending and is masked until a write
 // lifts the mask. An external message that fails (msi_failed) re-pends its source by the rule of
 // a setipnum write and masks it the same way.
+// Counterfactual: cf_begin saves the state and makes chosen sources pending with sending off,
+// cf_end reads which of them are no longer eligible and puts the state back (used by
+// esk_aia_model::aplic_write_cancels).
 // Direct delivery: a source of a domain with DM = 0 is a candidate of the IDC of its target's
 // hart index when that hart is an IDC hart of the domain; topi is the candidate with the lowest
 // IPRIO (then the lowest source number) below ithreshold; the IDC's line is IE and idelivery and
@@ -92,6 +95,28 @@ class esk_aplic_model;
 
   esk_model_msg_t           outbox      [$                                            ];
 
+  // Counterfactual evaluation (cf_begin, cf_end): the state saved while a write is applied to
+  // a copy in which some sources are pending; deliver() sends nothing meanwhile.
+  bit                       no_deliver;
+  int unsigned              cf_owner    [];
+  logic              [ 2:0] cf_sm       [];
+  bit                       cf_pend     [];
+  bit                       cf_en       [];
+  bit                       cf_masked   [];
+  bit                       cf_err_held [];
+  bit                       cf_prev_rect[];
+  logic              [31:0] cf_target   [];
+  bit                       cf_ie       [];
+  bit                       cf_dm       [];
+  logic              [13:0] cf_gen_hart [];
+  logic              [10:0] cf_gen_eiid [];
+  bit                       cf_idelivery[];
+  bit                       cf_iforce   [];
+  logic              [ 7:0] cf_ithresh  [];
+  esk_model_acfg_t          cf_acfg;
+  bit                       cf_locked;
+  int unsigned              cf_outbox_n;
+
   function new(esk_pkg::esk_cfg_t cfg_in, esk_aperture_map map_in, esk_csp_model csp_in);
     int unsigned p;
     cfg          = cfg_in;
@@ -165,6 +190,62 @@ class esk_aplic_model;
     acfg   = '0;
     locked = 1'b0;
     outbox.delete();
+    no_deliver = 1'b0;
+  endfunction
+
+  // Saves the state and makes source srcs[k] pending with pend_in[k]; deliver() is off until
+  // cf_end.
+  function void cf_begin(int unsigned srcs[$], bit pend_in[$]);
+    cf_owner     = owner;
+    cf_sm        = sm;
+    cf_pend      = pend;
+    cf_en        = en;
+    cf_masked    = masked;
+    cf_err_held  = err_held;
+    cf_prev_rect = prev_rect;
+    cf_target    = target;
+    cf_ie        = ie;
+    cf_dm        = dm;
+    cf_gen_hart  = genmsi_hart;
+    cf_gen_eiid  = genmsi_eiid;
+    cf_idelivery = idelivery;
+    cf_iforce    = iforce;
+    cf_ithresh   = ithreshold;
+    cf_acfg      = acfg;
+    cf_locked    = locked;
+    cf_outbox_n  = outbox.size();
+    no_deliver   = 1'b1;
+    foreach (srcs[k]) if (valid_src(srcs[k])) pend[srcs[k]] = pend_in[k];
+  endfunction
+
+  // Reads, per source of srcs, whether it is no longer eligible and its pending bit, then puts
+  // the saved state back.
+  function void cf_end(int unsigned srcs[$], output bit cancels[$], output bit pend_out[$]);
+    cancels.delete();
+    pend_out.delete();
+    foreach (srcs[k]) begin
+      cancels.push_back(valid_src(srcs[k]) && !eligible(srcs[k]));
+      pend_out.push_back(valid_src(srcs[k]) && pend[srcs[k]]);
+    end
+    owner       = cf_owner;
+    sm          = cf_sm;
+    pend        = cf_pend;
+    en          = cf_en;
+    masked      = cf_masked;
+    err_held    = cf_err_held;
+    prev_rect   = cf_prev_rect;
+    target      = cf_target;
+    ie          = cf_ie;
+    dm          = cf_dm;
+    genmsi_hart = cf_gen_hart;
+    genmsi_eiid = cf_gen_eiid;
+    idelivery   = cf_idelivery;
+    iforce      = cf_iforce;
+    ithreshold  = cf_ithresh;
+    acfg        = cf_acfg;
+    locked      = cf_locked;
+    while (outbox.size() > cf_outbox_n) void'(outbox.pop_back());
+    no_deliver = 1'b0;
   endfunction
 
   // Domain d has at least one IDC hart: it can run in direct mode and DM is writable.
@@ -416,6 +497,7 @@ class esk_aplic_model;
   // Sends every eligible source (the untimed model issues and commits at once).
   function void deliver();
     esk_model_msg_t msg;
+    if (no_deliver) return;
     for (int unsigned i = 1; i <= num_src; i++) begin
       if (eligible(i)) begin
         if (form_msi(

@@ -36,6 +36,13 @@ package esk_model_pkg;
     bit          genmsi;
   } esk_model_msg_t;
 
+  // A source message the model sent, as logged for the scoreboard: the message and, for an
+  // internal one, the pending bit of its identity in the file before the message set it.
+  typedef struct {
+    esk_model_msg_t msg;
+    bit             prior;
+  } esk_model_sent_t;
+
   // What an aperture address maps to.
   typedef enum int unsigned {
     ApOutside = 0,  // outside both IMSIC regions
