@@ -219,15 +219,22 @@ module tb_aia_top;
       .rst_ni(rst_fabric_n)
   );
 
-  assign i_probe_if.msg_valid        = i_dut.msg_valid;
-  assign i_probe_if.msg_ready        = i_dut.msg_ready;
-  assign i_probe_if.msg_internal     = i_dut.msg.internal;
-  assign i_probe_if.msg_hart         = 8'(i_dut.msg.hart);
-  assign i_probe_if.msg_file         = 8'(i_dut.msg.file);
-  assign i_probe_if.msg_id           = 12'(i_dut.msg.id);
-  assign i_probe_if.sent_valid       = i_dut.msi_sent_valid;
-  assign i_probe_if.sent_src         = 11'(i_dut.msi_sent_src);
-  assign i_probe_if.aplic_pending    = (esk_pkg::MaxSources + 1)'(i_dut.i_aplic.pending_o);
+  assign i_probe_if.msg_valid     = i_dut.msg_valid;
+  assign i_probe_if.msg_ready     = i_dut.msg_ready;
+  assign i_probe_if.msg_internal  = i_dut.msg.internal;
+  assign i_probe_if.msg_hart      = 8'(i_dut.msg.hart);
+  assign i_probe_if.msg_file      = 8'(i_dut.msg.file);
+  assign i_probe_if.msg_id        = 12'(i_dut.msg.id);
+  assign i_probe_if.sent_valid    = i_dut.msi_sent_valid;
+  assign i_probe_if.sent_src      = 11'(i_dut.msi_sent_src);
+  assign i_probe_if.aplic_pending = (esk_pkg::MaxSources + 1)'(i_dut.i_aplic.pending_o);
+  always_comb begin : p_probe_msi_pend
+    i_probe_if.msi_pend_any = '0;
+    for (int unsigned d = 0; d < Cfg.NumDomains; d++) begin
+      i_probe_if.msi_pend_any = i_probe_if.msi_pend_any |
+          (esk_pkg::MaxSources + 1)'(i_dut.msi_pend[d]);
+    end
+  end
   assign i_probe_if.tgt_rd_valid     = i_dut.tgt_rd_valid;
   assign i_probe_if.tgt_rd_ready     = i_dut.tgt_rd_ready;
   assign i_probe_if.tgt_rd_src       = 11'(i_dut.tgt_rd_req.src);

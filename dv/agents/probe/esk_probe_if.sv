@@ -8,6 +8,7 @@
 //   notifier issue       msg_valid / msg_ready and the message's hart, file, identity, internal;
 //   sent notice          sent_valid with the source whose message issued (its pending clears);
 //   APLIC pending        pending_o of the APLIC (per source);
+//   MSI eligibility      msi_pend of the APLIC to the notifier, ORed over the domains;
 //   notifier scan read   tgt_rd_valid / tgt_rd_ready and the source read;
 //   configuration writes src_cfg_wr_valid with its source, dom_cfg_wr per domain (the APLIC's
 //                        notices to the notifier of a sourcecfg/target and a domaincfg write);
@@ -37,6 +38,8 @@ interface esk_probe_if (
   logic [                   10:0] sent_src;
   // The APLIC's pending bits, index = source number
   logic [  esk_pkg::MaxSources:0] aplic_pending;
+  // The APLIC's eligibility for an MSI (msi_pend of every domain, ORed), index = source number
+  logic [  esk_pkg::MaxSources:0] msi_pend_any;
   // Notifier scan: target-array read of a source
   logic                           tgt_rd_valid;
   logic                           tgt_rd_ready;

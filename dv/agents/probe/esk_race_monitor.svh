@@ -17,6 +17,10 @@
 //   * configuration write with a message in flight: each sourcecfg/target notice (per source) and
 //     domaincfg notice (per domain) classified the same way against every source scanned or
 //     issued recently;
+//   * withdrawn while eligible: per source, each cycle in which its eligibility for an MSI
+//     (msi_pend, any domain) falls without a sent notice of the source in the cycle before, so
+//     a register write took it away while its message had not been issued (withdrawn); the
+//     clear-race test counts these for its coverage only;
 //   * issue without pending: per source, the sent notices (the issue) in a cycle where the
 //     APLIC's pending bit of the source was already clear (sent_unpending), which the commit
 //     point forbids; the level-drop test fails on any.
@@ -73,6 +77,9 @@ class esk_race_monitor;
   // per source: sent notices in a cycle where the APLIC's pending bit of the source was already
   // clear (the issue stage re-checks pending in the issue cycle)
   int unsigned sent_unpending[];
+  // per source: eligibility falls not caused by a send (withdrawn while eligible)
+  int unsigned withdrawn[];
+  logic [esk_pkg::MaxSources:0] msi_pend_q;
   bit claim_wait[256];  // by hart  // a claim's Clear not yet on the port
   int unsigned claim_wait_file[256];
   logic [esk_pkg::MaxSources:0] rect_q;
@@ -95,6 +102,7 @@ class esk_race_monitor;
     last_src_wr    = new[num_sources_in + 1];
     sent_count     = new[num_sources_in + 1];
     sent_unpending = new[num_sources_in + 1];
+    withdrawn      = new[num_sources_in + 1];
     clear_state();
     foreach (offsets_seen[k]) offsets_seen[k] = 0;
     foreach (drops_seen[k]) drops_seen[k] = 0;
@@ -115,7 +123,9 @@ class esk_race_monitor;
       last_src_wr[s]    = 0;
       sent_count[s]     = 0;
       sent_unpending[s] = 0;
+      withdrawn[s]      = 0;
     end
+    msi_pend_q = '0;
     foreach (last_dom_wr[d]) last_dom_wr[d] = 0;
     foreach (claim_wait[h]) claim_wait[h] = 1'b0;
     rect_q = '0;
@@ -230,6 +240,15 @@ class esk_race_monitor;
         rows.push_back(r);
       end
     end
+    // Eligibility withdrawn: a fall in this cycle without the source's sent notice in the
+    // cycle before (a send clears pending at the end of its cycle); checked before this cycle's
+    // sent notices are recorded.
+    for (int unsigned s = 1; s <= num_sources; s++) begin
+      if (msi_pend_q[s] === 1'b1 && vif.msi_pend_any[s] === 1'b0 && last_sent[s] + 1 != cycle) begin
+        withdrawn[s]++;
+      end
+    end
+    msi_pend_q = vif.msi_pend_any;
     // Notifier: scans and issues
     if (vif.tgt_rd_valid === 1'b1 && vif.tgt_rd_ready === 1'b1 &&
         32'(vif.tgt_rd_src) <= num_sources) begin
