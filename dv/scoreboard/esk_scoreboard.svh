@@ -54,7 +54,8 @@
 //     the APLIC bound of the event that made it sendable (a wire edge, setipnum, setienum, or an
 //     IE = 1 write that releases every pending source of the domain at once): the model has sent
 //     it at that event, while the block may still hold it in the notifier and then cancels it by
-//     the commit-point rule; tests wait out aplic_bound() between such operations;
+//     the commit-point rule; tests wait out aplic_bound() between such operations, or set
+//     clear_window (below), which judges the window;
 //     aplic_rdata_check = 0 makes such reads unchecked in data (responses still checked);
 //   * a level source that drops within the commit latency of its rise: the block may send
 //     nothing, the model has sent (the corner case of a level source dropping before commit);
@@ -81,6 +82,22 @@
 // and hold_msi_out do the same for reads and for the MSI manager port's writes (recorded in
 // held_msi_writes) for tests that judge those at the ports with their own oracles; log_msi_out
 // records the MSI manager port's writes there while they are matched against the model.
+// Clear window (knob clear_window, off unless a test sets it): every source message the model
+// sends is remembered with the APLIC bound of the event that sent it. An APLIC write beat applied
+// within that bound, before the message was seen at the MSI manager port, is evaluated by the
+// model as if the message had not been sent (esk_aia_model::aplic_write_cancels); if the source
+// would then no longer be eligible, the block may still have held the message and cancelled it
+// by the commit-point rule, so the message "may have been sent": a record keeps the message,
+// the pending bit the cancel would leave, and the write's ID. External records are resolved at
+// the port: an AW of the message up to ClearToAw fabric cycles after the write's B means sent
+// (the model is right as it is); none by then means cancelled (the message is taken out of the
+// model's list and the pending bit is put back), and a later AW of it is a mismatch. Internal
+// records are resolved by the test (maybe_resolve), which reads the identity's pending bit at
+// the hart port; cancelled puts the file's bit and the source's pending bit back. A record is
+// exact while nothing else touches its source until it is resolved: a write that would make the
+// source eligible again first, or a record never resolved, is a mismatch. Target and
+// msiaddrcfg writes in the window (the block cancels and sends the message again, formed anew)
+// are not judged here: tests still keep them out of the window.
 // Counts: checks[] per kind (ChkAxiB, ChkAxiR, ChkCsr, ChkMsiOut, ChkLine); mismatches.
 //
 // Public methods and knobs for tests (besides the subscriber's event methods):
@@ -93,7 +110,13 @@
 //   lines_settled(), lines_deadline(), report_unsettled_lines()
 //                              end-of-test waits on the lines.
 //   release_lines(h, bound)    end a hold of hart h's lines; every window reopens from now.
-//   ext_msis_pending()         model MSIs not yet seen on the MSI manager port.
+//   ext_msis_pending()         model MSIs not yet seen on the MSI manager port (after
+//                              maybe_poll()).
+//   clear_window (knob, 0), maybe_poll(), maybe_internal(), maybe_resolve(src, sent)
+//                              the clear window above: resolve the external records whose
+//                              deadline has passed; the sources of the open internal records;
+//                              resolve the internal record of src from the port (sent or not).
+//                              maybe_opened, maybe_sent, maybe_cancelled count the records.
 //   check_final(), summary(), reset()
 //                              end of test, its one-line summary, reset of the block.
 //   stable_lines (knob, +sb_stable_lines)
@@ -153,6 +176,15 @@ class esk_scoreboard extends esk_dv_subscriber;
     logic [63:0]      data;
     logic [63:0]      mask;  // bits compared when resp is OKAY
   } exp_r_t;
+  // A message the block may have sent or cancelled (section "Clear window" above).
+  typedef struct {
+    esk_model_pkg::esk_model_sent_t sent;        // the model's message and the file's bit before it
+    bit                             pend_after;  // the source's pending bit if it was cancelled
+    esk_pkg::axi_id_t               b_id;        // the ID of the write that may have cancelled it
+    bit                             b_seen;      // that write's B has arrived
+    longint unsigned                due;         // external: the latest AW time of a sent message
+    longint unsigned                t_write;     // the write's beat
+  } maybe_t;
 
   localparam int unsigned MaxLines = esk_model_pkg::MMaxGuests + 3;
 
@@ -194,6 +226,16 @@ class esk_scoreboard extends esk_dv_subscriber;
     IdcEvWrite = 1,  // an APLIC write beat, applied at its AW and W handshakes
     IdcEvRead  = 2   // an APLIC read of an IDC structure (claimi claims), applied at its AR
   } idc_event_e;
+  // Clear window: from the B of an APLIC write at the APLIC port to the latest AW at the MSI
+  // manager port of a message issued no later than that write took effect, in fabric cycles,
+  // with the external target ready every cycle. The write is applied before its B leaves the
+  // APLIC slave (APLIC unit page, "Register access pipeline": the operation applies in the Rsp
+  // cycle and the B follows from registers); a message is issued only while its source is
+  // still eligible (architecture specification, "APLIC-to-file message path"); the router
+  // presents an issued external message at the AXI master's port two cycles after the issue
+  // (delivery router unit page, "Latency"), and the master port's register slice adds one
+  // (common cells page, "AXI4 register slice").
+  localparam int unsigned ClearToAw = 3;
   // Fabric cycles around msitimeout within which either outcome of a timeout is accepted (the
   // design may count from AW valid or handshake and registers the compare).
   localparam int unsigned TimeoutSlack = 8;
@@ -243,6 +285,15 @@ class esk_scoreboard extends esk_dv_subscriber;
   bit msi_attr_check;
   bit msierr_uncertain;
   ext_out_t ext_out[$];
+  // Clear window
+  bit clear_window;
+  longint unsigned recent_due[];  // per source: the model's last message, until this time
+  esk_model_pkg::esk_model_sent_t recent_sent[];
+  maybe_t maybes[$];  // open records
+  maybe_t cancelled_ext[$];  // external records resolved as cancelled (for the report)
+  int unsigned maybe_opened;
+  int unsigned maybe_sent;
+  int unsigned maybe_cancelled;
   // Wake pairs, per cluster
   longint unsigned wake_bound_ps;
   bit wake_q[];  // last sampled wake request
@@ -310,13 +361,20 @@ class esk_scoreboard extends esk_dv_subscriber;
     oracle_on         = 1'b0;
     o_claim_out       = 1'b0;
     o_read_out        = 1'b0;
-    wake_bound_ps     = 400 * fabric_ps_in + 16 * hart_ps_in;
-    wake_q            = new[cfg_in.NumClusters];
-    wake_exp_q        = new[cfg_in.NumClusters];
-    wake_raised       = new[cfg_in.NumClusters];
-    sleep_q           = new[cfg_in.NumClusters];
-    wake_exp_since    = new[cfg_in.NumClusters];
-    wake_exp_last     = new[cfg_in.NumClusters];
+    clear_window      = 1'b0;
+    recent_due        = new[cfg_in.NumSources + 1];
+    recent_sent       = new[cfg_in.NumSources + 1];
+    foreach (recent_due[i]) recent_due[i] = 0;
+    maybe_opened    = 0;
+    maybe_sent      = 0;
+    maybe_cancelled = 0;
+    wake_bound_ps   = 400 * fabric_ps_in + 16 * hart_ps_in;
+    wake_q          = new[cfg_in.NumClusters];
+    wake_exp_q      = new[cfg_in.NumClusters];
+    wake_raised     = new[cfg_in.NumClusters];
+    sleep_q         = new[cfg_in.NumClusters];
+    wake_exp_since  = new[cfg_in.NumClusters];
+    wake_exp_last   = new[cfg_in.NumClusters];
     reset_wake();
     foreach (line_last[h]) line_last[h] = '0;
     hold_aplic   = 1'b0;
@@ -735,7 +793,10 @@ class esk_scoreboard extends esk_dv_subscriber;
         end
       end
       PortAplic: begin
+        note_sends();
+        if (clear_window) clear_window_beat(aw.id, a, w, aw.burst);
         resp = model.aplic_write(a, dq, sq, aw.burst, 0, 32'(aw.size));
+        note_sends();
         add_beat_resp(PortAplic, aw.id, n, resp);
         trig = model.aplic_decode(a, d, off) &&
             (idc_trigger_write({off[14:3], 3'b000}) || idc_trigger_write({off[14:3], 3'b100}));
@@ -779,6 +840,7 @@ class esk_scoreboard extends esk_dv_subscriber;
                w.strb
                ));
     end
+    maybe_poll();
     idx = -1;
     foreach (model.ext_msis[k]) begin
       if (model.ext_msis[k].addr == aw.addr && model.ext_msis[k].data == data) begin
@@ -786,7 +848,9 @@ class esk_scoreboard extends esk_dv_subscriber;
         break;
       end
     end
-    if (idx < 0) begin
+    if (idx < 0 && late_cancelled(aw.addr, data)) begin
+      // reported by late_cancelled
+    end else if (idx < 0) begin
       mismatch($sformatf(
                "external MSI to 0x%0h data 0x%0h: the model sent no such MSI (%0d %s)",
                aw.addr,
@@ -806,6 +870,7 @@ class esk_scoreboard extends esk_dv_subscriber;
       eo.t_aw      = longint'($time);
       eo.timed_out = 1'b0;
       ext_out.push_back(eo);
+      maybe_seen(model.ext_msis[idx]);
       model.ext_msis.delete(idx);
       checks[ChkMsiOut]++;
     end
@@ -866,6 +931,14 @@ class esk_scoreboard extends esk_dv_subscriber;
       foreach (exp_b[port][idx].sets[k]) oracle.set_b(exp_b[port][idx].sets[k], longint'($time));
     end
     exp_b[port].delete(idx);
+    if (port == PortAplic) begin
+      foreach (maybes[k]) begin
+        if (!maybes[k].b_seen && maybes[k].b_id == b.id) begin
+          maybes[k].b_seen = 1'b1;
+          maybes[k].due    = longint'($time) + 64'(ClearToAw) * fabric_ps;
+        end
+      end
+    end
   endfunction
 
   virtual function void axi_read_addr(esk_axi_port_e port, esk_pkg::axi_ax_chan_t ar);
@@ -889,7 +962,11 @@ class esk_scoreboard extends esk_dv_subscriber;
     end
     case (port)
       PortImsic: model.imsic_read(ar.addr, ar.burst, 32'(ar.len), 32'(ar.size), rq, dq);
-      PortAplic: model.aplic_read(ar.addr, ar.burst, 32'(ar.len), 32'(ar.size), rq, dq);
+      PortAplic: begin
+        maybe_poll();
+        model.aplic_read(ar.addr, ar.burst, 32'(ar.len), 32'(ar.size), rq, dq);
+        note_sends();
+      end
       default: begin
         mismatch($sformatf("read of 0x%0h on the MSI manager port", ar.addr));
         return;
@@ -1118,6 +1195,7 @@ class esk_scoreboard extends esk_dv_subscriber;
     if (trace) $display("TRACE [%0t ps] wire %0d = %0d", $time, src, level);
     pend_was = model.aplic.pend[src];
     model.wire_set(src, level);
+    note_sends();
     update_all(aplic_bound(), idc_bound(IdcEvWire), pend_was && !model.aplic.pend[src]);
   endfunction
 
@@ -1159,6 +1237,9 @@ class esk_scoreboard extends esk_dv_subscriber;
     o_read_out       = 1'b0;
     msierr_uncertain = 1'b0;
     ext_out.delete();
+    foreach (recent_due[i]) recent_due[i] = 0;
+    maybes.delete();
+    cancelled_ext.delete();
     reset_wake();
     // The deadlines count from the end of the reset (wait_reset_done arms the lines).
     foreach (line_deadline[k]) line_deadline[k] = longint'($time) + 400000 + csr_bound();
@@ -1193,6 +1274,7 @@ class esk_scoreboard extends esk_dv_subscriber;
       msierr_uncertain = 1'b1;  // the B came about when the timeout is due: either is right
     end
     model.ext_msi_done(ext_out[idx].msg, b.resp, 1'b0);
+    note_sends();
     ext_out.delete(idx);
     update_all(aplic_bound());
   endfunction
@@ -1320,9 +1402,192 @@ class esk_scoreboard extends esk_dv_subscriber;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
+  // Clear window
+  // ---------------------------------------------------------------------------------------------
+  // Takes the model's log of sent source messages: each is remembered until the APLIC bound of
+  // the event that sent it (only while clear_window is set).
+  function void note_sends();
+    esk_model_pkg::esk_model_sent_t st;
+    while (model.sent_log.size() != 0) begin
+      st = model.sent_log.pop_front();
+      if (!clear_window || st.msg.src > cfg.NumSources) continue;
+      recent_due[st.msg.src]  = longint'($time) + aplic_bound();
+      recent_sent[st.msg.src] = st;
+    end
+  endfunction
+
+  function int maybe_index(int unsigned src);
+    foreach (maybes[k]) if (maybes[k].sent.msg.src == src) return k;
+    return -1;
+  endfunction
+
+  // An APLIC write beat, before the model applies it: opens a record for each remembered
+  // message whose source the write would make ineligible, and carries the open records along.
+  function void clear_window_beat(esk_pkg::axi_id_t id, logic [63:0] a, esk_pkg::axi_w_chan_t w,
+                                  logic [1:0] burst);
+    int unsigned     srcs    [$];
+    bit              pend_in [$];
+    bit              cancels [$];
+    bit              pend_out[$];
+    int              rec     [$];
+    int              k_open;
+    longint unsigned now;
+    maybe_t          m;
+    now = longint'($time);
+    foreach (maybes[k]) begin
+      srcs.push_back(maybes[k].sent.msg.src);
+      pend_in.push_back(maybes[k].pend_after);
+      rec.push_back(k);
+    end
+    for (int unsigned i = 1; i <= cfg.NumSources; i++) begin
+      if (recent_due[i] != 0 && now <= recent_due[i] && maybe_index(i) < 0) begin
+        srcs.push_back(i);
+        pend_in.push_back(1'b1);
+        rec.push_back(-1);
+      end
+    end
+    if (srcs.size() == 0) return;
+    model.aplic_write_cancels(a, w.data, w.strb, burst, srcs, pend_in, cancels, pend_out);
+    foreach (srcs[k]) begin
+      k_open = rec[k];
+      if (k_open >= 0) begin
+        if (!cancels[k]) begin
+          mismatch($sformatf(
+                   {
+                     "clear window: the write to 0x%0h makes source %0d eligible again before ",
+                     "its record was resolved (the test must resolve it first)"
+                   },
+                   a,
+                   srcs[k]
+                   ));
+        end
+        maybes[k_open].pend_after = pend_out[k];
+      end else if (cancels[k]) begin
+        m.sent       = recent_sent[srcs[k]];
+        m.pend_after = pend_out[k];
+        m.b_id       = id;
+        m.b_seen     = 1'b0;
+        m.due        = 0;
+        m.t_write    = now;
+        maybes.push_back(m);
+        recent_due[srcs[k]] = 0;
+        maybe_opened++;
+        if (trace) begin
+          $display("TRACE [%0t ps] clear window: source %0d may have been sent (%s)", $time,
+                   srcs[k], m.sent.msg.internal ? "internal" : "external");
+        end
+      end
+    end
+  endfunction
+
+  // The cancelled outcome of record k: the model as if the message had not been sent.
+  function void maybe_cancel(int unsigned k);
+    esk_model_pkg::esk_model_msg_t      msg;
+    esk_model_pkg::esk_imsic_file_model fm;
+    msg = maybes[k].sent.msg;
+    if (msg.internal) begin
+      fm             = model.file_of(msg.hart, msg.file);
+      fm.eip[msg.id] = maybes[k].sent.prior;
+    end else begin
+      foreach (model.ext_msis[j]) begin
+        if (model.ext_msis[j].addr == msg.addr && model.ext_msis[j].data == msg.data) begin
+          model.ext_msis.delete(j);
+          break;
+        end
+      end
+      cancelled_ext.push_back(maybes[k]);
+    end
+    model.aplic.pend[msg.src] = maybes[k].pend_after;
+    maybe_cancelled++;
+    maybes.delete(k);
+  endfunction
+
+  // Resolves every external record whose deadline has passed without its AW: cancelled.
+  function void maybe_poll();
+    longint unsigned now;
+    now = longint'($time);
+    for (int k = int'(maybes.size()) - 1; k >= 0; k--) begin
+      if (!maybes[k].sent.msg.internal && maybes[k].b_seen && now > maybes[k].due) begin
+        maybe_cancel(k);
+      end
+    end
+  endfunction
+
+  // The external message msg was seen at the MSI manager port: its record, if any, is resolved
+  // as sent, and it is no longer remembered.
+  function void maybe_seen(esk_model_pkg::esk_model_msg_t msg);
+    if (msg.src <= cfg.NumSources && !msg.genmsi) recent_due[msg.src] = 0;
+    foreach (maybes[k]) begin
+      if (!maybes[k].sent.msg.internal && maybes[k].sent.msg.addr == msg.addr &&
+          maybes[k].sent.msg.data == msg.data) begin
+        maybe_sent++;
+        maybes.delete(k);
+        return;
+      end
+    end
+  endfunction
+
+  // An external write with no model MSI that matches a message resolved as cancelled: it left
+  // after its deadline. Reported here; returns 1 when it was such a message.
+  function bit late_cancelled(logic [63:0] addr, logic [31:0] data);
+    foreach (cancelled_ext[k]) begin
+      if (cancelled_ext[k].sent.msg.addr == addr && cancelled_ext[k].sent.msg.data == data) begin
+        mismatch($sformatf(
+                 {
+                   "external MSI of source %0d to 0x%0h data 0x%0h left %0d fabric cycles after ",
+                   "the B of the write that made it ineligible (at most %0d: a message not yet ",
+                   "issued when that write took effect is cancelled by the commit point)"
+                 },
+                 cancelled_ext[k].sent.msg.src,
+                 addr,
+                 data,
+                 (longint'($time) - (cancelled_ext[k].due - 64'(ClearToAw) * fabric_ps)) /
+                     fabric_ps,
+                 ClearToAw
+                 ));
+        cancelled_ext.delete(k);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // The sources of the open internal records.
+  function void maybe_internal(output int unsigned srcs[$]);
+    srcs.delete();
+    foreach (maybes[k]) if (maybes[k].sent.msg.internal) srcs.push_back(maybes[k].sent.msg.src);
+  endfunction
+
+  // The message of the open internal record of src, for the test's read at the hart port.
+  function bit maybe_msg(int unsigned src, output esk_model_pkg::esk_model_msg_t msg);
+    int k;
+    k = maybe_index(src);
+    if (k < 0) return 1'b0;
+    msg = maybes[k].sent.msg;
+    return 1'b1;
+  endfunction
+
+  // Resolves the open internal record of src as the test read it at the port.
+  function void maybe_resolve(int unsigned src, bit sent);
+    int k;
+    k = maybe_index(src);
+    if (k < 0 || !maybes[k].sent.msg.internal) begin
+      mismatch($sformatf("clear window: no open internal record of source %0d", src));
+      return;
+    end
+    if (sent) begin
+      maybe_sent++;
+      maybes.delete(k);
+    end else begin
+      maybe_cancel(k);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
   // End of test
   // ---------------------------------------------------------------------------------------------
   function int unsigned ext_msis_pending();
+    maybe_poll();
     return model.ext_msis.size();
   endfunction
 
@@ -1352,6 +1617,14 @@ class esk_scoreboard extends esk_dv_subscriber;
                ));
     end
     if (oracle_on) mismatch("the claim oracle was never closed (claim_oracle_end)");
+    maybe_poll();
+    foreach (maybes[k]) begin
+      mismatch($sformatf(
+               "clear window: the record of source %0d (write at %0d ps) was never resolved",
+               maybes[k].sent.msg.src,
+               maybes[k].t_write
+               ));
+    end
     report_unsettled_lines();
   endfunction
 

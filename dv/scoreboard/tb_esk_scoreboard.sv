@@ -5,7 +5,9 @@
 // during a claim's rescan while a deliverable identity remains is a mismatch only in that mode),
 // the claim oracle (a consumed set, a doubled and a lost claim, a set in the claim's window),
 // external MSI errors and timeouts given to the model and the msiaxattr check, the wake rule,
-// the rollback of an abandoned claim, and the page reads' compared and uncompared bits. Each
+// the rollback of an abandoned claim, the clear window (a clear within the APLIC bound of a
+// release: sent, cancelled, a late AW, a cancelled clrienum sent after setienum, a clear past
+// the bound), and the page reads' compared and uncompared bits. Each
 // step states how many mismatches it must add; the expected values are typed from the register
 // specification here.
 // Timing: one time step of 2 ns stands for a fabric cycle; a cycle watchdog ends a hung run.
@@ -284,6 +286,95 @@ module tb_esk_scoreboard;
     expect_new("abandon", 0);
   endtask
 
+  // ---------------------------------------------------------------------------------------------
+  // Clear window: a clear within the APLIC bound of the release of its source
+  // ---------------------------------------------------------------------------------------------
+  // One 32-bit APLIC register write of the root at offset off, as a 64-bit beat on its lanes,
+  // and its B after 6 cycles.
+  task automatic aplic_wr(logic [14:0] off, logic [31:0] value, logic [7:0] axid);
+    esk_pkg::axi_ax_chan_t a;
+    a = ax(64'h0C00_0000 + 64'(off), axid, 3'd0);
+    sb.axi_write_beat(PortAplic, a, 0, wbeat(
+                      off[2] ? {value, 32'd0} : {32'd0, value}, off[2] ? 8'hF0 : 8'h0F));
+    #(6 * FabricPs);
+    sb.axi_write_resp(PortAplic, a, bresp(axid, 2'b00));
+  endtask
+
+  // The external MSI of EIID eiid to hart index hi (machine PPN 0x8_0000, LHXW 1) at the port.
+  task automatic ext_aw(int unsigned hi, int unsigned eiid, logic [7:0] axid);
+    esk_pkg::axi_ax_chan_t a;
+    a      = ax(64'h8000_0000 + 64'(hi << 12), axid, 3'b010);
+    a.size = 3'd2;
+    sb.axi_write_beat(PortMsi, a, 0, wbeat(64'(eiid), 8'h0F));
+  endtask
+
+  // Sources 1 and 2 pending behind IE = 0, then the release (IE = 1): both sent by the model.
+  task automatic release_both();
+    aplic_wr(15'h0000, 32'h004, 8'h41);
+    aplic_wr(15'h1C00, 32'h6, 8'h42);
+    aplic_wr(15'h0000, 32'h104, 8'h43);
+  endtask
+
+  task automatic s_clear_window();
+    sb.reset();
+    last_mismatches = sb.mismatches;
+    // Root: sources 1 and 2 Detached to hart indices 0 and 1, EIIDs 5 and 9, outside the
+    // aperture; the window judged.
+    void'(sb.model.aplic_write32(64'h0C00_1BC0, 32'h0008_0000));
+    void'(sb.model.aplic_write32(64'h0C00_1BC4, 32'h0000_1000));
+    void'(sb.model.aplic_write32(64'h0C00_0004, 32'h1));
+    void'(sb.model.aplic_write32(64'h0C00_0008, 32'h1));
+    void'(sb.model.aplic_write32(64'h0C00_3004, 32'h0000_0005));
+    void'(sb.model.aplic_write32(64'h0C00_3008, 32'h0004_0009));
+    void'(sb.model.aplic_write32(64'h0C00_1E00, 32'h6));
+    sb.clear_window = 1'b1;
+    // Sent: clripnum of source 2 in the window, its AW 2 cycles after the clear's B.
+    release_both();
+    chk("clear window: two model MSIs", 64'(sb.ext_msis_pending()), 2);
+    aplic_wr(15'h1DDC, 32'd2, 8'h44);
+    chk("clear window: one record", 64'(sb.maybe_opened), 1);
+    ext_aw(0, 5, 8'h01);
+    #(2 * FabricPs);
+    ext_aw(1, 9, 8'h02);
+    chk("clear window: resolved as sent", 64'(sb.maybe_sent), 1);
+    chk("clear window: all matched", 64'(sb.ext_msis_pending()), 0);
+    expect_new("clear window: sent", 0);
+    // Cancelled: no AW of source 2 by ClearToAw cycles after the B; a later AW is a mismatch.
+    #(400 * FabricPs);
+    release_both();
+    aplic_wr(15'h1DDC, 32'd2, 8'h45);
+    #(4 * FabricPs);
+    chk("clear window: cancelled", 64'(sb.ext_msis_pending()), 1);
+    chk("clear window: cancelled count", 64'(sb.maybe_cancelled), 1);
+    ext_aw(0, 5, 8'h01);
+    ext_aw(1, 9, 8'h02);
+    expect_new("clear window: AW after the deadline", 1);
+    // clrienum cancelled: the pending bit stays, and setienum sends the message, once.
+    #(400 * FabricPs);
+    release_both();
+    aplic_wr(15'h1FDC, 32'd2, 8'h46);
+    #(4 * FabricPs);
+    sb.maybe_poll();
+    chk("clear window: clrienum cancelled", 64'(sb.maybe_cancelled), 2);
+    chk("clear window: still pending", 64'(sb.model.aplic.pend[2]), 1);
+    ext_aw(0, 5, 8'h01);
+    aplic_wr(15'h1EDC, 32'd2, 8'h47);
+    ext_aw(1, 9, 8'h02);
+    chk("clear window: sent after setienum", 64'(sb.ext_msis_pending()), 0);
+    expect_new("clear window: clrienum", 0);
+    // Past the bound a clear opens no record; the model's message stands.
+    #(400 * FabricPs);
+    release_both();
+    #(400 * FabricPs);
+    aplic_wr(15'h1DDC, 32'd2, 8'h48);
+    chk("clear window: no record past the bound", 64'(sb.maybe_opened), 3);
+    ext_aw(0, 5, 8'h01);
+    ext_aw(1, 9, 8'h02);
+    chk("clear window: matched", 64'(sb.ext_msis_pending()), 0);
+    expect_new("clear window: past the bound", 0);
+    sb.clear_window = 1'b0;
+  endtask
+
   task automatic s_wake();
     esk_pkg::csr_rsp_t r;
     sb.reset();
@@ -378,6 +469,7 @@ module tb_esk_scoreboard;
     s_stable(1'b1);
     s_oracle();
     s_external();
+    s_clear_window();
     s_wake();
     s_page();
     $display("tb_esk_scoreboard: %0d steps, %0d errors (the MISMATCH lines above are provoked)",
