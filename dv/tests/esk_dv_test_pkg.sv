@@ -3,8 +3,8 @@
 // choice of a test by name (the testbench's +TEST=<name>).
 //
 // Tests: smoke, aplic_regs, errors, src_modes, delegation, random, and the corner cases
-// claim_race, level_drop, cfg_race and msiaddr_race, reset_traffic, driver (the sw/ driver
-// through DPI-C);
+// claim_race, level_drop, cfg_race, clear_race and msiaddr_race, reset_traffic, driver (the
+// sw/ driver through DPI-C);
 // the power tests pwr_qch, pwr_deny, pwr_edge, pwr_burst, pwr_deep (and pwr_deep_wired, the
 // same without MSIs), pwr_wake, pwr_claim_reset, pwr_random, pwr_status and pwr_fab_reset; the
 // directed tests of delivery judged at the ports: route, stable_lines, isolation, no_hol,
@@ -27,6 +27,7 @@ package esk_dv_test_pkg;
   `include "esk_test_claim_race.svh"
   `include "esk_test_level_drop.svh"
   `include "esk_test_cfg_race.svh"
+  `include "esk_test_clear_race.svh"
   `include "esk_test_msiaddr_race.svh"
   `include "esk_test_reset_traffic.svh"
   `include "esk_test_pwr_base.svh"
@@ -73,6 +74,7 @@ package esk_dv_test_pkg;
     esk_test_claim_race       t_claim_race;
     esk_test_level_drop       t_level_drop;
     esk_test_cfg_race         t_cfg_race;
+    esk_test_clear_race       t_clear_race;
     esk_test_msiaddr_race     t_msiaddr_race;
     esk_test_reset_traffic    t_reset_traffic;
     esk_test_pwr_qch          t_pwr_qch;
@@ -139,6 +141,10 @@ package esk_dv_test_pkg;
       "cfg_race": begin
         t_cfg_race = new(env);
         return t_cfg_race;
+      end
+      "clear_race": begin
+        t_clear_race = new(env);
+        return t_clear_race;
       end
       "msiaddr_race": begin
         t_msiaddr_race = new(env);
