@@ -188,6 +188,27 @@ test               stimulus
 ``level_drop``     a level source falling at each cycle between the notifier's scan and its commit
 ``cfg_race``       re-delegation and domain disable written at each cycle around the issue of a
                    message in flight
+``clear_race``     31 pending sources of the root domain, a third aimed at machine files of the
+                   first and last hart, the rest at external addresses (one AW each), released at
+                   once by an IE = 1 write; d fabric cycles after the release's write handshake,
+                   d from 0 to the scoreboard's APLIC bound at the release plus 8, one clear per
+                   attempt, every kind at every d (at tensor-array one kind per d, in turn,
+                   unless ``+all_kinds``): clripnum, in_clrip (three sources), clrie (two) or
+                   clrienum, domaincfg IE = 0, sourcecfg (delegation or Inactive), aimed at the
+                   last sources in scan order, internal and external in turn. Oracle: the
+                   scoreboard's clear window (the model evaluates the clear as if the message had
+                   not been sent; a source it would make ineligible may have been sent or
+                   cancelled): an external cleared source sent at most once, its AW at the MSI
+                   manager port at most ``ClearToAw`` (3) fabric cycles after the clear's B, else
+                   cancelled in the model and any later write a mismatch; an internal one
+                   resolved from its eip bit read at the hart port; every other source sent
+                   exactly once; after restoring (setie, IE = 1, a new sourcecfg) setip, setie,
+                   sourcecfg and target, claims, and a topei read once the scoreboard's bound of
+                   the last send has passed (no second delivery) against the model. Fails when
+                   no clear landed while a cleared source was eligible and not yet issued (race
+                   monitor count, coverage only), or when no cleared source was sent or none was
+                   cancelled over the sweep; prints the sweep's counts (``TEST clear_race:
+                   sweep``)
 ``msiaddr_race``   mmsiaddrcfg (root source, machine file) and smsiaddrcfg (child source,
                    supervisor file) written at each cycle from 4 before a wired edge to 8 after
                    its message's issue, moving the base from the block's files to an external
@@ -513,5 +534,14 @@ Not covered yet
   takes a read at its AR; the tests keep such reads apart from wire changes), nor two
   direct-mode domains sharing a hart's line at one privilege level (no shipped configuration
   has two). The random direct-mode test does not switch DM (``direct_switch`` does).
+* Clears racing messages the notifier still holds are judged in ``clear_race`` only, in the root
+  domain, with sources 1..31 (one summary word): the scoreboard's clear window is off in the
+  other tests, and ``direct_random`` still waits out the APLIC bound after each register
+  operation. An internal cleared source is judged for at most one delivery only: its eip bit
+  shows whether it was sent, not when, so a message to a file issued after the clear took
+  effect and delivered once is not caught (external ones are, by their AW time). A target or
+  msiaddrcfg write in the window (the block cancels the message and forms it anew) is not
+  judged by the window; ``cfg_race`` and ``msiaddr_race`` judge single messages with the
+  scoreboard held.
 * Line, branch and toggle coverage of the RTL are not collected by ``make test``; the covergroup
   counts are read with ``verilator_coverage`` from a ``--coverage-user`` build by hand.

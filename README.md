@@ -244,13 +244,14 @@ fail on it.
   one, and the early fall is only promised after the last eligible source has gone), but the
   hart sees a high pulse of one cycle in the middle of a low pulse; the testbench judges the
   early fall only when no source was eligible in any of the three cycles before.
-- Stimulus at tensor-array is smaller than at bring-up in three top-level tests, to stay within
-  the runner's limit: claim_race sweeps every launch distance once per file (four times at
-  bring-up) with 16 and 4 steered attempts (64 and 8), and races M and the first guest file on
-  hart 0 and S and the last guest file on the last hart (every file on both at bring-up, or with
-  +all_files); aplic_access runs one round over the domains (three); aplic_regs reads the
-  reserved ranges and the sourcecfg and target words above NumSources by their first and last
-  16 words only (every word with +full_regions).
+- Stimulus at tensor-array is smaller than at bring-up in four top-level tests, to stay within
+  the runner's limit: clear_race writes one clear kind per release offset, the kinds in turn
+  (every kind at every offset at bring-up, or with +all_kinds); claim_race sweeps every launch
+  distance once per file (four times at bring-up) with 16 and 4 steered attempts (64 and 8),
+  and races M and the first guest file on hart 0 and S and the last guest file on the last hart
+  (every file on both at bring-up, or with +all_files); aplic_access runs one round over the
+  domains (three); aplic_regs reads the reserved ranges and the sourcecfg and target words
+  above NumSources by their first and last 16 words only (every word with +full_regions).
 - Timing is known only before placement (`make synth`): no wire delay, ideal clocks, no
   recovery/removal checks, the platform's SRAM macro libraries exist only at the typical corner;
   `make pnr` (place, route, both corners, hold) has not been run. The tightest fabric paths are
@@ -298,11 +299,14 @@ fail on it.
   write leave three cycles early instead of being scanned again, which a bounded model check
   showed at the notifier's ports; every test passes with it removed (test plan, section
   "Deliberate test bugs", which names the test that could catch it).
-- No test judges a clear (clripnum, in_clrip), clrie, clrienum or domaincfg IE = 0 write of a
-  source that lands while the notifier still holds that source behind others, for example after
-  an IE = 1 write released every pending source of a domain at once (the block then cancels it by
-  the commit-point rule; the untimed model has sent it at the IE = 1 write): direct_random waits
-  out the scoreboard's APLIC bound after each register operation to stay clear of that window.
+- Clears racing messages that the notifier still holds are judged in clear_race only (the root
+  domain, 31 sources in one summary word, released at once by an IE = 1 write): the
+  scoreboard's clear window is off in the other tests, direct_random still waits out the
+  scoreboard's APLIC bound after each register operation, and a target or msiaddrcfg write
+  within the window (the block cancels the message and forms it anew) is not judged by it. A
+  cleared source aimed at an internal file is judged for at most one delivery only (its eip
+  bit shows whether it was sent, not when): a message issued after the clear took effect and
+  delivered once would not be caught there; external ones are judged by their AW time.
 - The AXI4 register slice's formal proof (`make formal`) covers the channel slice
   (`esk_axi_slice_chan`) only: the hold, the owed-W count and `req_pending_o` of `esk_axi_slice`
   are checked in simulation only (`tb_esk_axi_slice`, and the power tests at the top level).
