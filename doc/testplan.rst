@@ -199,7 +199,7 @@ test               stimulus
                    scoreboard's clear window (the model evaluates the clear as if the message had
                    not been sent; a source it would make ineligible may have been sent or
                    cancelled): an external cleared source sent at most once, its AW at the MSI
-                   manager port at most ``ClearToAw`` (3) fabric cycles after the clear's B, else
+                   manager port at most ``ClearToAw`` (1) fabric cycles after the clear's B, else
                    cancelled in the model and any later write a mismatch; an internal one
                    resolved from its eip bit read at the hart port; every other source sent
                    exactly once; after restoring (setie, IE = 1, a new sourcecfg) setip, setie,

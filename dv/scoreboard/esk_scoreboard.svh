@@ -228,14 +228,17 @@ class esk_scoreboard extends esk_dv_subscriber;
   } idc_event_e;
   // Clear window: from the B of an APLIC write at the APLIC port to the latest AW at the MSI
   // manager port of a message issued no later than that write took effect, in fabric cycles,
-  // with the external target ready every cycle. The write is applied before its B leaves the
-  // APLIC slave (APLIC unit page, "Register access pipeline": the operation applies in the Rsp
-  // cycle and the B follows from registers); a message is issued only while its source is
-  // still eligible (architecture specification, "APLIC-to-file message path"); the router
-  // presents an issued external message at the AXI master's port two cycles after the issue
-  // (delivery router unit page, "Latency"), and the master port's register slice adds one
-  // (common cells page, "AXI4 register slice").
-  localparam int unsigned ClearToAw = 3;
+  // with the external target ready every cycle. The write takes effect at the end of its Rsp
+  // cycle R (APLIC unit page, "Register access pipeline"), so a message of a source it makes
+  // ineligible issues in R at the latest (architecture specification, "APLIC-to-file message
+  // path": the issue stage re-checks the eligibility of its own cycle); the B comes from a
+  // register of the APLIC's front end ("AXI slave behaviour") and then the port's register
+  // slice (common cells page, "AXI4 register slice"): at the port in R + 2 at the earliest. An
+  // external message issued in I is at the AXI master's port in I + 2 (delivery router unit
+  // page, "Latency"; AXI master unit page, "Latency": one cycle from its acceptance) and at
+  // the block's port in I + 3 through the register slice. So the AW comes at most
+  // (R + 3) - (R + 2) = 1 cycle after the B.
+  localparam int unsigned ClearToAw = 1;
   // Fabric cycles around msitimeout within which either outcome of a timeout is accepted (the
   // design may count from AW valid or handshake and registers the compare).
   localparam int unsigned TimeoutSlack = 8;
