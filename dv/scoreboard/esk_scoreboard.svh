@@ -116,7 +116,8 @@
 //                              the clear window above: resolve the external records whose
 //                              deadline has passed; the sources of the open internal records;
 //                              resolve the internal record of src from the port (sent or not).
-//                              maybe_opened, maybe_sent, maybe_cancelled count the records.
+//                              maybe_opened, maybe_sent, maybe_cancelled count the records,
+//                              maybe_sent_after_b the external ones sent after the write's B.
 //   check_final(), summary(), reset()
 //                              end of test, its one-line summary, reset of the block.
 //   stable_lines (knob, +sb_stable_lines)
@@ -297,6 +298,7 @@ class esk_scoreboard extends esk_dv_subscriber;
   int unsigned maybe_opened;
   int unsigned maybe_sent;
   int unsigned maybe_cancelled;
+  int unsigned maybe_sent_after_b;  // of maybe_sent: external, the AW after the write's B
   // Wake pairs, per cluster
   longint unsigned wake_bound_ps;
   bit wake_q[];  // last sampled wake request
@@ -368,16 +370,17 @@ class esk_scoreboard extends esk_dv_subscriber;
     recent_due        = new[cfg_in.NumSources + 1];
     recent_sent       = new[cfg_in.NumSources + 1];
     foreach (recent_due[i]) recent_due[i] = 0;
-    maybe_opened    = 0;
-    maybe_sent      = 0;
-    maybe_cancelled = 0;
-    wake_bound_ps   = 400 * fabric_ps_in + 16 * hart_ps_in;
-    wake_q          = new[cfg_in.NumClusters];
-    wake_exp_q      = new[cfg_in.NumClusters];
-    wake_raised     = new[cfg_in.NumClusters];
-    sleep_q         = new[cfg_in.NumClusters];
-    wake_exp_since  = new[cfg_in.NumClusters];
-    wake_exp_last   = new[cfg_in.NumClusters];
+    maybe_opened       = 0;
+    maybe_sent         = 0;
+    maybe_cancelled    = 0;
+    maybe_sent_after_b = 0;
+    wake_bound_ps      = 400 * fabric_ps_in + 16 * hart_ps_in;
+    wake_q             = new[cfg_in.NumClusters];
+    wake_exp_q         = new[cfg_in.NumClusters];
+    wake_raised        = new[cfg_in.NumClusters];
+    sleep_q            = new[cfg_in.NumClusters];
+    wake_exp_since     = new[cfg_in.NumClusters];
+    wake_exp_last      = new[cfg_in.NumClusters];
     reset_wake();
     foreach (line_last[h]) line_last[h] = '0;
     hold_aplic   = 1'b0;
@@ -1524,6 +1527,7 @@ class esk_scoreboard extends esk_dv_subscriber;
       if (!maybes[k].sent.msg.internal && maybes[k].sent.msg.addr == msg.addr &&
           maybes[k].sent.msg.data == msg.data) begin
         maybe_sent++;
+        if (maybes[k].b_seen) maybe_sent_after_b++;
         maybes.delete(k);
         return;
       end

@@ -375,9 +375,10 @@ class esk_test_clear_race extends esk_test_base;
              $sformatf(
                  {"TEST clear_race: sweep: %0d attempts, %0d clears landed in the window ",
                   "(withdrawn while eligible; per kind %0d %0d %0d %0d %0d), cleared sources ",
-                  "sent %0d, cancelled %0d"}, attempts, withdrawn_total, withdrawn_kind[0],
-                   withdrawn_kind[1], withdrawn_kind[2], withdrawn_kind[3], withdrawn_kind[4],
-                   sent_total, cancelled_total));
+                  "sent %0d (external, the AW after the clear's B: %0d), cancelled %0d"}, attempts,
+                   withdrawn_total, withdrawn_kind[0], withdrawn_kind[1], withdrawn_kind[2],
+                   withdrawn_kind[3], withdrawn_kind[4], sent_total, env.sb.maybe_sent_after_b,
+                   cancelled_total));
     if (withdrawn_total == 0) env.sb.mismatch("clear race: no clear landed in the window");
     if (sent_total == 0 || cancelled_total == 0) begin
       env.sb.mismatch("clear race: the sweep did not both send and cancel a cleared source");
