@@ -264,7 +264,10 @@ fail on it.
   about 21 minutes, against the requirements' aim of ten minutes for lint, test and elab:
   `make test` 1263 s (339 runs, 339 passed, 0 failed; the builds 4169 s and the runs 3070 s of
   CPU time in all), with `make lint` (123 s), `make elab` (113 s) and `make formal` (13 s) run
-  beside it.
+  beside it. That figure predates clear_race, whose six runs add about 1,000 s of run time
+  (`make test` with clear_race among TESTS, 3 runs at a time on the shared machine: 82 to
+  118 s a run at bring-up, 199 to 223 s at tensor-array, the latter within 80 s of the
+  runner's 300 s limit).
 - A claim whose answer the hart took within about four fabric cycles before an asynchronous
   reset of its cluster (rst_hart_ni) is rolled back anyway: the identity is pending again and is
   delivered a second time, never lost (a stated limit: the hart is being reset and cannot have
