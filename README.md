@@ -196,12 +196,9 @@ Soak on the design as it is (`make soak CONFIG=bringup`: the test `random` with
 claims racing sets on the race file, external error responses): 40 runs, 1,805,643 checked
 transactions, 0 mismatches (B 571,867, R 468,854, CSR 685,547, external MSI 20,548, line
 58,827; 21 to 44 s a run).
-The same soak at tensor-array (`make soak CONFIG=tensor SOAK_SEEDS=1-12 SOAK_TXNS=20000`,
-run as the runner's soak mode with 3 runs at a time, 23 rounds a run): 12 runs, 1,233,719
-checked transactions, 0 mismatches (249 to 334 s a run). It ran on the design before the IDC's
-last change (a read waits for a held trigger of its IDC; a low IDC line rises only on a live
-source); the test `random` puts child domains in direct mode in some rounds, so that change
-is not covered by this soak.
+The same soak at tensor-array on the design as it is (`make soak CONFIG=tensor SOAK_SEEDS=1-12
+SOAK_TXNS=20000 JOBS=4`, 23 rounds a run): 12 runs, 1,233,719 checked transactions, 0 mismatches
+(567 to 662 s a run, 4 at a time on a machine shared with other work).
 
 Synthesis with the OpenROAD flow on ASAP7 (`make synth`: synthesis with each top-level unit kept
 as its own module, then static timing at the slow corner before placement: ideal clocks, no wire
