@@ -317,6 +317,7 @@ module tb_aia_top;
   assign i_pwr_probe_if.cluster_en    = esk_pkg::MaxHarts'(i_dut.i_power.cluster_en);
   assign i_pwr_probe_if.asleep        = esk_pkg::MaxHarts'(i_dut.cluster_asleep);
   assign i_pwr_probe_if.quiesce_req   = esk_pkg::MaxHarts'(i_dut.cluster_quiesce_req);
+  assign i_pwr_probe_if.port_en       = esk_pkg::MaxHarts'(i_dut.i_csr_channel.port_en_q);
 
   // -----------------------------------------------------------------------------------------------
   // The design

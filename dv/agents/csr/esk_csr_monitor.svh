@@ -5,6 +5,10 @@
 // rules: request and response valid stay high with a stable payload until ready; valid and
 // ready are never unknown; a response comes only for an outstanding request (one at a time)
 // and in a later cycle than its request; the response payload is known.
+// withdraw_ok, set by a test while its cluster's quiesce may close the hart port, allows a
+// response valid to fall without a handshake (the quiesce withdraws an answer not taken, hart
+// CSR channel unit page, "Clocks, resets, quiesce and rollback"): such a response is counted in
+// withdrawn and ends the outstanding access unanswered instead of being a protocol error.
 // Timing: the values sampled at an edge are those of the cycle that ends there.
 class esk_csr_monitor;
 
@@ -17,6 +21,8 @@ class esk_csr_monitor;
   esk_pkg::csr_rsp_t rsp_q;
   bit                req_wait_q;  // request valid and not ready at the last edge
   bit                rsp_wait_q;
+  bit                withdraw_ok;
+  int unsigned       withdrawn;
 
   function new(virtual esk_csr_if vif_in, int unsigned hart_in);
     vif         = vif_in;
@@ -25,6 +31,8 @@ class esk_csr_monitor;
     outstanding = 1'b0;
     req_wait_q  = 1'b0;
     rsp_wait_q  = 1'b0;
+    withdraw_ok = 1'b0;
+    withdrawn   = 0;
   endfunction
 
   function void add_subscriber(esk_dv_subscriber s);
@@ -72,7 +80,12 @@ class esk_csr_monitor;
       rsp_valid = vif.rsp_valid;
       rsp_ready = vif.rsp_ready;
       if (req_wait_q && (!req_valid || req != req_q)) error("request changed before ready");
-      if (rsp_wait_q && !rsp_valid) error("response valid fell before ready");
+      if (rsp_wait_q && !rsp_valid && withdraw_ok) begin
+        withdrawn++;
+        outstanding = 1'b0;
+      end else if (rsp_wait_q && !rsp_valid) begin
+        error("response valid fell before ready");
+      end
       if (rsp_wait_q && rsp_valid && rsp != rsp_q) error("response changed before ready");
       if (rsp_valid && !outstanding) error("response valid without an outstanding request");
       if (rsp_valid && rsp_ready && outstanding) begin

@@ -1,12 +1,15 @@
 `default_nettype none
 // esk_pwr_if: signals of the power and quiesce controller read by hierarchical reference,
-// for the power coverage collector only (never for a check).
+// for coverage only (never for a check of the design; a test may fail when a point it has to
+// reach was never reached).
 //
 // Function: the denial cause as the always-on half records it, the enables of the light-idle
-// clock gates (file bank, notifier, each cluster), the pwrctrl light-idle enable, and each
-// cluster's ASLEEP and cluster quiesce request. MaxHarts bits per cluster vector; the testbench
-// connects the NumClusters low bits.
-// Timing: clk_i is the block's (gated) fabric clock; the cause is an always-on flop.
+// clock gates (file bank, notifier, each cluster), the pwrctrl light-idle enable, each
+// cluster's ASLEEP and cluster quiesce request, and each cluster's hart-port enable of the CSR
+// channel (low while a quiesce holds the hart ports closed). MaxHarts bits per cluster vector;
+// the testbench connects the NumClusters low bits.
+// Timing: clk_i is the block's (gated) fabric clock; the cause is an always-on flop; the
+// hart-port enable is a flop in the cluster's hart clock.
 // Handshakes: none.
 interface esk_pwr_if (
     input logic clk_i  // the block's fabric clock
@@ -19,6 +22,7 @@ interface esk_pwr_if (
   logic                [esk_pkg::MaxHarts-1:0] cluster_en;  // cluster clock gate enables
   logic                [esk_pkg::MaxHarts-1:0] asleep;  // clstatus ASLEEP per cluster
   logic                [esk_pkg::MaxHarts-1:0] quiesce_req;  // cluster quiesce request per cluster
+  logic                [esk_pkg::MaxHarts-1:0] port_en;  // hart-port enable per cluster
 
 endinterface
 
