@@ -6,12 +6,12 @@
 // claim_race, level_drop, cfg_race and msiaddr_race, reset_traffic, driver (the sw/ driver
 // through DPI-C);
 // the power tests pwr_qch, pwr_deny, pwr_edge, pwr_burst, pwr_deep (and pwr_deep_wired, the
-// same without MSIs), pwr_wake, pwr_claim_reset, pwr_random, pwr_status and pwr_fab_reset; the
-// directed tests of delivery judged at the ports: route, stable_lines, isolation, no_hol,
-// msi_error; the tests of access
-// shapes and stalls: aperture_lanes, aplic_access, ext_backpressure, dropped_msgs; direct
-// delivery: idc_regs, idc_handoff, idc_perf, direct_switch, direct_random, direct_driver,
-// idc_race and idc_read_toggle (see each file's header).
+// same without MSIs), pwr_wake, pwr_claim_reset, pwr_claim_sleep, pwr_random, pwr_status and
+// pwr_fab_reset; the directed tests of delivery judged at the ports: route, stable_lines,
+// isolation, no_hol, msi_error; the tests of access shapes and stalls: aperture_lanes,
+// aplic_access, ext_backpressure, dropped_msgs; direct delivery: idc_regs, idc_handoff,
+// idc_perf, direct_switch, direct_random, direct_driver, idc_race and idc_read_toggle (see each
+// file's header).
 // Timing: each test runs in the testbench's main process until its verdict.
 package esk_dv_test_pkg;
 
@@ -37,6 +37,7 @@ package esk_dv_test_pkg;
   `include "esk_test_pwr_deep.svh"
   `include "esk_test_pwr_wake.svh"
   `include "esk_test_pwr_claim_reset.svh"
+  `include "esk_test_pwr_claim_sleep.svh"
   `include "esk_test_pwr_random.svh"
   `include "esk_test_pwr_status.svh"
   `include "esk_test_pwr_fab_reset.svh"
@@ -82,6 +83,7 @@ package esk_dv_test_pkg;
     esk_test_pwr_deep         t_pwr_deep;
     esk_test_pwr_wake         t_pwr_wake;
     esk_test_pwr_claim_reset  t_pwr_claim_reset;
+    esk_test_pwr_claim_sleep  t_pwr_claim_sleep;
     esk_test_pwr_random       t_pwr_random;
     esk_test_pwr_status       t_pwr_status;
     esk_test_pwr_fab_reset    t_pwr_fab_reset;
@@ -175,6 +177,10 @@ package esk_dv_test_pkg;
       "pwr_claim_reset": begin
         t_pwr_claim_reset = new(env);
         return t_pwr_claim_reset;
+      end
+      "pwr_claim_sleep": begin
+        t_pwr_claim_sleep = new(env);
+        return t_pwr_claim_sleep;
       end
       "pwr_random": begin
         t_pwr_random = new(env);
