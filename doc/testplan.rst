@@ -341,6 +341,29 @@ test                  stimulus and oracle
                       the answer was taken more than the stated confirmation delay (synchronizer
                       plus two fabric cycles) before the reset, pending again if it was not taken,
                       either (and nothing else) within that delay
+``pwr_claim_sleep``   a cluster going to sleep with an access crossing, on the first hart of the
+                      first cluster and the last hart of the last cluster, whose machine,
+                      supervisor and last guest file hold pending, enabled identities: SLEEP = 1
+                      written at each fabric-cycle offset from 24 before to 40 after the start of
+                      a claim, and of a topei read or an eip read, eie Set or eip Set of a bit
+                      already 1 (in turn, at every offset at bring-up, every fourth at
+                      tensor-array); the hart takes the answer at once, after a random hold of
+                      its response ready, or not at all. Then ASLEEP, the power-down (hart clock
+                      stopped, cluster reset held), an MSI while asleep, the wake responder's
+                      power-up, a second MSI, SLEEP = 0 and a drain of the three files. In some
+                      steps only the accessed file's line is enabled, with one identity, so that
+                      a wake is due at ASLEEP only when its claim did not take effect. Oracles at
+                      the ports: a claim answer taken is never delivered again and its bit reads
+                      0 after the wake; one not taken (withdrawn at the port, or its request
+                      discarded in the crossing) leaves the identity pending, delivered once; a
+                      ledger of every identity sent is delivered exactly once over the sleep;
+                      one wake request per sleep period, at once when the model has an interrupt
+                      deliverable at ASLEEP, on the MSI otherwise; every answer taken against the
+                      model, which abandons the accesses not answered. Probes of the cluster
+                      quiesce request and the hart-port enable count the claims inside the
+                      crossing at the quiesce request and where each access was when the port
+                      closed; the test fails if no claim was inside the crossing, none had its
+                      answer waiting at the port close, or none was taken or none rolled back
 ``pwr_random``        the traffic of ``pwr_deep`` with Q-channel requests and cluster sleep,
                       power-down and wake periods mixed in; 40 rounds of edges and MSIs at
                       bring-up, 80 at tensor-array (four clusters sleeping and waking in turn
@@ -496,8 +519,13 @@ Not covered yet
   only from the Q-channel answers and handshakes that a test reports to the model
   (``pwr_status``), and are not judged in the other tests. The light-idle bit is judged only with
   the block idle (1 while enabled) and with light idle disabled (0).
-  A cluster quiesce against a claim's answer at the hart port is tested by the unit testbench
-  ``tb_esk_csr_channel`` only, not at the top level.
+  A cluster quiesce against a claim's answer at the hart port is tested at the top level
+  (``pwr_claim_sleep``) only with the hart clock running through the quiesce; with the hart
+  clock stopped while an answer waits at the port (the stop's time-out) only by the unit
+  testbench ``tb_esk_csr_channel``. A state-changing write (an eip or eie Clear, an eidelivery
+  or eithreshold write) crossing a cluster sleep is not judged: ``pwr_claim_sleep`` crosses the
+  sleep with reads, claims and Sets of bits already set only, whose effect is the same whether
+  or not an access abandoned by the quiesce ran.
 * Direct delivery: two direct-mode domains sharing one hart line at one privilege level (no
   shipped configuration has two).
 * CSR accesses overlapping an MSI to the same file: the scoreboard applies a CSR access at its

@@ -566,7 +566,9 @@ lines of the test list): every select at XLEN 32 and 64 against a register model
 and the line synchronizers at five unrelated hart/fabric clock ratios. The testbench models one
 CSR row port on which a claim appears as a Clear with the notice; its hookup presents the
 design's per-bank ports and captured claims on that one port in turn and turns the response to a
-claim into the claim's done, and checks the design's own notice against the capture. It does not
-drive the quiesce request, so the quiesce sequence, the rollback and the owed-answer logic are
-not exercised by any test yet. It prints the claim response at the reference clocks (``PERF
+claim into the claim's done, and checks the design's own notice against the capture. It also
+drives the cluster quiesce against claims in flight (test plan, section "Unit testbenches"). At
+the top level, the power test ``pwr_claim_sleep`` puts a cluster to sleep through the control and
+status page at swept offsets of a claim's crossing, with the hart clock running (test plan,
+the table of power tests). It prints the claim response at the reference clocks (``PERF
 claim_response``, ``make test``); the other figures on this page are design counts.

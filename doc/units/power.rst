@@ -577,16 +577,17 @@ Fabric (``esk_power_fab``, ``esk_power_cluster``, ``esk_power``):
 Verification status
 -------------------
 
-The top-level power tests of the test plan (``pwr_qch``, ``pwr_deny``, ``pwr_edge``,
-``pwr_burst``, ``pwr_deep_wired``, ``pwr_deep``, ``pwr_wake``, ``pwr_claim_reset``,
+The top-level power tests of the test plan (``pwr_qch``, ``pwr_deny``, ``pwr_edge``, ``pwr_burst``,
+``pwr_deep_wired``, ``pwr_deep``, ``pwr_wake``, ``pwr_claim_reset``, ``pwr_claim_sleep``,
 ``pwr_random``) are written from this page with the Q-channel agent, the clock controller and the
-wake responder; the bound checkers of ``dv/assertions`` run in every top-level simulation. They
-pass at bring-up (every Q-channel transition, accept and deny by the timeout, by a wired edge, by
-an MSI, an APLIC access and a CSR stream, a wired edge in each always-on cycle around the accept,
-QREQn in each beat of a burst and of an MSI stream, deep idle under wired and CSR traffic, the
-deep idle to QACTIVE figure of 3 always-on cycles, cluster sleep and wake through the page, a
-cluster reset in each stage of a claim); at tensor-array ``pwr_deep`` and ``pwr_deep_wired``
-fail their own reach check as the README's known issues say. The unit testbench
+wake responder; the bound checkers of ``dv/assertions`` run in every top-level simulation. They pass
+at bring-up (every Q-channel transition, accept and deny by the timeout, by a wired edge, by an MSI,
+an APLIC access and a CSR stream, a wired edge in each always-on cycle around the accept, QREQn in
+each beat of a burst and of an MSI stream, deep idle under wired and CSR traffic, the deep idle to
+QACTIVE figure of 3 always-on cycles, cluster sleep and wake through the page, a cluster reset in
+each stage of a claim, a cluster sleep at each fabric-cycle offset of a claim's crossing); at
+tensor-array ``pwr_deep`` and ``pwr_deep_wired`` fail their own reach check as the README's known
+issues say. The unit testbench
 ``tb_esk_power`` (test plan, "Unit testbenches") drives this unit with the real gateway: the
 fabric reset alone at every fabric-cycle offset of a quiesce handshake, with short and long
 pulses and the fabric clock running or stopped in Q_STOPPED. Light idle is enabled from reset

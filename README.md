@@ -244,13 +244,15 @@ fail on it.
   one, and the early fall is only promised after the last eligible source has gone), but the
   hart sees a high pulse of one cycle in the middle of a low pulse; the testbench judges the
   early fall only when no source was eligible in any of the three cycles before.
-- Stimulus at tensor-array is smaller than at bring-up in three top-level tests, to stay within
+- Stimulus at tensor-array is smaller than at bring-up in four top-level tests, to stay within
   the runner's limit: claim_race sweeps every launch distance once per file (four times at
   bring-up) with 16 and 4 steered attempts (64 and 8), and races M and the first guest file on
   hart 0 and S and the last guest file on the last hart (every file on both at bring-up, or with
   +all_files); aplic_access runs one round over the domains (three); aplic_regs reads the
   reserved ranges and the sourcecfg and target words above NumSources by their first and last
-  16 words only (every word with +full_regions).
+  16 words only (every word with +full_regions); pwr_claim_sleep crosses the sleep with a topei
+  read or an eip/eie access at every fourth offset (every offset at bring-up, or with
+  +claim_sleep_other_every=1), with a claim at every offset at both.
 - Timing is known only before placement (`make synth`): no wire delay, ideal clocks, no
   recovery/removal checks, the platform's SRAM macro libraries exist only at the typical corner;
   `make pnr` (place, route, both corners, hold) has not been run. The tightest fabric paths are
@@ -269,8 +271,8 @@ fail on it.
   delivered a second time, never lost (a stated limit: the hart is being reset and cannot have
   serviced it; hart CSR channel unit page, section "Owed answers and rollback"). The quiesce of
   a sleeping cluster closes the window by closing the hart ports first, exactly when the hart
-  clock runs, or stays stopped, until ASLEEP (unit testbench tb_esk_csr_channel; no top-level
-  test drives a claim across a cluster sleep yet).
+  clock runs, or stays stopped, until ASLEEP (unit testbench tb_esk_csr_channel; at the top
+  level pwr_claim_sleep, with the hart clock running through the quiesce).
 - IDC: a topi or claimi answer may name a level source whose input fell during the read's wait
   (at most 13 fabric cycles at tensor-array; its claim changes no pending bit, IDC unit page,
   "Register access and ready"); while sources stay eligible for an IDC but none passes its
