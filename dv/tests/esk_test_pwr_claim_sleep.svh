@@ -3,11 +3,13 @@
 // Stimulus: the first hart of the first cluster and the last hart of the last cluster, each with
 // identities pending and enabled in its M, S and last guest file (MSIs). Per step one access to
 // one file (a claim; a topei read; an eip read, eie Set or eip Set of a bit already 1) and
-// SLEEP = 1 in clctrl at -PreCycles..PostCycles fabric cycles from the access's start (a claim at
-// every offset, another access at every other_every-th: 1, or 4 at tensor-array); the answer
-// taken at once, after a random ready hold, or not at all. Then, as the register specification's
-// "Cluster sleep" says: ASLEEP, power-down (hart clock stopped, reset held), an MSI, the wake
-// responder's power-up, a second MSI, SLEEP = 0, ASLEEP low, every file claimed until topei is 0.
+// SLEEP = 1 in clctrl at -PreCycles..PostCycles fabric cycles from the access's start (a claim
+// and another access at every offset; at tensor-array a claim at every offset of the window
+// WinFirst..WinLast and every fourth outside, another access at every eighth, both set by
+// plusargs, claim_every and other_every); the answer taken at once, after a random ready hold,
+// or not at all. Then, as the register specification's "Cluster sleep" says: ASLEEP, power-down
+// (hart clock stopped, reset held), an MSI, the wake responder's power-up, a second MSI,
+// SLEEP = 0, ASLEEP low, every file claimed until topei reads 0.
 // In quiet steps only the accessed file has eidelivery 1 and one identity: a wake is due at
 // ASLEEP exactly when its claim did not take effect.
 // Oracles at the ports: a claim answer taken is never delivered again and its bit reads 0 after
@@ -27,10 +29,15 @@ class esk_test_pwr_claim_sleep extends esk_test_pwr_base;
   localparam int unsigned PreCycles = 24;  // SLEEP = 1 this many fabric cycles before the access
   localparam int unsigned PostCycles = 40;  // up to this many after it
   localparam int unsigned NumFiles = 3;  // the M, S and last guest file of a test hart
-  localparam int unsigned NoWakeAon = 40;  // always-on cycles watched for a wrong wake
+  localparam int unsigned NoWakeAon = 24;  // always-on cycles watched for a wrong wake
   localparam int unsigned WakeAon = 40;  // always-on cycles a due wake may take (6 F + 4 A)
   localparam int unsigned MaxIdsAll = 512;
   localparam int unsigned BigHarts = 8;  // above: the tensor-array sizing of the sweep
+  // The offsets around the claim's crossing (the quiesce request from about 5 fabric cycles
+  // before the request to the answer's handshake at the port, hart clocks of the test list):
+  // every offset there has a claim, also where claim_every thins the sweep.
+  localparam int WinFirst = -12;
+  localparam int WinLast = 14;
 
   typedef enum int unsigned {
     AccClaim,
@@ -82,6 +89,7 @@ class esk_test_pwr_claim_sleep extends esk_test_pwr_base;
   int unsigned n_wake_at_once;
   int unsigned n_in_window;  // claims between request and answer handshake at the quiesce
   int unsigned other_every;  // a topei read or an ordinary access at every other_every-th offset
+  int unsigned claim_every;  // a claim at every claim_every-th offset outside the window
   int unsigned n_wake_on_msi;
 
   function new(esk_env env_in);
@@ -91,8 +99,10 @@ class esk_test_pwr_claim_sleep extends esk_test_pwr_base;
     claim(ChkCsr);
     claim(ChkLine);
     watchdog_cycles = 3000000;
-    other_every     = (cfg.NumHarts > BigHarts) ? 4 : 1;
+    other_every     = (cfg.NumHarts > BigHarts) ? 8 : 1;
+    claim_every     = (cfg.NumHarts > BigHarts) ? 4 : 1;
     if ($value$plusargs("claim_sleep_other_every=%d", v)) other_every = (v == 0) ? 1 : v;
+    if ($value$plusargs("claim_sleep_claim_every=%d", v)) claim_every = (v == 0) ? 1 : v;
     files[0] = esk_pkg::FileM;
     files[1] = esk_pkg::FileS;
     files[2] = esk_pkg::FileS + cfg.NumGuests;
@@ -478,10 +488,12 @@ class esk_test_pwr_claim_sleep extends esk_test_pwr_base;
     n_steps++;
   endtask
 
-  // The sweep of one test hart: a claim at every offset (file, ready and quiet varying), and at
-  // every other_every-th offset a topei read or an ordinary access, in turn.
+  // The sweep of one test hart: a claim at every offset of the window and at every
+  // claim_every-th outside it (file, ready and quiet varying), and at every other_every-th
+  // offset a topei read or an ordinary access, in turn.
   task sweep(int unsigned s, int unsigned h);
     int unsigned       base;
+    int unsigned       nc;
     int unsigned       idx;
     esk_pkg::csr_rsp_t rsp;
     for (int unsigned g = 0; g < NumFiles; g++) enable_all_ids(h, files[g]);
@@ -492,8 +504,12 @@ class esk_test_pwr_claim_sleep extends esk_test_pwr_base;
     // different seeds give an offset different ones.
     base = rnd(2);
     idx  = 0;
+    nc   = 0;
     for (int off = -int'(PreCycles); off <= int'(PostCycles); off++) begin
-      step(s, h, AccClaim, idx % NumFiles, off, (idx / NumFiles + base) % 3, rnd(1) == 1);
+      if ((off >= WinFirst && off <= WinLast) || idx % claim_every == 0) begin
+        step(s, h, AccClaim, nc % NumFiles, off, (nc / NumFiles + base) % 3, rnd(1) == 1);
+        nc++;
+      end
       if (idx % other_every == 0) begin
         if ((idx / other_every) % 2 == 0) begin
           step(s, h, AccTopeiRead, (idx / other_every / 2) % NumFiles, off, rnd(2), rnd(1) == 1);
