@@ -346,8 +346,9 @@ test                  stimulus and oracle
                       supervisor and last guest file hold pending, enabled identities: SLEEP = 1
                       written at each fabric-cycle offset from 24 before to 40 after the start of
                       a claim, and of a topei read or an eip read, eie Set or eip Set of a bit
-                      already 1 (in turn, at every offset at bring-up, every fourth at
-                      tensor-array); the hart takes the answer at once, after a random hold of
+                      already 1 in turn (at tensor-array claims at every offset from 12 before
+                      to 14 after and every fourth outside, the other accesses at every
+                      eighth); the hart takes the answer at once, after a random hold of
                       its response ready, or not at all. Then ASLEEP, the power-down (hart clock
                       stopped, cluster reset held), an MSI while asleep, the wake responder's
                       power-up, a second MSI, SLEEP = 0 and a drain of the three files. In some

@@ -250,9 +250,10 @@ fail on it.
   hart 0 and S and the last guest file on the last hart (every file on both at bring-up, or with
   +all_files); aplic_access runs one round over the domains (three); aplic_regs reads the
   reserved ranges and the sourcecfg and target words above NumSources by their first and last
-  16 words only (every word with +full_regions); pwr_claim_sleep crosses the sleep with a topei
-  read or an eip/eie access at every fourth offset (every offset at bring-up, or with
-  +claim_sleep_other_every=1), with a claim at every offset at both.
+  16 words only (every word with +full_regions); pwr_claim_sleep puts a claim at every offset
+  from 12 before to 14 after the access's start and at every fourth offset outside that window,
+  and a topei read or an eip/eie access at every eighth offset (both at every offset from 24
+  before to 40 after at bring-up, or with +claim_sleep_claim_every=1 +claim_sleep_other_every=1).
 - Timing is known only before placement (`make synth`): no wire delay, ideal clocks, no
   recovery/removal checks, the platform's SRAM macro libraries exist only at the typical corner;
   `make pnr` (place, route, both corners, hold) has not been run. The tightest fabric paths are
