@@ -7,9 +7,9 @@
 // and another access at every offset; at tensor-array a claim at every offset of the window
 // WinFirst..WinLast and every fourth outside, another access at every eighth, both set by
 // plusargs, claim_every and other_every); the answer taken at once, after a random ready hold,
-// or not at all. Then, as the register specification's "Cluster sleep" says: ASLEEP, power-down
-// (hart clock stopped, reset held), an MSI, the wake responder's power-up, a second MSI,
-// SLEEP = 0, ASLEEP low, every file claimed until topei reads 0.
+// or not at all. Then, as the register specification's
+// "Cluster sleep" says: ASLEEP, power-down (hart clock stopped, reset held), an MSI, the wake
+// responder's power-up, a second MSI, SLEEP = 0, ASLEEP low, every file claimed until topei is 0.
 // In quiet steps only the accessed file has eidelivery 1 and one identity: a wake is due at
 // ASLEEP exactly when its claim did not take effect.
 // Oracles at the ports: a claim answer taken is never delivered again and its bit reads 0 after
