@@ -248,7 +248,11 @@ fail on it.
   and races M and the first guest file on hart 0 and S and the last guest file on the last hart
   (every file on both at bring-up, or with +all_files); aplic_access runs one round over the
   domains (three); aplic_regs reads the reserved ranges and the sourcecfg and target words
-  above NumSources by their first and last 16 words only (every word with +full_regions).
+  above NumSources by their first and last 16 words only (every word with +full_regions);
+  pwr_claim_sleep puts a claim at every offset from 12 before to 14 after the access's start
+  and at every fourth offset outside that window, and a topei read or an eip/eie access at
+  every eighth offset (both at every offset from 24 before to 40 after at bring-up, or with
+  +claim_sleep_claim_every=1 +claim_sleep_other_every=1).
 - Timing is known only before placement (`make synth`): no wire delay, ideal clocks, no
   recovery/removal checks, the platform's SRAM macro libraries exist only at the typical corner;
   `make pnr` (place, route, both corners, hold) has not been run. The tightest fabric paths are
@@ -268,8 +272,8 @@ fail on it.
   delivered a second time, never lost (a stated limit: the hart is being reset and cannot have
   serviced it; hart CSR channel unit page, section "Owed answers and rollback"). The quiesce of
   a sleeping cluster closes the window by closing the hart ports first, exactly when the hart
-  clock runs, or stays stopped, until ASLEEP (unit testbench tb_esk_csr_channel; no top-level
-  test drives a claim across a cluster sleep yet).
+  clock runs, or stays stopped, until ASLEEP (unit testbench tb_esk_csr_channel; at the top
+  level pwr_claim_sleep, with the hart clock running through the quiesce).
 - IDC: a topi or claimi answer may name a level source whose input fell during the read's wait
   (at most 13 fabric cycles at tensor-array; its claim changes no pending bit, IDC unit page,
   "Register access and ready"); while sources stay eligible for an IDC but none passes its
