@@ -37,10 +37,12 @@ Runs start as soon as their build is done: tensor-array runs first, each group l
 by the seconds that an earlier runner in the same build folder recorded in build/test/times.txt
 (list order without a record). Whatever the order of execution, results are reported in list
 order.
-A test whose extra arguments include --coverage-user also gets
+A test whose extra arguments include --coverage-user or --coverage-line also gets
     +verilator+coverage+file+<build folder>/coverage.<name>.<seed>.dat
 and at the end every coverage file of the runs is merged by verilator_coverage into
-build/test/coverage.dat (the coverage database); a merge that fails is a failure.
+build/test/coverage.dat (the coverage database, read by make coverage), and the runs merged
+are listed, one "<name>.<config>.<seed>" a line, in build/test/coverage.runs; a merge that
+fails, and a run of such a test that wrote no coverage file, are failures.
 A run passes only if it exits with status 0, prints a line that is exactly PASS, and prints no
 line that starts with FAIL, %Error or %Fatal, also after a time stamp "[<time>] " as Verilator
 prints assertion failures. A time-out is a failure. A build error is one
@@ -96,7 +98,8 @@ VERILATOR_FLAGS = ["--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
                    # C++ optimization: -O1 for the code that runs every cycle, -O0 for the
                    # code that runs once; the tensor-array builds take too long at -Os.
                    "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0"]
-COVERAGE_FLAG = "--coverage-user"  # a test built with it writes a coverage file per run
+# A test built with either writes a coverage file per run.
+COVERAGE_FLAGS = ("--coverage-user", "--coverage-line")
 NAME_RE = re.compile(r"^[A-Za-z_][A-Za-z0-9_]*$")
 KNOWN_RE = re.compile(r"^- test ([A-Za-z_][A-Za-z0-9_]*)(?:\.([A-Za-z0-9_]+))?: (\S.*)$")
 BAD_LINE_RE = re.compile(r"^(\[[^\]]*\] *)?(FAIL|%Error|%Fatal)")
@@ -110,6 +113,10 @@ _active_lock = threading.Lock()
 
 class SetupError(Exception):
     pass
+
+
+def has_coverage(test):
+    return any(flag in test.extra for flag in COVERAGE_FLAGS)
 
 
 def is_plusarg(arg):
@@ -416,7 +423,7 @@ class Runner:
         log = os.path.join(work, f"run.{test.name}.{seed}.log")
         cmd = [os.path.join(work, "sim"), f"+seed={seed}", "+verilator+rand+reset+2",
                f"+verilator+seed+{seed}"] + test.plusargs
-        if COVERAGE_FLAG in test.extra:
+        if has_coverage(test):
             cov = os.path.join(work, f"coverage.{test.name}.{seed}.dat")
             if os.path.exists(cov):
                 os.remove(cov)
@@ -515,7 +522,7 @@ def main():
           f"CONFIG={args.config}", flush=True)
     runner.start()
     counts = {"PASS": 0, "FAIL": 0, "XFAIL": 0, "XPASS": 0}
-    executed, perf_lines, cov_files = 0, [], []
+    executed, perf_lines, cov_files, cov_runs = 0, [], [], []
     soak = {}  # test.config: [runs, checked, mismatches]
     by_issue = {}  # known-issue key: [runs passed, runs or builds failed]
 
@@ -559,8 +566,12 @@ def main():
                     entry[2] += sbc[1]
             perf_lines += [f"{ident}.{seed}: {p}" for p in perf]
             cov = os.path.join(os.path.dirname(rlog), f"coverage.{test.name}.{seed}.dat")
-            if COVERAGE_FLAG in test.extra and os.path.isfile(cov):
-                cov_files.append(cov)
+            if has_coverage(test):
+                if os.path.isfile(cov):
+                    cov_files.append(cov)
+                    cov_runs.append(f"{ident}.{seed}")
+                elif reason is None:
+                    reason = "no coverage file written"
             if reason is None:
                 report("XPASS" if listed else "PASS", f"{ident}.{seed}", f"{secs:.0f} s", None,
                        key)
@@ -576,8 +587,12 @@ def main():
     if perf_lines:
         print(f"Performance (also in {os.path.relpath(perf_path, root)}):")
         print("\n".join("  " + p for p in perf_lines))
+    cov_db = os.path.join(runner.build_dir, "coverage.dat")
+    cov_list = os.path.join(runner.build_dir, "coverage.runs")
+    for old in (cov_db, cov_list):  # never leave the database of an earlier run behind
+        if os.path.exists(old):
+            os.remove(old)
     if cov_files:
-        cov_db = os.path.join(runner.build_dir, "coverage.dat")
         merge = subprocess.run(["verilator_coverage", "--write", cov_db] + cov_files,
                                capture_output=True, text=True, stdin=subprocess.DEVNULL)
         if merge.returncode != 0 or not os.path.isfile(cov_db):
@@ -585,8 +600,10 @@ def main():
                   f"{(merge.stdout + merge.stderr).strip()[:300]}")
             counts["FAIL"] += 1
         else:
+            with open(cov_list, "w", encoding="utf-8") as f:
+                f.write("".join(r + "\n" for r in cov_runs))
             print(f"Coverage database: {os.path.relpath(cov_db, root)} "
-                  f"({len(cov_files)} runs merged)")
+                  f"({len(cov_files)} runs merged, listed in {os.path.relpath(cov_list, root)})")
     if executed == 0:
         print("ERROR: no simulation ran")
     for (name, cfg), (npass, nfail) in by_issue.items():

@@ -1,5 +1,7 @@
 // tb_aia_top: the design, the reference model and the top-level verification environment.
 // Paths are relative to the repository root. Times are in picoseconds.
+// Coverage counts the design only (dv/coverage/coverage.vlt).
+dv/coverage/coverage.vlt
 -f rtl/esk_aia.f
 --timescale 1ps/1ps
 dv/tb/tb.vlt

@@ -1,6 +1,8 @@
 // Unit testbench of the wired-source gateway: the shared package, the common cells, the gateway
 // and its testbench. Paths are relative to the repository root. The configuration comes from
 // +define+ESK_DEFAULT_CFG.
+// Coverage counts the design only (dv/coverage/coverage.vlt).
+dv/coverage/coverage.vlt
 dv/unit/gateway/tb.vlt
 -f rtl/pkg/pkg.f
 -f rtl/common/common.f

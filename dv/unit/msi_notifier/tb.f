@@ -1,6 +1,8 @@
 // Unit testbench of the MSI notifier: the shared package, the common cells found by module name
 // in rtl/common/, the notifier and its testbench. Paths are relative to the repository root. The
 // configuration comes from +define+ESK_DEFAULT_CFG.
+// Coverage counts the design only (dv/coverage/coverage.vlt).
+dv/coverage/coverage.vlt
 dv/unit/msi_notifier/tb.vlt
 -f rtl/pkg/pkg.f
 -y rtl/common

@@ -1,6 +1,8 @@
 // Unit testbench of the power and quiesce controller with the wired-source gateway: the shared
 // package, the common cells, the gateway, the power controller and the testbench. Paths are
 // relative to the repository root. The configuration comes from +define+ESK_DEFAULT_CFG.
+// Coverage counts the design only (dv/coverage/coverage.vlt).
+dv/coverage/coverage.vlt
 --timescale 1ns/1ps
 dv/unit/power/tb.vlt
 -f rtl/pkg/pkg.f
