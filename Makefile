@@ -5,6 +5,9 @@
 #                                            (default nproc)
 #   make soak   [CONFIG=...] [SOAK_SEEDS=a-b] [SOAK_TXNS=n]  the random test over many seeds
 #                                            (not in CI); prints the checked transactions
+#   make coverage [COV_HOLES=n]              RTL line and branch coverage (90%) and the test
+#                                            plan's cover points, from the coverage database of
+#                                            the last make test; the n largest holes per unit
 #   make formal                              the SymbiYosys proofs in dv/formal/*.sby
 #   make synth  [CONFIG=...]                 ASAP7 synthesis (OpenROAD flow), slow-corner timing
 #   make clean                               remove the outputs of these targets
@@ -20,9 +23,11 @@ PYTHON    ?= python3
 SOAK_SEEDS    ?= 1-40
 SOAK_TXNS     ?= 30000
 SOAK_PLUSARGS ?= +strict_lines
+# make coverage: how many of the largest uncovered areas of each unit it lists.
+COV_HOLES     ?= 10
 export BUILD_DIR
 
-.PHONY: help lint elab test soak formal synth clean
+.PHONY: help lint elab test soak coverage formal synth clean
 
 help:
 	@sed -n 's/^#   //p' Makefile
@@ -42,6 +47,10 @@ soak:
 	  --plusarg +txns=$(SOAK_TXNS) $(addprefix --plusarg ,$(SOAK_PLUSARGS)) --timeout 3600 \
 	  --build-dir $(BUILD_DIR)/soak
 
+coverage:
+	$(PYTHON) dv/run_coverage.py --db $(BUILD_DIR)/test/coverage.dat --holes $(COV_HOLES) \
+	  --annotate $(BUILD_DIR)/coverage/annotate
+
 formal:
 	bash dv/run_formal.sh
 
@@ -50,4 +59,4 @@ synth:
 
 clean:
 	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/elab $(BUILD_DIR)/test $(BUILD_DIR)/formal \
-	       $(BUILD_DIR)/synth $(BUILD_DIR)/soak
+	       $(BUILD_DIR)/synth $(BUILD_DIR)/soak $(BUILD_DIR)/coverage
