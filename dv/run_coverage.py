@@ -23,12 +23,17 @@ plan's cover points) must be in the database and hit; a bin is combined over bui
 instances like a code point. A declared coverpoint or cross with no bin in the database fails.
 
 Exclusions: dv/coverage/exclusions.txt, one a line, "<kind> | <path glob> | <selector> |
-<reason>":
+<reason>", optionally followed by "| only <config>":
   code | <rtl file glob> | ifndef <MACRO>   the points between `ifndef <MACRO> and its `else or
                                             `endif (nesting followed);
+  code | <rtl file glob> | function <name>  the points from "function ... <name>(" to its
+                                            endfunction;
   code | <rtl file glob> | text <regex>     the points whose first line's text matches;
-  bin  | <svh file glob> | <glob>           the bins named <covergroup>.<point>.<bin>.
-Every exclusion needs a reason and must remove at least one point.
+  bin  | <svh file glob> | <regex>          the bins whose name <covergroup>.<point>.<bin>
+                                            matches the regular expression whole.
+"only <config>" applies the exclusion only to a database whose every run is of that
+configuration (or of none): what that configuration cannot reach must still be hit when the
+other one ran. Every exclusion needs a reason, and one that applies must remove a point.
 
 Known misses: README.md, section "## Known issues", lines "- coverage lines: <reason>",
 "- coverage branches: <reason>" and "- coverage <covergroup>.<point>: <reason>". A miss so
@@ -92,15 +97,18 @@ def read_exclusions(path):
             if not line or line.startswith("#"):
                 continue
             parts = [p.strip() for p in line.split(" | ")]
+            only = None
+            if len(parts) == 5 and re.match(r"^only (tensor|bringup)$", parts[4]):
+                only = parts.pop().split()[1]
             if len(parts) != 4 or parts[0] not in ("code", "bin") or not all(parts):
                 raise Error(f"{path}:{lineno}: expected '<code|bin> | <path glob> | <selector> "
-                            "| <reason>'")
+                            "| <reason> [| only <config>]'")
             kind, glob, selector, reason = parts
-            if kind == "code" and not re.match(r"^(ifndef [A-Za-z_][A-Za-z0-9_]*|text .+)$",
-                                               selector):
-                raise Error(f"{path}:{lineno}: a code selector is 'ifndef <MACRO>' or "
-                            "'text <regex>'")
-            entries.append({"kind": kind, "glob": glob, "selector": selector,
+            if kind == "code" and not re.match(
+                    r"^((ifndef|function) [A-Za-z_][A-Za-z0-9_]*|text .+)$", selector):
+                raise Error(f"{path}:{lineno}: a code selector is 'ifndef <MACRO>', "
+                            "'function <name>' or 'text <regex>'")
+            entries.append({"kind": kind, "glob": glob, "selector": selector, "only": only,
                             "reason": reason, "where": f"{path}:{lineno}", "removed": 0})
     return entries
 
@@ -121,6 +129,19 @@ def ifndef_lines(text_lines, macro):
         elif re.match(r"^`endif\b", s):
             depth -= 1
         lines.add(n)
+    return lines
+
+
+def function_lines(text_lines, name):
+    """Line numbers (1-based) from the declaration of function <name> to its endfunction."""
+    inside, lines = False, set()
+    for n, line in enumerate(text_lines, 1):
+        if not inside and re.match(rf"^\s*function\b.*\b{name}\s*\(", line):
+            inside = True
+        if inside:
+            lines.add(n)
+            if re.match(r"^\s*endfunction\b", line):
+                inside = False
     return lines
 
 
@@ -225,6 +246,9 @@ def report(args):
     # Exclusions.
     excluded = set()
     for e in exclusions:
+        if e["only"] and any(c not in (e["only"], "any") for c in configs):
+            e["removed"] = None  # not applied: another configuration ran
+            continue
         if e["kind"] == "code":
             for path in sorted({k[0] for k in code if fnmatch.fnmatch(k[0], e["glob"])}):
                 if path not in sources:
@@ -233,6 +257,8 @@ def report(args):
                 text = sources[path]
                 if e["selector"].startswith("ifndef "):
                     lines = ifndef_lines(text, e["selector"].split()[1])
+                elif e["selector"].startswith("function "):
+                    lines = function_lines(text, e["selector"].split()[1])
                 else:
                     rx = re.compile(e["selector"][5:])
                     lines = {n for n, t in enumerate(text, 1) if rx.search(t)}
@@ -241,9 +267,9 @@ def report(args):
                         excluded.add(k)
                         e["removed"] += 1
         else:
+            rx = re.compile(e["selector"])
             for k in bins:
-                if fnmatch.fnmatch(k[0], e["glob"]) and fnmatch.fnmatch(".".join(k[1:]),
-                                                                        e["selector"]):
+                if fnmatch.fnmatch(k[0], e["glob"]) and rx.fullmatch(".".join(k[1:])):
                     if k not in excluded:
                         excluded.add(k)
                         e["removed"] += 1
@@ -278,7 +304,9 @@ def report(args):
     print(f"excluded: {len(excluded & set(code))} code points, "
           f"{len(excluded & set(bins))} bins ({args.exclusions})")
     for e in exclusions:
-        print(f"  {e['removed']:>5}  {e['kind']} {e['glob']} {e['selector']}")
+        removed = "-" if e["removed"] is None else e["removed"]
+        only = f" (only {e['only']})" if e["only"] else ""
+        print(f"  {removed:>5}  {e['kind']} {e['glob']} {e['selector']}{only}")
 
     failures, xfails, xpasses = [], [], []
 
