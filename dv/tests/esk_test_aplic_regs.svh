@@ -11,8 +11,8 @@
 //   * domaincfg: all ones, then partial strobes (ignored), then back;
 //   * sourcecfg in the root: every SM encoding (reserved ones included) on owned sources, a
 //     rewrite of the same value, D = 1 to each child and to a child index that names none; in a
-//     child: D = 1 (read-only zero there), SM writes, sources it does not own (ignored); taking a
-//     source back with D = 0;
+//     child: D = 1 (read-only zero there), SM writes (the reserved encodings too), sources it
+//     does not own (ignored); taking a source back with D = 0;
 //   * targets under DM 0 (IPRIO 0 stored as 1) and DM 1 (guest index read-only zero in the
 //     machine domain, stored in a child), on active and inactive sources, and above NumSources;
 //   * setie/clrie words, setienum/clrienum; setip words, setipnum, setipnum_le, setipnum_be,
@@ -128,6 +128,13 @@ class esk_test_aplic_regs extends esk_test_base;
       delegate(s, d);
       for (int unsigned e = 0; e < nd; e++) env.aplic_read(e, scfg(s), v);
       env.aplic_write(d, scfg(s), 32'h400 | 32'(esk_pkg::SmEdge0));  // D read-only zero here
+      env.aplic_read(d, scfg(s), v);
+      // The reserved SM encodings written by the owning child, then Edge0 again.
+      for (int unsigned sm = 2; sm < 4; sm++) begin
+        env.aplic_write(d, scfg(s), sm);
+        env.aplic_read(d, scfg(s), v);
+      end
+      env.aplic_write(d, scfg(s), 32'(esk_pkg::SmEdge0));
       env.aplic_read(d, scfg(s), v);
       env.aplic_write(d, scfg(s + 1), 32'(esk_pkg::SmEdge1));  // not owned by d: ignored
       env.aplic_read(d, scfg(s + 1), v);

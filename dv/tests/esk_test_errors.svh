@@ -4,15 +4,18 @@
 // Stimulus:
 //   * IMSIC aperture: writes and reads to holes (a hart number at or above NumHarts, a guest
 //     page above NumGuests, offsets between the hart and group fields, outside both regions)
-//     as single beats and INCR bursts, and with WRAP and FIXED bursts (DECERR whatever the
-//     burst type); WRAP, FIXED and the reserved burst encoding to mapped pages (SLVERR, no
-//     effect), single beats and bursts; seteipnum with partial strobes, identity 0 and above
-//     NumIds (OKAY, no effect); reads of mapped pages with every size;
+//     as single beats and INCR bursts, and with WRAP, FIXED and reserved bursts (DECERR
+//     whatever the burst type); WRAP, FIXED and the reserved burst encoding to mapped pages
+//     (SLVERR, no effect), single beats and bursts; seteipnum with partial strobes, identity 0
+//     and above NumIds (OKAY, no effect); reads of mapped pages with every size;
 //   * APLIC slave: writes and reads below the base, above the last configured domain (DECERR,
-//     also with WRAP), WRAP, FIXED and reserved bursts to every domain (SLVERR, no effect);
+//     also with WRAP, FIXED and the reserved encoding), WRAP, FIXED and reserved bursts to
+//     every domain (SLVERR, no effect);
 //   * CSR port of the first and last hart: every reserved select around the implemented ones,
 //     odd eip/eie selects (an error at XLEN 64), VS accesses with VGEIN 0, NumGuests + 1 and
-//     63, privilege encoding 3, writes, sets and clears of hgeip, and hgeie writes of all ones.
+//     63, privilege encoding 3, writes, sets and clears of hgeip, and hgeie writes of all ones;
+//     hgeip reads and hgeie writes from S, from a guest and with encoding 3; mtopei and stopei
+//     claims by csrrs and csrrc (nothing pending).
 // After the traffic every file touched is read through the CSR port (no MSI took effect).
 // Checks: every B, R and CSR response against the model.
 class esk_test_errors extends esk_test_base;
@@ -79,6 +82,7 @@ class esk_test_errors extends esk_test_base;
       both(PortImsic, holes[k], 8'd3, 3'd2, esk_pkg::AxiBurstIncr);
       both(PortImsic, holes[k], 8'd3, 3'd3, esk_pkg::AxiBurstWrap);
       both(PortImsic, holes[k], 8'd1, 3'd2, esk_pkg::AxiBurstFixed);
+      both(PortImsic, holes[k], 8'd0, 3'd3, 2'b11);  // reserved burst: DECERR, decoding first
     end
 
     // Mapped pages: WRAP, FIXED and reserved bursts; strobes and identities
@@ -112,6 +116,7 @@ class esk_test_errors extends esk_test_base;
 
     // APLIC: outside every domain, and WRAP, FIXED and reserved bursts inside
     both(PortAplic, cfg.AplicBase - 64'h8, 8'd0, 3'd3, esk_pkg::AxiBurstIncr);
+    both(PortAplic, cfg.AplicBase - 64'h8, 8'd0, 3'd3, 2'b11);
     both(PortAplic, env.aplic_addr(cfg.NumDomains, 0), 8'd0, 3'd2, esk_pkg::AxiBurstIncr);
     both(PortAplic, env.aplic_addr(cfg.NumDomains, 32'h100), 8'd3, 3'd3, esk_pkg::AxiBurstWrap);
     both(PortAplic, env.aplic_addr(cfg.NumDomains, 32'h100), 8'd1, 3'd3, esk_pkg::AxiBurstFixed);
@@ -173,6 +178,18 @@ class esk_test_errors extends esk_test_base;
                        esk_pkg::esk_priv_e'(op), op, '0, '1, rsp);
       end
       env.csr_access(hs[i], esk_pkg::CsrOpRead, esk_pkg::CsrRegHgeie, esk_pkg::PrivM, 0, '0, '0,
+                     rsp);
+      // hgeip read and hgeie written from S, from a guest (VGEIN 1) and with encoding 3; mtopei
+      // and stopei claimed by csrrs and csrrc (any write claims), with nothing pending here.
+      for (int unsigned p = 1; p < 4; p++) begin
+        env.csr_access(hs[i], esk_pkg::CsrOpRead, esk_pkg::CsrRegHgeip, esk_pkg::esk_priv_e'(p), 1,
+                       '0, '0, rsp);
+        env.csr_access(hs[i], esk_pkg::CsrOpWrite, esk_pkg::CsrRegHgeie, esk_pkg::esk_priv_e'(p), 1,
+                       '0, '1, rsp);
+      end
+      env.csr_access(hs[i], esk_pkg::CsrOpSet, esk_pkg::CsrRegTopei, esk_pkg::PrivM, 0, '0, '1,
+                     rsp);
+      env.csr_access(hs[i], esk_pkg::CsrOpClear, esk_pkg::CsrRegTopei, esk_pkg::PrivS, 0, '0, '1,
                      rsp);
     end
 

@@ -5,11 +5,12 @@
 // domain (writable where the hart set holds an IDC hart, read-only 1 elsewhere); the IDC
 // structures of harts outside the domain's IDC harts and the reserved words of a structure
 // (read zero, writes ignored); then for every IDC (domain d, hart h), with the hart's M or S file
-// at eidelivery 0x40000000: reset values; idelivery, iforce and ithreshold WARL; iforce (a line
-// with topi 0, under IE and idelivery, cleared by a claimi that returns 0); five Edge1 sources
-// aimed at h with IPRIOs 4, 2, 2, 6 and 2 (the last at the domain's highest source number) set
-// by setipnum: topi and the line under ithreshold 0, 3, 2, 1 and the maximum; the claimi loop
-// (lowest IPRIO first, ties to the lowest source); a Level1 source (pending follows the input:
+// at eidelivery 0x40000000: reset values; idelivery, iforce and ithreshold WARL (topi read under
+// the maximum ithreshold); iforce (a line with topi 0, under IE and idelivery and ithreshold 1,
+// cleared by a claimi that returns 0); five Edge1 sources aimed at h with IPRIOs 4, 2, 2, 6
+// and 2 (the last at the domain's highest source number) set by setipnum: topi and the line
+// under ithreshold 0, 3, 2, 1 and the maximum; the claimi loop (lowest IPRIO first, ties to the
+// lowest source); a Level1 source (pending follows the input:
 // claimi, clripnum and setipnum do not change it); a Detached source (setipnum, claimi clears);
 // the target's IPRIO WARL (0 read as 1, IprioBits bits, bits 17:8 zero).
 // Checks: every response and line level against the reference model (scoreboard); every value
@@ -109,6 +110,7 @@ class esk_test_idc_regs extends esk_test_idc_base;
     idc_expect(d, h, IdcIdelivery, 32'd1, "idelivery written all ones");
     idc_write(d, h, IdcIthreshold, 32'hFFFF_FFFF);
     idc_expect(d, h, IdcIthreshold, iprio_max(), "ithreshold written all ones");
+    idc_expect(d, h, IdcTopi, 32'd0, "topi under the maximum ithreshold, nothing pending");
     idc_write(d, h, IdcIthreshold, 32'd1 << cfg.IprioBits);
     idc_expect(d, h, IdcIthreshold, 32'd0, "ithreshold above its IprioBits");
     idc_write(d, h, IdcTopi, '1);
@@ -121,6 +123,9 @@ class esk_test_idc_regs extends esk_test_idc_base;
     idc_expect(d, h, IdcIforce, 32'd1, "iforce written all ones");
     line_expect(h, m, 1'b1, "iforce 1");
     idc_expect(d, h, IdcTopi, 32'd0, "topi under iforce");
+    idc_write(d, h, IdcIthreshold, 32'd1);
+    idc_expect(d, h, IdcTopi, 32'd0, "topi under iforce and ithreshold 1");
+    idc_write(d, h, IdcIthreshold, 32'd0);
     idc_write(d, h, IdcIdelivery, 32'd0);
     line_expect(h, m, 1'b0, "iforce 1, idelivery 0");
     idc_expect(d, h, IdcTopi, 32'd0, "topi under iforce 1, idelivery 0");

@@ -5,7 +5,8 @@
 // with the clock stopped for a while, each left again (Q_RUN, Q_REQUEST, Q_STOPPED, Q_EXIT); a
 // request while an MSI write's B is held back by the manager (B ready low), so that the
 // ingress never becomes idle: denied after the quiesce timeout (Q_DENIED, Q_CONTINUE). After
-// each handshake one MSI, its line and its claim.
+// each handshake one MSI, its line and its claim. Last, the two accepts again with light idle
+// disabled in pwrctrl, so that the clock gates are open when Q_STOPPED is entered.
 // Checks: the Q-channel monitor and the bound power checker on every change; an idle block
 // accepts within the bound of esk_test_pwr_base and returns to Q_RUN within its bound; QACTIVE
 // is low while the block is idle in Q_RUN and stays low in Q_STOPPED without activity, with the
@@ -88,6 +89,24 @@ class esk_test_pwr_qch extends esk_test_pwr_base;
     quiet_stopped(20);
     leave();
     msi_and_claim(0, esk_pkg::FileM);
+    env.wait_quiet();
+
+    // Light idle disabled (pwrctrl 0): every clock gate stays open into Q_STOPPED; accepts with
+    // the clock running and stopped, then light idle enabled again.
+    csp_write(esk_model_pkg::MCspPwrctrl, 32'd0);
+    env.wait_quiet();
+    wait_qactive_low();
+    request(accepted, 1'b1);
+    quiet_stopped(10);
+    leave();
+    env.wait_quiet();
+    wait_qactive_low();
+    request(accepted, 1'b1);
+    stop_fabric();
+    quiet_stopped(20);
+    leave();
+    msi_and_claim(hl, esk_pkg::FileS);
+    csp_write(esk_model_pkg::MCspPwrctrl, 32'd1);
     env.wait_quiet();
     check_all_transitions();
   endtask
