@@ -56,6 +56,7 @@ package esk_dv_pkg;
   localparam int unsigned CspMsiErrAddrHi = 32'h028;
   localparam int unsigned CspMsiErrCount = 32'h02C;
   localparam int unsigned CspMsiTimeout = 32'h030;
+  localparam int unsigned CspMsiAxattr = 32'h034;
   localparam int unsigned CspRouteErrCount = 32'h040;
   localparam int unsigned CspRouteErrLast = 32'h044;
 

@@ -11,7 +11,9 @@
 //     often as not);
 //   * target[i] of random sources, single and in bursts;
 // and after each group the register ranges of that domain and of a random one are read back in
-// bursts (read_region). The scoreboard compares every response and read with the model.
+// bursts (read_region). Last, six setienum writes queued while the manager holds BREADY low
+// (the slave waits with a B), then every domain read back. The scoreboard compares every
+// response and read with the model.
 // Size: 3 rounds of NumDomains groups at bring-up; at tensor-array, where 512 sources make each
 // read-back 16 times longer, 1 round; the first round visits every domain once in turn (the
 // later ones pick domains at random); +rounds=<n> sets the number of rounds.
@@ -123,6 +125,28 @@ class esk_test_aplic_access extends esk_test_base;
         read_back(rnd(cfg.NumDomains - 1));
       end
     end
+    held_b();
+  endtask
+
+  // Six setienum writes queued back to back while the manager holds BREADY low, so that the
+  // register slice's B stage fills and the slave waits with its own B; then BREADY again and
+  // every domain's enables read back.
+  task held_b();
+    esk_axi_item        its[6];
+    esk_pkg::axi_addr_t a;
+    int unsigned        s;
+    env.aplic.drv.bready_pct = 0;
+    foreach (its[n]) begin
+      a = env.aplic_addr(rnd(cfg.NumDomains - 1), OffSetienum);
+      s = 1 + rnd(cfg.NumSources - 1);
+      its[n] = esk_axi_item::new_write1(
+          env.rand_id(), a, 3'd2, a[2] ? {32'(s), 32'd0} : {32'd0, 32'(s)}, a[2] ? 8'hF0 : 8'h0F);
+      env.axi_send(PortAplic, its[n]);
+    end
+    env.wait_fabric(200);
+    env.aplic.drv.bready_pct = 75;
+    foreach (its[n]) while (!its[n].done) env.wait_fabric(1);
+    for (int unsigned d = 0; d < cfg.NumDomains; d++) read_back(d);
   endtask
 
 endclass

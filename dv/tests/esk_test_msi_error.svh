@@ -19,6 +19,8 @@
 //   3. Timeout: msitimeout 64, the B held: V, TO, RESP 0 after the timeout while the write is
 //      still outstanding; the B then completes it normally, with no new record and no resend.
 //   4. genmsi answered SLVERR: V, GENMSI, RESP 2, DOM 1; Busy clears.
+// Before step 1, msiaxattr is written (AWPROT 0b011, AWCACHE 0b0011, AWQOS 4) and read back;
+// every external write carries those attributes.
 //   5. No failed message reached a file of the block: topei of every file of every hart is read
 //      at the hart ports and compared with the model.
 class esk_test_msi_error extends esk_test_port_base;
@@ -140,6 +142,10 @@ class esk_test_msi_error extends esk_test_port_base;
     a = msi_addr(1'b1, 0, 0);
     env.msi.drv.resp_q.delete();
     page_rd(CspMsiErrCount, count0);
+    // msiaxattr away from its reset value before any message: the scoreboard compares AWPROT,
+    // AWCACHE and AWQOS of every external write below with the model's msiaxattr.
+    page_wr(CspMsiAxattr, 32'h0000_0433);
+    expect_reg(CspMsiAxattr, '1, 32'h0000_0433, "msiaxattr written");
     // 1. SLVERR
     s1 = take_src();
     e1 = take_eiid();
