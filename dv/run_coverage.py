@@ -358,6 +358,7 @@ def report(args):
                 print(f"  {n:>4}  {path}:{first}" + (f"-{last}" if last != first else ""))
 
     if args.annotate:
+        os.makedirs(args.annotate, exist_ok=True)
         ann = subprocess.run(["verilator_coverage", "--annotate", args.annotate, args.db],
                              capture_output=True, text=True, stdin=subprocess.DEVNULL)
         if ann.returncode != 0:
