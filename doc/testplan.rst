@@ -156,9 +156,12 @@ period follows the seed (1.53 to 4.47 ns, unrelated to the 2 ns fabric clock) wi
 test               stimulus
 =================  ================================================================================
 ``smoke``          one MSI to each kind of file, one wired edge through the direct channel, claims
-``aplic_regs``     every APLIC register: reset value, access rules, WARL rules, delegation views
+``aplic_regs``     every APLIC register: reset value, access rules, WARL rules (reserved SM
+                   encodings in the root and in a child), delegation views
                    (at tensor-array reserved ranges and words above NumSources by their ends)
-``errors``         every error response of both subordinate ports and every illegal CSR access
+``errors``         every error response of both subordinate ports (reserved bursts to holes too)
+                   and every illegal CSR access; hgeip and hgeie from S, a guest and encoding 3;
+                   mtopei and stopei claims by csrrs and csrrc
 ``src_modes``      every source mode in MSI delivery mode, edges and levels, rectified inputs
 ``delegation``     static delegation to each child domain, ownership, read-zero in other domains
 ``random``         constrained-random traffic on all ports with backpressure and error bursts,
@@ -224,21 +227,24 @@ test               stimulus
                    port: the control and status page's msierrstatus, address, count and timeout
                    registers, the source pending again, no retry storm, the recovery by V = 1 and
                    a target rewrite, every file empty at the end (model, and a port oracle beside
-                   it)
+                   it); msiaxattr written first, so every external write's AWPROT, AWCACHE and
+                   AWQOS are judged against a value other than the reset one
 ``aperture_lanes`` every strobe pattern of a 64-bit aperture beat with different little- and
                    big-endian identities, 32-bit beats at offset 4, the reserved word at offset 8;
                    every eip register read back (model)
 ``aplic_access``   APLIC word registers, numbers and targets written from every domain, owning or
                    not, with 32-bit beats, 64-bit beats over two registers and multi-beat INCR
-                   bursts with partial and empty strobes; every range read back in bursts (model)
+                   bursts with partial and empty strobes; every range read back in bursts; last,
+                   six writes queued while BREADY is held low (the slave waits with its B) (model)
 ``ext_backpressure``  external MSIs of every domain while the external target holds AW and W,
                    holds B, answers out of order with long stalls, or is slow: each matched once
 ``dropped_msgs``   more route-refused genmsi and masked sources than messages in flight, then good
                    messages, which must still be delivered (model)
 ``idc_regs``       every IDC register and rule from the register specification: DM writable only
                    in domains with IDC harts, IDC structures of other harts and reserved words
-                   read zero, idelivery/iforce/ithreshold WARL, iforce (line with topi 0, cleared
-                   by a claimi that returns 0), topi order (lowest IPRIO, ties to the lowest
+                   read zero, idelivery/iforce/ithreshold WARL (topi under the maximum
+                   ithreshold), iforce (line with topi 0, also under ithreshold 1, cleared by a
+                   claimi that returns 0), topi order (lowest IPRIO, ties to the lowest
                    source, across source words) under ithreshold, the claimi loop, Level1
                    (pending follows the input) and Detached sources, target IPRIO WARL; the line
                    at the hart port and every value read also against the test's own values
@@ -319,7 +325,8 @@ test                  stimulus and oracle
 ====================  =============================================================================
 ``pwr_qch``           each Q-channel transition: accept with the clock running and stopped, deny by
                       the quiesce timeout (a B held back); bounds on the answer and the exit,
-                      QACTIVE low when idle
+                      QACTIVE low when idle; both accepts again with light idle disabled (clock
+                      gates open into Q_STOPPED)
 ``pwr_deny``          requests raced by a wired edge, an MSI, an APLIC read and a CSR stream at
                       0..6 always-on cycles after QREQn: at least one deny per kind, an edge not
                       denied is delivered or raises QACTIVE, nothing lost
@@ -399,6 +406,117 @@ and cluster sleep, wake and power-down crossed with a claim in flight; each pwrs
 the model judged by state (Q_RUN, Q_DENIED), "denied", the cause of a denied request (every
 cause of the register specification) and the cause kept after a later accept (None and every
 cause), and each judged clstatus read by ASLEEP, WAKE and PENDING (``pwr_status``).
+
+Coverage
+========
+
+``make coverage`` runs in CI after ``make test`` and reads the coverage database that the last
+``make test`` merged, ``build/test/coverage.dat``, with the list of its runs,
+``build/test/coverage.runs``. ``dv/run_coverage.py`` states its rules in full; a missing
+database, a database without a line point of the design, an unreadable record, an exclusion
+that removes nothing and a declared cover point with no bin in the database are failures.
+
+What is collected. The top-level tests (every test of ``tb_aia_top``) and the unit testbenches
+(the common cells, the CSR crossing, ``tb_esk_file_bank``, ``tb_esk_idc``,
+``tb_esk_top_identity``, ``tb_esk_gateway``, ``tb_esk_power``, ``tb_esk_msi_notifier``,
+``tb_esk_csr_channel``, ``tb_esk_axi_slice`` and ``tb_esk_axi_slice_chan``) are built with
+Verilator's ``--coverage-line``: a point per block of statements (type ``line``) and a point per
+arm of every if/else, case item and ``?:`` (type ``branch``); a continuous ``assign`` has no
+point, so the logic written as assigns is judged only through the blocks that read it.
+``dv/coverage/coverage.vlt`` (in each testbench's file list) turns counting off in ``dv/``, so
+only ``rtl/`` gets points. The top-level build also has ``--coverage-user``, for the covergroups
+of ``dv/coverage``. Not collected: ``perf`` and ``perf_loaded`` (the ``tb_aia_perf`` build),
+the formal forms (``+define+ESK_FORMAL``), the model and scoreboard self-tests (no design), and
+toggle, expression and FSM coverage.
+
+How points combine. A code point is named by its source location (file, line, column, type and
+arm). The instances of a module (every hart, bank, domain, IDC) and the builds (the top level
+and the unit testbenches, every configuration in the database) are combined: a point is hit when
+any instance in any build hit it. A point that only one configuration elaborates (a generate
+branch, a wider field) exists only when that configuration ran. The figures are hit points over
+the points left after the exclusions, lines and branches apart, per unit (the folder under
+``rtl/``) and in all. The target is the requirements' 90% of the RTL in all, for lines and for
+branches; a unit below 90% is flagged in the table but does not fail the stage on its own.
+
+Cover points. The cover points of the test plan are every bin of every coverpoint and cross of
+``dv/coverage/*.svh`` (section "Cover points"), combined over builds and instances like code
+points: each must be in the database and hit, apart from the excluded bins. At the top level the
+two configurations share the covergroups, so a bin may be hit at either.
+
+Exclusions. ``dv/coverage/exclusions.txt``, one line and a reason each, in six classes:
+
+* code under ```ifndef SYNTHESIS``: the concurrent assertions and the logic only they read;
+* the behavioural model of the RAM wrapper (``esk_ram_sp``, outside ``ESK_ASAP7_MACROS``): the
+  layout flow maps the array to the platform's macros or to flops;
+* twelve functions that compute constant tables for localparams or generate conditions:
+  evaluated at elaboration, never at run time;
+* the default arm of a state machine's case statement where the state register is reset and
+  only ever loaded with one of the listed states: unreachable by construction;
+* lines of the form ``if (c) return v;`` in functions: not measured. Verilator 5.052 never counts
+  the taken arm of such a line (it reads 0 although it ran), so both arms of those lines are left
+  out and are not claimed covered;
+* cover bins that the specification or the sampling rules out: an accept with a denial cause, a
+  deny without one, an R beat on the MSI manager port, an OKAY answer to a WRAP, FIXED or
+  reserved burst, a topi that finds a source under ithreshold 1; and, in a database of bring-up
+  runs only, the ``cg_deliv`` bins of domains 2 and 3 (bring-up has two domains).
+
+No code is excluded because no test reaches it.
+
+Known misses. A figure below 90% or a missed bin fails the stage unless the README's known-issues
+list has its line, ``- coverage lines: <reason>``, ``- coverage branches: <reason>`` or
+``- coverage <covergroup>.<point>: <reason>``; such a miss is printed ``XFAIL`` with the figure
+or the bins and does not fail the stage, and a listed item that is met is printed ``XPASS``.
+
+Holes. ``make coverage`` lists the ``COV_HOLES`` (default 10) largest uncovered areas of each
+unit (runs of uncovered points in one file) and writes the sources annotated by
+``verilator_coverage --annotate`` to ``build/coverage/annotate``.
+
+Figures, measured at bring-up on the design as it is with ``make test CONFIG=bringup JOBS=3``
+(206 runs, 192 of them with a coverage file) and then ``make coverage``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - database
+     - lines
+     - branches
+     - cover bins
+     - make target
+   * - bring-up, the tests before the directed additions below
+     - 99.8% (922 of 924)
+     - 99.1% (880 of 888)
+     - 404 of 422 hit
+     - ``make test CONFIG=bringup``, ``make coverage``
+   * - the same database merged (``verilator_coverage --write``) with the bring-up runs of the
+       six tests that gained directed additions, read by ``dv/run_coverage.py``
+     - 99.8% (922 of 924)
+     - 99.3% (882 of 888)
+     - 418 of 422 hit
+     - ``make test CONFIG=bringup TESTS=errors,aplic_regs,idc_regs,pwr_qch`` and
+       ``TESTS=msi_error,aplic_access``, merged by hand; not one ``make coverage`` run
+
+Both meet the 90% target. Tensor-array: @@TENSOR@@
+
+Missed at bring-up after the additions: the four bins of ``cg_cluster`` with a claim in flight
+(no top-level test drives a claim across a cluster sleep, wake or power-down: README known
+issues). Uncovered points at bring-up: the gateway's always-on slice frozen while it waits for
+the fabric detector to hold (``esk_gateway_aon``, state StWait, two points); an APLIC INCR beat
+past its 4 KiB page (``esk_aplic_axi``, ``crossed_d``); the APLIC register engine waiting for an
+IDC answer, and a register access of the target RAM held behind a notifier grant
+(``esk_aplic_regs``, ``esk_aplic_target``); and three points that a single row or word makes
+unreachable at bring-up (63 identities, 32 sources) and that tensor-array reaches: the second
+row of the read-modify-write pipeline (``esk_file_bank_rmw``), the scan's word select
+(``esk_msi_notifier_scan``) and the load of the top-identity engine's rescan issue register
+(``esk_top_identity_rescan``: with one row a file never searches).
+
+Cost at bring-up, the same runner and machine before and after line coverage was turned on
+(``make test CONFIG=bringup JOBS=3``, both through the machine's shared run slots, on a machine
+loaded by other work, so wall times vary by about 30% between identical builds): simulation CPU
+time as Verilator reports it per run, top-level runs 222 s before and 248 s after (+12%), unit
+testbench runs 83 s and 93 s (+12%), the uninstrumented ``perf`` runs 33 s and 32 s (the noise);
+generated C++ of all builds 117 MB and 130 MB (+11%), of the top-level build 27.0 MB and
+33.9 MB (+26%); the runner's wall time 3,123 s and 3,194 s. ``make coverage`` itself takes
+about 2 s. Line coverage is therefore collected in every build that counts.
 
 Deliberate test bugs (mutants)
 ==============================
@@ -513,5 +631,6 @@ Not covered yet
   takes a read at its AR; the tests keep such reads apart from wire changes), nor two
   direct-mode domains sharing a hart's line at one privilege level (no shipped configuration
   has two). The random direct-mode test does not switch DM (``direct_switch`` does).
-* Line, branch and toggle coverage of the RTL are not collected by ``make test``; the covergroup
-  counts are read with ``verilator_coverage`` from a ``--coverage-user`` build by hand.
+* Toggle, expression and FSM coverage of the RTL are not collected (section "Coverage" gives
+  what is); the arms of ``if (c) return v;`` lines in functions are not measured, and a
+  continuous ``assign`` has no coverage point.

@@ -134,6 +134,7 @@ make lint   [CONFIG=tensor|bringup|all]   # Verilator -Wall, slang, Verible form
 make elab   [CONFIG=tensor|bringup|all]   # Yosys: no latch, loop, undriven or multiple driver
 make test   [CONFIG=tensor|bringup|all] [TESTS=name1,name2] [JOBS=n]
 make soak   [CONFIG=...] [SOAK_SEEDS=1-40] [SOAK_TXNS=30000] [SOAK_PLUSARGS=+strict_lines]
+make coverage [COV_HOLES=10]              # RTL lines and branches (90%), cover points
 make formal                               # SymbiYosys proofs in dv/formal/
 make synth  [CONFIG=tensor|bringup|all]   # ASAP7 synthesis and slow-corner timing (not in CI)
 make help
@@ -141,15 +142,22 @@ make help
 
 `CONFIG` defaults to `all`. The whole design is the file list `rtl/esk_aia.f`; the tests are
 listed in `dv/tests.list`, and `make test` prints one line per run, the `PERF` figures the tests
-measured (also in `build/test/perf.txt`) and last `N passed, M failed`; the covergroups of
-the top-level tests go into the coverage database `build/test/coverage.dat` (read it with
-`verilator_coverage`). Each distinct testbench is built once per configuration; builds and runs
+measured (also in `build/test/perf.txt`) and last `N passed, M failed`. The top-level tests
+and the unit testbenches are built with Verilator's line and branch coverage of `rtl/` (the
+top level also with the covergroups of `dv/coverage`), and every run's coverage file is merged
+into the coverage database `build/test/coverage.dat`. `make coverage` reads it: line and branch
+coverage of the RTL per unit and in all against 90%, after the exclusions of
+`dv/coverage/exclusions.txt` (a reason each), every bin of the test plan's cover points, the
+largest uncovered areas per unit and the annotated sources in `build/coverage/annotate`; a
+missing database fails (test plan, section "Coverage"). Each distinct testbench is built once per configuration; builds and runs
 share one budget of CPU slots (`nproc`, or `JOBS=n`), the tensor-array builds first, each run
 as soon as its build is done, and every line gives the run's seconds (`dv/run_tests.py`
 header). The test plan is `doc/testplan.rst`. CI runs `bash .ci/run`, which
 checks the tools, starts `make test` and runs `make lint`, `make elab` and `make formal` beside
-it, one after the other; each stage's log (`build/ci/<stage>.log`) is printed whole when the
-stage ends, and a failure of any stage fails CI.
+it, one after the other, then `make coverage` on the database of `make test`; each stage's log
+(`build/ci/<stage>.log`) is printed whole when the stage ends, and a failure of any stage fails
+CI. A missed coverage figure or cover point listed in "Known issues" (`- coverage <item>:`) is
+printed as XFAIL by `make coverage` and does not fail it.
 `make soak` (not in CI) runs the test `random` over the seeds `SOAK_SEEDS` with `+txns=SOAK_TXNS`
 stimulus transactions a run and prints, per configuration and in total, the runs, the checked
 transactions (the scoreboard's comparisons with the reference model) and the mismatches.
@@ -202,6 +210,15 @@ checked transactions, 0 mismatches (249 to 334 s a run). It ran on the design be
 last change (a read waits for a held trigger of its IDC; a low IDC line rises only on a live
 source); the test `random` puts child domains in direct mode in some rounds, so that change
 is not covered by this soak.
+
+Coverage at bring-up (`make test CONFIG=bringup`, then `make coverage`; test plan, section
+"Coverage"): RTL lines 99.8% (922 of 924 points) and branches 99.1% (880 of 888) against the
+requirements' 90%, after the exclusions of `dv/coverage/exclusions.txt`; 404 of the 422 cover
+bins hit. That run predates the directed additions to errors, aplic_regs, idc_regs, pwr_qch,
+msi_error and aplic_access; their bring-up runs merged into the same database give lines 99.8%,
+branches 99.3% and 418 of 422 bins (merged by hand, not one `make coverage` run). Tensor-array
+coverage has not been read. Line coverage costs about 12% of simulation CPU time and 11% more
+generated C++ (26% for the top-level build).
 
 Synthesis with the OpenROAD flow on ASAP7 (`make synth`: synthesis with each top-level unit kept
 as its own module, then static timing at the slow corner before placement: ideal clocks, no wire
@@ -257,8 +274,7 @@ fail on it.
   still the light-idle clock-gate enables, now without borrowing time (notifier +345.7 ps at
   tensor-array, "Measured results"); the clusters' enables are the CSR channel's combinational
   requests.
-- CI stages not in place yet: coverage of lines and branches (90%) with the test plan's cover
-  points, the mutant table, and `make pnr`.
+- CI stages not in place yet: the mutant table and `make pnr`.
 - CI (`bash .ci/run` in a fresh clone, 8 cores, on a machine shared with other work) takes
   about 21 minutes, against the requirements' aim of ten minutes for lint, test and elab:
   `make test` 1263 s (339 runs, 339 passed, 0 failed; the builds 4169 s and the runs 3070 s of
@@ -303,6 +319,17 @@ fail on it.
   an IE = 1 write released every pending source of a domain at once (the block then cancels it by
   the commit-point rule; the untimed model has sent it at the IE = 1 write): direct_random waits
   out the scoreboard's APLIC bound after each register operation to stay clear of that window.
+- coverage cg_cluster.cp_claim: no top-level test has a claim of a hart in flight at its CSR
+  port when the hart's cluster goes to sleep, wakes or powers down (`make coverage` at
+  bring-up: bin auto_1 missed); the quiesce against a claim is judged by the unit testbench
+  tb_esk_csr_channel only.
+- coverage cg_cluster.x_event_claim: the same for each event (bins sleep_x_auto_1,
+  wake_x_auto_1 and power_down_x_auto_1 missed at bring-up, `make coverage`).
+- Coverage measurement (`make coverage`): Verilator 5.052 does not count the taken arm of
+  `if (c) return v;` in a function, so those lines (42 points) are excluded as not measured; a
+  continuous assign has no point; toggle, expression and FSM coverage are not collected;
+  tensor-array coverage has not been read (the CI database holds both configurations); the
+  perf build is not instrumented.
 - The AXI4 register slice's formal proof (`make formal`) covers the channel slice
   (`esk_axi_slice_chan`) only: the hold, the owed-W count and `req_pending_o` of `esk_axi_slice`
   are checked in simulation only (`tb_esk_axi_slice`, and the power tests at the top level).
