@@ -495,7 +495,7 @@ Figures, measured at bring-up on the design as it is with ``make test CONFIG=bri
      - ``make test CONFIG=bringup TESTS=errors,aplic_regs,idc_regs,pwr_qch`` and
        ``TESTS=msi_error,aplic_access``, merged by hand; not one ``make coverage`` run
 
-Both meet the 90% target. Tensor-array: @@TENSOR@@
+Both meet the 90% target. Tensor-array coverage has not been read.
 
 Missed at bring-up after the additions: the four bins of ``cg_cluster`` with a claim in flight
 (no top-level test drives a claim across a cluster sleep, wake or power-down: README known
