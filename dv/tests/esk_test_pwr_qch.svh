@@ -93,7 +93,7 @@ class esk_test_pwr_qch extends esk_test_pwr_base;
 
     // Light idle disabled (pwrctrl 0): every clock gate stays open into Q_STOPPED; accepts with
     // the clock running and stopped, then light idle enabled again.
-    csp_write(esk_model_pkg::MCspPwrctrl, 32'd0);
+    csp_write(32'(esk_model_pkg::MCspPwrctrl), 32'd0);
     env.wait_quiet();
     wait_qactive_low();
     request(accepted, 1'b1);
@@ -106,7 +106,7 @@ class esk_test_pwr_qch extends esk_test_pwr_base;
     quiet_stopped(20);
     leave();
     msi_and_claim(hl, esk_pkg::FileS);
-    csp_write(esk_model_pkg::MCspPwrctrl, 32'd1);
+    csp_write(32'(esk_model_pkg::MCspPwrctrl), 32'd1);
     env.wait_quiet();
     check_all_transitions();
   endtask
