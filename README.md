@@ -325,6 +325,12 @@ fail on it.
   tb_esk_csr_channel only.
 - coverage cg_cluster.x_event_claim: the same for each event (bins sleep_x_auto_1,
   wake_x_auto_1 and power_down_x_auto_1 missed at bring-up, `make coverage`).
+- Code that no test reaches at bring-up (`make coverage`, test plan, section "Coverage"): the
+  gateway's always-on slice frozen while it waits for the fabric detector to hold (state
+  StWait), the APLIC register engine waiting for an IDC answer, and an APLIC register access
+  of the target RAM held behind a notifier grant; the top-identity engine's rescan issue, the
+  read-modify-write pipeline on a row other than the first and the notifier's word select are
+  reached only at tensor-array, whose coverage has not been read.
 - Coverage measurement (`make coverage`): Verilator 5.052 does not count the taken arm of
   `if (c) return v;` in a function, so those lines (42 points) are excluded as not measured; a
   continuous assign has no point; toggle, expression and FSM coverage are not collected;
