@@ -159,9 +159,10 @@ test               stimulus
 ``aplic_regs``     every APLIC register: reset value, access rules, WARL rules (reserved SM
                    encodings in the root and in a child), delegation views
                    (at tensor-array reserved ranges and words above NumSources by their ends)
-``errors``         every error response of both subordinate ports (reserved bursts to holes too)
-                   and every illegal CSR access; hgeip and hgeie from S, a guest and encoding 3;
-                   mtopei and stopei claims by csrrs and csrrc
+``errors``         every error response of both subordinate ports (reserved bursts to holes too,
+                   INCR beats past a 4 KiB page at the APLIC slave) and every illegal CSR access;
+                   hgeip and hgeie from S, a guest and encoding 3; mtopei and stopei claims by
+                   csrrs and csrrc
 ``src_modes``      every source mode in MSI delivery mode, edges and levels, rectified inputs
 ``delegation``     static delegation to each child domain, ownership, read-zero in other domains
 ``random``         constrained-random traffic on all ports with backpressure and error bursts,
@@ -490,22 +491,22 @@ Figures, measured at bring-up on the design as it is with ``make test CONFIG=bri
    * - the same database merged (``verilator_coverage --write``) with the bring-up runs of the
        six tests that gained directed additions, read by ``dv/run_coverage.py``
      - 99.8% (922 of 924)
-     - 99.3% (882 of 888)
+     - 99.4% (883 of 888)
      - 418 of 422 hit
-     - ``make test CONFIG=bringup TESTS=errors,aplic_regs,idc_regs,pwr_qch`` and
-       ``TESTS=msi_error,aplic_access``, merged by hand; not one ``make coverage`` run
+     - ``make test CONFIG=bringup TESTS=errors,aplic_regs,idc_regs,pwr_qch``,
+       ``TESTS=msi_error,aplic_access`` and ``TESTS=errors`` (its last form), merged by hand;
+       not one ``make coverage`` run
 
 Both meet the 90% target. Tensor-array coverage has not been read.
 
 Missed at bring-up after the additions: the four bins of ``cg_cluster`` with a claim in flight
 (no top-level test drives a claim across a cluster sleep, wake or power-down: README known
 issues). Uncovered points at bring-up: the gateway's always-on slice frozen while it waits for
-the fabric detector to hold (``esk_gateway_aon``, state StWait, two points); an APLIC INCR beat
-past its 4 KiB page (``esk_aplic_axi``, ``crossed_d``); the APLIC register engine waiting for an
-IDC answer, and a register access of the target RAM held behind a notifier grant
+the fabric detector to hold (``esk_gateway_aon``, state StWait, two points); the APLIC register
+engine waiting for an IDC answer, and a register access of the target RAM held behind a notifier grant
 (``esk_aplic_regs``, ``esk_aplic_target``); and three points that a single row or word makes
-unreachable at bring-up (63 identities, 32 sources) and that tensor-array reaches: the second
-row of the read-modify-write pipeline (``esk_file_bank_rmw``), the scan's word select
+unreachable at bring-up (63 identities, 32 sources) and that tensor-array reaches: a row other
+than the first in the read-modify-write pipeline (``esk_file_bank_rmw``), the scan's word select
 (``esk_msi_notifier_scan``) and the load of the top-identity engine's rescan issue register
 (``esk_top_identity_rescan``: with one row a file never searches).
 

@@ -8,6 +8,9 @@
 // (address, data) for the scoreboard to match against the AXI master.
 // Bus rules: register specification, sections "IMSIC aperture" and "Bus rules of the APLIC
 // slave"; the control and status page at AplicBase + 0x2_0000 follows the APLIC slave's rules.
+// At the APLIC slave an INCR beat past the 4 KiB page of the burst's start address answers
+// SLVERR whatever its address and has no effect (register specification, "Interpretations",
+// burst types and holes); a read beat so answered returns zero here.
 // A read returns one response and one data word per beat; data of inactive byte lanes is zero
 // here and not specified for the design.
 // Lines: meip and seip of an IDC hart come from the IDCs of the machine-level (supervisor-level)
@@ -203,6 +206,11 @@ class esk_aia_model;
     return csp.read(off);
   endfunction
 
+  // An INCR beat at a outside the 4 KiB page of its burst's start address (APLIC slave rule).
+  function bit aplic_beat_past_page(logic [63:0] start, logic [63:0] a, logic [1:0] burst);
+    return burst == MBurstIncr && (a >> 12) != (start >> 12);
+  endfunction
+
   function logic [1:0] aplic_write(logic [63:0] addr, logic [63:0] data[$], logic [7:0] strb[$],
                                    logic [1:0] burst, int unsigned len, int unsigned size);
     logic        [ 1:0] resp;
@@ -216,7 +224,9 @@ class esk_aia_model;
     end
     for (int unsigned n = 0; n <= len; n++) begin
       a = beat_addr(addr, burst, len, size, n);
-      if (!aplic_slave_decode(a)) begin
+      if (aplic_beat_past_page(addr, a, burst)) begin
+        resp = resp_max(resp, MRespSlverr);
+      end else if (!aplic_slave_decode(a)) begin
         resp = resp_max(resp, MRespDecerr);
       end else if (burst != MBurstIncr) begin
         resp = resp_max(resp, MRespSlverr);
@@ -262,7 +272,9 @@ class esk_aia_model;
     for (int unsigned n = 0; n <= len; n++) begin
       a = beat_addr(addr, burst, len, size, n);
       v = '0;
-      if (!aplic_slave_decode(a)) begin
+      if (aplic_beat_past_page(addr, a, burst)) begin
+        resp.push_back(MRespSlverr);
+      end else if (!aplic_slave_decode(a)) begin
         resp.push_back(MRespDecerr);
       end else if (burst != MBurstIncr) begin
         resp.push_back(MRespSlverr);

@@ -890,6 +890,12 @@ module tb_esk_model;
     ar(0, 'h4, 32'h1);
     m.aplic_read(dreg(0, 0), Fixed, 1, 3, rq, rd);
     chk("R resp 1 of FIXED", 64'(rq[1]), 64'(Slverr));
+    // INCR from the last word of the first 4 KiB page: the beat at 0x1000 is past the page.
+    chk("B of INCR past the page", 64'(m.aplic_write(dreg(0, 'hFF8), dq, sq, Incr, 1, 3)),
+        64'(Slverr));
+    m.aplic_read(dreg(0, 'hFF8), Incr, 1, 3, rq, rd);
+    chk("R resp 0 of INCR past the page", 64'(rq[0]), 64'(Okay));
+    chk("R resp 1 of INCR past the page", 64'(rq[1]), 64'(Slverr));
     // Outside every configured domain and the control and status page: DECERR. At tensor-array
     // the four domains end at 0x0C02_0000, where the page begins; 0x0C02_1000 is behind it.
     chk("B behind the page", 64'(m.aplic_write32(64'h0C02_1000, 32'h104)), 64'(Decerr));

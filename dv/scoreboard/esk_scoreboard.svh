@@ -735,6 +735,11 @@ class esk_scoreboard extends esk_dv_subscriber;
         end
       end
       PortAplic: begin
+        // The model takes one beat at a time: a beat past the burst's 4 KiB page is judged here.
+        if (model.aplic_beat_past_page(aw.addr, a, aw.burst)) begin
+          add_beat_resp(PortAplic, aw.id, n, esk_model_pkg::MRespSlverr);
+          return;
+        end
         resp = model.aplic_write(a, dq, sq, aw.burst, 0, 32'(aw.size));
         add_beat_resp(PortAplic, aw.id, n, resp);
         trig = model.aplic_decode(a, d, off) &&

@@ -10,7 +10,8 @@
 //     and above NumIds (OKAY, no effect); reads of mapped pages with every size;
 //   * APLIC slave: writes and reads below the base, above the last configured domain (DECERR,
 //     also with WRAP, FIXED and the reserved encoding), WRAP, FIXED and reserved bursts to
-//     every domain (SLVERR, no effect);
+//     every domain (SLVERR, no effect), INCR bursts from the end of a domain's first 4 KiB page
+//     into the next one (SLVERR for the beats past the page, no effect);
 //   * CSR port of the first and last hart: every reserved select around the implemented ones,
 //     odd eip/eie selects (an error at XLEN 64), VS accesses with VGEIN 0, NumGuests + 1 and
 //     63, privilege encoding 3, writes, sets and clears of hgeip, and hgeie writes of all ones;
@@ -123,6 +124,10 @@ class esk_test_errors extends esk_test_base;
     both(PortAplic, env.aplic_addr(4, 32'h0), 8'd3, 3'd3, esk_pkg::AxiBurstIncr);
     both(PortAplic, 64'h0, 8'd0, 3'd3, esk_pkg::AxiBurstIncr);
     for (int unsigned d = 0; d < cfg.NumDomains; d++) begin
+      // INCR bursts from the last words of the region's first 4 KiB page (sourcecfg above
+      // NumSources) into the next page: the beats past the page answer SLVERR, no effect.
+      both(PortAplic, env.aplic_addr(d, 32'h0FF8), 8'd1, 3'd3, esk_pkg::AxiBurstIncr);
+      both(PortAplic, env.aplic_addr(d, 32'h0FFC), 8'd2, 3'd2, esk_pkg::AxiBurstIncr);
       both(PortAplic, env.aplic_addr(d, 0), 8'd1, 3'd3, esk_pkg::AxiBurstWrap, 32'hFFFF_FFFF);
       both(PortAplic, env.aplic_addr(d, 32'h1C00), 8'd3, 3'd2, esk_pkg::AxiBurstWrap);
       both(PortAplic, env.aplic_addr(d, 0), 8'd0, 3'd3, esk_pkg::AxiBurstFixed);

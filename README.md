@@ -216,7 +216,7 @@ Coverage at bring-up (`make test CONFIG=bringup`, then `make coverage`; test pla
 requirements' 90%, after the exclusions of `dv/coverage/exclusions.txt`; 404 of the 422 cover
 bins hit. That run predates the directed additions to errors, aplic_regs, idc_regs, pwr_qch,
 msi_error and aplic_access; their bring-up runs merged into the same database give lines 99.8%,
-branches 99.3% and 418 of 422 bins (merged by hand, not one `make coverage` run). Tensor-array
+branches 99.4% and 418 of 422 bins (merged by hand, not one `make coverage` run). Tensor-array
 coverage has not been read. Line coverage costs about 12% of simulation CPU time and 11% more
 generated C++ (26% for the top-level build).
 
