@@ -456,10 +456,12 @@ Exclusions. ``dv/coverage/exclusions.txt``, one line and a reason each, in six c
 * lines of the form ``if (c) return v;`` in functions: not measured. Verilator 5.052 never counts
   the taken arm of such a line (it reads 0 although it ran), so both arms of those lines are left
   out and are not claimed covered;
-* cover bins that the specification or the sampling rules out: an accept with a denial cause, a
-  deny without one, an R beat on the MSI manager port, an OKAY answer to a WRAP, FIXED or
-  reserved burst, a topi that finds a source under ithreshold 1; and, in a database of bring-up
-  runs only, the ``cg_deliv`` bins of domains 2 and 3 (bring-up has two domains).
+* cover bins that the specification, the sampling or a shipped configuration rules out: an
+  accept with a denial cause, a deny without one, an R beat on the MSI manager port, an OKAY
+  answer to a WRAP, FIXED or reserved burst, a topi that finds a source under ithreshold 1,
+  direct mode in domains 2 and 3 (at tensor-array they hold no IDC hart, so DM is read-only 1);
+  and, in a database of bring-up runs only, the ``cg_deliv`` bins of domains 2 and 3 (bring-up
+  has two domains).
 
 No code is excluded because no test reaches it.
 
@@ -496,8 +498,22 @@ Figures, measured at bring-up on the design as it is with ``make test CONFIG=bri
      - ``make test CONFIG=bringup TESTS=errors,aplic_regs,idc_regs,pwr_qch``,
        ``TESTS=msi_error,aplic_access`` and ``TESTS=errors`` (its last form), merged by hand;
        not one ``make coverage`` run
+   * - tensor-array, the 41 top-level tests only (112 runs, with every directed addition), no
+       unit testbench
+     - 99.2% (921 of 928)
+     - 98.8% (877 of 888)
+     - 425 of 434 hit
+     - ``make test CONFIG=tensor TESTS=<the tb_aia_top tests>``, ``make coverage``
+   * - the second row's database merged with the third's (both configurations, as CI's
+       database would hold them), read by ``dv/run_coverage.py``
+     - 99.8% (926 of 928)
+     - 99.9% (887 of 888)
+     - 430 of 434 hit
+     - the runs above, merged by hand; not one ``make test`` run
 
-Both meet the 90% target. Tensor-array coverage has not been read.
+All meet the 90% target. With both configurations the points that only tensor-array reaches
+(below) are hit; the uncovered points left are the gateway's two and the APLIC register
+engine's wait for an IDC answer, and the missed bins the four of ``cg_cluster``.
 
 Missed at bring-up after the additions: the four bins of ``cg_cluster`` with a claim in flight
 (no top-level test drives a claim across a cluster sleep, wake or power-down: README known

@@ -33,7 +33,8 @@ Exclusions: dv/coverage/exclusions.txt, one a line, "<kind> | <path glob> | <sel
                                             matches the regular expression whole.
 "only <config>" applies the exclusion only to a database whose every run is of that
 configuration (or of none): what that configuration cannot reach must still be hit when the
-other one ran. Every exclusion needs a reason, and one that applies must remove a point.
+other one ran. Every exclusion needs a reason, and one that applies must match a point (the
+count printed per exclusion is of the points it matches; two may match the same point).
 
 Known misses: README.md, section "## Known issues", lines "- coverage lines: <reason>",
 "- coverage branches: <reason>" and "- coverage <covergroup>.<point>: <reason>". A miss so
@@ -263,16 +264,15 @@ def report(args):
                     rx = re.compile(e["selector"][5:])
                     lines = {n for n, t in enumerate(text, 1) if rx.search(t)}
                 for k in code:
-                    if k[0] == path and k[1] in lines and k not in excluded:
+                    if k[0] == path and k[1] in lines:
                         excluded.add(k)
                         e["removed"] += 1
         else:
             rx = re.compile(e["selector"])
             for k in bins:
                 if fnmatch.fnmatch(k[0], e["glob"]) and rx.fullmatch(".".join(k[1:])):
-                    if k not in excluded:
-                        excluded.add(k)
-                        e["removed"] += 1
+                    excluded.add(k)
+                    e["removed"] += 1
     stale = [e for e in exclusions if e["removed"] == 0]
 
     # Code figures per unit.

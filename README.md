@@ -216,8 +216,11 @@ Coverage at bring-up (`make test CONFIG=bringup`, then `make coverage`; test pla
 requirements' 90%, after the exclusions of `dv/coverage/exclusions.txt`; 404 of the 422 cover
 bins hit. That run predates the directed additions to errors, aplic_regs, idc_regs, pwr_qch,
 msi_error and aplic_access; their bring-up runs merged into the same database give lines 99.8%,
-branches 99.4% and 418 of 422 bins (merged by hand, not one `make coverage` run). Tensor-array
-coverage has not been read. Line coverage costs about 12% of simulation CPU time and 11% more
+branches 99.4% and 418 of 422 bins (merged by hand, not one `make coverage` run). Tensor-array,
+the 41 top-level tests with the additions (`make test CONFIG=tensor TESTS=...`, `make
+coverage`): lines 99.2%, branches 98.8%, 425 of 434 bins; merged with the bring-up database
+(both configurations, by hand): lines 99.8% (926 of 928), branches 99.9% (887 of 888), 430 of
+434 bins, the four missed bins those of the known issues below. Line coverage costs about 12% of simulation CPU time and 11% more
 generated C++ (26% for the top-level build).
 
 Synthesis with the OpenROAD flow on ASAP7 (`make synth`: synthesis with each top-level unit kept
@@ -325,17 +328,18 @@ fail on it.
   tb_esk_csr_channel only.
 - coverage cg_cluster.x_event_claim: the same for each event (bins sleep_x_auto_1,
   wake_x_auto_1 and power_down_x_auto_1 missed at bring-up, `make coverage`).
-- Code that no test reaches at bring-up (`make coverage`, test plan, section "Coverage"): the
-  gateway's always-on slice frozen while it waits for the fabric detector to hold (state
-  StWait), the APLIC register engine waiting for an IDC answer, and an APLIC register access
-  of the target RAM held behind a notifier grant; the top-identity engine's rescan issue, the
-  read-modify-write pipeline on a row other than the first and the notifier's word select are
-  reached only at tensor-array, whose coverage has not been read.
+- Code that no test reaches (`make coverage` on both configurations' runs, test plan, section
+  "Coverage"): the gateway's always-on slice frozen while it waits for the fabric detector to
+  hold (state StWait, two points) and the APLIC register engine waiting for an IDC answer; at
+  bring-up alone also the top-identity engine's rescan issue, the read-modify-write pipeline
+  on a row other than the first, the notifier's word select (one row and one word there) and
+  an APLIC register access of the target RAM held behind a notifier grant.
 - Coverage measurement (`make coverage`): Verilator 5.052 does not count the taken arm of
   `if (c) return v;` in a function, so those lines (42 points) are excluded as not measured; a
   continuous assign has no point; toggle, expression and FSM coverage are not collected;
-  tensor-array coverage has not been read (the CI database holds both configurations); the
-  perf build is not instrumented.
+  tensor-array coverage was read from the top-level tests only (its unit testbench runs and a
+  whole `make test` of both configurations with `make coverage` have not been run); the perf
+  build is not instrumented.
 - The AXI4 register slice's formal proof (`make formal`) covers the channel slice
   (`esk_axi_slice_chan`) only: the hold, the owed-W count and `req_pending_o` of `esk_axi_slice`
   are checked in simulation only (`tb_esk_axi_slice`, and the power tests at the top level).
