@@ -3,7 +3,10 @@
 # [files] paths are relative to it), with work directories $BUILD_DIR/formal/<job>_<task>, or
 # <job> for a job without tasks (default build/formal). A task passes only if its status reads
 # PASS; a failed, unknown, timed-out or unfinished task fails, a non-zero sby exit status fails
-# the job, and an empty dv/formal/ fails. Prints one line per task and a count.
+# the job, and an empty dv/formal/ fails. Then every dv/formal/*.eqy with eqy, in the folder
+# $BUILD_DIR/formal/<job>_src, into which the files named on its "# file: <path>" lines (paths
+# relative to dv/formal) are copied first; it passes only if eqy exits 0 and its log ends in
+# DONE (PASS. Prints one line per task and a count.
 set -uo pipefail
 cd "$(dirname "${BASH_SOURCE[0]}")/.." || exit 2
 source lint/common.sh
@@ -54,6 +57,37 @@ for sbyfile in "${jobs[@]}"; do
   done
   if ((rc != 0 && !job_failed)); then
     echo "FAIL $job: sby exit status $rc (log: $out/$job.log)"
+    failed=$((failed + 1))
+  fi
+done
+
+eqy_jobs=(dv/formal/*.eqy)
+if ((${#eqy_jobs[@]})); then
+  esk_need_tool eqy || exit 1
+fi
+for eqyfile in "${eqy_jobs[@]}"; do
+  job=$(basename "$eqyfile" .eqy)
+  src="$out/${job}_src"
+  rm -rf "${out:?}/$job" "$src"
+  mkdir -p "$src"
+  echo "== eqy $eqyfile"
+  copy_ok=1
+  while read -r path; do
+    cp "dv/formal/$path" "$src/" || copy_ok=0
+  done < <(sed -n 's/^# file: //p' "$eqyfile")
+  cp "$eqyfile" "$src/"
+  rc=1
+  if ((copy_ok)); then
+    (cd "$src" && eqy -f -d "$abs_out/$job" "$job.eqy") </dev/null >"$out/$job.log" 2>&1
+    rc=$?
+  fi
+  grep -E 'DONE|ERROR|Failed to prove' "$out/$job.log" | tail -5
+  if ((copy_ok && rc == 0)) && grep -q 'DONE (PASS' "$out/$job.log"; then
+    echo "PASS $job"
+    passed=$((passed + 1))
+  else
+    echo "FAIL $job: eqy exit status $rc$( ((copy_ok)) || echo ', a named file is missing')" \
+      "(log: $out/$job.log)"
     failed=$((failed + 1))
   fi
 done
