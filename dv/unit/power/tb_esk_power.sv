@@ -12,7 +12,9 @@
 //    QREQn fall through the request, the stopped state and the exit: every handshake completes
 //    (accept or deny, then Q_RUN), a request made while the reset is held is denied, the port
 //    hold is released, and afterwards a new quiesce and a wired edge in run and in deep idle each
-//    work and the edge is delivered exactly once.
+//    work and the edge is delivered exactly once;
+// 3. the always-on reset alone in Q_RUN, the fabric half out of reset: afterwards a quiesce of
+//    the idle block is accepted and the wired edge paths work as after power-on.
 // Checks: every wait has a bound (FAIL on time-out); rise counts per source; the port hold in
 // every fabric cycle of Q_STOPPED; the unit's own assertions (Q-channel rules, bounded response).
 // Clocks: +fab_period_ps (default 2000), +aon_period_ps (default 10000), random phase.
@@ -501,6 +503,17 @@ module tb_esk_power;
       reset_in_handshake(k, len_short, k[0], 1'b0);
       reset_in_handshake(k, len_long, k[1], k[0]);
     end
+
+    // 3. The always-on reset alone, in Q_RUN, with the fabric half out of reset and its clock
+    // running (each reset may be asserted at any time, integration guide): after its release,
+    // with QREQn held high meanwhile, an idle block accepts a quiesce again and the edge paths
+    // work as after power-on.
+    @(negedge clk_aon);
+    rst_aon_in_n = 1'b0;
+    #(5 * aon_ps);
+    rst_aon_in_n = 1'b1;
+    wait_aon(4);
+    check_after_reset("always-on reset alone");
 
     $display("TEST tb_esk_power: %0d accepts, %0d denies, %0d stops, %0d denied in reset",
              n_accept, n_deny, n_stopped, n_deny_in_reset);
