@@ -216,7 +216,9 @@ class esk_aia_model;
     end
     for (int unsigned n = 0; n <= len; n++) begin
       a = beat_addr(addr, burst, len, size, n);
-      if (!aplic_slave_decode(a)) begin
+      if (past_page(addr, a)) begin
+        resp = resp_max(resp, MRespSlverr);
+      end else if (!aplic_slave_decode(a)) begin
         resp = resp_max(resp, MRespDecerr);
       end else if (burst != MBurstIncr) begin
         resp = resp_max(resp, MRespSlverr);
@@ -262,7 +264,9 @@ class esk_aia_model;
     for (int unsigned n = 0; n <= len; n++) begin
       a = beat_addr(addr, burst, len, size, n);
       v = '0;
-      if (!aplic_slave_decode(a)) begin
+      if (past_page(addr, a)) begin
+        resp.push_back(MRespSlverr);
+      end else if (!aplic_slave_decode(a)) begin
         resp.push_back(MRespDecerr);
       end else if (burst != MBurstIncr) begin
         resp.push_back(MRespSlverr);

@@ -124,6 +124,13 @@ package esk_model_pkg;
     return a;
   endfunction
 
+  // A beat at address a of an APLIC slave burst that starts at start lies past the burst's
+  // 4 KiB page (register specification, section "Bus rules of the APLIC slave": it answers
+  // SLVERR and has no effect, whatever its address decodes to). Only INCR bursts leave it.
+  function automatic bit past_page(logic [63:0] start, logic [63:0] a);
+    return start[63:12] != a[63:12];
+  endfunction
+
   `include "esk_aperture_map.svh"
   `include "esk_imsic_file_model.svh"
   `include "esk_csp_model.svh"

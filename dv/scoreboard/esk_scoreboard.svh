@@ -735,6 +735,12 @@ class esk_scoreboard extends esk_dv_subscriber;
         end
       end
       PortAplic: begin
+        // The model takes the burst one beat at a time here, so the rule for a beat past the
+        // start address's 4 KiB page (SLVERR, no effect) is applied with the burst's start.
+        if (esk_model_pkg::past_page(aw.addr, a)) begin
+          add_beat_resp(PortAplic, aw.id, n, esk_model_pkg::MRespSlverr);
+          return;
+        end
         resp = model.aplic_write(a, dq, sq, aw.burst, 0, 32'(aw.size));
         add_beat_resp(PortAplic, aw.id, n, resp);
         trig = model.aplic_decode(a, d, off) &&

@@ -9,8 +9,8 @@
 // same without MSIs), pwr_wake, pwr_claim_reset, pwr_random, pwr_status and pwr_fab_reset; the
 // directed tests of delivery judged at the ports: route, stable_lines, isolation, no_hol,
 // msi_error; the tests of access
-// shapes and stalls: aperture_lanes, aplic_access, ext_backpressure, dropped_msgs; direct
-// delivery: idc_regs, idc_handoff, idc_perf, direct_switch, direct_random, direct_driver,
+// shapes and stalls: aperture_lanes, aplic_access, aplic_bursts, ext_backpressure, dropped_msgs;
+// direct delivery: idc_regs, idc_handoff, idc_perf, direct_switch, direct_random, direct_driver,
 // idc_race and idc_read_toggle (see each file's header).
 // Timing: each test runs in the testbench's main process until its verdict.
 package esk_dv_test_pkg;
@@ -49,6 +49,7 @@ package esk_dv_test_pkg;
   `include "esk_test_msi_error.svh"
   `include "esk_test_aperture_lanes.svh"
   `include "esk_test_aplic_access.svh"
+  `include "esk_test_aplic_bursts.svh"
   `include "esk_test_ext_backpressure.svh"
   `include "esk_test_dropped_msgs.svh"
 
@@ -93,6 +94,7 @@ package esk_dv_test_pkg;
     esk_test_msi_error        t_msi_error;
     esk_test_aperture_lanes   t_aperture_lanes;
     esk_test_aplic_access     t_aplic_access;
+    esk_test_aplic_bursts     t_aplic_bursts;
     esk_test_ext_backpressure t_ext_backpressure;
     esk_test_dropped_msgs     t_dropped_msgs;
     esk_test_idc_regs         t_idc_regs;
@@ -223,6 +225,10 @@ package esk_dv_test_pkg;
       "aplic_access": begin
         t_aplic_access = new(env);
         return t_aplic_access;
+      end
+      "aplic_bursts": begin
+        t_aplic_bursts = new(env);
+        return t_aplic_bursts;
       end
       "ext_backpressure": begin
         t_ext_backpressure = new(env);
