@@ -3,7 +3,8 @@
 // Function: owns the model, applies every observed stimulus to it at a defined point and checks
 // every response and output of the block against it:
 //   * aperture and APLIC write beats are applied at the edge where the beat and its AW have both
-//     been handshaken (each beat on its own, decoded by its own address); the B response is the
+//     been handshaken (each beat on its own, decoded by its own address; an APLIC beat past the
+//     4 KiB page of its burst's start answers SLVERR and is not applied); the B response is the
 //     most severe over the beats and is compared when it arrives (per ID, in AW order);
 //   * reads are applied at the AR handshake; each R beat's response is compared, and for OKAY
 //     beats the data of the beat's active byte lanes (inactive lanes are not specified). genmsi
