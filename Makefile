@@ -6,11 +6,14 @@
 #   make soak   [CONFIG=...] [SOAK_SEEDS=a-b] [SOAK_TXNS=n]  the random test over many seeds
 #                                            (not in CI); prints the checked transactions
 #   make formal                              the SymbiYosys proofs in dv/formal/*.sby
+#   make mutants [JOBS=n] [MUTANTS=m01,m02]  each deliberate test bug of dv/mutants/mutants.tsv
+#                                            on a copy against its test, two CPU slots a row
 #   make synth  [CONFIG=...]                 ASAP7 synthesis (OpenROAD flow), slow-corner timing
 #   make clean                               remove the outputs of these targets
 
 CONFIG    ?= all
 TESTS     ?=
+MUTANTS   ?=
 JOBS      ?=
 BUILD_DIR ?= build
 PYTHON    ?= python3
@@ -22,7 +25,7 @@ SOAK_TXNS     ?= 30000
 SOAK_PLUSARGS ?= +strict_lines
 export BUILD_DIR
 
-.PHONY: help lint elab test soak formal synth clean
+.PHONY: help lint elab test soak formal mutants synth clean
 
 help:
 	@sed -n 's/^#   //p' Makefile
@@ -45,9 +48,13 @@ soak:
 formal:
 	bash dv/run_formal.sh
 
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py --build-dir $(BUILD_DIR)/mutants \
+	  $(if $(JOBS),--jobs $(JOBS)) $(if $(MUTANTS),--ids $(MUTANTS))
+
 synth:
 	bash syn/synth.sh $(CONFIG)
 
 clean:
 	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/elab $(BUILD_DIR)/test $(BUILD_DIR)/formal \
-	       $(BUILD_DIR)/synth $(BUILD_DIR)/soak
+	       $(BUILD_DIR)/synth $(BUILD_DIR)/soak $(BUILD_DIR)/mutants

@@ -20,7 +20,8 @@ build/test/<first test's name>.<config>/, with
               -j <n> --top-module <top> -f <filelist.f> +define+ESK_DEFAULT_CFG=<constant>
 where <constant> is the configuration's esk_pkg constant (none for "any"). Verilator's -j <n>
 sets its own threads, the make jobs and the number of C++ files the model is grouped into
-(--output-groups), so a larger <n> also splits the compilation of a large model finer. Paths
+(--output-groups; --output-groups <g> sets it apart from -j, for builds that go through a
+compiler cache), so a larger <n> also splits the compilation of a large model finer. Paths
 are relative to the repository root, where every tool runs.
 
 Run: every seed, from the repository root, as
@@ -399,7 +400,9 @@ class Runner:
                 f.write(f"file list {test.filelist} not found\n")
             return f"file list {test.filelist} not found", 0.0, log, work
         cmd = ["verilator"] + VERILATOR_FLAGS + [
-            "-j", str(jobs), "--top-module", test.top,
+            "-j", str(jobs)] + (["--output-groups", str(self.args.output_groups)]
+                                if self.args.output_groups else []) + [
+            "--top-module", test.top,
             "--Mdir", work, "-o", "sim", "-f", test.filelist]
         if cfg != ANY:
             cmd.append(f"+define+ESK_DEFAULT_CFG={CONFIGS[cfg]}")
@@ -461,6 +464,8 @@ def main():
     ap.add_argument("--seeds", default="", help="a-b: these seeds for every selected test")
     ap.add_argument("--plusarg", action="append", default=[], help="extra run-time plusarg")
     ap.add_argument("--soak", action="store_true", help="sum the scoreboard counts of the runs")
+    ap.add_argument("--output-groups", type=int, default=0,
+                    help="C++ files a model is grouped into (default: the build's -j)")
     args = ap.parse_args()
 
     try:
