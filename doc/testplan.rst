@@ -96,9 +96,10 @@ test                   what it checks
                        exit): every handshake answered and back in Q_RUN within a bound, a
                        request made while the reset is held denied, the port hold released, then
                        a clean quiesce accepted and a wired edge delivered exactly once in run and
-                       across deep idle; the unit's assertions (Q-channel rules,
-                       ``a_response_bounded``) throughout; fabric-to-always-on clock ratios 5,
-                       2.3 and 30
+                       across deep idle; then the always-on reset alone in Q_RUN (the fabric
+                       half out of reset) and the same clean quiesce and edge paths after it;
+                       the unit's assertions (Q-channel rules, ``a_response_bounded``)
+                       throughout; fabric-to-always-on clock ratios 5, 2.3 and 30
 ``tb_esk_csr_channel``  every CSR select at XLEN 32 and 64 against a register model, errors,
                        claims, line synchronizers, at several unrelated hart/fabric clock ratios
                        with random phase (``PERF claim_response``); the cluster quiesce against a
@@ -231,6 +232,12 @@ test               stimulus
 ``aplic_access``   APLIC word registers, numbers and targets written from every domain, owning or
                    not, with 32-bit beats, 64-bit beats over two registers and multi-beat INCR
                    bursts with partial and empty strobes; every range read back in bursts (model)
+``aplic_bursts``   APLIC INCR bursts the other tests do not make, in every domain: 32-bit bursts
+                   of 2 to 8 beats over setie, setip and target words, written and read; 64-bit
+                   bursts, written and read, from one or two beats below each 4 KiB boundary of
+                   the region to one to three beats past it (SLVERR, no effect for those beats),
+                   with data that would change the start page's first registers; the domain's
+                   registers read back (model)
 ``ext_backpressure``  external MSIs of every domain while the external target holds AW and W,
                    holds B, answers out of order with long stalls, or is slow: each matched once
 ``dropped_msgs``   more route-refused genmsi and masked sources than messages in flight, then good
@@ -487,6 +494,268 @@ on the design as it is.
      - ``op_word_sel_d[idx_q[WordW-1:0]] = 1'b1;``
      - ``op_word_sel_d[0] = 1'b1;``
      - ``aplic_access`` fails (16 mismatches: word registers above word 0 written into word 0)
+
+Mutant table
+============
+
+``make mutants`` runs the mutant table ``dv/mutants/mutants.tsv``: 30 deliberate test bugs, each
+a one-line fault on a line drawn at random from the units' RTL, applied to a copy of the
+repository and run against one test of ``dv/tests.list``. They are test bugs only: the runner
+writes each into its copy under ``build/mutants/<id>/``, never into ``rtl/``, and the design has
+no switch for any of them.
+
+Draw. ``dv/mutants/lines.py`` lists the lines of ``rtl/<unit>/*.sv``, ``rtl/top`` and
+``rtl/common`` (without ``rtl/pkg``, the technology wrappers and the protocol checker) that hold
+logic: assignments, conditions, case item labels and their continuation lines; not comments,
+declarations, ports, instance connections, generate and loop headers, the reset condition, the
+parameter checks and everything under ```ifndef SYNTHESIS`` (the assertions). A line is control
+when it is a condition, or assigns a one-bit signal, an enumerated state or a signal whose own
+name has a flag word (valid, ready, req, ack, grant, busy, pend, en, sel, idle, done, full,
+empty, hit, last, state and the like); every other assignment is datapath. From the RTL of
+commit ``b9bd862`` (1,801 control and 1,155 datapath lines) the table's header commands drew 15
+of each with ``shuf -n 15 --random-source=<(yes 7041)``, once; rows m01 to m15 are the control
+draw and m16 to m30 the datapath draw, in the order drawn. Each line got one fault that a
+designer could write: an inverted or swapped select, a dropped term, a wrong index or field, an
+off-by-one, a wrong signal or a stuck or wrong reset value. Seven of the 30 lines are in the
+APLIC's AXI slave, as drawn.
+
+Run. ``dv/mutants/run_mutants.py`` copies ``rtl/``, ``dv/``, ``lint/``, ``sw/`` and the README
+into the row's folder, replaces the old text (which must occur in exactly one line of its file)
+by the new one, and runs ``dv/run_tests.py`` there for the row's test, configuration and seeds.
+A row is killed when a run fails by the test's own checks (an assertion, a model mismatch, a
+FAIL line, the testbench's cycle watchdog); a build error, a run that hits the runner's
+wall-clock limit or dies on a signal, or an old text that is missing or not unique is an error
+of the stage. Rows run in parallel, two CPU slots each on the machine's budget
+(``JOBS=n``); where ccache is installed, the C++ compilations go through it with its cache in
+``build/mutants/ccache`` and each model split into 16 files, so that the code the copies share
+is compiled once. The stage prints one line per row and last ``N killed, M survived, K
+errors``, and fails on a survivor that is neither proved equivalent nor waived and on any
+error. Each row names the cheapest test found to kill it (a unit testbench where the unit has
+one); the configuration is the smallest that has the line: bring-up everywhere but m10, whose
+rescan issue register is never used at bring-up (one row per interrupt file, so no rescan read
+is ever requested) and which runs ``tb_esk_top_identity`` at tensor-array.
+
+Results (``python3 dv/mutants/run_mutants.py --jobs 3 --slots-per-row 1``, the runner of
+``make mutants`` with three rows at a time and one CPU slot each, on a machine shared with
+other work, from an empty cache): 27 killed, 3 survived (m04 proved equivalent, m01 and m13
+waived), 0 errors, in 1,744 s wall and about 66 CPU minutes (user and system). The first
+builds of each testbench compile everything (a top-level bring-up build took 360 to 475 s at one
+slot), the later ones about 45 to 80 s, when their testbench's first build had filled the cache
+before they started; the tensor-array ``tb_esk_top_identity`` build of m10 alone took 742 s.
+The stage was not timed on eight free cores, nor inside ``.ci/run``.
+
+Survivors of the first choice of tests, and what was done for each:
+
+* m14 (a beat past the page takes effect) and m30 (every beat steps 8 bytes) survived
+  ``aplic_access``, ``aplic_regs`` and ``errors``: no test made a 32-bit multi-beat burst or a
+  burst past its 4 KiB page at the APLIC slave. The new test ``aplic_bursts`` makes both; the
+  model gained the register specification's rule for a beat past the page (SLVERR, no effect,
+  also for the later beats), which the scoreboard applies with the burst's start address. It
+  kills both.
+* m11 (the always-on half's arm flag reset to 1) survived ``tb_esk_power``: every scenario
+  reset the fabric together with the always-on slice, and the fabric reset's recovery clears
+  the flag. ``tb_esk_power`` gained scenario 3, the always-on reset alone in Q_RUN, after which
+  the quiesce of an idle block is never answered in the copy (``a_response_bounded``).
+* m10 survived ``tb_esk_top_identity`` at bring-up, seeds 1 to 3, with no rescan read at all:
+  at bring-up every file has one row and never requests one. It runs at tensor-array, where
+  the design's assertion ``a_rescan_stable`` fires under the testbench's rescan backpressure.
+* m04 (the slave's case on ``state_d``, which equals ``state_q`` where the case reads it) is
+  proved equivalent by ``dv/formal/esk_aplic_axi_mut.eqy`` (``make formal``, eqy with the sat
+  strategy over the module at its default configuration; the same proof fails for the copy of
+  m14, so it can fail).
+* m01 and m13 are the two waivers, with their reasons in the table: equivalent by reasoning,
+  not proved (README, known issues).
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - line
+     - old text
+     - new text
+     - test
+     - result
+   * - m01
+     - ``esk_aplic.sv`` 164
+     - ``assign acc_ready     = acc_csp ? csp_ready_i : regs_ready;``
+     - ``assign acc_ready     = acc_csp ? regs_ready : csp_ready_i;``
+     - ``pwr_status`` (bring-up, seed 1)
+     - survives; waived (reason in the table)
+   * - m02
+     - ``esk_idc_dom.sv`` 362
+     - ``s3_last_q <= s2_last_q & ~restart;``
+     - ``s3_last_q <= s2_last_q;``
+     - ``tb_esk_idc`` (bring-up, seed 1)
+     - killed: cycle 1843: domain 1 IDC 0 topi 0: source 1 eligible from P-1 to A
+   * - m03
+     - ``esk_power_aon.sv`` 184
+     - ``QRequest: begin``
+     - ``QDenied: begin``
+     - ``tb_esk_power`` (bring-up, seed 1)
+     - killed: no answer to a quiesce request: power-on, clean request (time ...
+   * - m04
+     - ``esk_aplic_axi.sv`` 199
+     - ``unique case (state_q)``
+     - ``unique case (state_d)``
+     - ``aplic_access`` (bring-up, seed 1)
+     - survives; proved equivalent (``dv/formal/esk_aplic_axi_mut.eqy``)
+   * - m05
+     - ``esk_csr_decode.sv`` 134
+     - ``isel_eithreshold ? esk_pkg::IregEithreshold : esk_pkg::IregEidelivery;``
+     - ``isel_eithreshold ? esk_pkg::IregEidelivery : esk_pkg::IregEithreshold;``
+     - ``tb_esk_csr_channel_2220_2000`` (bring-up, seed 1)
+     - killed: hart 0: access {op 1 csr 0 priv 1 vgein 0 isel 0x072 wdata ...
+   * - m06
+     - ``esk_file_bank_bank.sv`` 226
+     - ``rescan_busy_d = rescan_busy_q;``
+     - ``rescan_busy_d = 1'b0;``
+     - ``tb_esk_file_bank`` (bring-up, seed 1)
+     - killed: [cycle 464] idle_o high with an operation accepted three or more ...
+   * - m07
+     - ``esk_msi_ingress.sv`` 425
+     - ``axi_rsp_o.r_valid  = r_valid;``
+     - ``axi_rsp_o.r_valid  = b_valid;``
+     - ``aperture_lanes`` (bring-up, seed 1)
+     - killed: 384 mismatches against the reference model
+   * - m08
+     - ``esk_power_fab.sv`` 223
+     - ``deny_aplic_q  <= 1'b0;``
+     - ``deny_aplic_q  <= 1'b1;``
+     - ``tb_esk_power`` (bring-up, seed 1)
+     - killed: power-on: an idle block denied the first quiesce after the recovery ...
+   * - m09
+     - ``esk_csr_quiesce.sv`` 142
+     - ``xing_rst_q <= xing_rst_d;``
+     - ``xing_rst_q <= 1'b0;``
+     - ``tb_esk_csr_channel_2220_2000`` (bring-up, seed 1)
+     - killed: quiesce: no acknowledge (fabric cycle 38573, time 77143470)
+   * - m10
+     - ``esk_top_identity_rescan.sv`` 116
+     - ``assign load = hart_valid && (!valid_q || rescan_ready_i);``
+     - ``assign load = hart_valid;``
+     - ``tb_esk_top_identity`` (tensor-array, seed 1)
+     - killed: assertion ``a_rescan_stable`` of ``esk_top_identity.sv``
+   * - m11
+     - ``esk_power_aon.sv`` 220
+     - ``arm_q       <= 1'b0;``
+     - ``arm_q       <= 1'b1;``
+     - ``tb_esk_power`` (bring-up, seed 1)
+     - killed: assertion ``a_response_bounded`` of ``esk_power_aon.sv``
+   * - m12
+     - ``esk_file_bank_rmw.sv`` 226
+     - ``unique case (csr_func_i)``
+     - ``unique case (esk_pkg::BankFuncWrite)``
+     - ``tb_esk_file_bank`` (bring-up, seed 1)
+     - killed: [cycle 193] bank 0: row event of (hart 0 file 0 row 0) (rescan 0 ...
+   * - m13
+     - ``esk_msi_notifier.sv`` 127
+     - ``prev_src_valid_q <= 1'b0;``
+     - ``prev_src_valid_q <= 1'b1;``
+     - ``tb_esk_msi_notifier`` (bring-up, seed 1)
+     - survives; waived (reason in the table)
+   * - m14
+     - ``esk_aplic_axi.sv`` 138
+     - ``assign beat_ok = beat_hit & burst_ok_q & ~crossed_q;``
+     - ``assign beat_ok = beat_hit & burst_ok_q;``
+     - ``aplic_bursts`` (bring-up, seed 1)
+     - killed: assertion ``a_crossed_no_access`` of ``esk_aplic_axi.sv``
+   * - m15
+     - ``esk_aplic_axi.sv`` 135
+     - ``assign hi_lanes = addr_q[2] | (size_q == 3'd3);``
+     - ``assign hi_lanes = addr_q[2];``
+     - ``aplic_access`` (bring-up, seed 1)
+     - killed: 219 mismatches against the reference model
+   * - m16
+     - ``esk_top_identity_file.sv`` 325
+     - ``top_q        <= '0;``
+     - ``top_q        <= '1;``
+     - ``tb_esk_top_identity`` (bring-up, seed 1)
+     - killed: assertion ``a_top_in_summary`` of ``esk_top_identity_file.sv``
+   * - m17
+     - ``esk_msi_notifier.sv`` 332
+     - ``ctx_push.gm_eiid       = gm_hold_q.eiid;``
+     - ``ctx_push.gm_eiid       = '0;``
+     - ``tb_esk_msi_notifier`` (bring-up, seed 1)
+     - killed: [cycle 4393] genmsi_done of domain 0 before its message was issued
+   * - m18
+     - ``esk_msi_notifier_form.sv`` 139
+     - ``32'(msi_addr_cfg_i.hhxs) + 12 + GgBias - lhxw``
+     - ``32'(msi_addr_cfg_i.hhxs) + 11 + GgBias - lhxw``
+     - ``tb_esk_msi_notifier`` (bring-up, seed 1)
+     - killed: [cycle 91414] source 5 (domain 1, target 0x0004001f): external ...
+   * - m19
+     - ``esk_aplic.sv`` 166
+     - ``assign acc_rsp_rdata = csp_rsp_valid_i ? csp_rsp_i.rdata : regs_rsp_rdata;``
+     - ``assign acc_rsp_rdata = csp_rsp_valid_i ? regs_rsp_rdata : csp_rsp_i.rdata;``
+     - ``smoke`` (bring-up, seed 1)
+     - killed: 3 mismatches against the reference model
+   * - m20
+     - ``esk_csp.sv`` 345
+     - ``rdata    = cl_hit ? rdata_cl : rdata_fixed;``
+     - ``rdata    = rdata_fixed;``
+     - ``pwr_status`` (bring-up, seed 1)
+     - killed: cluster 0: ASLEEP did not become 1
+   * - m21
+     - ``esk_aplic_axi.sv`` 344
+     - ``next_addr;``
+     - ``addr_q;``
+     - ``aplic_access`` (bring-up, seed 1)
+     - killed: 339 mismatches against the reference model
+   * - m22
+     - ``esk_msi_notifier.sv`` 327
+     - ``ctx_push.gm            = gnt_gm;``
+     - ``ctx_push.gm            = 1'b0;``
+     - ``tb_esk_msi_notifier`` (bring-up, seed 1)
+     - killed: assertion ``a_busy_as_specified`` of ``esk_msi_notifier.sv``
+   * - m23
+     - ``esk_aplic_axi.sv`` 379
+     - ``wdata_q <= axi_req_i.w.data;``
+     - ``wdata_q <= {axi_req_i.w.data[31:0], axi_req_i.w.data[63:32]};``
+     - ``smoke`` (bring-up, seed 1)
+     - killed: 4 mismatches against the reference model
+   * - m24
+     - ``esk_fifo.sv`` 97
+     - ``rd_ptr_d = (rd_ptr_q == LastPtr) ? '0 : rd_ptr_q + PtrW'(1);``
+     - ``rd_ptr_d = (rd_ptr_q == LastPtr - 1) ? '0 : rd_ptr_q + PtrW'(1);``
+     - ``tb_esk_fifo`` (any, seed 1)
+     - killed: cfg 2: pop data 024525, expected 036c06
+   * - m25
+     - ``esk_msi_ingress.sv`` 340
+     - ``d_resp_q  <= beat_resp;``
+     - ``d_resp_q  <= '0;``
+     - ``errors`` (bring-up, seed 1)
+     - killed: 48 mismatches against the reference model
+   * - m26
+     - ``esk_aplic_axi.sv`` 363
+     - ``rdata_q <= rdata_d;``
+     - ``rdata_q <= {32'b0, rdata_d[31:0]};``
+     - ``aplic_access`` (bring-up, seed 1)
+     - killed: 246 mismatches against the reference model
+   * - m27
+     - ``esk_aplic_axi.sv`` 149
+     - ``next_addr = addr_q;``
+     - ``next_addr = '0;``
+     - ``aplic_access`` (bring-up, seed 1)
+     - killed: 396 mismatches against the reference model
+   * - m28
+     - ``esk_gateway_fab.sv`` 212
+     - ``assign fab_active_o      = active_q;``
+     - ``assign fab_active_o      = '0;``
+     - ``tb_esk_power`` (bring-up, seed 1)
+     - killed: power-on: no QACTIVE within 4 always-on cycles of a wired edge ...
+   * - m29
+     - ``esk_aplic_target.sv`` 201
+     - ``idc_hart_d[i] = wr_hart;``
+     - ``idc_hart_d[i] = reg_wdata_i[IdcW-1:0];``
+     - ``idc_regs`` (bring-up, seed 1)
+     - killed: 36 mismatches against the reference model
+   * - m30
+     - ``esk_aplic_axi.sv`` 148
+     - ``((PageLsb + 1)'(1) << size_q);``
+     - ``((PageLsb + 1)'(1) << 3);``
+     - ``aplic_bursts`` (bring-up, seed 1)
+     - killed: 28 mismatches against the reference model
+
 
 Not covered yet
 ===============

@@ -126,15 +126,17 @@ The configuration is one struct parameter of `esk_aia_top`; the package `esk_pkg
 
 ## Build and test
 
-Tools: Verilator 5.052 or later, slang, Yosys with `read_slang`, Verible, SymbiYosys, Icarus
-Verilog, Python 3, make, a C compiler and a C++ compiler.
+Tools: Verilator 5.052 or later, slang, Yosys with `read_slang`, Verible, SymbiYosys, eqy, Icarus
+Verilog, Python 3, make, a C compiler and a C++ compiler; ccache where it is installed (`make
+mutants` compiles through it, and `.ci/run` installs it).
 
 ```
 make lint   [CONFIG=tensor|bringup|all]   # Verilator -Wall, slang, Verible format, C compile
 make elab   [CONFIG=tensor|bringup|all]   # Yosys: no latch, loop, undriven or multiple driver
 make test   [CONFIG=tensor|bringup|all] [TESTS=name1,name2] [JOBS=n]
 make soak   [CONFIG=...] [SOAK_SEEDS=1-40] [SOAK_TXNS=30000] [SOAK_PLUSARGS=+strict_lines]
-make formal                               # SymbiYosys proofs in dv/formal/
+make formal                               # SymbiYosys proofs and eqy equivalences in dv/formal/
+make mutants [JOBS=n] [MUTANTS=m01,m02]   # the mutant table, each fault on a copy vs its test
 make synth  [CONFIG=tensor|bringup|all]   # ASAP7 synthesis and slow-corner timing (not in CI)
 make help
 ```
@@ -146,10 +148,15 @@ the top-level tests go into the coverage database `build/test/coverage.dat` (rea
 `verilator_coverage`). Each distinct testbench is built once per configuration; builds and runs
 share one budget of CPU slots (`nproc`, or `JOBS=n`), the tensor-array builds first, each run
 as soon as its build is done, and every line gives the run's seconds (`dv/run_tests.py`
-header). The test plan is `doc/testplan.rst`. CI runs `bash .ci/run`, which
-checks the tools, starts `make test` and runs `make lint`, `make elab` and `make formal` beside
-it, one after the other; each stage's log (`build/ci/<stage>.log`) is printed whole when the
-stage ends, and a failure of any stage fails CI.
+header). The test plan is `doc/testplan.rst`. `make mutants` applies each of the 30
+deliberate test bugs of the mutant table `dv/mutants/mutants.tsv` (one-line faults on lines
+drawn at random from the RTL) to its own copy of the repository under `build/mutants/`, runs
+the row's test there, prints one line per row and last `N killed, M survived, K errors`, and
+fails on a survivor that is neither proved equivalent nor waived and on any error (test plan,
+section "Mutant table"). CI runs `bash .ci/run`, which checks the tools, starts `make test`
+and runs `make lint`, `make elab`, `make formal` and `make mutants` beside it, one after the
+other; each stage's log (`build/ci/<stage>.log`) is printed whole when the stage ends, and a
+failure of any stage fails CI.
 `make soak` (not in CI) runs the test `random` over the seeds `SOAK_SEEDS` with `+txns=SOAK_TXNS`
 stimulus transactions a run and prints, per configuration and in total, the runs, the checked
 transactions (the scoreboard's comparisons with the reference model) and the mismatches.
@@ -258,7 +265,21 @@ fail on it.
   tensor-array, "Measured results"); the clusters' enables are the CSR channel's combinational
   requests.
 - CI stages not in place yet: coverage of lines and branches (90%) with the test plan's cover
-  points, the mutant table, and `make pnr`.
+  points, and `make pnr`.
+- Mutant table (`make mutants`): rows m01 (the APLIC's access ready with its two arms swapped)
+  and m13 (the notifier's previous-source-write mark reset to 1) survive their tests and are
+  the two waivers the requirements allow, each with its reason in `dv/mutants/mutants.tsv`:
+  equivalent by reasoning, not proved (m01 needs an invariant over the APLIC slave's and
+  register block's state machines together; m13 only lengthens the clock request after reset
+  by one cycle, which no test judges).
+- `make mutants` is not shown within the stage's aim of about 10 minutes on 8 cores: it was
+  timed only with three rows at a time on one CPU slot each, on a machine shared with other
+  work, at 1,744 s wall for the 30 rows (about 66 CPU minutes), not on eight free cores and not
+  inside `.ci/run` beside `make test`. The longest row is m10 (the tensor-array build of
+  tb_esk_top_identity, 742 s at one slot); a top-level copy that starts before its
+  testbench's first build has filled the compiler cache compiles everything (360 to 475 s at
+  one slot against 45 to 80 s with the cache). The CI time below was measured before the stage
+  was added.
 - CI (`bash .ci/run` in a fresh clone, 8 cores, on a machine shared with other work) takes
   about 21 minutes, against the requirements' aim of ten minutes for lint, test and elab:
   `make test` 1263 s (339 runs, 339 passed, 0 failed; the builds 4169 s and the runs 3070 s of
