@@ -513,8 +513,11 @@ when it is a condition, or assigns a one-bit signal, an enumerated state or a si
 name has a flag word (valid, ready, req, ack, grant, busy, pend, en, sel, idle, done, full,
 empty, hit, last, state and the like); every other assignment is datapath. From the RTL of
 commit ``b9bd862`` (1,801 control and 1,155 datapath lines) the table's header commands drew 15
-of each with ``shuf -n 15 --random-source=<(yes 7041)``, once; rows m01 to m15 are the control
-draw and m16 to m30 the datapath draw, in the order drawn. Each line got one fault that a
+of each with ``shuf -n 15 --random-source=<(yes 7041)``, once with ``lines.py`` as it is (two
+earlier draws with the same seed, while ``lines.py`` still listed lint tie-offs, read flag words
+in struct names and took part selects for case labels, were discarded before any fault was
+written); rows m01 to m15 are the control draw and m16 to m30 the datapath draw, in the order
+drawn. Each line got one fault that a
 designer could write: an inverted or swapped select, a dropped term, a wrong index or field, an
 off-by-one, a wrong signal or a stuck or wrong reset value. Seven of the 30 lines are in the
 APLIC's AXI slave, as drawn.
