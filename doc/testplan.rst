@@ -531,7 +531,9 @@ wall-clock limit or dies on a signal, or an old text that is missing or not uniq
 of the stage. Rows run in parallel, two CPU slots each on the machine's budget
 (``JOBS=n``); where ccache is installed, the C++ compilations go through it with its cache in
 ``build/mutants/ccache`` and each model split into 16 files, so that the code the copies share
-is compiled once. The stage prints one line per row and last ``N killed, M survived, K
+is compiled once: the first row of each testbench and configuration starts first (the
+tensor-array and top-level ones before the others) and the testbench's other rows start once
+it has ended. The stage prints one line per row and last ``N killed, M survived, K
 errors``, and fails on a survivor that is neither proved equivalent nor waived and on any
 error. Each row names the cheapest test found to kill it (a unit testbench where the unit has
 one); the configuration is the smallest that has the line: bring-up everywhere but m10, whose
@@ -541,11 +543,11 @@ is ever requested) and which runs ``tb_esk_top_identity`` at tensor-array.
 Results (``python3 dv/mutants/run_mutants.py --jobs 3 --slots-per-row 1``, the runner of
 ``make mutants`` with three rows at a time and one CPU slot each, on a machine shared with
 other work, from an empty cache): 27 killed, 3 survived (m04 proved equivalent, m01 and m13
-waived), 0 errors, in 1,744 s wall and about 66 CPU minutes (user and system). The first
-builds of each testbench compile everything (a top-level bring-up build took 360 to 475 s at one
-slot), the later ones about 45 to 80 s, when their testbench's first build had filled the cache
-before they started; the tensor-array ``tb_esk_top_identity`` build of m10 alone took 742 s.
-The stage was not timed on eight free cores, nor inside ``.ci/run``.
+waived), 0 errors, in 1,329 s wall and about 62 CPU minutes (user and system). The first
+top-level bring-up build (m01) took 383 s at one slot, the later top-level copies 33 to 315 s
+(most under 50 s; a change that reaches many of the model's files recompiles more), the unit
+testbenches 7 to 167 s, and the tensor-array ``tb_esk_top_identity`` build of m10, the longest
+row, 665 s. The stage was not timed on eight free cores, nor inside ``.ci/run``.
 
 Survivors of the first choice of tests, and what was done for each:
 

@@ -22,9 +22,11 @@ EQUIVALENT or WAIVED when it survives (the proof file must exist); if it is kill
 is reported KILLED. Rows run in parallel on the CPU budget: --jobs slots in all (default nproc),
 --slots-per-row per row (default 2). Where ccache is installed, the C++ compilations go through
 it, with its cache in the build folder, and each model is split into OUTPUT_GROUPS files, so
-that what the copies share is compiled once. Prints one line per row in table order and last
-"N killed, M survived, K errors"; the exit status is non-zero on any survivor that is not
-proved equivalent or waived and on any error.
+that what the copies share is compiled once: the first row of each testbench and configuration
+runs first (the tensor-array and top-level ones before the others), and the other rows of that
+testbench start once it has ended, with the cache filled. Prints one line per row in table
+order and last "N killed, M survived, K errors"; the exit status is non-zero on any survivor
+that is not proved equivalent or waived and on any error.
 """
 
 import argparse
@@ -82,21 +84,23 @@ def read_builds(path):
     return builds
 
 
-def start_order(rows, builds):
-    """Order of the rows: the first row of each testbench and configuration (its leader)
-    before the others, so that the others find the C++ they share with it in the cache; the
-    top-level testbench's leader first and its other rows last, as they are the longest."""
-    seen = set()
-    leaders, followers = [], []
+def leaders_and_followers(rows, builds):
+    """The first row of each testbench and configuration (its leader), the tensor-array and
+    top-level ones first as they take longest, and for each leader's id the other rows of its
+    testbench, which start once the leader has ended and find the C++ they share with it in the
+    cache."""
+    leaders, followers, by_key = [], {}, {}
     for r in rows:
         key = (builds.get(r["test"], (r["test"],)), r["config"])
-        (followers if key in seen else leaders).append(r)
-        seen.add(key)
-
-    def top(r):
-        return builds.get(r["test"], ("",))[0] == "tb_aia_top"
-
-    return (sorted(leaders, key=lambda r: not top(r)) + sorted(followers, key=top))
+        if key in by_key:
+            followers[by_key[key]].append(r)
+        else:
+            by_key[key] = r["id"]
+            followers[r["id"]] = []
+            leaders.append(r)
+    leaders.sort(key=lambda r: (r["config"] != "tensor",
+                                builds.get(r["test"], ("",))[0] != "tb_aia_top"))
+    return leaders, followers
 
 
 def apply(row, root, work):
@@ -214,10 +218,23 @@ def main():
           f"C++ compiler cache: {cache or 'none (ccache not found or OBJCACHE set)'}",
           flush=True)
     wall = time.monotonic()
-    order = start_order(rows, read_builds(os.path.join(root, "dv", "tests.list")))
+    leaders, followers = leaders_and_followers(
+        rows, read_builds(os.path.join(root, "dv", "tests.list")))
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = {r["id"]: pool.submit(run_row, r, root, build_dir, args.timeout, per_row)
-                   for r in order}
+        futures = {}
+
+        def submit(r):
+            futures[r["id"]] = pool.submit(run_row, r, root, build_dir, args.timeout, per_row)
+
+        def release(leader_id):
+            for f in followers[leader_id]:
+                submit(f)
+
+        for r in leaders:
+            submit(r)
+            futures[r["id"]].add_done_callback(lambda _f, i=r["id"]: release(i))
+        while len(futures) < len(rows) or not all(f.done() for f in list(futures.values())):
+            time.sleep(1)
         counts = {"KILLED": 0, "SURVIVED": 0, "ERROR": 0, "EQUIVALENT": 0, "WAIVED": 0}
         bad = 0
         for r in rows:

@@ -274,12 +274,11 @@ fail on it.
   by one cycle, which no test judges).
 - `make mutants` is not shown within the stage's aim of about 10 minutes on 8 cores: it was
   timed only with three rows at a time on one CPU slot each, on a machine shared with other
-  work, at 1,744 s wall for the 30 rows (about 66 CPU minutes), not on eight free cores and not
+  work, at 1,329 s wall for the 30 rows (about 62 CPU minutes), not on eight free cores and not
   inside `.ci/run` beside `make test`. The longest row is m10 (the tensor-array build of
-  tb_esk_top_identity, 742 s at one slot); a top-level copy that starts before its
-  testbench's first build has filled the compiler cache compiles everything (360 to 475 s at
-  one slot against 45 to 80 s with the cache). The CI time below was measured before the stage
-  was added.
+  tb_esk_top_identity, 665 s at one slot); the first top-level copy compiles everything (383 s
+  at one slot), the later ones 33 to 315 s through the compiler cache. The CI time below was
+  measured before the stage was added.
 - CI (`bash .ci/run` in a fresh clone, 8 cores, on a machine shared with other work) takes
   about 21 minutes, against the requirements' aim of ten minutes for lint, test and elab:
   `make test` 1263 s (339 runs, 339 passed, 0 failed; the builds 4169 s and the runs 3070 s of
