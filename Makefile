@@ -9,11 +9,14 @@
 #                                            plan's cover points, from the coverage database of
 #                                            the last make test; the n largest holes per unit
 #   make formal                              the SymbiYosys proofs in dv/formal/*.sby
+#   make mutants [JOBS=n] [MUTANTS=m01,m02]  each deliberate test bug of dv/mutants/mutants.tsv
+#                                            on a copy against its test, two CPU slots a row
 #   make synth  [CONFIG=...]                 ASAP7 synthesis (OpenROAD flow), slow-corner timing
 #   make clean                               remove the outputs of these targets
 
 CONFIG    ?= all
 TESTS     ?=
+MUTANTS   ?=
 JOBS      ?=
 BUILD_DIR ?= build
 PYTHON    ?= python3
@@ -27,7 +30,7 @@ SOAK_PLUSARGS ?= +strict_lines
 COV_HOLES     ?= 10
 export BUILD_DIR
 
-.PHONY: help lint elab test soak coverage formal synth clean
+.PHONY: help lint elab test soak coverage formal mutants synth clean
 
 help:
 	@sed -n 's/^#   //p' Makefile
@@ -54,9 +57,13 @@ coverage:
 formal:
 	bash dv/run_formal.sh
 
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py --build-dir $(BUILD_DIR)/mutants \
+	  $(if $(JOBS),--jobs $(JOBS)) $(if $(MUTANTS),--ids $(MUTANTS))
+
 synth:
 	bash syn/synth.sh $(CONFIG)
 
 clean:
 	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/elab $(BUILD_DIR)/test $(BUILD_DIR)/formal \
-	       $(BUILD_DIR)/synth $(BUILD_DIR)/soak $(BUILD_DIR)/coverage
+	       $(BUILD_DIR)/synth $(BUILD_DIR)/soak $(BUILD_DIR)/coverage $(BUILD_DIR)/mutants
