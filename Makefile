@@ -58,7 +58,7 @@ formal:
 	bash dv/run_formal.sh
 
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py --build-dir $(BUILD_DIR)/mutants \
+	$(PYTHON) dv/mutants/run_mutants.py --build-dir $(BUILD_DIR)/mutants --timeout 900 \
 	  $(if $(JOBS),--jobs $(JOBS)) $(if $(MUTANTS),--ids $(MUTANTS))
 
 synth:
