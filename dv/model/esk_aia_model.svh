@@ -28,7 +28,10 @@
 // lines of a hart), idc_line (the OR of a hart's IDC lines at one level), hart_deliverable,
 // cluster_pending, cluster_sleep, wake_expected (the wake rule), ext_msi_done (the B or timeout
 // of an external MSI), claim_rollback (a claim whose answer was never taken), file_of (one
-// interrupt file), reset. ext_msis lists the external MSIs not yet matched.
+// interrupt file), set_file (replaces one), file_set (a set of one identity in one file),
+// reset. ext_msis lists the external MSIs not yet matched. set_defer(hart, file, 1), by a caller
+// that orders a file's sets itself (the scoreboard, esk_file_orders), makes file_set queue the
+// file's sets in deferred_sets instead of applying them; reset keeps it.
 class esk_aia_model;
 
   // The configuration is kept whole; this class reads only some of its fields.
@@ -42,6 +45,9 @@ class esk_aia_model;
   logic                [63:0] hgeie                  [];  // per hart
   int unsigned                fph;  // files per hart
   esk_model_msg_t             ext_msis               [$                                        ];
+  // Files whose sets are queued instead of applied (file_set), and the queue
+  bit                         defer                  [];
+  esk_model_file_set_t        deferred_sets          [$                                        ];
 
   function new(esk_pkg::esk_cfg_t cfg_in);
     string err;
@@ -58,6 +64,8 @@ class esk_aia_model;
       files[f] = new(cfg.NumIds, cfg.HartXlen, (f / fph) < cfg.NumIdcHarts && (f % fph) <= MFileS);
     end
     hgeie = new[cfg.NumHarts];
+    defer = new[cfg.NumHarts * fph];
+    foreach (defer[f]) defer[f] = 1'b0;
     reset();
   endfunction
 
@@ -67,10 +75,35 @@ class esk_aia_model;
     aplic.reset();
     csp.reset();
     ext_msis.delete();
+    deferred_sets.delete();
   endfunction
 
   function esk_imsic_file_model file_of(int unsigned hart, int unsigned file);
     return files[hart*fph+file];
+  endfunction
+
+  // Replaces the state of one file (a caller that chose among states of it, esk_file_orders).
+  function void set_file(int unsigned hart, int unsigned file, esk_imsic_file_model fm);
+    files[hart*fph+file] = fm;
+  endfunction
+
+  function void set_defer(int unsigned hart, int unsigned file, bit value);
+    defer[hart*fph+file] = value;
+  endfunction
+
+  // seteipnum of identity id in a file, by the aperture or an internal message of the APLIC: a
+  // value of 0 or above NumIds is ignored. In a deferred file the set is not applied but queued
+  // in deferred_sets, for a caller that orders it against the file's other events itself.
+  function void file_set(int unsigned hart, int unsigned file, logic [31:0] id);
+    esk_model_file_set_t fs;
+    if (!defer[hart*fph+file]) begin
+      file_of(hart, file).set_pending(id);
+    end else if (id >= 32'd1 && id <= 32'(cfg.NumIds)) begin
+      fs.hart = hart;
+      fs.file = file;
+      fs.id   = int'(id);
+      deferred_sets.push_back(fs);
+    end
   endfunction
 
   // The APLIC's messages: internal ones set their file, external ones are recorded.
@@ -78,7 +111,7 @@ class esk_aia_model;
     esk_model_msg_t msg;
     while (aplic.outbox.size() != 0) begin
       msg = aplic.outbox.pop_front();
-      if (msg.internal) file_of(msg.hart, msg.file).set_pending(32'(msg.id));
+      if (msg.internal) file_set(msg.hart, msg.file, 32'(msg.id));
       else ext_msis.push_back(msg);
     end
   endfunction
@@ -104,8 +137,8 @@ class esk_aia_model;
       end else if (burst != MBurstIncr) begin
         resp = resp_max(resp, MRespSlverr);
       end else if (a[11:3] == 9'd0) begin
-        if (strb[n][3:0] == 4'hF) file_of(hart, file).set_pending(data[n][31:0]);
-        if (strb[n][7:4] == 4'hF) file_of(hart, file).set_pending(bswap32(data[n][63:32]));
+        if (strb[n][3:0] == 4'hF) file_set(hart, file, data[n][31:0]);
+        if (strb[n][7:4] == 4'hF) file_set(hart, file, bswap32(data[n][63:32]));
       end
     end
     return resp;
@@ -348,13 +381,7 @@ class esk_aia_model;
         end
         default:        error = 1'b1;
       endcase
-      if (!error) begin
-        if (req.csr == esk_pkg::CsrRegIreg) begin
-          error = file_of(hart, file).ireg_access(req.op, req.isel, wdata, rdata);
-        end else begin
-          rdata = file_of(hart, file).topei_access(req.op);
-        end
-      end
+      if (!error) return file_of(hart, file).access(req);
     end else if (req.csr == esk_pkg::CsrRegHgeip) begin
       if (req.op != esk_pkg::CsrOpRead) error = 1'b1;
       else rdata = hgeip(hart);

@@ -36,6 +36,25 @@ class esk_imsic_file_model;
     eithreshold = 0;
   endfunction
 
+  // A copy of the file's state, and whether another file's state equals this one.
+  function esk_imsic_file_model clone();
+    esk_imsic_file_model c;
+    c             = new(num_ids, xlen, aplic_ok);
+    c.eip         = eip;
+    c.eie         = eie;
+    c.eidelivery  = eidelivery;
+    c.eithreshold = eithreshold;
+    return c;
+  endfunction
+
+  function bit same(esk_imsic_file_model o);
+    if (eidelivery != o.eidelivery || eithreshold != o.eithreshold) return 1'b0;
+    foreach (eip[i]) begin
+      if (eip[i] != o.eip[i] || eie[i] != o.eie[i]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   // seteipnum: a value of 0 or above NumIds is ignored.
   function void set_pending(logic [31:0] value);
     if (value >= 32'd1 && value <= 32'(num_ids)) eip[value] = 1'b1;
@@ -47,6 +66,12 @@ class esk_imsic_file_model;
       if (eip[i] && eie[i]) return i;
     end
     return 0;
+  endfunction
+
+  // Identity id is enabled and passes eithreshold: a set of it can change topei.
+  function bit deliverable(int unsigned id);
+    if (id < 1 || id > num_ids || !eie[id]) return 1'b0;
+    return eithreshold == 0 || id < eithreshold;
   endfunction
 
   // top() filtered by eithreshold: passes when eithreshold is 0 or top < eithreshold.
@@ -149,6 +174,27 @@ class esk_imsic_file_model;
       return 1'b0;
     end
     return 1'b1;
+  endfunction
+
+  // One access of the hart CSR port to this file (mireg/sireg/vsireg or mtopei/stopei/vstopei,
+  // the file already selected): at XLEN 32 the upper half of wdata is ignored and of rdata is
+  // zero; an error answers rdata 0.
+  function esk_pkg::csr_rsp_t access (esk_pkg::csr_req_t req);
+    esk_pkg::csr_rsp_t        rsp;
+    logic              [63:0] wdata;
+    logic              [63:0] rdata;
+    bit                       error;
+    wdata = req.wdata;
+    if (xlen == 32) wdata[63:32] = '0;
+    rdata = '0;
+    error = 1'b0;
+    if (req.csr == esk_pkg::CsrRegIreg) error = ireg_access(req.op, req.isel, wdata, rdata);
+    else rdata = topei_access(req.op);
+    if (error) rdata = '0;
+    if (xlen == 32) rdata[63:32] = '0;
+    rsp.rdata = rdata;
+    rsp.error = error;
+    return rsp;
   endfunction
 
 endclass

@@ -15,7 +15,8 @@
 // Classes, one per included file: esk_aperture_map (IMSIC aperture decode), esk_imsic_file_model
 // (one interrupt file), esk_csp_model (the control and status page), esk_aplic_model (the APLIC
 // domains and IDCs), esk_aia_model (the whole block), esk_claim_oracle (port-level judgement of
-// claims racing sets).
+// claims racing sets), esk_file_cand, esk_file_set and esk_file_orders (the states of one file
+// while the order of its sets and a CSR access is open at the ports).
 `default_nettype none
 
 package esk_model_pkg;
@@ -35,6 +36,14 @@ package esk_model_pkg;
     int unsigned dom;
     bit          genmsi;
   } esk_model_msg_t;
+
+  // A set of identity id in file file of hart hart that the model queued instead of applying
+  // (esk_aia_model::file_set).
+  typedef struct {
+    int unsigned hart;
+    int unsigned file;
+    int unsigned id;
+  } esk_model_file_set_t;
 
   // What an aperture address maps to.
   typedef enum int unsigned {
@@ -130,6 +139,9 @@ package esk_model_pkg;
   `include "esk_aplic_model.svh"
   `include "esk_aia_model.svh"
   `include "esk_claim_oracle.svh"
+  `include "esk_file_cand.svh"
+  `include "esk_file_set.svh"
+  `include "esk_file_orders.svh"
 
 endpackage
 

@@ -44,10 +44,25 @@
 //   and an IDC line whose expected level changes before it reached the previous one is not
 //   judged until the previous deadline (it may still show the previous transition: a late fall
 //   and then the rise for a new source).
+// Open orders (order_track(h)): the files of one hart h take their sets (aperture beats and
+//   internal messages of the APLIC) as open sets of an esk_model_pkg::esk_file_orders instead of
+//   applying them at once. The order is judged at the ports: a set whose B (for a message of the
+//   APLIC: the APLIC bound from its event, by which it has committed) came before an access's
+//   request handshake is before the access; a set accepted (beat handshake, or the message's
+//   event) after the access's response handshake is after it; any other order is legal, and
+//   the access's response must come from one of them, with the file's state after it from the
+//   same order. Such an access is judged at its response against every order (an access with
+//   no open set around it is applied at its request and compared as any other); states that an
+//   answer leaves open are all kept until a later response tells them apart. A line of h whose
+//   level differs between the open orders (or whose file has an access with an open order
+//   outstanding) is not judged, in either line mode; when its order closes it must reach the
+//   model's level within order_close_bound() and may move until then. An hgeip read of h does
+//   not compare the bits of guest files whose line is open or that took a set during the read.
 // Windows where the block may legitimately differ, which tests avoid or make unchecked:
 //   * a CSR access to a file racing an MSI to that file (the model takes the CSR access at its
-//     request handshake, the block when its engine runs it); random tests keep CSR traffic and
-//     MSIs on disjoint files, or quiesce first;
+//     request handshake, the block when its engine runs it), except in the files of the hart
+//     under order_track; other tests keep CSR traffic and MSIs on disjoint files, or quiesce
+//     first;
 //   * an APLIC read of pending state (setip, in_clrip) or of a target while MSIs or wire changes
 //     are in flight: the model sends at once, the block after the notifier's latency;
 //   * a clear (clripnum, in_clrip), clrie, clrienum or domaincfg IE = 0 write of a source within
@@ -108,6 +123,15 @@
 //                              wait, and after its response they are at least 24 F + 4 H.
 //   msi_attr_check (knob, 1)   compare AWPROT, AWCACHE, AWQOS of external MSIs with msiaxattr;
 //                              a test that writes msiaxattr with MSIs in flight clears it.
+//   order_track(h)             judge the order of sets and CSR accesses of hart h's files at the
+//                              ports (above); order_track(-1) ends it, and every file must have
+//                              left its open orders by then (a state left open is a mismatch).
+//   line_floor(h, f), line_floor_after(h, f)
+//                              the line of file f is high in every open order now, and was right
+//                              after the last access answered, without the sets open around it.
+//   order_counts(branched, resolved)
+//                              responses judged over more than one order, and those that left
+//                              one state; order_ap_sets and order_msg_sets count the open sets.
 //   msi_timeout_poll()         apply every external write's timeout that is certain by now (a
 //                              test calls it before it waits for a timeout record).
 //   csr_abandon(h)             hart h's outstanding CSR access will never be answered (its
@@ -135,10 +159,18 @@
 //                              claims once more and calls it again).
 class esk_scoreboard extends esk_dv_subscriber;
 
+  // A set of a file whose order is tracked (esk_file_orders): the file, the handle, and for a
+  // message of the APLIC the time by which it has committed.
+  typedef struct {
+    int unsigned     file;
+    int unsigned     h;
+    longint unsigned due;
+  } oset_t;
   typedef struct {
     esk_pkg::axi_id_t id;
     logic [1:0]       resp;
-    int unsigned      sets[$];  // claim-oracle handles of the sets of this write
+    int unsigned      sets[$];   // claim-oracle handles of the sets of this write
+    oset_t            osets[$];  // tracked sets of this write, done at its B
   } exp_b_t;
   // An external MSI seen on the manager port whose B has not arrived.
   typedef struct {
@@ -261,6 +293,23 @@ class esk_scoreboard extends esk_dv_subscriber;
   bit o_read_out;
   longint unsigned o_req_t;
 
+  // Open orders: the files of order_hart (-1: none) are tracked by orders[file]; their sets from
+  // the APLIC wait in aplic_osets for their bound; line_open[h]: lines whose level depends on an
+  // open order (not judged); order_file: the file of order_hart's outstanding tracked access, or
+  // -1; hgeip_free, hgeip_events: guest files whose hgeip bit an outstanding hgeip read of
+  // order_hart may read either way, and their set counts at its request.
+  int order_hart;
+  esk_model_pkg::esk_file_orders orders[];
+  oset_t aplic_osets[$];
+  logic [MaxLines-1:0] line_open[];
+  int order_file;
+  logic [63:0] hgeip_free;
+  int unsigned hgeip_events[];
+  int unsigned order_branched;  // responses judged over more than one order (past harts)
+  int unsigned order_resolved;  // of those, responses that left one state
+  int unsigned order_ap_sets;  // open sets taken: aperture beats, messages of the APLIC
+  int unsigned order_msg_sets;
+
   // Expected responses of the two subordinate ports (index PortImsic, PortAplic)
   exp_b_t exp_b[2][$];
   exp_r_t exp_r[2][$];
@@ -350,6 +399,15 @@ class esk_scoreboard extends esk_dv_subscriber;
     line_touch_open = new[num_harts];
     line_settle     = new[num_harts];
     line_csr_wait   = new[num_harts];
+    line_open       = new[num_harts];
+    foreach (line_open[h]) line_open[h] = '0;
+    order_hart     = -1;
+    order_file     = -1;
+    order_branched = 0;
+    order_resolved = 0;
+    order_ap_sets  = 0;
+    order_msg_sets = 0;
+    hgeip_free     = '0;
     foreach (line_settle[h]) begin
       line_csr_wait[h]   = 1'b0;
       line_touch_open[h] = 1'b0;
@@ -492,15 +550,36 @@ class esk_scoreboard extends esk_dv_subscriber;
   function void update_hart(int unsigned h, longint unsigned bound, bit touched,
                             longint unsigned bound_idc = 0, bit idc_trig = 1'b0);
     logic            [MaxLines-1:0] v;
+    logic            [MaxLines-1:0] free;
     longint unsigned                deadline;
     int unsigned                    idx;
     bit                             idc;
-    v = model_lines(h);
+    take_sets(1'b0);
+    v    = model_lines(h);
+    free = (int'(h) == order_hart) ? order_free_lines() : '0;
     if (touched) line_touch_open[h] = 1'b1;
     for (int unsigned k = 0; k < num_lines; k++) begin
       idx      = h * MaxLines + k;
       idc      = bound_idc != 0 && idc_driven(h, k);
       deadline = longint'($time) + (idc ? bound_idc : bound);
+      // A line whose level depends on an open order is not judged; when the order closes, the
+      // line must reach the model's level within order_close_bound() and may move until then.
+      if (free[k]) begin
+        line_open[h][k]    = 1'b1;
+        line_reached[h][k] = 1'b1;
+        line_failed[h][k]  = 1'b0;
+        continue;
+      end
+      if (line_open[h][k]) begin
+        line_open[h][k]        = 1'b0;
+        line_exp[h][k]         = v[k];
+        line_reached[h][k]     = 1'b0;
+        line_failed[h][k]      = 1'b0;
+        line_deadline[idx]     = longint'($time) + order_close_bound();
+        line_change_due[idx]   = line_deadline[idx];
+        line_toggle_until[idx] = line_deadline[idx];
+        continue;
+      end
       if (idc && !line_reached[h][k] && v[k] != line_exp[h][k] &&
           line_deadline[idx] > line_free[idx]) begin
         line_free[idx] = line_deadline[idx];
@@ -547,6 +626,7 @@ class esk_scoreboard extends esk_dv_subscriber;
     logic            [MaxLines-1:0] dut;
     longint unsigned                now;
     int unsigned                    idx;
+    if (aplic_osets.size() != 0) poll_osets();
     if (!lines_armed || hold_lines[hart]) return;
     now    = longint'($time);
     dut    = '0;
@@ -561,7 +641,9 @@ class esk_scoreboard extends esk_dv_subscriber;
     line_last[hart] = dut;
     for (int unsigned k = 0; k < num_lines; k++) begin
       idx = hart * MaxLines + k;
-      if (now <= line_free[idx]) begin
+      if (line_open[hart][k]) begin
+        // its level depends on an open order (update_hart)
+      end else if (now <= line_free[idx]) begin
         // an IDC line finishing the previous transition (update_hart): not judged yet
       end else if (line_touch_open[hart] || now < line_settle[hart]) begin
         // A rescan of a CSR write may still hold the line low: only the deadline applies, and
@@ -730,6 +812,7 @@ class esk_scoreboard extends esk_dv_subscriber;
         end
         resp = model.imsic_write(a, dq, sq, aw.burst, 0, 32'(aw.size));
         add_beat_resp(PortImsic, aw.id, n, resp);
+        take_sets(1'b1);
         if (model.map.decode(a, hart, file) == esk_model_pkg::ApFile) begin
           update_hart(hart, aperture_bound(), 1'b0);
         end
@@ -862,6 +945,12 @@ class esk_scoreboard extends esk_dv_subscriber;
                ));
     end
     checks[ChkAxiB]++;
+    if (exp_b[port][idx].osets.size() != 0 && order_hart >= 0) begin
+      foreach (exp_b[port][idx].osets[k]) begin
+        orders[exp_b[port][idx].osets[k].file].set_done(exp_b[port][idx].osets[k].h);
+      end
+      update_hart(32'(order_hart), aperture_bound(), 1'b0);
+    end
     if (oracle_on) begin
       foreach (exp_b[port][idx].sets[k]) oracle.set_b(exp_b[port][idx].sets[k], longint'($time));
     end
@@ -889,7 +978,10 @@ class esk_scoreboard extends esk_dv_subscriber;
     end
     case (port)
       PortImsic: model.imsic_read(ar.addr, ar.burst, 32'(ar.len), 32'(ar.size), rq, dq);
-      PortAplic: model.aplic_read(ar.addr, ar.burst, 32'(ar.len), 32'(ar.size), rq, dq);
+      PortAplic: begin
+        model.aplic_read(ar.addr, ar.burst, 32'(ar.len), 32'(ar.size), rq, dq);
+        take_sets(1'b0);
+      end
       default: begin
         mismatch($sformatf("read of 0x%0h on the MSI manager port", ar.addr));
         return;
@@ -1003,11 +1095,57 @@ class esk_scoreboard extends esk_dv_subscriber;
           $time, hart, 32'(req.op), 32'(req.csr), 32'(req.priv), 32'(req.vgein), 32'(req.isel),
           req.wdata);
     end
-    csr_exp[hart]   = model.csr_access(hart, req);
+    if (int'(hart) == order_hart) order_csr_req(req);
+    // A tracked file's access with an open order is judged at its response (order_csr_rsp).
+    if (int'(hart) != order_hart || order_file < 0 || orders[order_file].exact_access()) begin
+      csr_exp[hart] = model.csr_access(hart, req);
+    end
     csr_req_q[hart] = req;
     csr_out[hart]   = 1'b1;
     if (stable_lines && req.op != esk_pkg::CsrOpRead) line_csr_wait[hart] = 1'b1;
     update_hart(hart, csr_bound(), req.op != esk_pkg::CsrOpRead && !stable_lines);
+  endfunction
+
+  // A CSR request of order_hart: an access of a file begins in its order tracking (order_file);
+  // an hgeip read notes the guest files whose line may be read either way.
+  function void order_csr_req(esk_pkg::csr_req_t req);
+    bit lvl;
+    order_file = -1;
+    if (req.csr == esk_pkg::CsrRegIreg || req.csr == esk_pkg::CsrRegTopei) begin
+      order_file = csr_file(req);
+      if (order_file >= 0) void'(orders[order_file].begin_access());
+    end else if (req.csr == esk_pkg::CsrRegHgeip) begin
+      hgeip_free = '0;
+      for (int unsigned f = esk_model_pkg::MFileS + 1; f < model.fph; f++) begin
+        hgeip_events[f] = orders[f].events;
+        if (!orders[f].determined(lvl)) hgeip_free[f-esk_model_pkg::MFileS] = 1'b1;
+      end
+    end
+  endfunction
+
+  // The response of a tracked access with an open order: the orders that answer so survive.
+  function void order_csr_rsp(int unsigned hart, esk_pkg::csr_req_t q, esk_pkg::csr_rsp_t rsp);
+    string why;
+    int    f;
+    f = order_file;
+    if (!orders[f].resolve(q, rsp, why)) begin
+      mismatch($sformatf(
+               {
+                 "hart %0d file %0d CSR op %0d csr %0d isel 0x%03h wdata 0x%0h: rdata 0x%0h ",
+                 "error %0d: %s"
+               },
+               hart,
+               f,
+               32'(q.op),
+               32'(q.csr),
+               32'(q.isel),
+               q.wdata,
+               rsp.rdata,
+               32'(rsp.error),
+               why
+               ));
+    end
+    model.set_file(hart, 32'(f), orders[f].rep());
   endfunction
 
   // The file (model numbering) of an Ireg or Topei access; -1 for an access that answers error.
@@ -1049,7 +1187,10 @@ class esk_scoreboard extends esk_dv_subscriber;
   endfunction
 
   virtual function void csr_rsp(int unsigned hart, esk_pkg::csr_rsp_t rsp);
-    esk_pkg::csr_req_t q;
+    esk_pkg::csr_req_t        q;
+    logic              [63:0] mask;
+    bit                       lvl;
+    bit                       tracked;
     if (held_csr_out[hart]) begin
       held_csr_out[hart] = 1'b0;
       return;
@@ -1062,8 +1203,24 @@ class esk_scoreboard extends esk_dv_subscriber;
       oracle_csr_rsp(hart, rsp);
       return;
     end
-    q = csr_req_q[hart];
-    if (rsp != csr_exp[hart]) begin
+    q    = csr_req_q[hart];
+    mask = '1;
+    if (int'(hart) == order_hart && q.csr == esk_pkg::CsrRegHgeip) begin
+      // hgeip bits of guest files whose line depends on an open order, or that took a set
+      // during the read, may read either way.
+      for (int unsigned f = esk_model_pkg::MFileS + 1; f < model.fph; f++) begin
+        if (hgeip_free[f-esk_model_pkg::MFileS] || !orders[f].determined(
+                lvl
+            ) || orders[f].events != hgeip_events[f]) begin
+          mask[f-esk_model_pkg::MFileS] = 1'b0;
+        end
+      end
+    end
+    tracked = int'(hart) == order_hart && order_file >= 0;
+    if (tracked && !orders[order_file].exact_access()) begin
+      order_csr_rsp(hart, q, rsp);
+    end else if (rsp.error != csr_exp[hart].error ||
+                 ((rsp.rdata ^ csr_exp[hart].rdata) & mask) != '0) begin
       mismatch($sformatf(
                {
                  "hart %0d CSR op %0d csr %0d priv %0d vgein %0d isel 0x%03h wdata ",
@@ -1082,8 +1239,11 @@ class esk_scoreboard extends esk_dv_subscriber;
                32'(csr_exp[hart].error)
                ));
     end
+    if (tracked && orders[order_file].exact_access()) orders[order_file].end_exact();
+    if (int'(hart) == order_hart) order_file = -1;
     checks[ChkCsr]++;
     csr_out[hart] = 1'b0;
+    if (tracked) update_hart(hart, csr_bound(), 1'b0);
     // After the response the next top identity is valid within 12 fabric cycles (claim
     // response and next top identity budgets), then the lines' synchronizers.
     if (line_touch_open[hart]) begin
@@ -1159,6 +1319,12 @@ class esk_scoreboard extends esk_dv_subscriber;
     o_read_out       = 1'b0;
     msierr_uncertain = 1'b0;
     ext_out.delete();
+    aplic_osets.delete();
+    order_file = -1;
+    foreach (line_open[h]) line_open[h] = '0;
+    if (order_hart >= 0) begin
+      foreach (orders[f]) orders[f].reset(model.file_of(32'(order_hart), f));
+    end
     reset_wake();
     // The deadlines count from the end of the reset (wait_reset_done arms the lines).
     foreach (line_deadline[k]) line_deadline[k] = longint'($time) + 400000 + csr_bound();
@@ -1229,6 +1395,11 @@ class esk_scoreboard extends esk_dv_subscriber;
     if (q.csr == esk_pkg::CsrRegTopei && q.op != esk_pkg::CsrOpRead && f >= 0 &&
         !csr_exp[hart].error) begin
       model.claim_rollback(hart, f, 32'(csr_exp[hart].rdata[26:16]));
+    end
+    if (int'(hart) == order_hart && order_file >= 0) begin
+      if (orders[order_file].exact_access()) orders[order_file].end_exact();
+      else mismatch($sformatf("hart %0d: an access with an open order was abandoned", hart));
+      order_file = -1;
     end
     csr_out[hart]       = 1'b0;
     line_csr_wait[hart] = 1'b0;
@@ -1317,6 +1488,149 @@ class esk_scoreboard extends esk_dv_subscriber;
     oracle_on    = 1'b0;
     release_lines(o_hart, csr_bound());
     return st;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Open orders of one hart's files
+  // ---------------------------------------------------------------------------------------------
+  // Tracks the files of hart h (none when h < 0): from now on their sets are ordered against the
+  // hart's CSR accesses by port times (esk_file_orders). The previous hart's files must have
+  // left every open order by then (the test reads them back); their open sets are applied.
+  function void order_track(int h);
+    int unsigned fph;
+    fph = model.fph;
+    if (order_hart >= 0) begin
+      foreach (aplic_osets[k]) orders[aplic_osets[k].file].set_done(aplic_osets[k].h);
+      aplic_osets.delete();
+      for (int unsigned f = 0; f < fph; f++) begin
+        orders[f].commit_all();
+        if (orders[f].acc_on || !orders[f].clean()) begin
+          mismatch($sformatf(
+                   "hart %0d file %0d: %0d states of an open order are left at the end of its %s",
+                   order_hart,
+                   f,
+                   orders[f].cands.size(),
+                   "tracking (the test reads them back)"
+                   ));
+        end
+        model.set_file(32'(order_hart), f, orders[f].rep());
+        model.set_defer(32'(order_hart), f, 1'b0);
+        order_branched += orders[f].branched;
+        order_resolved += orders[f].resolved;
+      end
+      update_hart(32'(order_hart), csr_bound(), 1'b0);
+    end
+    order_hart = h;
+    order_file = -1;
+    if (h < 0) return;
+    orders       = new[fph];
+    hgeip_events = new[fph];
+    for (int unsigned f = 0; f < fph; f++) begin
+      orders[f] = new(model.file_of(32'(h), f));
+      model.set_defer(32'(h), f, 1'b1);
+    end
+  endfunction
+
+  // The sets the model queued for the tracked files (esk_aia_model::file_set) become open sets,
+  // one per file: an aperture beat's (done at its B) or a message's of the APLIC (done when the
+  // APLIC bound from now has passed).
+  function void take_sets(bit aperture);
+    int unsigned ids[][$];
+    oset_t       o;
+    if (model.deferred_sets.size() == 0) return;
+    ids = new[model.fph];
+    foreach (model.deferred_sets[k])
+    ids[model.deferred_sets[k].file].push_back(model.deferred_sets[k].id);
+    model.deferred_sets.delete();
+    foreach (ids[f]) begin
+      if (ids[f].size() == 0) continue;
+      o.file = f;
+      o.h    = orders[f].add_set(ids[f]);
+      o.due  = longint'($time) + aplic_bound();
+      if (trace) begin
+        $display("TRACE [%0t ps] hart %0d file %0d: open set %0d of %0d identities (%s)", $time,
+                 order_hart, f, o.h, ids[f].size(), aperture ? "aperture" : "APLIC");
+      end
+      if (aperture && exp_b[PortImsic].size() != 0) begin
+        exp_b[PortImsic][$].osets.push_back(o);
+        order_ap_sets++;
+      end else begin
+        aplic_osets.push_back(o);
+        order_msg_sets++;
+      end
+    end
+  endfunction
+
+  // Messages of the APLIC to the tracked files whose bound has passed have committed.
+  function void poll_osets();
+    bit any;
+    any = 1'b0;
+    for (int k = aplic_osets.size() - 1; k >= 0; k--) begin
+      if (longint'($time) > aplic_osets[k].due) begin
+        orders[aplic_osets[k].file].set_done(aplic_osets[k].h);
+        aplic_osets.delete(k);
+        any = 1'b1;
+      end
+    end
+    if (any) update_hart(32'(order_hart), aperture_bound(), 1'b0);
+  endfunction
+
+  // Lines of order_hart whose level depends on an open order: a file's line when its level
+  // differs between orders (an IDC line of an M or S file with eidelivery 0x40000000 does not
+  // depend on the file), sgeip when a guest file with hgeie set is such and none with hgeie set
+  // is high in every order.
+  function logic [MaxLines-1:0] order_free_lines();
+    logic [MaxLines-1:0] free;
+    bit                  lvl;
+    bit                  det;
+    bit                  sg_one;
+    bit                  sg_free;
+    free    = '0;
+    sg_one  = 1'b0;
+    sg_free = 1'b0;
+    for (int unsigned f = 0; f < model.fph; f++) begin
+      det = orders[f].determined(lvl);
+      if (!det && !(f <= esk_model_pkg::MFileS && orders[f].rep().aplic_direct() &&
+                    !orders[f].acc_on)) begin
+        free[f] = 1'b1;
+      end
+      if (f > esk_model_pkg::MFileS && model.hgeie[order_hart][f-esk_model_pkg::MFileS]) begin
+        if (!det) sg_free = 1'b1;
+        else if (lvl) sg_one = 1'b1;
+      end
+    end
+    free[num_guests+2] = sg_free && !sg_one;
+    return free;
+  endfunction
+
+  // A line whose open order closed reaches the model's level within this bound: the CSR path's
+  // and the aperture path's.
+  function longint unsigned order_close_bound();
+    return csr_bound() + aperture_bound();
+  endfunction
+
+  // The line of file f of hart h is high in every order of its open sets and access: before an
+  // access of the test (line_floor) and right after the last one answered (line_floor_after),
+  // whatever sets come after it.
+  function bit line_floor(int unsigned h, int unsigned f);
+    if (int'(h) != order_hart) return model.file_of(h, f).line();
+    return orders[f].floor();
+  endfunction
+
+  function bit line_floor_after(int unsigned h, int unsigned f);
+    if (int'(h) != order_hart) return model.file_of(h, f).line();
+    return orders[f].floor_after;
+  endfunction
+
+  // Responses judged over more than one order, and of those the ones that left one state.
+  function void order_counts(output int unsigned branched, output int unsigned resolved);
+    branched = order_branched;
+    resolved = order_resolved;
+    if (order_hart < 0) return;
+    foreach (orders[f]) begin
+      branched += orders[f].branched;
+      resolved += orders[f].resolved;
+    end
   endfunction
 
   // ---------------------------------------------------------------------------------------------

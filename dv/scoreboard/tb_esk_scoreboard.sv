@@ -5,9 +5,10 @@
 // during a claim's rescan while a deliverable identity remains is a mismatch only in that mode),
 // the claim oracle (a consumed set, a doubled and a lost claim, a set in the claim's window),
 // external MSI errors and timeouts given to the model and the msiaxattr check, the wake rule,
-// the rollback of an abandoned claim, and the page reads' compared and uncompared bits. Each
-// step states how many mismatches it must add; the expected values are typed from the register
-// specification here.
+// the rollback of an abandoned claim, the page reads' compared and uncompared bits, and the open
+// orders of MSIs around CSR accesses (either order accepted, a lost set and a set before the
+// request caught, an open state chosen by topei). Each step states how many mismatches it must
+// add; the expected values are typed from the register specification here.
 // Timing: one time step of 2 ns stands for a fabric cycle; a cycle watchdog ends a hung run.
 // Ends with PASS, or FAIL and $fatal.
 `default_nettype none
@@ -369,6 +370,76 @@ module tb_esk_scoreboard;
     expect_new("page: either record after a B at the timeout", 0);
   endtask
 
+  // ---------------------------------------------------------------------------------------------
+  // Open orders on hart 0's machine file (identities 1 to 31 enabled): an MSI whose B comes
+  // after the request of an eip write to its word. Expected values from the register
+  // specification: eip0 holds identities 0..31 at XLEN 32, a write answers the old value.
+  // ---------------------------------------------------------------------------------------------
+  task automatic beat(int unsigned id, logic [7:0] axid);
+    sb.axi_write_beat(PortImsic, ax(64'h2000_0000, axid, 3'd0), 0, wbeat(64'(id), 8'h0F));
+  endtask
+
+  task automatic bresp_of(logic [7:0] axid);
+    sb.axi_write_resp(PortImsic, ax(64'h2000_0000, axid, 3'd0), bresp(axid, 2'b00));
+  endtask
+
+  task automatic answer(esk_pkg::csr_req_t q, logic [63:0] rdata);
+    esk_pkg::csr_rsp_t r;
+    sb.csr_req(0, q);
+    #(8 * HartPs);
+    r.rdata = rdata;
+    r.error = 1'b0;
+    sb.csr_rsp(0, r);
+  endtask
+
+  task automatic s_orders();
+    esk_pkg::csr_req_t wr0;
+    esk_pkg::csr_req_t rd0;
+    sb.reset();
+    last_mismatches = sb.mismatches;
+    sb.order_track(0);
+    wr0 = creq(esk_pkg::CsrOpWrite, esk_pkg::CsrRegIreg, esk_pkg::PrivM, 12'h080, 64'h0);
+    rd0 = creq(esk_pkg::CsrOpRead, esk_pkg::CsrRegIreg, esk_pkg::PrivM, 12'h080, 64'h0);
+    csr(0, creq(esk_pkg::CsrOpWrite, esk_pkg::CsrRegIreg, esk_pkg::PrivM, 12'h070, 64'h1));
+    csr(0, creq(esk_pkg::CsrOpWrite, esk_pkg::CsrRegIreg, esk_pkg::PrivM, 12'h0C0, 64'hFFFF_FFFE));
+    expect_new("orders: setup", 0);
+    // The set before the write (the write's old value has it): the write clears it.
+    beat(5, 8'h41);
+    sb.csr_req(0, wr0);
+    #(3 * HartPs);
+    bresp_of(8'h41);
+    #(5 * HartPs);
+    sb.csr_rsp(0, '{rdata: 64'h20, error: 1'b0});
+    answer(rd0, 64'h0);
+    expect_new("orders: the set before the write", 0);
+    // The write before the set: the set stays; a read without it is a lost set.
+    beat(6, 8'h42);
+    answer(wr0, 64'h0);
+    bresp_of(8'h42);
+    answer(rd0, 64'h0);
+    expect_new("orders: a set lost between the write's read and its write", 1);
+    // A set whose B came before the request is before the write.
+    beat(7, 8'h43);
+    bresp_of(8'h43);
+    answer(wr0, 64'h0);
+    expect_new("orders: a set before the request missing from the old value", 1);
+    // Identity 9 pending, set again around a write of 0: both states stay open; the topei read
+    // that answers 9 leaves the pending one, and a read without it is a mismatch.
+    beat(9, 8'h44);
+    bresp_of(8'h44);
+    beat(9, 8'h45);
+    answer(wr0, 64'h200);
+    bresp_of(8'h45);
+    chk("orders: two states", 64'(sb.orders[0].cands.size()), 64'd2);
+    answer(creq(esk_pkg::CsrOpRead, esk_pkg::CsrRegTopei, esk_pkg::PrivM, '0, '0), 64'h0009_0009);
+    chk("orders: one state after topei", 64'(sb.orders[0].cands.size()), 64'd1);
+    answer(rd0, 64'h0);
+    expect_new("orders: topei chose the pending state", 1);
+    answer(wr0, 64'h200);
+    sb.order_track(-1);
+    expect_new("orders: end", 0);
+  endtask
+
   initial begin
     errors = 0;
     steps  = 0;
@@ -380,6 +451,7 @@ module tb_esk_scoreboard;
     s_external();
     s_wake();
     s_page();
+    s_orders();
     $display("tb_esk_scoreboard: %0d steps, %0d errors (the MISMATCH lines above are provoked)",
              steps, errors);
     if (errors == 0 && steps > 0) begin
