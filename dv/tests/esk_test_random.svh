@@ -12,8 +12,8 @@
 //      random hart of its domain (one in ten unreachable: a hart outside the domain, an EIID
 //      out of range, or a guest page of the hart that is no file), most enabled; then every
 //      domain IE 1; every file's eidelivery, eithreshold, enables and every hart's hgeie
-//      random. One hart is chosen as the CSR hart: no APLIC source targets it in this round.
-//      Another hart is the race hart, one of its guest files the race file and one identity the
+//      random. One hart is chosen as the CSR hart; the round's first three sources aim at its
+//      files where their domain holds it, and any other source may. Another hart is the race hart, one of its guest files the race file and one identity the
 //      race identity: only that identity is enabled there (eithreshold 0), and no APLIC source
 //      and no random MSI targets that file.
 //   2. Traffic, all at once with random valid gaps and backpressure on every port:
@@ -27,12 +27,14 @@
 //      * the wires of the round's sources, against the fabric or the always-on clock;
 //      * the CSR hart: random accesses of every kind to its files, claims included, and now
 //        and then a claim followed back to back by eithreshold and eie writes and a topei read,
-//        which land while the claim's rescan runs; the same files take the aperture's MSIs at
-//        the same time. Per file, an access starts only when no aperture write to that file is
-//        between its handshake and its B (an hgeip or hgeie access waits for every guest file),
-//        and no write to the file starts while the access is outstanding: the B leaves only
-//        after the file update committed, so the block and the model, which takes each
-//        access at its request and each beat at its handshake, apply them in one order;
+//        which land while the claim's rescan runs; the same files take the aperture's MSIs and
+//        the APLIC's messages at the same time, overlapping the accesses. A quarter of the
+//        accesses are overlap pairs: an MSI to the file (often the identity of the access's
+//        word, now and then two identities in one beat) and an eip, eie, eithreshold or
+//        eidelivery access (read, write, set or clear) or a topei read or claim, launched at a
+//        random offset of 0 to 12 fabric cycles either way. At most four aperture writes per
+//        file are open at a time; an hgeip or hgeie access waits until no aperture write to a
+//        guest file is open, and none starts while it is outstanding;
 //      * the race hart: claims and topei reads of the race file racing MSIs that set the race
 //        identity, launched at random offsets of 0 to 12 fabric cycles either way, judged by
 //        the scoreboard's port-level claim oracle (its lines are held while the oracle is open).
@@ -40,9 +42,16 @@
 //      APLIC latency bound, and not while an external MSI of it is outstanding or predicted
 //      (its B may re-pend it), so the model and the block see each source's events in one
 //      order (scoreboard, windows).
+//      The order of the CSR hart's sets and accesses is judged at the ports (the scoreboard's
+//      order_track, esk_file_orders): a set whose B (for an APLIC message, the scoreboard's
+//      APLIC bound from its event, as the block commits it inside) came before an access's
+//      request is before it, a set accepted after the access's response is after it, any other
+//      order is legal and the response and the state after it must come from one order; an
+//      order an answer leaves open is decided by the next answer that depends on it.
 //   3. Quiesce, then exact checks: every pending, enable and input word, sourcecfg and target
-//      of the round's sources; genmsi in every domain in MSI mode (Busy polled); every file of
-//      every hart read through topei and claimed until empty, in parallel over the harts.
+//      of the round's sources; genmsi in every domain in MSI mode (Busy polled); every eip word
+//      of the CSR hart's files (which decides every order left open); every file of every
+//      hart read through topei and claimed until empty, in parallel over the harts.
 // The external target (MSI manager port) answers out of order across IDs, with random ready,
 // now and then a long B stall, and during the traffic phase now and then SLVERR or DECERR (the
 // source is pending again and held; the model does the same and records the error); before the
@@ -54,8 +63,16 @@
 // at the model's level must stay there until the model's level changes), and the CSR hart's
 // lines must stay high through every CSR access that leaves a deliverable identity, judged at
 // its port at every hart clock edge.
-// Checks: B, R, CSR, external MSIs and line levels against the model; the race file's claims
-// against the claim oracle.
+// Relaxed in an open order, in both line modes and only there: a line of the CSR hart whose
+// level differs between the orders still open (or whose file has an access with an open order
+// outstanding) is not judged until the order closes, then it must reach the model's level within
+// the scoreboard's close bound; the rule above judges an access only when the line is high in
+// every order before it and right after its response without the open sets (sets only add
+// pending bits, so that is the lowest level any order gives); an hgeip read does not compare
+// the bits of guest files whose line is open or that took a set during the read. Outside these
+// windows every check is as strict as without overlap.
+// Checks: B, R, CSR, external MSIs and line levels against the model; the CSR hart's accesses
+// against every legal order at the ports; the race file's claims against the claim oracle.
 class esk_test_random extends esk_test_base;
 
   // Default stimulus transactions per run (+txns): sized so that a run of random or
@@ -63,6 +80,12 @@ class esk_test_random extends esk_test_base;
   localparam int unsigned DefaultTxnsBringUp = 2400;
   localparam int unsigned DefaultTxnsTensor = 900;
   localparam int unsigned RaceOffsetMax = 12;  // fabric cycles between a race set and claim
+  // Fabric cycles between the MSI and the CSR access of an overlap pair, either way
+  localparam int unsigned OverlapOffsetMax = 12;
+  // Aperture writes to one file of the CSR hart between handshake and B, at most: the
+  // scoreboard tries every order of the open sets around an access (esk_file_orders)
+  localparam int unsigned MaxOpenSets = 4;
+  localparam int unsigned MsgSourcesToCsrHart = 3;  // sources a round aims at the CSR hart
 
   int unsigned rounds;
   int unsigned txns;
@@ -81,7 +104,8 @@ class esk_test_random extends esk_test_base;
   // Aperture writes to the CSR hart's files that have not answered, and their files
   esk_axi_item mix_items[$];
   int unsigned mix_files[$];
-  bit csr_busy[];  // per file of the CSR hart: a CSR access to it is outstanding
+  bit vector_busy;  // an hgeip or hgeie access of the CSR hart is outstanding
+  int unsigned overlap_pairs;  // MSI and CSR access pairs launched at random offsets
   int unsigned mix_msis;  // aperture writes sent to the CSR hart's files
   int unsigned rescan_bursts;  // claims followed back to back by threshold and eie writes
   // The race file: hart, file, identity; the race's counts
@@ -116,7 +140,8 @@ class esk_test_random extends esk_test_base;
     watchdog_cycles = 6000000;
     free_at         = new[cfg.NumSources + 1];
     line_low        = new[cfg.NumGuests + 2];
-    csr_busy        = new[cfg.NumGuests + 2];
+    vector_busy     = 1'b0;
+    overlap_pairs   = 0;
     mix_msis        = 0;
     rescan_bursts   = 0;
     race_claims     = 0;
@@ -136,12 +161,12 @@ class esk_test_random extends esk_test_base;
     int unsigned h;
     for (int unsigned tries = 0; tries < 64; tries++) begin
       h = rnd(cfg.NumHarts - 1);
-      if (cfg.DomainHarts[d][h] && h != csr_hart) return h;
+      if (cfg.DomainHarts[d][h]) return h;
     end
     for (h = 0; h < cfg.NumHarts; h++) begin
-      if (cfg.DomainHarts[d][h] && h != csr_hart) return h;
+      if (cfg.DomainHarts[d][h]) return h;
     end
-    return cfg.NumHarts;  // no hart but the CSR hart: unreachable
+    return cfg.NumHarts;  // the domain has no hart: unreachable
   endfunction
 
   // The root's msiaddrcfg with random fields (LHXW, HHXW, HHXS, both LHXS) and both bases
@@ -159,10 +184,10 @@ class esk_test_random extends esk_test_base;
                     3'd0, 5'(rnd(7)), 1'b0, 3'(rnd(7)), 1'b0, 3'(rnd(3)), 4'(rnd(6)), 12'd0});
   endtask
 
-  // A hart outside domain d's hart set and not the CSR hart, or h when there is none.
+  // A hart outside domain d's hart set, or h when there is none.
   function int unsigned pick_other_hart(int unsigned d, int unsigned h);
     for (int unsigned k = 0; k < cfg.NumHarts; k++) begin
-      if (!cfg.DomainHarts[d][k] && k != csr_hart) return k;
+      if (!cfg.DomainHarts[d][k]) return k;
     end
     return h;
   endfunction
@@ -212,8 +237,10 @@ class esk_test_random extends esk_test_base;
     taken    = new[cfg.NumSources + 1];
     dom_dm   = new[cfg.NumDomains];
     csr_hart = rnd(cfg.NumHarts - 1);
+    // The scoreboard orders the CSR hart's sets against its CSR accesses by port times.
+    env.sb.order_track(int'(csr_hart));
     // The race file: a guest file of another hart (no genmsi reaches a guest file).
-    race_on  = (cfg.NumHarts > 1) && (cfg.NumGuests > 0);
+    race_on = (cfg.NumHarts > 1) && (cfg.NumGuests > 0);
     if (race_on) begin
       do race_hart = rnd(cfg.NumHarts - 1); while (race_hart == csr_hart);
       race_file = esk_pkg::FileS + 1 + rnd(cfg.NumGuests - 1);
@@ -289,6 +316,8 @@ class esk_test_random extends esk_test_base;
         env.aplic_write(d, OffSourcecfg + 4 * (s - 1), 32'(sm));
       end
       h = pick_hart(d);
+      // The first sources of the round message the CSR hart's files, where their domain holds it.
+      if (k < MsgSourcesToCsrHart && cfg.DomainHarts[d][csr_hart]) h = csr_hart;
       g = cfg.DomainIsMachine[d] ? 0 : rnd(cfg.NumGuests);
       // Never the race file (its guest index is race_file - FileS).
       if (race_on && h == race_hart && g == race_file - esk_pkg::FileS) g = 0;
@@ -296,15 +325,14 @@ class esk_test_random extends esk_test_base;
       if (rnd(9) == 0) begin
         sel = rnd(2);
         case (sel)
-          // A hart outside the domain's hart set where there is one (never the CSR hart, whose
-          // files take no message).
+          // A hart outside the domain's hart set where there is one.
           0: h = pick_other_hart(d, h);
           1: eiid = (rnd(1) != 0) ? 0 : cfg.NumIds + 1 + rnd(100);
           default: begin
             // A guest index naming a page of the hart's own guest field that is no file (none
             // at bring-up, where the field has no spare page: there an EIID out of range). A
             // guest index beyond the field is the route test's: it must not carry into the hart
-            // bits, which could reach the CSR hart's files.
+            // bits, which could reach another hart's files.
             if ((1 << esk_pkg::guest_sel_w(
                     cfg
                 )) - 1 > cfg.NumGuests && !cfg.DomainIsMachine[d]) begin
@@ -456,14 +484,6 @@ class esk_test_random extends esk_test_base;
     return n;
   endfunction
 
-  // Any CSR access to a guest file of the CSR hart, or to hgeip/hgeie, is outstanding.
-  function bit guest_busy();
-    for (int unsigned f = esk_pkg::FileS + 1; f < files_per_hart(); f++) begin
-      if (csr_busy[f]) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
   task aperture_thread();
     esk_axi_item it;
     int unsigned file;
@@ -473,9 +493,13 @@ class esk_test_random extends esk_test_base;
       mix = (rnd(3) == 0);
       it  = random_aperture_item(mix, file);
       if (mix) begin
-        // No write to a file of the CSR hart while a CSR access to it is outstanding (a guest
-        // file also waits for an hgeip or hgeie access, which reads or masks its line).
-        while (csr_busy[file] || (file > esk_pkg::FileS && guest_busy())) env.wait_fabric(1);
+        // At most MaxOpenSets writes open per file, and none to a guest file while an hgeip or
+        // hgeie access, which reads or masks every guest line, is outstanding.
+        while (mix_open(
+            file
+        ) >= MaxOpenSets || (file > esk_pkg::FileS && vector_busy)) begin
+          env.wait_fabric(1);
+        end
         // With the stimulus off (a reset of the block under traffic) nothing is sent and the
         // item never answers.
         if (!env.stim_off) begin
@@ -554,11 +578,13 @@ class esk_test_random extends esk_test_base;
   endtask
 
   // Lines of the CSR hart at its port (with +strict_lines): a watcher notes every low sample of
-  // each file's line; csr_checked() judges each access of the CSR hart to a file whose model
-  // line is 1 before and after the access (a deliverable identity remains): the port line must
-  // not have been low at any hart clock edge from the access's start to its response (a line
-  // stays asserted while a deliverable identity exists, also during a rescan). The CSR hart's
-  // files receive no MSI and no APLIC message, so the model's state is exact there.
+  // each file's line; csr_checked() judges each access of the CSR hart to a file whose line is
+  // high in every order of the sets open around it, before the access and right after its
+  // response (the scoreboard's line_floor and line_floor_after: the state without the sets
+  // whose order is open, which only add pending bits): the port line must not have been low at
+  // any hart clock edge from the access's start to its response (a line stays asserted while a
+  // deliverable identity exists, also during a rescan). An access after which only an open set
+  // keeps the line high is not judged by this rule.
   function bit port_line(int unsigned f);
     if (f == esk_pkg::FileM) return env.lines_vifs[csr_hart].meip;
     if (f == esk_pkg::FileS) return env.lines_vifs[csr_hart].seip;
@@ -574,29 +600,31 @@ class esk_test_random extends esk_test_base;
     end
   endtask
 
-  // Waits until no aperture write to file f of the CSR hart (every guest file when all) is
-  // between its handshake and its B, then marks the file busy; csr_done() clears the mark.
-  task csr_claim_file(int unsigned f, bit all);
+  // Waits until no aperture write to a guest file of the CSR hart is between its handshake and
+  // its B, then marks the guest vector busy (the aperture thread holds guest-file writes back
+  // until the access has answered).
+  task vector_claim();
     bit wait_more;
     do begin
       wait_more = 1'b0;
-      for (int unsigned k = 0; k < files_per_hart(); k++) begin
-        if ((k == f || (all && k > esk_pkg::FileS)) && mix_open(k) != 0) wait_more = 1'b1;
+      for (int unsigned k = esk_pkg::FileS + 1; k < files_per_hart(); k++) begin
+        if (mix_open(k) != 0) wait_more = 1'b1;
       end
       if (wait_more) env.wait_fabric(1);
     end while (wait_more);
-    csr_busy[f] = 1'b1;
+    vector_busy = 1'b1;
   endtask
 
+  // One access of the CSR hart to a file; MSIs to the file may be open around it (the
+  // scoreboard judges the order at the ports).
   task csr_checked(esk_pkg::esk_csr_op_e op, esk_pkg::esk_csr_reg_e r, int unsigned file,
                    logic [11:0] isel, logic [63:0] wdata);
     esk_pkg::csr_rsp_t rsp;
     bit                held_line;
-    csr_claim_file(file, 1'b0);
-    held_line      = env.sb.model.file_of(csr_hart, file).line() && port_line(file) === 1'b1;
+    held_line      = env.sb.line_floor(csr_hart, file) && port_line(file) === 1'b1;
     line_low[file] = 1'b0;
     env.csr_access(csr_hart, op, r, env.file_priv(file), env.file_vgein(file), isel, wdata, rsp);
-    if (strict_lines && held_line && env.sb.model.file_of(csr_hart, file).line()) begin
+    if (strict_lines && held_line && env.sb.line_floor_after(csr_hart, file)) begin
       strict_checks++;
       if (line_low[file]) begin
         env.sb.mismatch($sformatf(
@@ -612,15 +640,103 @@ class esk_test_random extends esk_test_base;
                         ));
       end
     end
-    csr_busy[file] = 1'b0;
   endtask
 
   // hgeip or hgeie of the CSR hart: every guest file's line is read or masked.
   task csr_guest_vector(esk_pkg::esk_csr_op_e op, esk_pkg::esk_csr_reg_e r, logic [63:0] wdata);
     esk_pkg::csr_rsp_t rsp;
-    csr_claim_file(esk_pkg::FileS + 1, 1'b1);
+    vector_claim();
     env.csr_access(csr_hart, op, r, esk_pkg::PrivM, 0, '0, wdata, rsp);
-    csr_busy[esk_pkg::FileS+1] = 1'b0;
+    vector_busy = 1'b0;
+  endtask
+
+  // An MSI to a file of the CSR hart and a CSR access of that file, launched at a random offset
+  // of 0 to OverlapOffsetMax fabric cycles either way: the MSI sets a random identity (now and
+  // then a second one in the same beat); the access is an eip, eie, eithreshold or eidelivery
+  // access in any of the port's forms (read, write, set, clear), of the identity's XLEN word,
+  // often with the identity's bit in wdata, or a topei read or claim.
+  task overlap_pair(int unsigned file);
+    esk_axi_item                  it;
+    int unsigned                  id;
+    int unsigned                  id2;
+    int unsigned                  k;
+    int unsigned                  pos;
+    int unsigned                  sel;
+    int unsigned                  d_set;
+    int unsigned                  d_csr;
+    esk_pkg::esk_csr_op_e         op;
+    esk_pkg::esk_csr_reg_e        r;
+    logic                  [11:0] isel;
+    logic                  [63:0] wdata;
+    logic                  [63:0] page;
+    while (mix_open(
+        file
+    ) >= MaxOpenSets || (file > esk_pkg::FileS && vector_busy)) begin
+      env.wait_fabric(1);
+    end
+    id   = rand_id();
+    id2  = (id < cfg.NumIds) ? id + 1 : id - 1;
+    k    = (cfg.HartXlen == 64) ? 2 * (id / 64) : id / 32;
+    pos  = id - 32 * k;
+    page = env.file_addr(csr_hart, file);
+    sel  = rnd(2);
+    if (sel == 0) begin
+      it = esk_axi_item::new_write1(env.rand_id(), page, 3'd2, {32'($urandom()), 32'(id)}, 8'h0F);
+    end else if (sel == 1) begin
+      it = esk_axi_item::new_write1(env.rand_id(), page + 4, 3'd2,
+                                    {esk_model_pkg::bswap32(32'(id)), 32'($urandom())}, 8'hF0);
+    end else begin
+      it = esk_axi_item::new_write1(env.rand_id(), page, 3'd3,
+                                    {esk_model_pkg::bswap32(32'(id2)), 32'(id)}, 8'hFF);
+    end
+    it.w_first    = 1'(rnd(1));
+    it.chan_delay = rnd(2);
+    op            = esk_pkg::esk_csr_op_e'(rnd(3));
+    r             = esk_pkg::CsrRegIreg;
+    wdata         = {$urandom(), $urandom()};
+    if (rnd(2) != 0) wdata[pos] = 1'(rnd(1));
+    sel = rnd(9);
+    case (sel)
+      0, 1, 2: isel = esk_pkg::IselEip0 + 12'(k);
+      3, 4:    isel = esk_pkg::IselEie0 + 12'(k);
+      5: begin
+        isel  = esk_pkg::IselEithreshold;
+        wdata = (rnd(1) != 0) ? 64'(rand_id()) : 64'd0;
+      end
+      6: begin
+        isel  = esk_pkg::IselEidelivery;
+        op    = esk_pkg::CsrOpWrite;
+        wdata = 64'(rnd(3) != 0);
+      end
+      default: begin
+        isel = '0;
+        r    = esk_pkg::CsrRegTopei;
+        op   = esk_pkg::esk_csr_op_e'(rnd(1));
+      end
+    endcase
+    if (rnd(1) != 0) begin
+      d_set = rnd(OverlapOffsetMax);
+      d_csr = 0;
+    end else begin
+      d_set = 0;
+      d_csr = rnd(OverlapOffsetMax);
+    end
+    overlap_pairs++;
+    fork
+      begin
+        env.wait_fabric(d_set);
+        if (!env.stim_off) begin
+          mix_items.push_back(it);
+          mix_files.push_back(file);
+          mix_msis++;
+        end
+        env.axi_send(PortImsic, it);
+      end
+      begin
+        env.wait_fabric(d_csr);
+        csr_checked(op, r, file, isel, wdata);
+      end
+    join
   endtask
 
   // A claim, then back to back an eithreshold write, an eie write of a random register and a
@@ -654,6 +770,10 @@ class esk_test_random extends esk_test_base;
           rnd((cfg.NumIds + 1) / 32 - 1);
       if (rnd(6) == 0) begin
         rescan_burst(file);
+        continue;
+      end
+      if (rnd(3) == 0) begin
+        overlap_pair(file);
         continue;
       end
       sel = rnd(9);
@@ -795,7 +915,17 @@ class esk_test_random extends esk_test_base;
   // 3. Exact checks
   // ---------------------------------------------------------------------------------------------
   task drain_hart(int unsigned h);
-    int unsigned id;
+    int unsigned        id;
+    logic        [63:0] v;
+    // The CSR hart's eip words first: each read is judged against every state an open order
+    // left, and leaves one.
+    if (h == csr_hart) begin
+      for (int unsigned f = 0; f < files_per_hart(); f++) begin
+        for (int unsigned k = 0; k < (cfg.NumIds + 1) / 32; k += cfg.HartXlen / 32) begin
+          env.ireg_read(h, f, esk_pkg::IselEip0 + 12'(k), v);
+        end
+      end
+    end
     for (int unsigned f = 0; f < files_per_hart(); f++) begin
       env.topei(h, f, 1'b0, id);
       env.claim_all(h, f, cfg.NumIds + 1);
@@ -854,6 +984,8 @@ class esk_test_random extends esk_test_base;
       end
     join
     env.check_lines();
+    // The round's open orders end here: every one was read back.
+    env.sb.order_track(-1);
   endtask
 
   // Backpressure on every port
@@ -875,6 +1007,8 @@ class esk_test_random extends esk_test_base;
   endfunction
 
   virtual task body();
+    int unsigned branched;
+    int unsigned resolved;
     set_backpressure();
     // The scoreboard's stable-line mode under the strict line rule.
     if (strict_lines) env.sb.stable_lines = 1'b1;
@@ -896,8 +1030,22 @@ class esk_test_random extends esk_test_base;
                  {"TEST random: %0d MSIs to the CSR hart's files, %0d claim bursts with threshold ",
                   "and eie writes; race file: %0d sets, %0d claims, %0d answered the race identity"
                    }, mix_msis, rescan_bursts, race_sets, race_claims, race_got));
+    env.sb.order_counts(branched, resolved);
+    $display(
+        "%s",
+        $sformatf(
+            {"TEST random: %0d overlap pairs; the CSR hart's files took %0d aperture sets and ",
+             "%0d APLIC messages; %0d CSR responses judged over open orders, %0d of them ",
+             "left one state"}, overlap_pairs, env.sb.order_ap_sets, env.sb.order_msg_sets,
+              branched, resolved));
     if (mix_msis == 0 || rescan_bursts == 0 || (race_on && (race_got == 0 || race_sets == 0))) begin
       env.sb.mismatch("random: the CSR/MSI mix, the claim bursts or the claim race did not happen");
+    end
+    if (overlap_pairs == 0 || branched == 0 || env.sb.order_msg_sets == 0) begin
+      env.sb.mismatch({
+                      "random: no overlap pair, no access judged over open orders or no ",
+                      "APLIC message to the CSR hart's files"
+                      });
     end
   endtask
 

@@ -306,12 +306,13 @@ fail on it.
 - The AXI4 register slice's formal proof (`make formal`) covers the channel slice
   (`esk_axi_slice_chan`) only: the hold, the owed-W count and `req_pending_o` of `esk_axi_slice`
   are checked in simulation only (`tb_esk_axi_slice`, and the power tests at the top level).
-- The random test mixes CSR accesses and MSIs on the same files without overlap on one file (an
-  access waits for the B of every aperture write to its file): an eip, eie or eithreshold write
-  overlapping an MSI to its file is not judged (only claims and topei reads race sets, on its
-  race file under the claim oracle, and in claim_race); APLIC messages never target its CSR
-  hart's files during traffic; which claim/set offsets it reaches has not been read from the
-  coverage database.
+- The random test judges CSR accesses overlapping MSIs and APLIC messages to the same file by
+  port-level open orders, but does not judge the CSR hart's lines whose level differs between
+  the orders still open (only within a bound after the order closes; the strict line rule of
+  `+strict_lines` is off there too); its hgeip and hgeie accesses never overlap an aperture MSI
+  to a guest file, and an hgeip read does not compare the bits of guest files whose line is
+  open; an APLIC message's order stays open for the whole APLIC bound after its event; which
+  orders and which claim/set offsets it reaches has not been read from the coverage database.
 
 ## Repository layout
 
