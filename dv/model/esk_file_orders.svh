@@ -19,10 +19,12 @@
 // set (the answer does not depend on eip, and a set then the write equals the write then the
 // set); an eip access commutes with sets outside its XLEN bits; a topei access with sets of
 // identities that are not deliverable (disabled, or at or above a nonzero eithreshold).
-// Lines: the file's line is determined when every candidate, with and without its open sets,
-// has one level (sets only add pending bits, so those two bound every order); while an access
-// whose order is open is outstanding it is not determined. floor() is the lowest level over the
-// candidates without their open sets: the line may not fall while that is 1.
+// Lines: while no access with an open order is outstanding, the file's line is determined when
+// every candidate, with its open sets applied, has one level (the sets land before their B, so
+// that is the level the line must reach, as for a file without open orders); while such an
+// access is outstanding it is not determined. floor() is the lowest level over the candidates
+// without their open sets (sets only add pending bits, so it is the lowest level of any order):
+// the line may not fall while that is 1.
 // Limits: at most MaxBranchSets non-commuting open sets per candidate and MaxCands candidates;
 // beyond either, resolve() reports it (a check that could not be made is an error).
 // Use: new(file); add_set(ids) returns a handle for set_done(); begin_access() returns 1 when the
@@ -253,28 +255,23 @@ class esk_file_orders;
     return ok;
   endfunction
 
-  // The file's line is one level in every order (returned in level), or 0 when it is not.
-  function bit determined(output bit level);
-    bit                  lo;
-    bit                  hi;
+  // The line of candidate c once its open sets have landed.
+  function bit line_with_open(esk_file_cand c);
     esk_imsic_file_model st;
-    level = cands[0].st.line();
+    if (c.open.size() == 0) return c.st.line();
+    st = c.st.clone();
+    foreach (c.open[k]) apply(st, c.open[k]);
+    return st.line();
+  endfunction
+
+  // No access with an open order is outstanding and every candidate's line, once its open sets
+  // have landed (each before its B, as with no access around), has one level (returned in
+  // level); 0 when the level depends on the order.
+  function bit determined(output bit level);
+    level = line_with_open(cands[0]);
     if (acc_on && !exact_access()) return 1'b0;
-    if (clean()) return 1'b1;
-    lo = 1'b1;
-    hi = 1'b0;
     foreach (cands[i]) begin
-      if (cands[i].st.line()) begin
-        hi = 1'b1;
-      end else begin
-        lo = 1'b0;
-        if (cands[i].open.size() != 0) begin
-          st = cands[i].st.clone();
-          foreach (cands[i].open[k]) apply(st, cands[i].open[k]);
-          hi |= st.line();
-        end
-      end
-      if (hi && !lo) return 1'b0;
+      if (i != 0 && line_with_open(cands[i]) != level) return 1'b0;
     end
     return 1'b1;
   endfunction

@@ -54,9 +54,11 @@
 //   same order. Such an access is judged at its response against every order (an access with
 //   no open set around it is applied at its request and compared as any other); states that an
 //   answer leaves open are all kept until a later response tells them apart. A line of h whose
-//   level differs between the open orders (or whose file has an access with an open order
-//   outstanding) is not judged, in either line mode; when its order closes it must reach the
-//   model's level within order_close_bound() and may move until then. An hgeip read of h does
+//   level, once the open sets have landed, differs between the open orders (or whose file has
+//   an access with an open order outstanding) is not judged, in either line mode; when its order
+//   closes it must reach the model's level within order_close_bound() and may move until then.
+//   A line of a file with open sets and no such access is judged at the level those sets give,
+//   with the bound of their path, as for any other file. An hgeip read of h does
 //   not compare the bits of guest files whose line is open or that took a set during the read.
 // Windows where the block may legitimately differ, which tests avoid or make unchecked:
 //   * a CSR access to a file racing an MSI to that file (the model takes the CSR access at its
@@ -556,7 +558,8 @@ class esk_scoreboard extends esk_dv_subscriber;
     bit                             idc;
     take_sets(1'b0);
     v    = model_lines(h);
-    free = (int'(h) == order_hart) ? order_free_lines() : '0;
+    free = '0;
+    if (int'(h) == order_hart) free = order_free_lines(v);
     if (touched) line_touch_open[h] = 1'b1;
     for (int unsigned k = 0; k < num_lines; k++) begin
       idx      = h * MaxLines + k;
@@ -1109,7 +1112,6 @@ class esk_scoreboard extends esk_dv_subscriber;
   // A CSR request of order_hart: an access of a file begins in its order tracking (order_file);
   // an hgeip read notes the guest files whose line may be read either way.
   function void order_csr_req(esk_pkg::csr_req_t req);
-    bit lvl;
     order_file = -1;
     if (req.csr == esk_pkg::CsrRegIreg || req.csr == esk_pkg::CsrRegTopei) begin
       order_file = csr_file(req);
@@ -1118,7 +1120,7 @@ class esk_scoreboard extends esk_dv_subscriber;
       hgeip_free = '0;
       for (int unsigned f = esk_model_pkg::MFileS + 1; f < model.fph; f++) begin
         hgeip_events[f] = orders[f].events;
-        if (!orders[f].determined(lvl)) hgeip_free[f-esk_model_pkg::MFileS] = 1'b1;
+        if (!orders[f].clean()) hgeip_free[f-esk_model_pkg::MFileS] = 1'b1;
       end
     end
   endfunction
@@ -1189,7 +1191,6 @@ class esk_scoreboard extends esk_dv_subscriber;
   virtual function void csr_rsp(int unsigned hart, esk_pkg::csr_rsp_t rsp);
     esk_pkg::csr_req_t        q;
     logic              [63:0] mask;
-    bit                       lvl;
     bit                       tracked;
     if (held_csr_out[hart]) begin
       held_csr_out[hart] = 1'b0;
@@ -1209,9 +1210,8 @@ class esk_scoreboard extends esk_dv_subscriber;
       // hgeip bits of guest files whose line depends on an open order, or that took a set
       // during the read, may read either way.
       for (int unsigned f = esk_model_pkg::MFileS + 1; f < model.fph; f++) begin
-        if (hgeip_free[f-esk_model_pkg::MFileS] || !orders[f].determined(
-                lvl
-            ) || orders[f].events != hgeip_events[f]) begin
+        if (hgeip_free[f-esk_model_pkg::MFileS] || !orders[f].clean() ||
+            orders[f].events != hgeip_events[f]) begin
           mask[f-esk_model_pkg::MFileS] = 1'b0;
         end
       end
@@ -1578,11 +1578,13 @@ class esk_scoreboard extends esk_dv_subscriber;
   // Lines of order_hart whose level depends on an open order: a file's line when its level
   // differs between orders (an IDC line of an M or S file with eidelivery 0x40000000 does not
   // depend on the file), sgeip when a guest file with hgeie set is such and none with hgeie set
-  // is high in every order.
-  function logic [MaxLines-1:0] order_free_lines();
+  // is high in every order. The other lines of the files get in v the level they reach once the
+  // open sets have landed (esk_file_orders::determined).
+  function logic [MaxLines-1:0] order_free_lines(ref logic [MaxLines-1:0] v);
     logic [MaxLines-1:0] free;
     bit                  lvl;
     bit                  det;
+    bit                  idc;
     bit                  sg_one;
     bit                  sg_free;
     free    = '0;
@@ -1590,16 +1592,16 @@ class esk_scoreboard extends esk_dv_subscriber;
     sg_free = 1'b0;
     for (int unsigned f = 0; f < model.fph; f++) begin
       det = orders[f].determined(lvl);
-      if (!det && !(f <= esk_model_pkg::MFileS && orders[f].rep().aplic_direct() &&
-                    !orders[f].acc_on)) begin
-        free[f] = 1'b1;
-      end
+      idc = f <= esk_model_pkg::MFileS && orders[f].rep().aplic_direct() && !orders[f].acc_on;
+      if (!det && !idc) free[f] = 1'b1;
+      else if (!idc) v[f] = lvl;
       if (f > esk_model_pkg::MFileS && model.hgeie[order_hart][f-esk_model_pkg::MFileS]) begin
         if (!det) sg_free = 1'b1;
         else if (lvl) sg_one = 1'b1;
       end
     end
     free[num_guests+2] = sg_free && !sg_one;
+    if (!free[num_guests+2]) v[num_guests+2] = sg_one;
     return free;
   endfunction
 
