@@ -167,26 +167,26 @@ test               stimulus
                    ones); the CSR hart's files take the aperture's MSIs and the APLIC's messages
                    (the first three sources of a round aim there) while its CSR accesses run (eip,
                    eie, eithreshold, eidelivery in every operation, topei reads and claims, hgeip,
-                   hgeie), overlapping them; a quarter of the accesses are overlap pairs, an MSI to
-                   the file (often the identity of the access's word) and the access launched at
-                   offsets of 0 to 12 fabric cycles either way. The order is judged at the ports
-                   (the scoreboard's open orders, class ``esk_file_orders`` of the model): a set
-                   whose B came before the access's request (an APLIC message: the scoreboard's
-                   APLIC bound from its event) is before it, a set accepted after the access's
-                   response is after it, any other order is legal, and the response and the state
-                   after it must come from one order; states an answer leaves open are decided by
-                   the next answer that depends on them, at the latest by the eip reads of every
-                   CSR hart file in the exact checks. Lines whose level differs between open orders
-                   are not judged until the order closes (test header). Claims followed back to
-                   back by eithreshold and eie writes that land during the rescan; on a race file
-                   of another hart, claims racing MSIs of one identity at offsets of 0 to 12 fabric
-                   cycles either way, judged by the scoreboard's claim oracle; the external target
-                   answers out of order, with long stalls and now and then SLVERR or DECERR. Size:
-                   a default per configuration, or ``+txns=<n>``. ``random_lines`` adds
-                   ``+strict_lines``: the scoreboard's stable-line mode (a line at the model's
-                   level must stay there, also through CSR writes and rescans) and the CSR hart's
-                   lines judged at every hart clock edge of each access that leaves a deliverable
-                   identity
+                   hgeie), overlapping them; about a third of the accesses are overlap pairs, one
+                   to three MSIs to the file on consecutive cycles (identities of the access's
+                   word) and the access launched at offsets of 0 to 12 fabric cycles either way.
+                   The order is judged at the ports (the scoreboard's open orders, class
+                   ``esk_file_orders`` of the model): a set whose B came before the access's
+                   request (an APLIC message: the scoreboard's APLIC bound from its event) is
+                   before it, a set accepted after the access's response is after it, any other
+                   order is legal, and the response and the state after it must come from one
+                   order; states an answer leaves open are decided by the next answer that depends
+                   on them, at the latest by the eip reads of every CSR hart file in the exact
+                   checks. Lines whose level differs between open orders are not judged until the
+                   order closes (test header). Claims followed back to back by eithreshold and eie
+                   writes that land during the rescan; on a race file of another hart, claims
+                   racing MSIs of one identity at offsets of 0 to 12 fabric cycles either way,
+                   judged by the scoreboard's claim oracle; the external target answers out of
+                   order, with long stalls and now and then SLVERR or DECERR. Size: a default per
+                   configuration, or ``+txns=<n>``. ``random_lines`` adds ``+strict_lines``: the
+                   scoreboard's stable-line mode (a line at the model's level must stay there, also
+                   through CSR writes and rescans) and the CSR hart's lines judged at every hart
+                   clock edge of each access that leaves a deliverable identity
 ``reset_traffic``  a whole-block reset in the middle of random traffic, three times
 ``claim_race``     a claim and an MSI re-setting the claimed identity under load (one aperture
                    write per cycle to the same bank, other harts' back-to-back CSR accesses), the
@@ -516,7 +516,7 @@ Not covered yet
   (neither the scoreboard's line rule nor the strict rule of ``+strict_lines``), only within
   the close bound after it; an hgeip or hgeie access never overlaps an aperture MSI to a guest
   file (it waits for them, and they for it), and an hgeip read does not compare the bits of
-  guest files whose line is open or that took an APLIC message during the read; at most four
+  guest files whose line is open or that took an APLIC message during the read; at most three
   aperture writes per file are open at once. An APLIC message's order is open for the whole
   APLIC bound after its event, not from the block's commit point. Which orders the accesses
   reach (set before, after, both ways open) is counted only in total (``TEST random:`` line),

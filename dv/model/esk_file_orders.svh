@@ -34,7 +34,7 @@
 // caller's model holds after every call).
 class esk_file_orders;
 
-  localparam int unsigned MaxBranchSets = 8;
+  localparam int unsigned MaxBranchSets = 10;
   localparam int unsigned MaxCands = 64;
 
   esk_file_cand cands[$];

@@ -1532,24 +1532,22 @@ class esk_scoreboard extends esk_dv_subscriber;
   endfunction
 
   // The sets the model queued for the tracked files (esk_aia_model::file_set) become open sets,
-  // one per file: an aperture beat's (done at its B) or a message's of the APLIC (done when the
-  // APLIC bound from now has passed).
+  // one per identity (a beat that writes both seteipnum registers is two register writes, which
+  // the block may apply on either side of an access): an aperture beat's (done at its B) or a
+  // message's of the APLIC (done when the APLIC bound from now has passed).
   function void take_sets(bit aperture);
-    int unsigned ids[][$];
+    int unsigned ids[$];
     oset_t       o;
     if (model.deferred_sets.size() == 0) return;
-    ids = new[model.fph];
-    foreach (model.deferred_sets[k])
-    ids[model.deferred_sets[k].file].push_back(model.deferred_sets[k].id);
-    model.deferred_sets.delete();
-    foreach (ids[f]) begin
-      if (ids[f].size() == 0) continue;
-      o.file = f;
-      o.h    = orders[f].add_set(ids[f]);
-      o.due  = longint'($time) + aplic_bound();
+    foreach (model.deferred_sets[k]) begin
+      o.file = model.deferred_sets[k].file;
+      ids.delete();
+      ids.push_back(model.deferred_sets[k].id);
+      o.h   = orders[o.file].add_set(ids);
+      o.due = longint'($time) + aplic_bound();
       if (trace) begin
-        $display("TRACE [%0t ps] hart %0d file %0d: open set %0d of %0d identities (%s)", $time,
-                 order_hart, f, o.h, ids[f].size(), aperture ? "aperture" : "APLIC");
+        $display("TRACE [%0t ps] hart %0d file %0d: open set %0d of identity %0d (%s)", $time,
+                 order_hart, o.file, o.h, ids[0], aperture ? "aperture" : "APLIC");
       end
       if (aperture && exp_b[PortImsic].size() != 0) begin
         exp_b[PortImsic][$].osets.push_back(o);
@@ -1559,6 +1557,7 @@ class esk_scoreboard extends esk_dv_subscriber;
         order_msg_sets++;
       end
     end
+    model.deferred_sets.delete();
   endfunction
 
   // Messages of the APLIC to the tracked files whose bound has passed have committed.

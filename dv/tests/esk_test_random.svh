@@ -13,9 +13,10 @@
 //      out of range, or a guest page of the hart that is no file), most enabled; then every
 //      domain IE 1; every file's eidelivery, eithreshold, enables and every hart's hgeie
 //      random. One hart is chosen as the CSR hart; the round's first three sources aim at its
-//      files where their domain holds it, and any other source may. Another hart is the race hart, one of its guest files the race file and one identity the
-//      race identity: only that identity is enabled there (eithreshold 0), and no APLIC source
-//      and no random MSI targets that file.
+//      files where their domain holds it, and any other source may. Another hart is the race
+//      hart, one of its guest files the race file and one identity the race identity: only that
+//      identity is enabled there (eithreshold 0), and no APLIC source and no random MSI targets
+//      that file.
 //   2. Traffic, all at once with random valid gaps and backpressure on every port:
 //      * the aperture: random MSIs (little- and big-endian, both registers, partial strobes,
 //        identities 0 and above NumIds) to every hart but the race file, a quarter of them to
@@ -28,13 +29,13 @@
 //      * the CSR hart: random accesses of every kind to its files, claims included, and now
 //        and then a claim followed back to back by eithreshold and eie writes and a topei read,
 //        which land while the claim's rescan runs; the same files take the aperture's MSIs and
-//        the APLIC's messages at the same time, overlapping the accesses. A quarter of the
-//        accesses are overlap pairs: an MSI to the file (often the identity of the access's
-//        word, now and then two identities in one beat) and an eip, eie, eithreshold or
-//        eidelivery access (read, write, set or clear) or a topei read or claim, launched at a
-//        random offset of 0 to 12 fabric cycles either way. At most four aperture writes per
-//        file are open at a time; an hgeip or hgeie access waits until no aperture write to a
-//        guest file is open, and none starts while it is outstanding;
+//        the APLIC's messages at the same time, overlapping the accesses. A third of the
+//        accesses are overlap pairs: one to three MSIs to the file on consecutive cycles
+//        (identities of the access's word, now and then two in one beat) and an eip, eie,
+//        eithreshold or eidelivery access (read, write, set or clear) or a topei read or claim,
+//        launched at a random offset of 0 to 12 fabric cycles either way. At most three
+//        aperture writes per file are open at a time; an hgeip or hgeie access waits until no
+//        aperture write to a guest file is open, and none starts while it is outstanding;
 //      * the race hart: claims and topei reads of the race file racing MSIs that set the race
 //        identity, launched at random offsets of 0 to 12 fabric cycles either way, judged by
 //        the scoreboard's port-level claim oracle (its lines are held while the oracle is open).
@@ -84,7 +85,7 @@ class esk_test_random extends esk_test_base;
   localparam int unsigned OverlapOffsetMax = 12;
   // Aperture writes to one file of the CSR hart between handshake and B, at most: the
   // scoreboard tries every order of the open sets around an access (esk_file_orders)
-  localparam int unsigned MaxOpenSets = 4;
+  localparam int unsigned MaxOpenSets = 3;
   localparam int unsigned MsgSourcesToCsrHart = 3;  // sources a round aims at the CSR hart
 
   int unsigned rounds;
@@ -650,15 +651,37 @@ class esk_test_random extends esk_test_base;
     vector_busy = 1'b0;
   endtask
 
-  // An MSI to a file of the CSR hart and a CSR access of that file, launched at a random offset
-  // of 0 to OverlapOffsetMax fabric cycles either way: the MSI sets a random identity (now and
+  // A seteipnum write of identity id (and now and then id2 in the same beat) to page.
+  function esk_axi_item set_item(logic [63:0] page, int unsigned id, int unsigned id2);
+    esk_axi_item it;
+    int unsigned sel;
+    sel = rnd(3);
+    if (sel < 2) begin
+      it = esk_axi_item::new_write1(env.rand_id(), page, 3'd2, {32'($urandom()), 32'(id)}, 8'h0F);
+    end else if (sel == 2) begin
+      it = esk_axi_item::new_write1(env.rand_id(), page + 4, 3'd2,
+                                    {esk_model_pkg::bswap32(32'(id)), 32'($urandom())}, 8'hF0);
+    end else begin
+      it = esk_axi_item::new_write1(env.rand_id(), page, 3'd3,
+                                    {esk_model_pkg::bswap32(32'(id2)), 32'(id)}, 8'hFF);
+    end
+    it.w_first    = 1'(rnd(1));
+    it.chan_delay = rnd(2);
+    return it;
+  endfunction
+
+  // An MSI train to a file of the CSR hart and a CSR access of that file, launched at a random
+  // offset of 0 to OverlapOffsetMax fabric cycles either way: one to three MSIs on consecutive
+  // cycles (so that one of them meets the access in the file's pipeline more often), each
+  // setting a random identity of the access's word or the word's first identity again (now and
   // then a second one in the same beat); the access is an eip, eie, eithreshold or eidelivery
   // access in any of the port's forms (read, write, set, clear), of the identity's XLEN word,
   // often with the identity's bit in wdata, or a topei read or claim.
   task overlap_pair(int unsigned file);
-    esk_axi_item                  it;
+    esk_axi_item                  train [$];
+    int unsigned                  n;
     int unsigned                  id;
-    int unsigned                  id2;
+    int unsigned                  idj;
     int unsigned                  k;
     int unsigned                  pos;
     int unsigned                  sel;
@@ -669,31 +692,24 @@ class esk_test_random extends esk_test_base;
     logic                  [11:0] isel;
     logic                  [63:0] wdata;
     logic                  [63:0] page;
+    n = 1 + rnd(2);
     while (mix_open(
         file
-    ) >= MaxOpenSets || (file > esk_pkg::FileS && vector_busy)) begin
+    ) + n > MaxOpenSets || (file > esk_pkg::FileS && vector_busy)) begin
       env.wait_fabric(1);
     end
     id   = rand_id();
-    id2  = (id < cfg.NumIds) ? id + 1 : id - 1;
     k    = (cfg.HartXlen == 64) ? 2 * (id / 64) : id / 32;
     pos  = id - 32 * k;
     page = env.file_addr(csr_hart, file);
-    sel  = rnd(2);
-    if (sel == 0) begin
-      it = esk_axi_item::new_write1(env.rand_id(), page, 3'd2, {32'($urandom()), 32'(id)}, 8'h0F);
-    end else if (sel == 1) begin
-      it = esk_axi_item::new_write1(env.rand_id(), page + 4, 3'd2,
-                                    {esk_model_pkg::bswap32(32'(id)), 32'($urandom())}, 8'hF0);
-    end else begin
-      it = esk_axi_item::new_write1(env.rand_id(), page, 3'd3,
-                                    {esk_model_pkg::bswap32(32'(id2)), 32'(id)}, 8'hFF);
+    for (int unsigned j = 0; j < n; j++) begin
+      idj = (j == 0 || rnd(1) == 0) ? id : 32 * k + rnd(cfg.HartXlen - 1);
+      if (idj == 0 || idj > cfg.NumIds) idj = id;
+      train.push_back(set_item(page, idj, (idj < cfg.NumIds) ? idj + 1 : idj - 1));
     end
-    it.w_first    = 1'(rnd(1));
-    it.chan_delay = rnd(2);
-    op            = esk_pkg::esk_csr_op_e'(rnd(3));
-    r             = esk_pkg::CsrRegIreg;
-    wdata         = {$urandom(), $urandom()};
+    op    = esk_pkg::esk_csr_op_e'(rnd(3));
+    r     = esk_pkg::CsrRegIreg;
+    wdata = {$urandom(), $urandom()};
     if (rnd(2) != 0) wdata[pos] = 1'(rnd(1));
     sel = rnd(9);
     case (sel)
@@ -725,12 +741,15 @@ class esk_test_random extends esk_test_base;
     fork
       begin
         env.wait_fabric(d_set);
-        if (!env.stim_off) begin
-          mix_items.push_back(it);
-          mix_files.push_back(file);
-          mix_msis++;
+        foreach (train[j]) begin
+          if (j != 0) env.wait_fabric(1);
+          if (!env.stim_off) begin
+            mix_items.push_back(train[j]);
+            mix_files.push_back(file);
+            mix_msis++;
+          end
+          env.axi_send(PortImsic, train[j]);
         end
-        env.axi_send(PortImsic, it);
       end
       begin
         env.wait_fabric(d_csr);
@@ -772,7 +791,7 @@ class esk_test_random extends esk_test_base;
         rescan_burst(file);
         continue;
       end
-      if (rnd(3) == 0) begin
+      if (rnd(2) == 0) begin
         overlap_pair(file);
         continue;
       end
