@@ -498,6 +498,14 @@ on the design as it is.
      - ``op_word_sel_d[idx_q[WordW-1:0]] = 1'b1;``
      - ``op_word_sel_d[0] = 1'b1;``
      - ``aplic_access`` fails (16 mismatches: word registers above word 0 written into word 0)
+   * - ``esk_file_bank_rmw.sv`` 261 (eip forwarding from S3 to S2)
+     - ``eip_old = s2_fwd_q ? s3_eip_q : eip_rdata;``
+     - ``eip_old = (s2_fwd_q && !(s2_kind_q == OpCsr && s3_kind_q == OpSet)) ? s3_eip_q :
+       eip_rdata;``
+     - ``random`` (seeds 1 to 3) and ``random_lines`` (seeds 1 and 2) fail, all five runs (13,
+       10, 3, 13 and 1 mismatches: a set lost behind a CSR access of its row, seen in the
+       access's old value, a later eip read, or a topei read or claim). The same two tests as
+       they were before their overlap pairs and open orders pass all five runs on this copy.
 
 Not covered yet
 ===============
