@@ -673,8 +673,8 @@ class esk_test_random extends esk_test_base;
   // An MSI train to a file of the CSR hart and a CSR access of that file, launched at a random
   // offset of 0 to OverlapOffsetMax fabric cycles either way: one to three MSIs on consecutive
   // cycles (so that one of them meets the access in the file's pipeline more often), each
-  // setting a random identity of the access's word or the word's first identity again (now and
-  // then a second one in the same beat); the access is an eip, eie, eithreshold or eidelivery
+  // setting the first MSI's identity again or another of its XLEN word (now and then a second
+  // one in the same beat); the access is an eip, eie, eithreshold or eidelivery
   // access in any of the port's forms (read, write, set, clear), of the identity's XLEN word,
   // often with the identity's bit in wdata, or a topei read or claim.
   task overlap_pair(int unsigned file);
@@ -706,6 +706,9 @@ class esk_test_random extends esk_test_base;
       idj = (j == 0 || rnd(1) == 0) ? id : 32 * k + rnd(cfg.HartXlen - 1);
       if (idj == 0 || idj > cfg.NumIds) idj = id;
       train.push_back(set_item(page, idj, (idj < cfg.NumIds) ? idj + 1 : idj - 1));
+      // Counted as open from now, so that no other write to the file takes its place.
+      mix_items.push_back(train[j]);
+      mix_files.push_back(file);
     end
     op    = esk_pkg::esk_csr_op_e'(rnd(3));
     r     = esk_pkg::CsrRegIreg;
@@ -743,12 +746,14 @@ class esk_test_random extends esk_test_base;
         env.wait_fabric(d_set);
         foreach (train[j]) begin
           if (j != 0) env.wait_fabric(1);
-          if (!env.stim_off) begin
-            mix_items.push_back(train[j]);
-            mix_files.push_back(file);
+          if (env.stim_off) begin
+            // nothing is sent while the block is reset: the item will not answer
+            train[j].aborted = 1'b1;
+            train[j].done    = 1'b1;
+          end else begin
             mix_msis++;
+            env.axi_send(PortImsic, train[j]);
           end
-          env.axi_send(PortImsic, train[j]);
         end
       end
       begin
