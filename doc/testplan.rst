@@ -524,7 +524,7 @@ Not covered yet
   (neither the scoreboard's line rule nor the strict rule of ``+strict_lines``), only within
   the close bound after it; an hgeip or hgeie access never overlaps an aperture MSI to a guest
   file (it waits for them, and they for it), and an hgeip read does not compare the bits of
-  guest files whose line is open or that took an APLIC message during the read; at most three
+  guest files with open sets or that took an APLIC message during the read; at most three
   aperture writes per file are open at once. An APLIC message's order is open for the whole
   APLIC bound after its event, not from the block's commit point. Which orders the accesses
   reach (set before, after, both ways open) is counted only in total (``TEST random:`` line),

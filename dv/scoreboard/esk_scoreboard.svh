@@ -59,7 +59,7 @@
 //   closes it must reach the model's level within order_close_bound() and may move until then.
 //   A line of a file with open sets and no such access is judged at the level those sets give,
 //   with the bound of their path, as for any other file. An hgeip read of h does
-//   not compare the bits of guest files whose line is open or that took a set during the read.
+//   not compare the bits of guest files with open sets or that took a set during the read.
 // Windows where the block may legitimately differ, which tests avoid or make unchecked:
 //   * a CSR access to a file racing an MSI to that file (the model takes the CSR access at its
 //     request handshake, the block when its engine runs it), except in the files of the hart

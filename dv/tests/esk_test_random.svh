@@ -70,7 +70,7 @@
 // the scoreboard's close bound; the rule above judges an access only when the line is high in
 // every order before it and right after its response without the open sets (sets only add
 // pending bits, so that is the lowest level any order gives); an hgeip read does not compare
-// the bits of guest files whose line is open or that took a set during the read. Outside these
+// the bits of guest files with open sets or that took a set during the read. Outside these
 // windows every check is as strict as without overlap.
 // Checks: B, R, CSR, external MSIs and line levels against the model; the CSR hart's accesses
 // against every legal order at the ports; the race file's claims against the claim oracle.

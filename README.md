@@ -310,9 +310,10 @@ fail on it.
   port-level open orders, but does not judge the CSR hart's lines whose level differs between
   the orders still open (only within a bound after the order closes; the strict line rule of
   `+strict_lines` is off there too); its hgeip and hgeie accesses never overlap an aperture MSI
-  to a guest file, and an hgeip read does not compare the bits of guest files whose line is
-  open; an APLIC message's order stays open for the whole APLIC bound after its event; which
-  orders and which claim/set offsets it reaches has not been read from the coverage database.
+  to a guest file, and an hgeip read does not compare the bits of guest files with open sets;
+  at most three aperture writes per file are open at once; an APLIC message's order stays open
+  for the whole APLIC bound after its event; which orders and which claim/set offsets it
+  reaches has not been read from the coverage database.
 
 ## Repository layout
 
