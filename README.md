@@ -202,6 +202,13 @@ checked transactions, 0 mismatches (249 to 334 s a run). It ran on the design be
 last change (a read waits for a held trigger of its IDC; a low IDC line rises only on a live
 source); the test `random` puts child domains in direct mode in some rounds, so that change
 is not covered by this soak.
+The test `random` with its overlap pairs and open orders (CSR accesses overlapping MSIs and
+APLIC messages to the same files, judged at the ports), `make soak CONFIG=bringup
+SOAK_SEEDS=1-10 SOAK_TXNS=10000` (run as the runner's soak mode with 3 runs at a time, 15
+rounds a run): 10 runs, 176,408 checked transactions, 0 mismatches (21 to 31 s a run; 6,443
+overlap pairs, 6,328 CSR responses judged over open orders, 969 APLIC messages to the CSR
+hart's files, 17,996 CSR accesses judged by the strict line rule). The two soaks above ran on
+the test before these.
 
 Synthesis with the OpenROAD flow on ASAP7 (`make synth`: synthesis with each top-level unit kept
 as its own module, then static timing at the slow corner before placement: ideal clocks, no wire
