@@ -214,6 +214,14 @@ transactions, 0 mismatches (B 571,867, R 468,854, CSR 685,547, external MSI 20,5
 The same soak at tensor-array on the design as it is (`make soak CONFIG=tensor SOAK_SEEDS=1-12
 SOAK_TXNS=20000 JOBS=4`, 23 rounds a run): 12 runs, 1,233,719 checked transactions, 0 mismatches
 (567 to 662 s a run, 4 at a time on a machine shared with other work).
+The test `random` with its overlap pairs and open orders (CSR accesses overlapping MSIs and
+APLIC messages to the same files, judged at the ports), `make soak CONFIG=bringup
+SOAK_SEEDS=1-10 SOAK_TXNS=10000` (run as the runner's soak mode with 3 runs at a time, 15
+rounds a run): 10 runs, 176,408 checked transactions, 0 mismatches (21 to 31 s a run; 6,443
+overlap pairs, 6,328 CSR responses judged over open orders, 969 APLIC messages to the CSR
+hart's files, 17,996 CSR accesses judged by the strict line rule). The two soaks above ran on
+the test before these.
+The CI run below (`bash .ci/run`) runs the whole list once on the design and tests as they are.
 
 Coverage at bring-up (`make test CONFIG=bringup`, then `make coverage`; test plan, section
 "Coverage"): RTL lines 99.8% (922 of 924 points) and branches 99.1% (880 of 888) against the
@@ -369,12 +377,14 @@ fail on it.
 - The AXI4 register slice's formal proof (`make formal`) covers the channel slice
   (`esk_axi_slice_chan`) only: the hold, the owed-W count and `req_pending_o` of `esk_axi_slice`
   are checked in simulation only (`tb_esk_axi_slice`, and the power tests at the top level).
-- The random test mixes CSR accesses and MSIs on the same files without overlap on one file (an
-  access waits for the B of every aperture write to its file): an eip, eie or eithreshold write
-  overlapping an MSI to its file is not judged (only claims and topei reads race sets, on its
-  race file under the claim oracle, and in claim_race); APLIC messages never target its CSR
-  hart's files during traffic; which claim/set offsets it reaches has not been read from the
-  coverage database.
+- The random test judges CSR accesses overlapping MSIs and APLIC messages to the same file by
+  port-level open orders, but does not judge the CSR hart's lines whose level differs between
+  the orders still open (only within a bound after the order closes; the strict line rule of
+  `+strict_lines` is off there too); its hgeip and hgeie accesses never overlap an aperture MSI
+  to a guest file, and an hgeip read does not compare the bits of guest files with open sets;
+  at most three aperture writes per file are open at once; an APLIC message's order stays open
+  for the whole APLIC bound after its event; which orders and which claim/set offsets it
+  reaches has not been read from the coverage database.
 
 ## Repository layout
 
