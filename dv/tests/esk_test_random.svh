@@ -13,7 +13,8 @@
 //      out of range, or a guest page of the hart that is no file), most enabled; then every
 //      domain IE 1; every file's eidelivery, eithreshold, enables and every hart's hgeie
 //      random. One hart is chosen as the CSR hart; the round's first three sources aim at its
-//      files where their domain holds it, and any other source may. Another hart is the race
+//      files (each owned by a domain in MSI mode that holds it, enabled, reachable), and any
+//      other source may. Another hart is the race
 //      hart, one of its guest files the race file and one identity the race identity: only that
 //      identity is enabled there (eithreshold 0), and no APLIC source and no random MSI targets
 //      that file.
@@ -300,8 +301,13 @@ class esk_test_random extends esk_test_base;
       end
     end
     foreach (srcs[k]) begin
-      s   = srcs[k];
-      d   = rnd(cfg.NumDomains - 1);
+      s = srcs[k];
+      d = rnd(cfg.NumDomains - 1);
+      // The first sources of the round message the CSR hart's files: their domain is one in MSI
+      // mode that holds the CSR hart (the root always is), they are enabled and reachable.
+      if (k < MsgSourcesToCsrHart) begin
+        while (!cfg.DomainHarts[d][csr_hart] || !dom_dm[d]) d = rnd(cfg.NumDomains - 1);
+      end
       sel = rnd(5);
       case (sel)
         0:       sm = esk_pkg::SmDetached;
@@ -317,13 +323,12 @@ class esk_test_random extends esk_test_base;
         env.aplic_write(d, OffSourcecfg + 4 * (s - 1), 32'(sm));
       end
       h = pick_hart(d);
-      // The first sources of the round message the CSR hart's files, where their domain holds it.
-      if (k < MsgSourcesToCsrHart && cfg.DomainHarts[d][csr_hart]) h = csr_hart;
+      if (k < MsgSourcesToCsrHart) h = csr_hart;
       g = cfg.DomainIsMachine[d] ? 0 : rnd(cfg.NumGuests);
       // Never the race file (its guest index is race_file - FileS).
       if (race_on && h == race_hart && g == race_file - esk_pkg::FileS) g = 0;
       eiid = rand_id();
-      if (rnd(9) == 0) begin
+      if (k >= MsgSourcesToCsrHart && rnd(9) == 0) begin
         sel = rnd(2);
         case (sel)
           // A hart outside the domain's hart set where there is one.
@@ -345,7 +350,7 @@ class esk_test_random extends esk_test_base;
         endcase
       end
       env.aplic_write(d, OffTarget + 4 * (s - 1), msi_target(h, g, eiid));
-      if (rnd(9) != 0) env.aplic_write(d, OffSetienum, 32'(s));
+      if (k < MsgSourcesToCsrHart || rnd(9) != 0) env.aplic_write(d, OffSetienum, 32'(s));
       free_at[s] = 0;
     end
     for (int unsigned dd = 0; dd < cfg.NumDomains; dd++) begin

@@ -221,7 +221,6 @@ rounds a run): 10 runs, 176,408 checked transactions, 0 mismatches (21 to 31 s a
 overlap pairs, 6,328 CSR responses judged over open orders, 969 APLIC messages to the CSR
 hart's files, 17,996 CSR accesses judged by the strict line rule). The two soaks above ran on
 the test before these.
-The CI run below (`bash .ci/run`) runs the whole list once on the design and tests as they are.
 
 Coverage at bring-up (`make test CONFIG=bringup`, then `make coverage`; test plan, section
 "Coverage"): RTL lines 99.8% (922 of 924 points) and branches 99.1% (880 of 888) against the
