@@ -354,7 +354,18 @@ fail on it.
   within the window (the block cancels the message and forms it anew) is not judged by it. A
   cleared source aimed at an internal file is judged for at most one delivery only (its eip
   bit shows whether it was sent, not when): a message issued after the clear took effect and
-  delivered once would not be caught there; external ones are judged by their AW time.
+  delivered once would not be caught there; external ones are judged by their AW time. A
+  clear-window record is exact only while nothing but APLIC register writes touches its source
+  until it is resolved (clear_race uses Detached sources only: no wire edge or level change
+  meets a record).
+- Cluster sleep with a claim crossing, at the top level (pwr_claim_sleep): the hart clock runs
+  through the quiesce, so the stop's time-out path with the hart clock stopped while an answer
+  waits is tested by tb_esk_csr_channel only, and a claim's answer always reaches the port
+  before it closes (the rollback is exercised for answers withdrawn at the port; the port
+  cannot tell a request dropped in the crossing from one executed and rolled back); only
+  reads, claims and sets of bits already set cross a sleep (no eip/eie clear, eidelivery or
+  eithreshold write); one hart per cluster at a time, no MSI to the claimed identity racing the
+  quiesce, and the wake acknowledge is held until the test releases it.
 - coverage cg_cluster.cp_claim: no top-level test has a claim of a hart in flight at its CSR
   port when the hart's cluster goes to sleep, wakes or powers down (`make coverage` at
   bring-up: bin auto_1 missed); the quiesce against a claim is judged by the unit testbench
@@ -382,8 +393,11 @@ fail on it.
   `+strict_lines` is off there too); its hgeip and hgeie accesses never overlap an aperture MSI
   to a guest file, and an hgeip read does not compare the bits of guest files with open sets;
   at most three aperture writes per file are open at once; an APLIC message's order stays open
-  for the whole APLIC bound after its event; which orders and which claim/set offsets it
-  reaches has not been read from the coverage database.
+  for the whole APLIC bound after its event; open orders are tracked for the CSR hart only, and
+  an access abandoned inside an open order, more than 10 non-commuting open sets or more than
+  64 candidate states end the run with a mismatch instead of being judged (none occurred in the
+  runs); which orders and which claim/set offsets it reaches has not been read from the
+  coverage database.
 
 ## Repository layout
 
