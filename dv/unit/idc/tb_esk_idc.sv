@@ -1016,14 +1016,7 @@ module tb_esk_idc;
     t0        = cyc;
     over      = 1'b0;
     reg_block = 1'b1;
-    st_busy   = 1'b1;
-    st_done   = 1'b0;
-    req.dom   = DomW'(d);
-    req.idc   = IdcW'(k);
-    req.word  = WTopi;
-    req.we    = 1'b0;
-    req.wdata = '0;
-    req_valid = 1'b1;
+    present(d, k, WTopi);
     while (!st_done) begin
       tick();
       if (!over && cyc - t0 > ToggleReadWatchdog) begin
