@@ -732,6 +732,14 @@ on the design as it is.
        10, 3, 13 and 1 mismatches: a set lost behind a CSR access of its row, seen in the
        access's old value, a later eip read, or a topei read or claim). The same two tests as
        they were before their overlap pairs and open orders pass all five runs on this copy.
+   * - ``esk_msi_notifier.sv`` 482 (the issue stage's eligibility re-check)
+     - ``iss_dom_eligible[d] = |(msi_pend_i[d] & iss_src_onehot);``
+     - ``iss_dom_eligible[d] = 1'b1;``
+     - ``clear_race`` (bring-up, seed 1) prints 41 scoreboard mismatches (an external MSI of a
+       cleared source leaving 5 to 110,366 fabric cycles after the B of the write that made it
+       ineligible, against the clear window's bound of 1); on a machine loaded by other work
+       the run then reached the runner's wall-clock limit, so the run ended as a time-out
+       after those mismatches
 
 Mutant table
 ============
