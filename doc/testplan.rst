@@ -500,7 +500,8 @@ Coverage
 database, a database without a line point of the design, an unreadable record, an exclusion
 that removes nothing and a declared cover point with no bin in the database are failures.
 
-What is collected. The top-level tests (every test of ``tb_aia_top``) and the unit testbenches
+What is collected. The top-level tests (every test of ``tb_aia_top``) at bring-up and the unit
+testbenches at every configuration they run at
 (the common cells, the CSR crossing, ``tb_esk_file_bank``, ``tb_esk_idc``,
 ``tb_esk_top_identity``, ``tb_esk_gateway``, ``tb_esk_power``, ``tb_esk_msi_notifier``,
 ``tb_esk_csr_channel``, ``tb_esk_axi_slice`` and ``tb_esk_axi_slice_chan``) are built with
@@ -508,8 +509,11 @@ Verilator's ``--coverage-line``: a point per block of statements (type ``line``)
 arm of every if/else, case item and ``?:`` (type ``branch``); a continuous ``assign`` has no
 point, so the logic written as assigns is judged only through the blocks that read it.
 ``dv/coverage/coverage.vlt`` (in each testbench's file list) turns counting off in ``dv/``, so
-only ``rtl/`` gets points. The top-level build also has ``--coverage-user``, for the covergroups
-of ``dv/coverage``. Not collected: ``perf`` and ``perf_loaded`` (the ``tb_aia_perf`` build),
+only ``rtl/`` gets points. The top-level builds of both configurations have ``--coverage-user``,
+for the covergroups of ``dv/coverage``; the tensor-array top-level build has no line coverage
+(``bringup:--coverage-line`` in ``dv/tests.list``), since it made that build take over 30
+minutes on an 8-core machine shared with other work; the points only tensor-array elaborates are reached by the
+tensor-array unit testbenches. Not collected: ``perf`` and ``perf_loaded`` (the ``tb_aia_perf`` build),
 the formal forms (``+define+ESK_FORMAL``), the model and scoreboard self-tests (no design), and
 toggle, expression and FSM coverage.
 

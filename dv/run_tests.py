@@ -9,6 +9,8 @@ Test list (dv/tests.list): one test per line, '#' starts a comment,
            configuration (it runs once, as configuration "any", whatever CONFIG is).
   seeds    comma-separated positive integers (Verilator takes seed 0 as "pick one at random").
   A -Wno-<rule> among the extra arguments needs its reason in a trailing '# ...' comment.
+  An extra argument written <config>:<argument> (config tensor or bringup) is given at that
+  configuration only, for example bringup:--coverage-line.
   An extra argument that starts with '+' and is not +define+ or +incdir+ is a run-time
   plusarg (for example +TEST=smoke), passed to every run of the test instead of Verilator.
   Tests with the same top module, file list and Verilator arguments share one build.
@@ -38,7 +40,8 @@ Runs start as soon as their build is done: tensor-array runs first, each group l
 by the seconds that an earlier runner in the same build folder recorded in build/test/times.txt
 (list order without a record). Whatever the order of execution, results are reported in list
 order.
-A test whose extra arguments include --coverage-user or --coverage-line also gets
+A test whose extra arguments at a configuration include --coverage-user or --coverage-line
+also gets there
     +verilator+coverage+file+<build folder>/coverage.<name>.<seed>.dat
 and at the end every coverage file of the runs is merged by verilator_coverage into
 build/test/coverage.dat (the coverage database, read by make coverage), and the runs merged
@@ -116,8 +119,8 @@ class SetupError(Exception):
     pass
 
 
-def has_coverage(test):
-    return any(flag in test.extra for flag in COVERAGE_FLAGS)
+def has_coverage(test, cfg):
+    return any(flag in test.args_for(cfg) for flag in COVERAGE_FLAGS)
 
 
 def is_plusarg(arg):
@@ -131,8 +134,20 @@ class Test:
         self.extra = [a for a in extra if not is_plusarg(a)]
         self.plusargs = [a for a in extra if is_plusarg(a)]
 
+    def args_for(self, cfg):
+        """The extra Verilator arguments at configuration cfg (<config>:<arg> only there)."""
+        args = []
+        for a in self.extra:
+            qual, sep, rest = a.partition(":")
+            if sep and qual in CONFIGS:
+                if qual == cfg:
+                    args.append(rest)
+            else:
+                args.append(a)
+        return args
+
     def build_key(self, cfg):
-        return (self.top, self.filelist, tuple(self.extra), cfg)
+        return (self.top, self.filelist, tuple(self.args_for(cfg)), cfg)
 
 
 def parse_tests(path):
@@ -173,6 +188,11 @@ def parse_tests(path):
             if any(s <= 0 for s in seed_list) or len(set(seed_list)) != len(seed_list):
                 raise SetupError(f"{where}: seeds must be distinct positive integers")
             for arg in extra:
+                qual, sep, rest = arg.partition(":")
+                if sep and qual in CONFIGS:
+                    if qual not in configs:
+                        raise SetupError(f"{where}: {arg}: the test does not run at {qual}")
+                    arg = rest
                 if arg.startswith("-Wno-") and not comment.strip():
                     raise SetupError(f"{where}: {arg} needs its reason in a trailing '# ' comment")
                 if "march=native" in arg:
@@ -386,7 +406,7 @@ class Runner:
 
     def do_run(self, b, test, seed, fut):
         try:
-            result = self.run(b.done.result()[3], seed, test)
+            result = self.run(b.done.result()[3], seed, test, b.cfg)
         except Exception as e:
             result = (f"run crashed: {e}", 0.0, None, ([], None))
         if result[0] is None:
@@ -413,7 +433,7 @@ class Runner:
             "--Mdir", work, "-o", "sim", "-f", test.filelist]
         if cfg != ANY:
             cmd.append(f"+define+ESK_DEFAULT_CFG={CONFIGS[cfg]}")
-        cmd += test.extra
+        cmd += test.args_for(cfg)
         status, secs = run_logged(cmd, self.root, log, self.args.build_timeout)
         if status is None:
             return f"build timed out after {self.args.build_timeout} s", secs, log, work
@@ -421,12 +441,12 @@ class Runner:
             return f"build error (exit status {status})", secs, log, work
         return None, secs, log, work
 
-    def run(self, work, seed, test):
+    def run(self, work, seed, test, cfg):
         """Run one seed; return (reason of failure or None, seconds, log path, PERF lines)."""
         log = os.path.join(work, f"run.{test.name}.{seed}.log")
         cmd = [os.path.join(work, "sim"), f"+seed={seed}", "+verilator+rand+reset+2",
                f"+verilator+seed+{seed}"] + test.plusargs
-        if has_coverage(test):
+        if has_coverage(test, cfg):
             cov = os.path.join(work, f"coverage.{test.name}.{seed}.dat")
             if os.path.exists(cov):
                 os.remove(cov)
@@ -571,7 +591,7 @@ def main():
                     entry[2] += sbc[1]
             perf_lines += [f"{ident}.{seed}: {p}" for p in perf]
             cov = os.path.join(os.path.dirname(rlog), f"coverage.{test.name}.{seed}.dat")
-            if has_coverage(test):
+            if has_coverage(test, cfg):
                 if os.path.isfile(cov):
                     cov_files.append(cov)
                     cov_runs.append(f"{ident}.{seed}")

@@ -144,9 +144,11 @@ make help
 
 `CONFIG` defaults to `all`. The whole design is the file list `rtl/esk_aia.f`; the tests are
 listed in `dv/tests.list`, and `make test` prints one line per run, the `PERF` figures the tests
-measured (also in `build/test/perf.txt`) and last `N passed, M failed`. The top-level tests
-and the unit testbenches are built with Verilator's line and branch coverage of `rtl/` (the
-top level also with the covergroups of `dv/coverage`), and every run's coverage file is merged
+measured (also in `build/test/perf.txt`) and last `N passed, M failed`. The unit testbenches,
+and the top-level tests at bring-up, are built with Verilator's line and branch coverage of
+`rtl/` (the top level, at both configurations, also with the covergroups of `dv/coverage`; line
+coverage makes the tensor-array top-level build too slow for CI), and every run's coverage file
+is merged
 into the coverage database `build/test/coverage.dat`. `make coverage` reads it: line and branch
 coverage of the RTL per unit and in all against 90%, after the exclusions of
 `dv/coverage/exclusions.txt` (a reason each), every bin of the test plan's cover points, the
@@ -160,8 +162,8 @@ drawn at random from the RTL) to its own copy of the repository under `build/mut
 the row's test there, prints one line per row and last `N killed, M survived, K errors`, and
 fails on a survivor that is neither proved equivalent nor waived and on any error (test plan,
 section "Mutant table"). CI runs `bash .ci/run`, which checks the tools, starts `make test`
-and runs `make lint`, `make elab`, `make formal` and `make mutants` beside it, one after the
-other, then `make coverage` on the database of `make test`; each stage's log
+and runs `make lint`, `make elab` and `make formal` beside it, one after the other, then
+`make mutants` and `make coverage` (on the database of `make test`) once `make test` has ended; each stage's log
 (`build/ci/<stage>.log`) is printed whole when the stage ends, and a failure of any stage fails
 CI. A missed coverage figure or cover point listed in "Known issues" (`- coverage <item>:`) is
 printed as XFAIL by `make coverage` and does not fail it.
