@@ -89,7 +89,9 @@
 // tests that apply those events to the model in the order of the block's commit point and compare
 // the responses themselves; release_lines reopens every line window of a hart.
 // Control and status page: reads are compared like APLIC reads, except the bits the model does
-// not predict (pwrstatus, clstatus ASLEEP and WAKE: esk_csp_model::unchecked_mask) and, after an
+// not predict (pwrstatus, clstatus ASLEEP and WAKE: esk_csp_model::unchecked_mask), a clstatus
+// PENDING bit while a line of the cluster's harts has not reached the model's level at the R
+// (pending_unsettled: PENDING follows those lines) and, after an
 // external write's B arrived within TimeoutSlack cycles of msitimeout (either outcome is right),
 // the error record and count (msierr_uncertain, until reset).
 // External MSIs: every write of the MSI manager port is also checked for the AWPROT, AWCACHE
@@ -1109,6 +1111,39 @@ class esk_scoreboard extends esk_dv_subscriber;
     if (claims) update_all(aplic_bound(), idc_bound(IdcEvRead, 32'(ar.len) + 1), claim_trig);
   endfunction
 
+  // The clstatus PENDING bits of beat n of a page read that are not compared at its R: PENDING
+  // follows the lines of the cluster's harts, so while one of them has not reached the model's
+  // level (or its level depends on an open order) the block may still show the level before.
+  function logic [63:0] pending_unsettled(esk_pkg::axi_ax_chan_t ar, int unsigned n);
+    logic [63:0] a;
+    logic [11:0] coff;
+    logic [11:0] woff;
+    logic [63:0] m;
+    m = '0;
+    a = esk_model_pkg::beat_addr(ar.addr, ar.burst, 32'(ar.len), 32'(ar.size), n);
+    if (!model.csp_decode(a, coff)) return m;
+    for (int unsigned w = 0; w < 2; w++) begin
+      woff = {coff[11:3], w[0], 2'b00};
+      if (model.csp.is_clstatus(woff) && !cluster_lines_settled(model.csp.cluster_of(woff))) begin
+        m[32*w+esk_model_pkg::MClPending] = 1'b1;
+      end
+    end
+    return m;
+  endfunction
+
+  // Every line of every hart of cluster c is at the model's level and judged.
+  function bit cluster_lines_settled(int c);
+    int unsigned h;
+    for (int unsigned k = 0; k < cfg.HartsPerCluster; k++) begin
+      h = 32'(c) * cfg.HartsPerCluster + k;
+      if (h >= num_harts) break;
+      for (int unsigned l = 0; l < num_lines; l++) begin
+        if (!line_reached[h][l] || line_open[h][l]) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   // Bits of the page register at off that are not compared.
   function logic [31:0] csp_mask(logic [11:0] off);
     logic [31:0] m;
@@ -1146,6 +1181,7 @@ class esk_scoreboard extends esk_dv_subscriber;
       return;
     end
     e = exp_r[port][idx];
+    if (port == PortAplic) e.mask = e.mask & ~pending_unsettled(ar, n);
     what = $sformatf("%s R id 0x%02h beat %0d of the read of 0x%0h", port_name(port), r.id, n,
                      ar.addr);
     what = $sformatf("%s (len %0d size %0d burst %0d)", what, ar.len, ar.size, ar.burst);
