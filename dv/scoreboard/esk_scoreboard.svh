@@ -90,8 +90,8 @@
 // the responses themselves; release_lines reopens every line window of a hart.
 // Control and status page: reads are compared like APLIC reads, except the bits the model does
 // not predict (pwrstatus, clstatus ASLEEP and WAKE: esk_csp_model::unchecked_mask), a clstatus
-// PENDING bit while a line of the cluster's harts has not reached the model's level at the R
-// (pending_unsettled: PENDING follows those lines) and, after an
+// PENDING bit while a line of the cluster's harts is within its bound and has not reached the
+// model's level at the R (pending_unsettled: PENDING follows those lines) and, after an
 // external write's B arrived within TimeoutSlack cycles of msitimeout (either outcome is right),
 // the error record and count (msierr_uncertain, until reset).
 // External MSIs: every write of the MSI manager port is also checked for the AWPROT, AWCACHE
@@ -1112,8 +1112,9 @@ class esk_scoreboard extends esk_dv_subscriber;
   endfunction
 
   // The clstatus PENDING bits of beat n of a page read that are not compared at its R: PENDING
-  // follows the lines of the cluster's harts, so while one of them has not reached the model's
-  // level (or its level depends on an open order) the block may still show the level before.
+  // follows the lines of the cluster's harts, so while one of them is within its bound and has
+  // not reached the model's level (or its level depends on an open order) the block may still
+  // show the level before.
   function logic [63:0] pending_unsettled(esk_pkg::axi_ax_chan_t ar, int unsigned n);
     logic [63:0] a;
     logic [11:0] coff;
@@ -1131,14 +1132,16 @@ class esk_scoreboard extends esk_dv_subscriber;
     return m;
   endfunction
 
-  // Every line of every hart of cluster c is at the model's level and judged.
+  // No line of a hart of cluster c is still within its bound before reaching the model's level,
+  // and none depends on an open order.
   function bit cluster_lines_settled(int c);
     int unsigned h;
     for (int unsigned k = 0; k < cfg.HartsPerCluster; k++) begin
       h = 32'(c) * cfg.HartsPerCluster + k;
       if (h >= num_harts) break;
       for (int unsigned l = 0; l < num_lines; l++) begin
-        if (!line_reached[h][l] || line_open[h][l]) return 1'b0;
+        if (line_open[h][l]) return 1'b0;
+        if (!line_reached[h][l] && longint'($time) <= line_deadline[h*MaxLines+l]) return 1'b0;
       end
     end
     return 1'b1;

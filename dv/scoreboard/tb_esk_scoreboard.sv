@@ -441,6 +441,9 @@ module tb_esk_scoreboard;
     page_read(12'h010, 32'hFFFF_FFFF, 8'h24);  // pwrstatus: not predicted
     page_read(12'h104, 32'h0000_0003, 8'h25);  // clstatus: ASLEEP and WAKE not predicted
     expect_new("page: pwrstatus and clstatus ASLEEP, WAKE", 0);
+    // Past the lines' bound after the reset (400 ns and the CSR bound), within which PENDING is
+    // not compared.
+    #(400000 + 50 * FabricPs + 8 * HartPs);
     page_read(12'h104, 32'h0000_0004, 8'h26);
     expect_new("page: clstatus PENDING without an interrupt", 1);
     // An external MSI whose B comes 9 cycles after AW with msitimeout 10: either record is right.
