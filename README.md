@@ -305,8 +305,9 @@ fail on it.
   `make formal` (44 s) beside it, then `make mutants` 758 s (27 killed, 1 proved equivalent, 2
   waived) and `make coverage` (1 s). In that run pwr_random.tensor seed 3 failed on a
   scoreboard race (a clstatus PENDING read while a line of the cluster was still within its
-  bound), which the scoreboard now leaves uncompared; the whole CI has not been run again
-  since.
+  bound), which the scoreboard now leaves uncompared; with that change pwr_random, pwr_status,
+  pwr_wake, pwr_claim_sleep, smoke and tb_esk_scoreboard passed at both configurations (31
+  runs, `make test TESTS=...`), and the whole CI has not been run again.
 - A claim whose answer the hart took within about four fabric cycles before an asynchronous
   reset of its cluster (rst_hart_ni) is rolled back anyway: the identity is pending again and is
   delivered a second time, never lost (a stated limit: the hart is being reset and cannot have
