@@ -123,6 +123,12 @@ def has_coverage(test, cfg):
     return any(flag in test.args_for(cfg) for flag in COVERAGE_FLAGS)
 
 
+def split_config(arg):
+    """(config, argument) of an extra argument written <config>:<argument>, else (None, arg)."""
+    qual, sep, rest = arg.partition(":")
+    return (qual, rest) if sep and qual in CONFIGS else (None, arg)
+
+
 def is_plusarg(arg):
     return arg.startswith("+") and not arg.startswith(("+define+", "+incdir+"))
 
@@ -138,12 +144,9 @@ class Test:
         """The extra Verilator arguments at configuration cfg (<config>:<arg> only there)."""
         args = []
         for a in self.extra:
-            qual, sep, rest = a.partition(":")
-            if sep and qual in CONFIGS:
-                if qual == cfg:
-                    args.append(rest)
-            else:
-                args.append(a)
+            qual, arg = split_config(a)
+            if qual in (None, cfg):
+                args.append(arg)
         return args
 
     def build_key(self, cfg):
@@ -188,11 +191,10 @@ def parse_tests(path):
             if any(s <= 0 for s in seed_list) or len(set(seed_list)) != len(seed_list):
                 raise SetupError(f"{where}: seeds must be distinct positive integers")
             for arg in extra:
-                qual, sep, rest = arg.partition(":")
-                if sep and qual in CONFIGS:
-                    if qual not in configs:
-                        raise SetupError(f"{where}: {arg}: the test does not run at {qual}")
-                    arg = rest
+                qual, plain = split_config(arg)
+                if qual is not None and qual not in configs:
+                    raise SetupError(f"{where}: {arg}: the test does not run at {qual}")
+                arg = plain
                 if arg.startswith("-Wno-") and not comment.strip():
                     raise SetupError(f"{where}: {arg} needs its reason in a trailing '# ' comment")
                 if "march=native" in arg:
