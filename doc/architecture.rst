@@ -234,6 +234,13 @@ AXI master to notifier
 ``msi_timeout`` cycles after the master took it (once per write, never in a cycle with
 ``ext_cpl``). Both valid only.
 
+A time-out retires the write: the external entry ``tag`` is free from the cycle after
+``ext_to`` (the notifier records the error and re-pends the source by the rule of section
+"Notifier to APLIC: re-pend"), and no ``ext_cpl`` follows for it. The write's AXI ID stays out
+of use until its late B arrives, which the master consumes without a completion; the master
+takes AWIDs from a pool larger than its AxiMstOutstanding write slots, so that retired writes
+whose B never comes do not stop external delivery (AXI master unit page).
+
 Hart ports (top level, hart clock)
 ----------------------------------
 
@@ -301,10 +308,14 @@ supervisor file's eidelivery and ``idc_seip``.
 Notifier to APLIC: re-pend
 --------------------------
 
-``msi_repend {valid, src}``: an external message of source src was not delivered (the MSI
-master recorded an error for it); the APLIC sets the source's pending bit again by the rule of a
-setipnum write. The notifier holds the source from its scan (as after a route-check failure)
-until a configuration write releases it, so a failing target causes no retry storm.
+``msi_repend {valid, src, dom}``: an external message of source src, sent by domain dom, was
+not delivered (an error B or a time-out). The notifier raises it only when no configuration
+write of the source or of dom took effect between the message's issue and its end (a stale flag
+per external entry, as for the internal tags); the APLIC then sets the source's pending bit
+again by the rule of a setipnum write, and only while the source is still active in dom and dom
+is in MSI delivery mode: a re-pend never reaches a source owned by another domain. The notifier
+holds a re-pended source from its scan (as after a route-check failure) until a configuration
+write releases it, so a failing target causes no retry storm.
 
 Error and route records (notifier and AXI master to the control and status page)
 --------------------------------------------------------------------------------
@@ -363,6 +374,25 @@ Power and quiesce interfaces
   handshake").
 * Lines for the wake rule: ``fab_meip``, ``fab_seip`` (after the IDC hand-off) and
   ``fab_sgeip[h]`` (``|(hgeip & hgeie)`` in the fabric domain, from the CSR channel).
+* Reset domains and clock-gate enables. ``cluster_clk_req[c]`` and ``cluster_idle[c]`` are
+  flops of the ungated fabric clock, reset by the fabric reset only; no term that another
+  reset drives asynchronously reaches them, or any next-state logic of the fabric domain,
+  except through a synchronizer. A cluster reset (``rst_hart_ni[c]``) reaches the fabric half
+  of the cluster's crossings as a reset asserted and released in the fabric clock, and the CSR
+  engines act on the crossing state only through it. Every clock-gate enable is built from
+  flops of the gated clock's own (ungated) domain.
+* ``cluster_idle[c]`` is high only when no access of the cluster's harts is in flight, no claim
+  rollback is owed, and the cluster quiesce handshake is at rest (request equal to
+  acknowledge). The power controller accepts a Q-channel request only while every cluster's
+  handshake is at rest and every ``cluster_idle`` is high.
+* ``hart_req_active[h]`` (CSR channel to power controller, hart clock of h's cluster): a flop,
+  hart h's request valid while its port is open; low while the port is closed (quiesce, sleep)
+  and while the cluster's reset is asserted. The power controller reads it through
+  ``esk_sync`` for QACTIVE and the CSR deny cause, in place of the raw request valid.
+* Cluster sleep state: clctrl.SLEEP and each cluster's sleep and wake state are held in the
+  always-on domain, reset by the always-on reset only, so that a fabric reset does not lose
+  them; the control and status page writes SLEEP and reads ASLEEP, WAKE and PENDING through
+  crossings (power controller unit page).
 
 Configurations
 ==============
