@@ -10,7 +10,8 @@
 #                                            the last make test; the n largest holes per unit
 #   make formal                              the SymbiYosys proofs in dv/formal/*.sby
 #   make mutants [JOBS=n] [MUTANTS=m01,m02]  each deliberate test bug of dv/mutants/mutants.tsv
-#                                            on a copy against its test, two CPU slots a row
+#                                            on a copy against its test, two CPU slots a row;
+#                                            reads the equivalence proofs' results of make formal
 #   make synth  [CONFIG=...]                 ASAP7 synthesis (OpenROAD flow), slow-corner timing
 #   make clean                               remove the outputs of these targets
 
@@ -59,6 +60,7 @@ formal:
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --build-dir $(BUILD_DIR)/mutants --timeout 900 \
+	  --formal-dir $(BUILD_DIR)/formal \
 	  $(if $(JOBS),--jobs $(JOBS)) $(if $(MUTANTS),--ids $(MUTANTS))
 
 synth:

@@ -18,8 +18,10 @@ Result per row:
               failed, a run hit the runner's wall-clock limit or crashed on a signal (and no run
               failed by a check), or run_tests.py printed no result for a run.
 A row whose result column says "equivalent: <proof file>" or "waived: <reason>" is reported
-EQUIVALENT or WAIVED when it survives (the proof file must exist); if it is killed instead, it
-is reported KILLED. Rows run in parallel on the CPU budget: --jobs slots in all (default nproc),
+EQUIVALENT or WAIVED when it survives; EQUIVALENT needs the proof's result from the last make
+formal (--formal-dir, default build/formal): an .eqy proof's log <job>.log ending in
+"DONE (PASS", an .sby proof's status files all PASS; a missing or failed result is an ERROR.
+A row that is killed instead is reported KILLED. Rows run in parallel on the CPU budget: --jobs slots in all (default nproc),
 --slots-per-row per row (default 2). Where ccache is installed, the C++ compilations go through
 it, with its cache in the build folder, and each model is split into OUTPUT_GROUPS files, so
 that what the copies share is compiled once: the first row of each testbench and configuration
@@ -174,6 +176,34 @@ def run_row(row, root, build_dir, timeout, slots):
     return "SURVIVED", secs, f"{passed} runs passed", log
 
 
+def proof_result(proof, formal_dir):
+    """PASS when make formal's output in formal_dir holds a passing result of the proof file
+    proof (dv/formal/<job>.eqy or .sby), else the reason it does not."""
+    job, ext = os.path.splitext(os.path.basename(proof))
+    if ext == ".eqy":
+        log = os.path.join(formal_dir, f"{job}.log")
+        try:
+            with open(log, errors="replace") as f:
+                text = f.read()
+        except OSError:
+            return f"no result ({log} is missing: run make formal first)"
+        return "PASS" if "DONE (PASS" in text else f"not proved ({log} has no DONE (PASS)"
+    if ext == ".sby":
+        dirs = [d for d in os.listdir(formal_dir) if d == job or d.startswith(job + "_")] \
+            if os.path.isdir(formal_dir) else []
+        statuses = []
+        for d in dirs:
+            path = os.path.join(formal_dir, d, "status")
+            if os.path.isfile(path):
+                with open(path) as f:
+                    statuses.append((d, (f.read().split() or ["?"])[0]))
+        if not statuses:
+            return f"no result in {formal_dir} (run make formal first)"
+        bad = [f"{d} {st}" for d, st in statuses if st != "PASS"]
+        return "PASS" if not bad else "not proved (" + ", ".join(bad) + ")"
+    return f"unknown proof kind {proof}"
+
+
 def main():
     root = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
     ap = argparse.ArgumentParser(description=__doc__.split("\n")[0])
@@ -183,6 +213,8 @@ def main():
     ap.add_argument("--ids", default="", help="comma list of row ids (default: all)")
     ap.add_argument("--timeout", type=int, default=300, help="seconds per run (default 300)")
     ap.add_argument("--slots-per-row", type=int, default=2, help="CPU slots of a row (default 2)")
+    ap.add_argument("--formal-dir", default=os.path.join(root, "build", "formal"),
+                    help="make formal's output folder, where the proofs' results are read")
     args = ap.parse_args()
     rows = read_table(args.table)
     if args.ids:
@@ -242,10 +274,11 @@ def main():
             result = r["result"].strip()
             if status == "SURVIVED" and result.startswith("equivalent: "):
                 proof = result[len("equivalent: "):].strip()
-                if os.path.isfile(os.path.join(root, proof)):
-                    status, detail = "EQUIVALENT", f"{detail}; proof {proof}"
+                verdict = proof_result(proof, args.formal_dir)
+                if verdict == "PASS":
+                    status, detail = "EQUIVALENT", f"{detail}; proof {proof} passed in make formal"
                 else:
-                    status, detail = "ERROR", f"survived; the proof file {proof} is missing"
+                    status, detail = "ERROR", f"survived; proof {proof}: {verdict}"
             elif status == "SURVIVED" and result.startswith("waived: "):
                 status, detail = "WAIVED", f"{detail}; {result}"
             counts[status] += 1
