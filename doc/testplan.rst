@@ -769,8 +769,11 @@ in struct names and took part selects for case labels, were discarded before any
 written); rows m01 to m15 are the control draw and m16 to m30 the datapath draw, in the order
 drawn. Each line got one fault that a
 designer could write: an inverted or swapped select, a dropped term, a wrong index or field, an
-off-by-one, a wrong signal or a stuck or wrong reset value. Seven of the 30 lines are in the
-APLIC's AXI slave, as drawn.
+off-by-one, a wrong signal or a stuck or wrong reset value. The random source of both draws
+is a repeating byte stream (``yes 7041``), not a random one, and the draw fell unevenly: 11 of
+the 30 lines are in the APLIC (seven in its AXI slave) and none in the delivery router, the AXI
+master or the top level. The table is kept as drawn; a new draw with a random source has not
+been made.
 
 Run. ``dv/mutants/run_mutants.py`` copies ``rtl/``, ``dv/``, ``lint/``, ``sw/`` and the README
 into the row's folder, replaces the old text (which must occur in exactly one line of its file)
@@ -785,7 +788,9 @@ is compiled once: the first row of each testbench and configuration starts first
 tensor-array and top-level ones before the others) and the testbench's other rows start once
 it has ended. The stage prints one line per row and last ``N killed, M survived, K
 errors``, and fails on a survivor that is neither proved equivalent nor waived and on any
-error. Each row names the cheapest test found to kill it (a unit testbench where the unit has
+error. A row counts as proved equivalent only when the proof it names has a passing result in
+the output of the last ``make formal`` (its eqy log ends in ``DONE (PASS``, or its sby status
+files read PASS); a missing or failing result is an error of the stage. Each row names the cheapest test found to kill it (a unit testbench where the unit has
 one); the configuration is the smallest that has the line: bring-up everywhere but m10, whose
 rescan issue register is never used at bring-up (one row per interrupt file, so no rescan read
 is ever requested) and which runs ``tb_esk_top_identity`` at tensor-array.
@@ -818,8 +823,9 @@ Survivors of the first choice of tests, and what was done for each:
   proved equivalent by ``dv/formal/esk_aplic_axi_mut.eqy`` (``make formal``, eqy with the sat
   strategy over the module at its default configuration; the same proof fails for the copy of
   m14, so it can fail).
-* m01 and m13 are the two waivers, with their reasons in the table: equivalent by reasoning,
-  not proved (README, known issues).
+* m01 and m13 are the two waivers, with their reasons in the table: m01 equivalent by
+  reasoning, not proved; m13 not equivalent: it keeps the notifier's clock request high one
+  cycle longer after reset, which no test judges (README, known issues).
 
 .. list-table::
    :header-rows: 1
