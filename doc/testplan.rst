@@ -150,7 +150,22 @@ test                   what it checks
                        req_pending logic of ``esk_axi_slice`` is checked in simulation only
 common cells           FIFO, arbiter, credit counter, first-set finder, synchronizers, reset
                        synchronizer, clock gate, RAM model, and the request/response crossing at
-                       six clock ratios; the formal forms of the proved properties also run here
+                       six clock ratios; the formal forms of the proved properties also run here.
+                       ``make formal`` proves the FIFO's ordering and no-loss
+                       (``esk_fifo_order_chk``: one entry, chosen by a free input, followed from
+                       push to pop: still stored, offered at the head, popped with its data;
+                       a push passing through an empty fall-through FIFO in its own cycle and a
+                       push in a flush cycle are not followed) at depths 1, 3 and 4, both
+                       modes, with cover tasks reaching full, both pointers' wrap, a followed
+                       entry popped behind a full FIFO and one flushed; and the credit counter's
+                       conservation against a receiver model (counter and receiver credits
+                       always add up to MaxCredits), with a cover task. ``tb_esk_fifo`` runs the
+                       ordering checker on every configuration, following random pushes, and
+                       ``tb_esk_credit_cnt`` the conservation property as concurrent SVA. The
+                       FIFO's two properties that restated an assign (no push when full, no pop
+                       when empty) were dropped. A copy with the pop data read at the write
+                       pointer fails the ordering proof (``a_fv_order_data``), and one whose
+                       take wins over a simultaneous give fails the conservation proof
 =====================  ==========================================================================
 
 Top-level tests

@@ -3,7 +3,9 @@
 //
 // Function: instantiates esk_fifo with free inputs and assumes reset in the first cycle, so the
 // properties inside esk_fifo (its ESK_FORMAL block) are proved from the reset state. No other
-// assumption: every push, pop and flush pattern is allowed.
+// assumption: every push, pop and flush pattern is allowed. esk_fifo_order_chk follows the
+// entry that the free input track_i picks, so its ordering and no-loss properties hold for
+// every entry.
 // Latency and handshakes: those of esk_fifo.
 module esk_fifo_fv #(
     parameter int unsigned Depth       = 3,
@@ -14,7 +16,8 @@ module esk_fifo_fv #(
     input logic       flush_i,
     input logic       push_valid_i,
     input logic [1:0] push_data_i,
-    input logic       pop_ready_i
+    input logic       pop_ready_i,
+    input logic       track_i
 );
 
   typedef logic [1:0] data_t;
@@ -53,6 +56,23 @@ module esk_fifo_fv #(
       .pop_ready_i (pop_ready_i),
       .pop_data_o  (pop_data),
       .count_o     (count)
+  );
+
+  esk_fifo_order_chk #(
+      .Depth (Depth),
+      .data_t(data_t)
+  ) i_order_chk (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i),
+      .push_valid_i(push_valid_i),
+      .push_ready_i(push_ready),
+      .push_data_i (push_data_i),
+      .pop_valid_i (pop_valid),
+      .pop_ready_i (pop_ready_i),
+      .pop_data_i  (pop_data),
+      .count_i     (count),
+      .track_i     (track_i)
   );
 
 endmodule

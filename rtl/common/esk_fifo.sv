@@ -153,10 +153,6 @@ module esk_fifo #(
 
   default disable iff (!rst_ni);
 
-  a_no_push_when_full :
-  assert property (full |-> !push_ready_o);
-  a_no_pop_when_empty :
-  assert property (pop_valid_o |-> !empty || (FallThrough && push_valid_i));
   a_count_in_range :
   assert property (32'(count_q) <= Depth);
   a_pop_stable :
@@ -166,12 +162,8 @@ module esk_fifo #(
   a_known_after_reset :
   assert property (!$isunknown({push_ready_o, pop_valid_o, count_o}));
 `else
-  // The same properties as single clocked expressions for the formal flow.
-  a_fv_no_push_when_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(full && push_ready_o));
-  a_fv_no_pop_when_empty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !pop_valid_o || !empty || (FallThrough && push_valid_i));
+  // The same properties as single clocked expressions for the formal flow, and the cover
+  // points that show the full and the wrapping states are reached.
   a_fv_count_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= Depth);
   a_fv_pop_stable :
@@ -181,6 +173,12 @@ module esk_fifo #(
   a_fv_pointers_consistent :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     wr_ptr_expected == (PtrW + 1)'(wr_ptr_q));
+  c_fv_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) full);
+  c_fv_wrap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) write_en && wr_ptr_q == LastPtr);
+  c_fv_read_wrap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) read_en && rd_ptr_q == LastPtr);
 `endif
 `endif
 // verilog_format: on

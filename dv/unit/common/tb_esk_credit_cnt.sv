@@ -150,6 +150,29 @@ module tb_esk_credit_cnt;
         give <= rst_n && give_next;
       end
 
+    // Credit conservation, the formal harness's property as concurrent SVA: the credits the
+    // receiver holds (MaxCredits - InitCredits at reset, one more per take, one fewer per give)
+    // and the counter's always add up to MaxCredits.
+    int unsigned held;
+    always_ff @(posedge clk or negedge rst_n) begin : p_held
+      if (!rst_n) begin
+        held <= MaxCredits - InitCredits;
+      end else begin
+        held <= held + 32'(take && !give) - 32'(give && !take);
+      end
+    end
+
+    a_credits_conserved :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(count) + held == MaxCredits)
+    else
+      fail($sformatf(
+           "Max=%0d Init=%0d: credits not conserved: count %0d, receiver %0d",
+           MaxCredits,
+           InitCredits,
+           count,
+           held
+           ));
+
     initial
       forever begin : p_goals
         @(posedge clk);

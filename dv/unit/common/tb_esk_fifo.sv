@@ -3,7 +3,8 @@
 //
 // Eight configurations run side by side (Depth 1 to 5, registered and fall-through), each with
 // random push, pop and flush, a reset under traffic, and a queue model in the testbench that
-// gives the expected pop data, count, push_ready_o and pop_valid_o every cycle.
+// gives the expected pop data, count, push_ready_o and pop_valid_o every cycle; the formal
+// proof's ordering and no-loss checker (esk_fifo_order_chk) watches the same ports.
 // Ends with PASS, or FAIL: reason and a non-zero exit. Seed: +verilator+seed+<n>.
 module tb_esk_fifo;
 
@@ -108,6 +109,31 @@ module tb_esk_fifo;
         .pop_ready_i (pop_ready),
         .pop_data_o  (pop_data),
         .count_o     (count)
+    );
+
+    // The ordering and no-loss checker of the formal proof, on the same ports, following the
+    // pushes that a random bit picks (its properties in both forms: concurrent SVA by default,
+    // the proof's single clocked expressions with ESK_FORMAL).
+    logic track;
+    always @(negedge clk) begin : p_track_pick
+      track <= 1'($urandom_range(1));
+    end
+
+    esk_fifo_order_chk #(
+        .Depth (Depth),
+        .data_t(data_t)
+    ) i_order_chk (
+        .clk_i       (clk),
+        .rst_ni      (rst_n),
+        .flush_i     (flush),
+        .push_valid_i(push_valid),
+        .push_ready_i(push_ready),
+        .push_data_i (push_data),
+        .pop_valid_i (pop_valid),
+        .pop_ready_i (pop_ready),
+        .pop_data_i  (pop_data),
+        .count_i     (count),
+        .track_i     (track)
     );
 
     initial begin : p_init
