@@ -546,7 +546,7 @@ Cover points. The cover points of the test plan are every bin of every coverpoin
 points: each must be in the database and hit, apart from the excluded bins. At the top level the
 two configurations share the covergroups, so a bin may be hit at either.
 
-Exclusions. ``dv/coverage/exclusions.txt``, one line and a reason each, in six classes:
+Exclusions. ``dv/coverage/exclusions.txt``, one line and a reason each, in five classes:
 
 * code under ```ifndef SYNTHESIS``: the concurrent assertions and the logic only they read;
 * the behavioural model of the RAM wrapper (``esk_ram_sp``, outside ``ESK_ASAP7_MACROS``): the
@@ -555,9 +555,6 @@ Exclusions. ``dv/coverage/exclusions.txt``, one line and a reason each, in six c
   evaluated at elaboration, never at run time;
 * the default arm of a state machine's case statement where the state register is reset and
   only ever loaded with one of the listed states: unreachable by construction;
-* lines of the form ``if (c) return v;`` in functions: not measured. Verilator 5.052 never counts
-  the taken arm of such a line (it reads 0 although it ran), so both arms of those lines are left
-  out and are not claimed covered;
 * cover bins that the specification, the sampling or a shipped configuration rules out: an
   accept with a denial cause, a deny without one, an R beat on the MSI manager port, an OKAY
   answer to a WRAP, FIXED or reserved burst, a topi that finds a source under ithreshold 1,
@@ -1074,5 +1071,7 @@ Not covered yet
   judged by the window; ``cfg_race`` and ``msiaddr_race`` judge single messages with the
   scoreboard held.
 * Toggle, expression and FSM coverage of the RTL are not collected (section "Coverage" gives
-  what is); the arms of ``if (c) return v;`` lines in functions are not measured, and a
-  continuous ``assign`` has no coverage point.
+  what is); a continuous ``assign`` has no coverage point. Verilator 5.052 never counts the
+  taken arm of ``if (c) return v;`` in a function (it reads 0 although it ran), so the RTL's
+  functions that run at run time are written as one assignment per branch (the APLIC register
+  decoder, the IDC priority compare) or as one ternary; the package's functions get no point.

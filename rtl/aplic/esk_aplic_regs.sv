@@ -195,31 +195,34 @@ module esk_aplic_regs #(
   // under the mode of its write; in direct mode bits 17:8 read zero and IPRIO as the IDC uses
   // it (so a target stored in MSI mode, or never written, reads a legal IPRIO).
   function automatic logic [31:0] target_view(logic [31:0] v, logic msi_mode);
-    if (msi_mode) return v;
-    return {v[31:18], 10'd0, iprio_warl(v[7:0])};
+    return msi_mode ? v : {v[31:18], 10'd0, iprio_warl(v[7:0])};
   endfunction
 
+  // The register of a word offset. The order of the tests matters where ranges overlap:
+  // domaincfg is word 0 of the sourcecfg block's range, genmsi word 0 of the target block's.
   function automatic reg_e decode(logic [12:0] w);
-    if (w == WDomaincfg) return RegDomaincfg;
-    if (w[12:10] == WSourcecfgBlk) return RegSourcecfg;
-    if (w == WMmsiaddrcfg) return RegMmsiaddrcfg;
-    if (w == WMmsiaddrcfgh) return RegMmsiaddrcfgh;
-    if (w == WSmsiaddrcfg) return RegSmsiaddrcfg;
-    if (w == WSmsiaddrcfgh) return RegSmsiaddrcfgh;
-    if (w[12:5] == WSetipBlk) return RegSetip;
-    if (w == WSetipnum) return RegSetipnum;
-    if (w[12:5] == WInClripBlk) return RegInClrip;
-    if (w == WClripnum) return RegClripnum;
-    if (w[12:5] == WSetieBlk) return RegSetie;
-    if (w == WSetienum) return RegSetienum;
-    if (w[12:5] == WClrieBlk) return RegClrie;
-    if (w == WClrienum) return RegClrienum;
-    if (w == WSetipnumLe) return RegSetipnumLe;
-    if (w == WSetipnumBe) return RegSetipnumBe;
-    if (w == WGenmsi) return RegGenmsi;
-    if (w[12:10] == WTargetBlk) return RegTarget;
-    if (w[12]) return RegIdc;
-    return RegReserved;
+    reg_e r;
+    if (w == WDomaincfg) r = RegDomaincfg;
+    else if (w[12:10] == WSourcecfgBlk) r = RegSourcecfg;
+    else if (w == WMmsiaddrcfg) r = RegMmsiaddrcfg;
+    else if (w == WMmsiaddrcfgh) r = RegMmsiaddrcfgh;
+    else if (w == WSmsiaddrcfg) r = RegSmsiaddrcfg;
+    else if (w == WSmsiaddrcfgh) r = RegSmsiaddrcfgh;
+    else if (w[12:5] == WSetipBlk) r = RegSetip;
+    else if (w == WSetipnum) r = RegSetipnum;
+    else if (w[12:5] == WInClripBlk) r = RegInClrip;
+    else if (w == WClripnum) r = RegClripnum;
+    else if (w[12:5] == WSetieBlk) r = RegSetie;
+    else if (w == WSetienum) r = RegSetienum;
+    else if (w[12:5] == WClrieBlk) r = RegClrie;
+    else if (w == WClrienum) r = RegClrienum;
+    else if (w == WSetipnumLe) r = RegSetipnumLe;
+    else if (w == WSetipnumBe) r = RegSetipnumBe;
+    else if (w == WGenmsi) r = RegGenmsi;
+    else if (w[12:10] == WTargetBlk) r = RegTarget;
+    else if (w[12]) r = RegIdc;
+    else r = RegReserved;
+    return r;
   endfunction
 
   function automatic logic [31:0] byte_swap(logic [31:0] v);

@@ -75,8 +75,8 @@ module esk_idc #(
 
   // A domain has IDCs when its hart set holds an IDC hart.
   function automatic bit dom_has_idc(int unsigned d);
-    if (NumIdc == 0 || d >= NumDomains) return 1'b0;
-    return (Cfg.DomainHarts[d] & ((32'd1 << NumIdc) - 32'd1)) != '0;
+    return (NumIdc != 0) && (d < NumDomains) &&
+        ((Cfg.DomainHarts[d] & ((32'd1 << NumIdc) - 32'd1)) != '0);
   endfunction
 
   // ---------------------------------------------------------------------------------------------

@@ -37,8 +37,7 @@ module esk_idc_min8 #(
 
   // The upper candidate wins only when it is valid and strictly better; ties keep the lower one.
   function automatic cand_t pick(cand_t lo, cand_t hi);
-    if (hi.valid && (!lo.valid || (hi.prio < lo.prio))) return hi;
-    return lo;
+    return (hi.valid && (!lo.valid || (hi.prio < lo.prio))) ? hi : lo;
   endfunction
 
   cand_t [7:0] lvl0;
