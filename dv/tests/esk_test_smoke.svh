@@ -4,7 +4,8 @@
 // (machine, supervisor, the first and the last guest file), little- or big-endian at random,
 // after opening the file (eidelivery 1, the identity enabled, hgeie for the guest); the lines
 // rise; topei is read and claimed through the hart's CSR port; the lines fall; each page is
-// read back. Then one wired edge through the APLIC in MSI delivery mode: the root's msiaddrcfg
+// read back. Then eithreshold NumIds on hart 0's machine file with an identity below it
+// pending, claimed, and the threshold off again. Then one wired edge through the APLIC in MSI delivery mode: the root's msiaddrcfg
 // aimed at the block's own files, the root domain IE and DM, source 1 Edge1 aimed at hart 0's
 // machine file, a rising edge, the line rises, the claim returns the identity, the line falls.
 // Checks (all against the reference model): every B, R and CSR response and every line level.
@@ -54,6 +55,18 @@ class esk_test_smoke extends esk_test_base;
         end
       end
     end
+
+    // eithreshold at its largest value, NumIds, on hart 0's machine file: an identity pending
+    // there is below it and deliverable (the threshold masks identities at or above it only);
+    // then the threshold off again.
+    id = 1 + rnd(cfg.NumIds - 2);
+    open_file(0, esk_pkg::FileM, id);
+    env.ireg_write(0, esk_pkg::FileM, esk_pkg::IselEithreshold, 64'(cfg.NumIds));
+    env.imsic_msi(0, esk_pkg::FileM, id, 1'b0);
+    env.check_lines();
+    env.topei(0, esk_pkg::FileM, 1'b1, got);
+    env.ireg_write(0, esk_pkg::FileM, esk_pkg::IselEithreshold, 64'd0);
+    env.check_lines();
 
     // One wired edge through the APLIC in MSI mode to a claim at hart 0.
     id = rand_id();
