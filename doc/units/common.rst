@@ -79,7 +79,13 @@ Function
    Behavioural integrated clock gate: ``clk_o = clk_i & en_latched``, where ``en_latched`` is
    ``en_i | test_en_i`` captured by a latch that is transparent while ``clk_i`` is low. A change
    of the enable while ``clk_i`` is high cannot cut or stretch a pulse. This latch is the only
-   intended latch in the design; a latch anywhere else is a defect.
+   intended latch in the design; a latch anywhere else is a defect. With ``ESK_ASAP7_MACROS``
+   defined (the layout flow's define, as for the RAM wrapper) the wrapper instantiates the ASAP7
+   platform's integrated clock-gate cell ``ICGx2_ASAP7_75t_R`` (``CLK``, ``ENA`` from ``en_i``,
+   ``SE`` from ``test_en_i``, ``GCLK``), which has the same function, so that clock-tree
+   synthesis and the timer see a clock gate with its clock-gating check. Simulation uses the
+   behavioural latch; no test of the project's list simulates the cell branch. ``make synth
+   CONFIG=bringup`` shows the three cells of the bring-up configuration in its netlist.
 
 Parameters
    None.

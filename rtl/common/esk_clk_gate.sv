@@ -5,7 +5,10 @@
 // it is low. The enable is captured by a latch that is transparent while clk_i is low and holds
 // while clk_i is high, so a change of en_i during the high phase cannot cut or stretch a pulse:
 // clk_o = clk_i & enable latched at the last rising edge of clk_i.
-// This latch is the only intended latch in the design: a latch found anywhere else is a defect.
+// Implementation: a behavioural latch and AND by default; this latch is the only intended latch
+// in the design, a latch found anywhere else is a defect. With ESK_ASAP7_MACROS defined (layout
+// flow only) the ASAP7 platform's integrated clock-gate cell ICGx2 (ENA, SE, CLK, GCLK) is
+// instantiated, so that the clock tree and the timer see a real clock gate.
 // Latency: en_i set up before a rising edge of clk_i gates that edge (the same setup rule as a
 // flop's D input); clk_o has no clock cycle of delay.
 // test_en_i: forces the clock on in scan test; tie to zero outside test.
@@ -23,6 +26,8 @@ module esk_clk_gate (
     output logic clk_o
 );
 
+`ifndef ESK_ASAP7_MACROS
+
   logic en_latched;
 
   // Transparent while clk_i is low: the enable is stable during the whole high phase.
@@ -33,6 +38,18 @@ module esk_clk_gate (
   end
 
   assign clk_o = clk_i & en_latched;
+
+`else
+
+  // The platform cell: GCLK = CLK & (ENA | SE) latched while CLK is low.
+  ICGx2_ASAP7_75t_R i_icg (
+      .GCLK(clk_o),
+      .ENA (en_i),
+      .SE  (test_en_i),
+      .CLK (clk_i)
+  );
+
+`endif
 
 `ifndef SYNTHESIS
   // The enable is known at every rising edge: an unknown enable would give an unknown clock.
