@@ -426,15 +426,20 @@ slave's control and status page):
 #. Gate the cluster's hart clock and power the cluster down. Clamp the cluster's CSR request
    valids and response readies to 0 while it is off (isolation): a high valid is pending work
    and keeps ``qactive_o`` high.
-#. While ASLEEP, an interrupt deliverable to a hart of the cluster raises ``wake_req_o[c]``. The
-   cluster's power controller raises ``wake_ack_i[c]`` when it has taken the request, keeps it
-   high until ``wake_req_o[c]`` is low, then lowers it. One wake per sleep period.
+#. While ASLEEP, an interrupt deliverable to a hart of the cluster raises ``wake_req_o[c]``. The cluster's power controller raises ``wake_ack_i[c]``
+   when it has taken the request (at once when the cluster is powered), keeps it high until
+   ``wake_req_o[c]`` is low, then lowers it. After each handshake a new request follows while
+   an interrupt is still deliverable and SLEEP has not been cleared, so a cluster that went down
+   again after a wake is woken again. SLEEP, ASLEEP and the wake state are in the always-on
+   domain: a fabric reset keeps them.
 
 Cluster power-up:
 
 #. Power the cluster, run its hart clock, release ``rst_hart_ni[c]`` if it was asserted.
 #. Write clctrl[c].SLEEP = 0; poll clstatus[c] until ASLEEP = 0; the CSR ports of the cluster
-   then take accesses again.
+   then take accesses again. ASLEEP falls only once the cluster's hart clock runs: a cluster
+   whose SLEEP is cleared while it is still down stays ASLEEP, and its next deliverable
+   interrupt raises its wake request.
 
 Device tree
 ===========

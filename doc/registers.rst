@@ -529,9 +529,12 @@ offset                   register       access  fields
 0x044                    routeerrlast   RO      V 0, GENMSI 3, DOM 9:8, SRC 26:16 of the last
                                                 refused message
 0x100 + 8c               clctrl[c]      RW      SLEEP 0: the cluster is about to power down
+                                                (held in the always-on domain; reset only by
+                                                the always-on reset)
 0x104 + 8c               clstatus[c]    RO      ASLEEP 0 (crossings drained and held in reset),
                                                 WAKE 1 (wake_req_o[c]), PENDING 2 (an interrupt
-                                                is deliverable to a hart of the cluster)
+                                                is deliverable to a hart of the cluster);
+                                                ASLEEP and WAKE from the always-on domain
 =======================  =============  ======  ==================================================
 
 pwrstatus in detail (every field a flop of the power controller's fabric half, which takes the
@@ -567,10 +570,21 @@ unless it reads during the handshake):
   8-15   reserved             not produced
   =====  ===================  ================================================================
 
-clstatus[c] in detail: ASLEEP is 1 from the cluster quiesce acknowledge after SLEEP = 1 until
-the acknowledge falls after SLEEP = 0; WAKE is ``wake_req_o[c]`` through a synchronizer; PENDING
-is, registered, the OR over the cluster's harts of meip, seip and the guest lines whose hgeie bit
-is set, whether or not the cluster sleeps. clctrl and clstatus of a cluster at or above
+clctrl[c] in detail: SLEEP is a flop of the power controller's always-on half, reset to 0 by
+the always-on reset only; a fabric reset (which resets the page) keeps it. A write reaches it
+through a request/acknowledge crossing (power controller unit page, "Cluster sleep and wake"):
+a read returns the last written value from the cycle after the write on, and the always-on value
+otherwise, also after a fabric reset. Writes that follow each other take effect in order; while
+one is on its way a later one replaces it (the last write wins). A write within a few cycles
+before a fabric reset either takes effect or not. Bits 31:1 read zero and ignore writes.
+
+clstatus[c] in detail: ASLEEP is 1 from the cluster quiesce acknowledge after SLEEP = 1 until the
+acknowledge falls after SLEEP = 0 (both halves of the cluster's crossings have left reset), held
+in the always-on domain like SLEEP, so that a fabric reset does not clear it; WAKE is
+``wake_req_o[c]``. Both are read through a synchronizer (two fabric cycles after they change).
+PENDING is, registered in the fabric, the OR over the cluster's harts of meip, seip and the guest
+lines whose hgeie bit is set, whether or not the cluster sleeps; after a fabric reset it reads 0
+until an interrupt is deliverable again. clctrl and clstatus of a cluster at or above
 NumClusters are reserved.
 
 msierrstatus: a write of 1 to V in the same cycle as a new error record is applied first; the
@@ -580,10 +594,15 @@ Cluster sleep, in the style of a redistributor's processor-sleep handshake: soft
 cluster's power controller) writes SLEEP = 1 before the cluster powers down and waits for ASLEEP
 = 1; it may then stop the cluster's clock and power. While ASLEEP, an interrupt deliverable to
 any of the cluster's harts (meip, seip, or a guest line whose hgeie bit is set) raises
-``wake_req_o[c]``; an interrupt already deliverable when ASLEEP rises raises it at once. After
-power-up, software writes SLEEP = 0; ASLEEP falls when the crossings have left reset. The wake
-pair's four-phase rule, the one-wake-per-sleep rule and the latency budget are in the power
-controller's unit page.
+``wake_req_o[c]``; an interrupt already deliverable when ASLEEP rises raises it at once. After each completed four-phase
+handshake a new request follows while the condition holds, so an interrupt after a wake whose
+cluster went down again is signalled too. After power-up, software writes SLEEP = 0; ASLEEP falls
+when the crossings have left reset, which needs the cluster's hart clock: a cluster whose SLEEP is
+cleared while it is still down stays ASLEEP, and its first deliverable interrupt wakes it. A
+fabric reset keeps SLEEP, ASLEEP and the wake state: after it and software's re-initialisation,
+the first interrupt deliverable to a hart of a sleeping cluster wakes it. The wake pair's
+four-phase rule, the repeated-wake rule and the latency budget are in the power controller's unit
+page.
 
 Interpretations
 ===============

@@ -54,7 +54,10 @@ port                        dir   meaning
 ``pwr_denied_i``,
 ``pwr_deny_cause_i``
 ``light_idle_en_o``         out   pwrctrl bit 0, a flop
-``sleep_o[c]``              out   clctrl[c].SLEEP, a flop
+``sleep_wr_o[c]``,          out   a clctrl[c] write: a one-cycle pulse of cluster c one edge after
+``sleep_wdata_o``                 the write, and the written SLEEP bit (flops)
+``cl_sleep_i[c]``           in    clctrl[c].SLEEP as the power controller holds it (always-on
+                                  domain; the last written value while a write is in flight)
 ``cl_asleep_i[c]``,         in    clstatus[c] fields from the power controller
 ``cl_wake_i[c]``,
 ``cl_pending_i[c]``
@@ -93,11 +96,20 @@ integration); a pulse in the same cycle as a software write of the register it u
 pwrstatus is assembled from the power controller's registered fields and clstatus from the
 power controller's registered cluster status, so every read is of flops.
 
+clctrl: the page holds no SLEEP bit. SLEEP is kept in the power controller's always-on domain so
+that a fabric reset, which resets this page, does not lose it (power controller unit page,
+"Cluster sleep and wake"). A write of clctrl[c] loads ``sleep_wr_o[c]`` and ``sleep_wdata_o`` at
+its edge (a one-cycle pulse); a read returns ``sleep_wdata_o`` in the cycle of that pulse and
+``cl_sleep_i[c]`` otherwise (which from the next cycle on is the written value until the
+always-on half has taken it), so a read always returns the last written value, and after a
+fabric reset the always-on one.
+
 
 Reset values
 ------------
 
-pwrctrl 1 (light idle enabled), clctrl 0, msitimeout 0, msiaxattr ``{MsiAwQos, MsiAwCache,
+pwrctrl 1 (light idle enabled), the clctrl write pulse 0 (clctrl.SLEEP itself is reset by the
+always-on reset only, in the power controller), msitimeout 0, msiaxattr ``{MsiAwQos, MsiAwCache,
 MsiAwProt}`` of the configuration, every record and count 0.
 
 
@@ -106,7 +118,8 @@ Assertions
 
 Response exactly one cycle after each accepted request and never otherwise; the request stable
 is not required (no backpressure); the word of a request known; known outputs after reset; a
-record pulse's payload known.
+record pulse's payload known; the clctrl write pulse of at most one cluster, with the value
+written in the previous cycle.
 
 
 Verification status

@@ -3,10 +3,13 @@ Power and quiesce controller
 
 The power and quiesce controller runs the block's three power states (run, light idle, deep
 idle), its AMBA Low Power Interface Q-channel and the per-cluster sleep and wake handshakes. It
-has an always-on half in ``clk_aon_i`` (the Q-channel device state machine, QACTIVE, the
-gateway's arming and freezing, the wake request/acknowledge pairs) and a fabric half in
-``clk_fabric_i`` (the quiesce decision, the port hold, the gateway resume, the cluster sleep
-state machines, the light-idle clock gates). The architecture specification, sections "Power
+has an always-on half in ``clk_aon_i`` and ``rst_aon_ni`` (the Q-channel device state machine,
+QACTIVE, the gateway's arming and freezing, clctrl.SLEEP and the cluster sleep state machines,
+the wake request/acknowledge pairs) and a fabric half in ``clk_fabric_i`` and ``rst_fabric_ni``
+(the quiesce decision, the port hold, the gateway resume, the clctrl write requests, the
+interrupt line register, the light-idle clock gates). Every state that a wake depends on is in
+the always-on half, so that a fabric reset, which the requirements allow at any time, loses
+none of it. The architecture specification, sections "Power
 and quiesce interfaces", "Power states", "Wired inputs and the gating transition" and "Latency
 budgets", defines the boundary; the register specification, section "Control and status page",
 the software view (pwrstatus, pwrctrl, clctrl, clstatus). Q-channel terms are those of "AMBA Low
@@ -24,11 +27,15 @@ file                        contents
 ``esk_power_aon.sv``        always-on: Q-channel device state machine, QACTIVE flop, deny
                             decision and cause, quiesce request to the fabric, gateway arm
                             and freeze, the exit sequence
+``esk_power_sleep.sv``      always-on: clctrl.SLEEP per cluster and its write acknowledge,
+                            one sleep state machine per cluster, cluster quiesce request,
+                            ASLEEP, the wake condition
 ``esk_power_wake.sv``       always-on: one four-phase wake state machine per cluster
 ``esk_power_fab.sv``        fabric: quiesce decision (settle and timeout counters), port hold,
                             gateway resume, fabric busy level, power status register
-``esk_power_cluster.sv``    fabric: one sleep state machine per cluster, cluster quiesce
-                            request, wake condition and pending status
+``esk_power_cluster.sv``    fabric: clctrl write requests per cluster, the SLEEP read value,
+                            the registered interrupt line OR (PENDING), the clusters' rest
+                            level for the quiesce decision
 ==========================  ==================================================================
 
 .. contents::
@@ -46,19 +53,30 @@ Overview
    qacceptn_o <----- | esk_power_aon  |                    | esk_power_fab  | <-- unit idles,
    qdeny_o    <----- | Q-channel FSM, | <--sync-- acc,     | quiesce FSM,   |     req_pending
    qactive_o  <----- | QACTIVE flop,  |   deny x3, resumed | settle/timeout | --> gw_resume_o
-                     | exit sequence  |   fab_busy         |                | <-- gw_wait_resume_i,
+                     | exit sequence  |   fab_busy, fresh  |                | <-- gw_wait_resume_i,
    gw_arm_o   <----- |                | --sync--> status   | status filter  |     gw_resume_done_i
    gw_freeze_o <---- |                |   (8 bits)         +----------------+ --> pwrstatus
-   gw_activity_next_i, gw_recording_i ->                   +-------------------+
-   axi valids, hart CSR valids --sync-->                   | esk_power_cluster | <-- sleep_i[c]
-                     +----------------+ <--sync-- sleeping,| sleep FSM per     | --> quiesce_req
-   wake_req_o[c] <-- | esk_power_wake | want[c]            | cluster, want,    | <-- quiesce_ack
-   wake_ack_i[c] --> | 4-phase per c  | --sync--> wake[c]  | pending           | <-- meip/seip/
-                     +----------------+                    +-------------------+     sgeip
+   gw_activity_next_i, gw_recording_i ->                        ^ rest    | recovering
+   axi valids --sync-->  recover |                         +-------------------+
+   hart_req_active --sync--+     v                         | esk_power_cluster | <-- clctrl write
+        (masked by ASLEEP) +---->+-----------------+ <-sync-| clctrl write      | --> SLEEP read
+                     | esk_power_sleep | set/clr req,      | requests, line    | <-- meip/seip/
+                     | SLEEP, sleep FSM| quiesce_ack, line | register          |     sgeip
+                     | per cluster     | --sync--> wr_ack, +-------------------+
+                     +-----------------+   SLEEP, quiesce_req --> cluster_quiesce_req_o,
+                        | want                ASLEEP, WAKE      clstatus
+                     +----------------+
+   wake_req_o[c] <-- | esk_power_wake |
+   wake_ack_i[c] --> | 4-phase per c  |
+                     +----------------+
                                         clk_req, pwrctrl --> esk_clk_gate x (2 + NumClusters)
 
 Every signal between the two halves is a flop of one half read by the other through a two-flop
-``esk_sync``; the sub-modules each run on one clock. Multi-bit values that cross (the power
+``esk_sync``; the sub-modules each run on one clock and one reset, and no signal of another
+reset domain reaches a next-state term except through a synchronizer (the CSR channel's
+``hart_req_active``, the wake acknowledges and QREQn through ``esk_sync`` into the always-on
+clock; the CSR channel's quiesce acknowledge, ``cluster_idle`` and ``cluster_clk_req`` are flops
+of the ungated fabric clock and the fabric reset by that unit's contract). Multi-bit values that cross (the power
 status) are quasi-static and filtered at the receiver (section "Crossings").
 
 
@@ -108,7 +126,10 @@ port                             dir   clock      meaning
 ``wake_ack_i[c]``                in    async      wake acknowledge of cluster c
 ``imsic_axi_valid_i[1:0]``,      in    async      raw AW and AR valid of the IMSIC and APLIC
 ``aplic_axi_valid_i[1:0]``                        slave ports, bit 0 AW, bit 1 AR
-``hart_req_valid_i[h]``          in    async      raw CSR request valid of hart h
+``hart_req_valid_i[h]``          in    hart       the CSR channel's ``hart_req_active[h]``: a
+                                                  flop of the hart clock, the request valid
+                                                  while the port is open, low while it is
+                                                  closed or the cluster is in reset
 ``gw_arm_o``, ``gw_freeze_o``    out   always-on  gateway ``aon_arm_i``, ``aon_freeze_i``
 ``gw_activity_next_i``           in    always-on  gateway: next value of its activity flop
 ``gw_recording_i``               in    always-on  gateway: the always-on slice records
@@ -127,14 +148,19 @@ port                             dir   clock      meaning
 ``hold_o``                       out   fabric     hold of both slave ports' register slices
 ``imsic_req_pending_i``,         in    fabric     a new AW or AR waits at a held slave port
 ``aplic_req_pending_i``
-``bank_clk_req_i``,              in    fabric     clock requests (file bank and notifier:
-``notifier_clk_req_i``,                           from registered terms; clusters:
-``cluster_clk_req_i[c]``                          combinational at the source)
+``bank_clk_req_i``,              in    fabric     clock requests: flops of the ungated fabric
+``notifier_clk_req_i``,                           clock and the fabric reset, or a few gates
+``cluster_clk_req_i[c]``                          from them (file bank and notifier: registered
+                                                  terms; clusters: flops of the CSR channel)
 ``clk_bank_o``,                  out   --         gated clocks of the file bank, the MSI
 ``clk_notifier_o``,                               notifier and the fabric half of cluster c's
 ``clk_cluster_o[c]``                              crossings and engines
 ``light_idle_en_i``              in    fabric     pwrctrl bit 0 (page)
-``sleep_i[c]``                   in    fabric     clctrl[c].SLEEP (page)
+``sleep_wr_i[c]``,               in    fabric     a clctrl[c] write (one-cycle pulse, a page
+``sleep_wdata_i``                                 flop) and the written SLEEP bit
+``cl_sleep_o[c]``                out   fabric     clctrl[c].SLEEP as read: the always-on
+                                                  SLEEP synchronized, or the last written value
+                                                  while its write is in flight
 ``cluster_quiesce_req_o[c]``,    out,  fabric     cluster quiesce handshake (CSR channel)
 ``cluster_quiesce_ack_i[c]``     in
 ``fab_meip_i[h]``,               in    fabric     lines of hart h for the wake rule
@@ -144,9 +170,10 @@ port                             dir   clock      meaning
 ``pwr_light_idle_o``,                             (``esk_qstate_e``), light idle active, last
 ``pwr_denied_o``,                                 request denied, denial cause
 ``pwr_deny_cause_o``                              (``esk_qdeny_e``)
-``cl_asleep_o[c]``,              out   fabric     clstatus[c] fields, registered: ASLEEP, WAKE
-``cl_wake_o[c]``,                                 (``wake_req_o[c]`` synchronized), PENDING
-``cl_pending_o[c]``
+``cl_asleep_o[c]``,              out   fabric     clstatus[c] fields, flops: ASLEEP and WAKE
+``cl_wake_o[c]``,                                 (the always-on ASLEEP and ``wake_req_o[c]``
+``cl_pending_o[c]``                               through ``esk_sync``), PENDING (the
+                                                  registered line OR)
 ===============================  ====  =========  ==============================================
 
 
@@ -168,9 +195,18 @@ deep idle      the Q-channel is in Q_STOPPED: the fabric may have been quiesced 
 =============  ================================================================================
 
 Gate enable: ``en = clk_req | ~light_idle_en`` into ``esk_clk_gate`` (which ORs in
-``test_en_i``). The enable comes from the unit's registered terms and input valids (the file bank's
-and the notifier's unit pages, "Clock request"; the clusters' from the CSR channel) and is
-captured by the gate's latch at the rising edge, so the gated clock never carries a cut pulse.
+``test_en_i``). Every enable is built from flops of the gated clock's own ungated domain, the
+fabric clock with the fabric reset: ``light_idle_en`` is a page flop, the file bank's and the
+notifier's ``clk_req`` come from their registered terms and the valids of registered inputs
+(their unit pages, "Clock request"), each cluster's from flops of the CSR channel (architecture
+specification, "Power and quiesce interfaces"); no term of a hart clock, of the always-on clock
+or of a reset other than the fabric reset reaches an enable. The enable is not registered again
+here (that would add a cycle to every budget); it settles within the cycle after the edge that
+changed it and is captured by the gate's latch at the next rising edge, so the gated clock never
+carries a cut pulse. The simulation check ``a_gate_en_from_fabric_flops`` (module end of
+``esk_power``) fails when an enable changes at any time other than a rising edge of the fabric
+clock (or the fabric reset's assertion), which is what a term of another clock or another
+domain's asynchronous reset would do.
 ``pwr_light_idle_o`` is 1 in a cycle after one in which at least one of the gates was closed.
 
 
@@ -214,7 +250,8 @@ order, ``esk_pkg::esk_qdeny_e``):
 #. ``QDenyEdge``: the gateway's always-on slice saw a transition of an active source while armed
    (``gw_activity_next_i``);
 #. ``QDenyAxiImsic``, ``QDenyAxiAplic``: the synchronized raw AW or AR valid of that port is high;
-#. ``QDenyCsr``: a synchronized hart CSR request valid is high;
+#. ``QDenyCsr``: the synchronized ``hart_req_active`` of a hart whose cluster is not ASLEEP (in
+   the always-on sleep state, section "Cluster sleep and wake") is high;
 #. ``QDenyWake``: a cluster wake is in progress (a wake state machine is in WReq or WAck, or its
    synchronized wake condition is high while it is in WIdle);
 #. ``QDenyLate``: the fabric's busy level is high after the fabric's accept has been seen (work
@@ -251,7 +288,8 @@ the done.
 
 QACTIVE. ``qactive_o`` is one flop, loaded every always-on cycle with the OR of:
 ``gw_activity_next_i`` (the D input of the gateway's own activity flop, so that the two rise at
-the same edge), the four synchronized raw AXI valids, the synchronized hart CSR valids, the
+the same edge), the four synchronized raw AXI valids, the synchronized ``hart_req_active`` of
+the harts whose cluster is not ASLEEP (the mask of ``QDenyCsr``), the
 synchronized fabric busy level, the wake-in-progress term of the deny list, and the recovery
 term of section "Fabric reset during a handshake" (the fabric needs its clock to leave its
 reset and finish the recovery). It is glitch-free
@@ -321,9 +359,9 @@ source sees every edge from the configuration on). MSIs: the slave ports' regist
 reset with the fabric; an MSI that arrives after the reset waits at its port until the units
 have cleared their RAMs and the hold, if any, is released, and none is taken and then dropped by
 the recovery (a write taken before the reset goes with the rest of the interrupt state, as in
-any fabric reset). The wake pairs run on
-in the always-on clock; the cluster state machines restart in ClAwake (``sleeping`` low), which
-ends a wake state machine's WDone.
+any fabric reset). The wake pairs, clctrl.SLEEP and the cluster sleep state machines run on in
+the always-on clock and keep their state; what the fabric reset does to a cluster's handshake
+is in section "Cluster sleep and wake", "Fabric reset".
 
 Response bound. With the fabric clock running in Q_REQUEST, Q_EXIT and Q_CONTINUE (the
 integration rule) and at least as fast as the always-on clock, the unit leaves each of these
@@ -351,7 +389,14 @@ PWaitDone      ``gw_resume_done_i``: every level low, hold released, PIdle
 
 The settle counter counts consecutive PHold cycles in which every unit's idle level is high and
 ``gw_wait_resume_i`` is high, and restarts from zero otherwise; "every unit idle" is the AND of
-the idle inputs and of ``cluster_idle_i``. The settle window of 8 cycles covers the stages that
+the idle inputs, of ``cluster_idle_i`` (low while a cluster has an access in flight, owes a
+rollback or its quiesce handshake is not at rest, CSR channel) and of the clusters' rest level
+(``esk_power_cluster``): every ``cluster_quiesce_req_o[c]`` equal to its
+``cluster_quiesce_ack_i[c]`` and no clctrl write in flight. So the fabric accepts only with no
+cluster handshake in progress and no rollback owed: a quiesce or release in progress keeps the
+fabric clock running until it has ended (it cannot be frozen half-way), and a clctrl write is in
+flight until the always-on half has taken it and its new quiesce request is visible in the
+fabric (section "Cluster sleep and wake"). The settle window of 8 cycles covers the stages that
 a wired edge taken by the fabric just before the gateway held, or an answer just before the hold,
 passes through without showing in any idle level (gateway to APLIC pending to the notifier's scan
 register, the set to the line register of the top-identity engine); when it ends, the wake rule
@@ -365,59 +410,129 @@ stays until the done of the resume, so each crosses as a stable level.
 Cluster sleep and wake
 ----------------------
 
-Sleep state machine, per cluster, fabric (``esk_power_cluster``):
+Where the state is. clctrl.SLEEP, each cluster's sleep state machine, its quiesce request,
+ASLEEP, the wake condition and the wake state machine are flops of the always-on clock, reset by
+``rst_aon_ni`` only (``esk_power_sleep``, ``esk_power_wake``). A fabric reset, allowed at any
+time, therefore leaves a sleeping cluster asleep: after the reset and software's
+re-initialisation, the first interrupt deliverable to one of its harts raises its wake request,
+and the page reads ASLEEP, WAKE and SLEEP as they are. The fabric half keeps only what is
+rebuilt from the fabric's own state: the clctrl write requests in flight, the registered line OR
+and the rest level (``esk_power_cluster``).
+
+clctrl writes (fabric to always-on, four-phase). A page write of clctrl[c] arrives as a
+one-cycle pulse with the SLEEP bit (``sleep_wr_i[c]``, ``sleep_wdata_i``, page flops) and is kept
+as pending in ``esk_power_cluster``; a later write replaces the pending value (the last write
+wins). Once cluster c has no request up, the synchronized acknowledge is low and the fabric half
+is not recovering from a fabric reset (``recovering``, section "Fabric reset during a
+handshake"), the pending value becomes one request level, ``set_req[c]`` for SLEEP = 1 or
+``clr_req[c]`` for SLEEP = 0: the value is which wire is high, so no data register has to stay
+stable across the crossing and a fabric reset can only cut a request, never change its value.
+The always-on half takes a request when its acknowledge ``wr_ack[c]`` is low (SLEEP and the
+acknowledge change at that edge), and lowers the acknowledge when both request wires are low;
+the fabric lowers the request when it sees the acknowledge, and starts the next one only after it
+has seen the acknowledge low again. A write is "in flight" from the pulse until the fabric sees
+the acknowledge low. A fabric reset clears the fabric's request and pending value: a write
+within a few cycles before a fabric reset either took effect or did not, with its own value.
+No request starts during the recovery, which lasts until the always-on half has seen the reset
+(3 always-on cycles at most) and the fabric has seen its acknowledge fall: by then a request cut
+by the reset has been taken or dropped, and a raised acknowledge is visible to the fabric, so a
+new request is never answered by the acknowledge of an old one.
+
+clctrl.SLEEP reads (``cl_sleep_o``): while cluster c's write is in flight, the last written value;
+otherwise the always-on SLEEP through ``esk_sync`` (it changed at least two always-on cycles
+before the write stopped being in flight, so the synchronized value is the new one). In the
+cycle of the page's pulse the page returns the written value itself. A read therefore returns
+the last written value from the cycle after the write on, and the always-on value after a fabric
+reset.
+
+Sleep state machine, per cluster, always-on (``esk_power_sleep``), on the synchronized
+acknowledge ``ack_s`` of the CSR channel's ``cluster_quiesce_ack[c]`` and the always-on half's
+``recover`` (synchronized ``fresh`` or ``fresh_ack``, section "Fabric reset during a handshake"):
 
 =============  ================================================================================
 state          behaviour
 =============  ================================================================================
-ClAwake        ``cluster_quiesce_req_o`` low. ``sleep_i`` high and the acknowledge low:
-               ClQuiesce
-ClQuiesce      ``cluster_quiesce_req_o`` high; ``cluster_quiesce_ack_i`` high: ClAsleep
-ClAsleep       request high; ASLEEP; ``sleep_i`` low: ClRelease
-ClRelease      request low; ASLEEP until ``cluster_quiesce_ack_i`` is low: ClAwake
+ClAwake        quiesce request low. SLEEP = 1, ``ack_s`` low and not ``recover``: ClQuiesce
+ClQuiesce      request high; ``ack_s`` high and not ``recover``: ClAsleep
+ClAsleep       request high; ASLEEP. SLEEP = 0, ``ack_s`` high and not ``recover``: ClRelease
+ClRelease      request low; ASLEEP. ``recover``: ClQuiesce (below). ``ack_s`` low in this and
+               the previous cycle and not ``recover``: ClAwake
 =============  ================================================================================
 
-The cluster quiesce pair is four-phase: the request never falls before the acknowledge rose and
-never rises before the acknowledge fell. A SLEEP = 0 write while ClQuiesce waits takes effect
-after the acknowledge (ClAsleep for one cycle, then ClRelease). ``cl_asleep_o`` is high in
-ClAsleep and ClRelease, so ASLEEP falls only when the crossings have left reset.
+The request is an always-on flop; its ``esk_sync`` in the fabric clock drives
+``cluster_quiesce_req_o[c]`` (the synchronizer's last flop, reset by the fabric reset). The
+pair is four-phase: the request never falls before the acknowledge was seen high and never
+rises before it was seen low (except after a fabric reset, which has cleared the acknowledge).
+The SLEEP bit is read in the edge that writes it, so a SLEEP = 1 write raises the request at the
+edge that takes it. A SLEEP = 0 write while ClQuiesce waits takes effect after the acknowledge
+(ClAsleep for one cycle, then ClRelease); a SLEEP = 1 write in ClRelease takes effect in ClAwake.
+ASLEEP (``asleep``, a flop) rises with ClAsleep and falls only with ClAwake: it is high in
+ClAsleep, ClRelease and in a ClQuiesce entered from ClRelease, so ASLEEP falls only when the
+crossings have left reset in both halves.
 
-Wake condition: ``line_any[c]`` = OR over the cluster's harts of ``fab_meip_i``, ``fab_seip_i``,
-``fab_sgeip_i``; ``sleeping[c]`` = state is ClAsleep; ``want[c] = sleeping[c] & line_any[c]``,
-both flops loaded from the next state and the current lines. ``cl_pending_o[c]`` is
-``line_any[c]`` registered. A line already high when ASLEEP rises makes ``want`` high in the same
-edge, so the wake is raised at once.
+Fabric reset. The CSR channel's quiesce sequence is reset with the fabric; the request, a fabric
+synchronizer output, is low in the reset and for two cycles after it, then shows the always-on
+request again. In ClQuiesce and ClAsleep the CSR channel therefore quiesces the cluster once more
+(with a stopped hart clock its stop time-out ends that quiesce) and acknowledges again; no
+transition is taken on the acknowledge while ``recover`` is high, so an acknowledge cleared by the
+reset is never taken for a release and a stale high one never for a completed quiesce. In
+ClRelease a fallen acknowledge can come from the reset rather than from both halves leaving
+reset; the two facts reach the always-on half at most one cycle apart (each through its own
+synchronizer, from one reset assertion), which is why ClAwake needs the acknowledge low in two
+consecutive cycles with ``recover`` low. On ``recover`` the cluster returns to ClQuiesce instead
+(ASLEEP stays high) and releases again after the new acknowledge, so leaving the sleep still waits
+for both halves to leave reset.
 
-Wake state machine, per cluster, always-on (``esk_power_wake``), on the synchronized ``want_s``,
-``sleeping_s`` and ``ack_s``:
+Wake condition: ``line[c]`` is the OR over the cluster's harts of ``fab_meip_i``, ``fab_seip_i`` and
+``fab_sgeip_i``, registered in the fabric (``cl_pending_o[c]``, clstatus.PENDING) and synchronized
+into the always-on clock. ``want[c]`` = ASLEEP and ``line[c]``, combinational from always-on
+flops. ASLEEP covers every state in which the cluster may be down: ClAsleep, ClRelease (a cluster
+whose SLEEP was cleared while its hart clock is stopped waits there for its halves to leave
+reset, which needs the hart clock; the wake is the exit of that wait) and a ClQuiesce that
+repeats a release after a fabric reset. A line already high when ASLEEP rises raises the wake at
+once. ClQuiesce entered from ClAwake raises no wake: the cluster is still running (software
+waits for ASLEEP before it stops the cluster), and an interrupt that it claims before ASLEEP
+needs none; one that is still deliverable at ASLEEP raises the wake then. With the hart clock
+already stopped, the CSR channel's stop time-out ends the quiesce (its unit page), so the wait
+for ASLEEP is bounded.
+
+Wake state machine, per cluster, always-on (``esk_power_wake``), on ``want`` and the synchronized
+acknowledge ``wack_s``:
 
 =============  ================================================================================
 state          behaviour
 =============  ================================================================================
-WIdle          ``wake_req_o`` low; ``want_s`` and ``sleeping_s`` high and ``ack_s`` low: WReq
-WReq           ``wake_req_o`` high; ``ack_s`` high: WAck
-WAck           ``wake_req_o`` low; ``ack_s`` low: WDone
-WDone          ``wake_req_o`` low; ``sleeping_s`` low: WIdle
+WIdle          ``wake_req_o`` low; ``want`` high and ``wack_s`` low: WReq
+WReq           ``wake_req_o`` high; ``wack_s`` high: WAck
+WAck           ``wake_req_o`` low; ``wack_s`` low: WIdle
 =============  ================================================================================
 
 Four-phase rule on ``wake_req_o[c]`` / ``wake_ack_i[c]``: the request rises only while the
 acknowledge is low (as seen through the synchronizer), stays high until the acknowledge is seen
 high, falls then, and does not rise again before the acknowledge has been seen low. The cluster's
 power controller raises the acknowledge when it has taken the request (for example when it has
-started the cluster's power-up) and lowers it after it saw the request fall.
+started the cluster's power-up, or at once when the cluster is powered) and lowers it after it
+saw the request fall.
 
-One wake per sleep period: a sleep period is the time in ClAsleep, from ASLEEP rising to the
-SLEEP = 0 write. A cluster is woken at most once per sleep period: after one complete four-phase
-handshake the state machine waits in WDone until ``sleeping_s`` falls, whatever the lines do.
-Software must write SLEEP = 0 after the cluster has powered up (its CSR port stays held in reset
-until then); a cluster that is woken and goes back to sleep without that write is not woken
-again.
+A new wake after each acknowledge. The wake is a level condition served by handshakes: after each
+handshake, when the acknowledge has been seen low, the state machine starts a new request if
+``want`` is still high. So an interrupt that arrives after a wake was acknowledged, with the
+cluster powered down again before software wrote SLEEP = 0, is signalled; and while a cluster is
+powered and still ASLEEP with an interrupt deliverable, its power controller sees one request
+after the other (at most one per about four always-on cycles plus its own answer times) until
+software writes SLEEP = 0 and ASLEEP falls, or the interrupt is no longer deliverable. A request in progress when ``want`` falls completes its handshake.
 
-Deep idle: ``want`` and ``sleeping`` are fabric flops, static while the fabric clock is stopped,
-and the wake state machines run in the always-on clock. A wake whose condition was set before
-the accept is raised in deep idle too; an interrupt that arrives in deep idle (an MSI at the
+Deep idle: the sleep and wake state machines run in the always-on clock; the line register is a
+fabric flop, static while the fabric clock is stopped. A wake whose condition was set before the
+accept is raised in deep idle too; an interrupt that arrives in deep idle (an MSI at the
 aperture, a wired edge) first raises QACTIVE, the clock controller restarts the fabric, the
-interrupt reaches the line, and ``want`` rises in run.
+interrupt reaches the line, and the wake rises in run.
+
+CSR request activity of a sleeping cluster. ``hart_req_active[h]`` is already low while the hart's
+port is closed or its cluster is in reset (CSR channel); in addition the always-on half masks it
+with its own ASLEEP of the hart's cluster before QACTIVE and ``QDenyCsr`` (section "Q-channel
+device state machine"), so a cluster that is asleep never raises QACTIVE or a CSR deny with its
+port, whatever its port does.
 
 
 Cycle budgets
@@ -443,15 +558,28 @@ idle block                                  and recording (A4 to A5 after the ar
 ``qreqn_i`` rise to ``qacceptn_o`` rise     about 8 A: synchronizer, arm age, ``pq_req`` to the
                                             fabric, resume pulse, freeze, the gateway's take and
                                             done (about 5 F), ``resumed`` low, arm low, levels low
-interrupt line to ``wake_req_o[c]``         1 F + 3 A: the ``want`` flop (F1), the first always-on
-(sleeping cluster, run)                     edge after F1 (within one A), the second synchronizer
-                                            flop, the ``wake_req_o`` flop; + 1 A with a late
-                                            synchronizer. Budget: 1 F + 4 A
+interrupt line to ``wake_req_o[c]``         1 F + 3 A: the line register (F1), the first always-on
+(cluster ASLEEP, run)                       edge after F1 (within one A), the second synchronizer
+                                            flop (``want`` is combinational from it and the sleep
+                                            state), the ``wake_req_o`` flop; + 1 A with a late
+                                            synchronizer. Budget: 1 F + 4 A, unchanged by the
+                                            always-on sleep state (the fabric ``want`` flop it
+                                            replaces sat at the same place as the line register)
 MSI handshake to ``wake_req_o[c]``          6 F + 4 A at tensor-array: the line at F5 (the
-(sleeping cluster, run, idle bank)          architecture's MSI budget), ``want`` at F6, then as
-                                            above. This is the ``PERF`` figure for the wake
-SLEEP = 1 to ASLEEP                         1 F to ClQuiesce, then the CSR channel's drain and
-                                            reset (its unit page), then 1 F
+(sleeping cluster, run, idle bank)          architecture's MSI budget), the line register at F6,
+                                            then as above. This is the ``PERF`` figure for the
+                                            wake
+acknowledge seen low to the next request    1 A: with ``want`` still high, WIdle starts the next
+                                            request in the cycle after WAck saw the acknowledge low
+clctrl write to always-on SLEEP             1 F (page pulse) + 1 F (request flop), then 2 A (+ 1
+                                            A late) to the edge that sets SLEEP, the acknowledge
+                                            and, for SLEEP = 1, the quiesce request; the write is
+                                            in flight for about 2 F + 2 x (2 A + 2 F) in all
+SLEEP = 1 to ASLEEP                         the write as above, then the request to the CSR
+                                            channel (2 F synchronizer), its drain and reset (its
+                                            unit page), the acknowledge to the always-on half (2
+                                            A), ASLEEP at that edge, then 2 F to clstatus
+ASLEEP or WAKE change to clstatus           2 F (+ 1 F late): ``esk_sync`` in the fabric clock
 ==========================================  ======================================================
 
 Measuring: the QACTIVE figure is the number of rising edges of ``clk_aon_i`` from the first edge
@@ -471,15 +599,19 @@ instance                clock       signals, and why the crossing is safe
 ``i_sync_qreqn``        always-on   ``qreqn_i`` (reset 1); asynchronous input
 ``i_sync_axi``          always-on   the four raw AXI valids; asynchronous to the always-on clock,
                                     each bit used alone
-``i_sync_csr``          always-on   the hart CSR valids, each bit used alone (OR after the sync)
+``i_sync_csr``          always-on   the CSR channel's ``hart_req_active`` (hart-clock flops), each
+                                    bit used alone (masked by ASLEEP and ORed after the sync)
 ``i_sync_wake_ack``     always-on   ``wake_ack_i``, each bit its own handshake
 ``i_sync_fab``          always-on   fabric flops: accept, three deny levels, resumed, busy,
                                     ``fresh``; each a level held for the whole handshake phase
                                     (``fresh`` until the acknowledge is seen); the accept is
                                     used only after two cycles
-``i_sync_cluster``      always-on   fabric flops ``sleeping`` and ``want`` per cluster; WIdle
-                                    starts only on both, so a one-cycle skew between them never
-                                    starts a wake at the end of a period
+``i_sync_cluster``      always-on   per cluster: the fabric's clctrl write requests
+                                    ``set_req`` and ``clr_req`` (one wire per value, never both
+                                    high, each a level held until the acknowledge), the CSR
+                                    channel's quiesce acknowledge (a fabric flop, a four-phase
+                                    level) and the registered line OR (a level; a change seen
+                                    one cycle late only delays the wake by one cycle)
 ``i_sync_pq_req``       fabric      ``pq_req`` and ``fresh_ack`` (always-on flops), each a level;
                                     PIdle reads ``pq_req`` only with ``fresh_ack`` seen low, and
                                     ``pq_req`` fell no later than ``fresh_ack`` rose
@@ -489,7 +621,12 @@ instance                clock       signals, and why the crossing is safe
                                     consecutive fabric cycles, so a mixed value (bits arriving one
                                     cycle apart) is never taken. Needs a fabric clock more than
                                     twice the always-on clock, as the gateway's hand-over does
-``i_sync_wake``         fabric      ``wake_req_o`` per cluster, status only
+``i_sync_sleep``        fabric      per cluster, always-on flops: the clctrl write acknowledge
+                                    (four-phase), SLEEP (read only after the write's handshake
+                                    ended, two or more always-on cycles after it changed), the
+                                    quiesce request (a four-phase level; its last flop is
+                                    ``cluster_quiesce_req_o``), ASLEEP and ``wake_req_o``
+                                    (status only, each bit alone)
 ======================  ==========  ============================================================
 
 Constraints: every first synchronizer stage is a false path (inputs) or a datapath-only maximum
@@ -537,12 +674,20 @@ Known limits
 * The power status crossing and the gateway's hand-over assume a fabric clock more than about
   twice the always-on clock (section "Crossings"); the response bound above assumes a fabric
   clock at least as fast as the always-on clock.
+* A cluster whose SLEEP is cleared while its hart clock is stopped stays in ClRelease (ASLEEP 1)
+  until it is powered up, by its own power controller or by a wake for a deliverable interrupt;
+  meanwhile its quiesce handshake is not at rest, so the block does not accept a quiesce request
+  (the requests end in a deny with cause Busy). Software clears SLEEP after the cluster has
+  powered up, as the register specification says.
+* While a powered cluster is still ASLEEP (software has not yet written SLEEP = 0, or ASLEEP has
+  not yet fallen) and an interrupt is deliverable to it, the wake pair runs one handshake after the other, and each
+  is a QACTIVE and ``QDenyWake`` term, so the block does not enter deep idle then.
 
 
 Assertions
 ----------
 
-Always-on (``esk_power_aon``, ``esk_power_wake``):
+Always-on (``esk_power_aon``, ``esk_power_sleep``, ``esk_power_wake``):
 
 * Q-channel: ``qacceptn_o`` falls only while ``qreqn_s`` is low, and only from Q_REQUEST;
   ``qacceptn_o`` rises only while ``qreqn_s`` is high; ``qdeny_o`` rises only while ``qreqn_s``
@@ -558,8 +703,14 @@ Always-on (``esk_power_aon``, ``esk_power_wake``):
   ``a_response_bounded``: Q_REQUEST, Q_EXIT and Q_CONTINUE each last at most
   ``QuiesceTimeout`` + 64 always-on cycles (simulation check; it assumes the clock rule of
   section "Fabric reset during a handshake").
-* Wake: the request rises only while the synchronized acknowledge is low; it falls only after
-  the acknowledge was seen high; at most one rise per sleep period.
+* Wake: the request rises only while the synchronized acknowledge is low and only on the wake
+  condition; it stays until the acknowledge was seen high and falls only then; it is low in WAck;
+  the condition in WIdle with the acknowledge low raises it in the next cycle.
+* Sleep (``esk_power_sleep``): never both clctrl request wires; the write acknowledge rises only
+  on a request and falls only with both low; SLEEP changes only with a write taken; cluster
+  quiesce four-phase order (the request rises only with the acknowledge seen low or after a
+  fabric reset, falls only after the acknowledge was seen high and not while recovering); ASLEEP
+  rises only on the acknowledge and falls only in ClAwake; the wake condition only while ASLEEP.
 * Known outputs after reset.
 
 Fabric (``esk_power_fab``, ``esk_power_cluster``, ``esk_power``):
@@ -568,9 +719,13 @@ Fabric (``esk_power_fab``, ``esk_power_cluster``, ``esk_power``):
   single pulse per engagement, only while ``gw_wait_resume_i``; hold high in every state but PIdle.
 * ``fresh`` only in PIdle; PIdle takes no request while recovering; the hold high in every state
   but PIdle and while recovering with ``pq_req_s`` high, low only in PIdle.
-* Cluster quiesce four-phase order; ``want`` only while sleeping.
+* clctrl write requests (``esk_power_cluster``): one wire at a time; a request rises only with
+  the acknowledge seen low and not while recovering, holds until the acknowledge and falls only
+  on it; a write is kept (pending, with its value) from the cycle after its pulse.
 * Each clock gate's latched enable is stable while its clock is high (checked at every change
-  of the latched enable: the ungated clock is then low).
+  of the latched enable: the ungated clock is then low); each gate's enable changes only in the
+  time step of a rising edge of the fabric clock or with the fabric reset's assertion
+  (``a_gate_en_from_fabric_flops``: built from flops of the ungated fabric domain).
 * Known outputs after reset.
 
 

@@ -7,10 +7,11 @@
 // and loads the addressed register into the response register on a read; reserved words read
 // zero and ignore writes. Records the error and route pulses; counts them, saturating.
 // Latency: the response is valid exactly one cycle after the request (one decode and read
-// multiplexer stage into the response flop); a write takes effect at the same edge.
+// multiplexer stage into the response flop); a write takes effect at the same edge, except
+// clctrl, whose SLEEP the power controller holds: the write leaves as a registered pulse.
 // Handshakes: req_valid_i/req_ready_o valid/ready with ready always high (the requester keeps at
-// most one access in flight); rsp_valid_o valid only. msi_err_valid_i and route_err_valid_i are
-// one-cycle pulses with their records.
+// most one access in flight); rsp_valid_o valid only. msi_err_valid_i, route_err_valid_i and
+// sleep_wr_o are one-cycle pulses with their records or value.
 module esk_csp #(
     parameter  esk_pkg::esk_cfg_t Cfg         = esk_pkg::EskCfgTensorArray,
     parameter  type               csp_req_t   = logic,
@@ -37,10 +38,13 @@ module esk_csp #(
     input  logic                                   pwr_light_idle_i,
     input  logic                                   pwr_denied_i,
     input  esk_pkg::esk_qdeny_e                    pwr_deny_cause_i,
-    // Power controller: pwrctrl light-idle enable, clctrl SLEEP per cluster (flops)
+    // Power controller: pwrctrl light-idle enable (a flop); clctrl write per cluster (a
+    // one-cycle pulse per cluster and the written SLEEP, flops) and the SLEEP read value
     output logic                                   light_idle_en_o,
-    output logic                 [NumClusters-1:0] sleep_o,
-    // Power controller: clstatus fields per cluster (registered there)
+    output logic                 [NumClusters-1:0] sleep_wr_o,
+    output logic                                   sleep_wdata_o,
+    input  logic                 [NumClusters-1:0] cl_sleep_i,
+    // Power controller: clstatus fields per cluster (flops there)
     input  logic                 [NumClusters-1:0] cl_asleep_i,
     input  logic                 [NumClusters-1:0] cl_wake_i,
     input  logic                 [NumClusters-1:0] cl_pending_i,
@@ -204,8 +208,10 @@ module esk_csp #(
   // ---------------------------------------------------------------------------------------------
   logic                         light_idle_en_d;
   logic                         light_idle_en_q;
-  logic       [NumClusters-1:0] sleep_d;
-  logic       [NumClusters-1:0] sleep_q;
+  logic       [NumClusters-1:0] sleep_wr_d;
+  logic       [NumClusters-1:0] sleep_wr_q;
+  logic                         sleep_wdata_d;
+  logic                         sleep_wdata_q;
   logic       [           23:0] timeout_d;
   logic       [           23:0] timeout_q;
   msiaxattr_t                   axattr_d;
@@ -224,10 +230,13 @@ module esk_csp #(
     end
   end
 
+  // clctrl.SLEEP is held in the power controller's always-on domain, where a fabric reset does
+  // not reach it: a write is passed on as a registered pulse, and a read returns the power
+  // controller's value (the written one while the write is on its way).
   always_comb begin : p_sleep_next
-    sleep_d = sleep_q;
+    sleep_wdata_d = wr ? req_i.wdata[0] : sleep_wdata_q;
     for (int unsigned c = 0; c < NumClusters; c++) begin
-      if (wr && cl_hit && !cl_status && 32'(cl_idx) == c) sleep_d[c] = req_i.wdata[0];
+      sleep_wr_d[c] = wr && cl_hit && !cl_status && 32'(cl_idx) == c;
     end
   end
 
@@ -297,6 +306,7 @@ module esk_csp #(
   // Read multiplexer
   // ---------------------------------------------------------------------------------------------
   pwrstatus_t                      pwrstatus;
+  logic       [   NumClusters-1:0] sleep_rd;
   logic       [MaxClusterRegs-1:0] sleep_pad;
   clstatus_t                       cl_stat                                        [MaxClusterRegs];
   logic       [              31:0] rdata_fixed;  // the registers at fixed offsets
@@ -309,7 +319,11 @@ module esk_csp #(
     pwrstatus.light_idle = pwr_light_idle_i;
     pwrstatus.denied     = pwr_denied_i;
     pwrstatus.cause      = pwr_deny_cause_i;
-    sleep_pad            = MaxClusterRegs'(sleep_q);
+    // The cycle of the pulse: the power controller takes the write at the next edge.
+    for (int unsigned c = 0; c < NumClusters; c++) begin
+      sleep_rd[c] = sleep_wr_q[c] ? sleep_wdata_q : cl_sleep_i[c];
+    end
+    sleep_pad = MaxClusterRegs'(sleep_rd);
     for (int unsigned c = 0; c < MaxClusterRegs; c++) begin
       cl_stat[c] = '0;
       if (c < NumClusters) begin
@@ -354,7 +368,8 @@ module esk_csp #(
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_regs
     if (!rst_ni) begin
       light_idle_en_q <= 1'b1;
-      sleep_q         <= '0;
+      sleep_wr_q      <= '0;
+      sleep_wdata_q   <= 1'b0;
       timeout_q       <= '0;
       axattr_q        <= AxattrReset;
       err_q           <= '0;
@@ -365,7 +380,8 @@ module esk_csp #(
       rsp_valid_q     <= 1'b0;
     end else begin
       light_idle_en_q <= light_idle_en_d;
-      sleep_q         <= sleep_d;
+      sleep_wr_q      <= sleep_wr_d;
+      sleep_wdata_q   <= sleep_wdata_d;
       timeout_q       <= timeout_d;
       axattr_q        <= axattr_d;
       err_q           <= err_d;
@@ -388,7 +404,8 @@ module esk_csp #(
   assign rsp_valid_o        = rsp_valid_q;
   assign rsp_o              = csp_rsp_t'(rsp_rdata_q);
   assign light_idle_en_o    = light_idle_en_q;
-  assign sleep_o            = sleep_q;
+  assign sleep_wr_o         = sleep_wr_q;
+  assign sleep_wdata_o      = sleep_wdata_q;
   assign msi_timeout_o      = timeout_q;
   assign msi_axattr_prot_o  = axattr_q.prot;
   assign msi_axattr_cache_o = axattr_q.cache;
@@ -420,6 +437,11 @@ module esk_csp #(
   assert property (msi_err_valid_i |-> !$isunknown(msi_err_i));
   a_route_known :
   assert property (route_err_valid_i |-> !$isunknown(route_err_i));
+  // A clctrl write reaches the power controller as a pulse of one cluster with its value.
+  a_sleep_wr_onehot :
+  assert property ($onehot0(sleep_wr_o));
+  a_sleep_wr_value :
+  assert property (|sleep_wr_o |-> sleep_wdata_o == $past(req_i.wdata[0]));
   // OVF is set only while a record is held.
   a_ovf_with_v :
   assert property (err_q.ovf |-> err_q.v);
@@ -430,7 +452,8 @@ module esk_csp #(
         req_ready_o,
         rsp_valid_o,
         light_idle_en_o,
-        sleep_o,
+        sleep_wr_o,
+        sleep_wdata_o,
         msi_timeout_o,
         msi_axattr_prot_o,
         msi_axattr_cache_o,

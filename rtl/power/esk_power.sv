@@ -2,16 +2,17 @@
 // esk_power: the power and quiesce controller: Q-channel device, QACTIVE, quiesce handshake,
 // gateway arming and resume, light-idle clock gates, cluster sleep and the wake pairs.
 // Function: holds every crossing of the unit (esk_sync) and the clock gates (esk_clk_gate) and
-// connects the always-on slices (esk_power_aon, esk_power_wake) with the fabric slices
-// (esk_power_fab, esk_power_cluster). Power states: run, light idle (a gate closed while its
-// unit's clk_req is low, pwrctrl light idle enabled), deep idle (Q_STOPPED).
+// connects the always-on slices (esk_power_aon, esk_power_sleep, esk_power_wake) with the
+// fabric slices (esk_power_fab, esk_power_cluster). The cluster sleep state lives in the
+// always-on domain, so a fabric reset does not lose it. Power states: run, light idle (a gate
+// closed while its unit's clk_req is low, pwrctrl light idle enabled), deep idle (Q_STOPPED).
 // Latency: a wired edge in deep idle raises qactive_o within 3 always-on cycles; an interrupt
 // line of a sleeping cluster raises wake_req_o within 1 fabric + 4 always-on cycles. The gated
 // clocks have no cycle of delay.
 // Handshakes: Q-channel (AMBA Low Power Interface) on qreqn_i/qacceptn_o/qdeny_o/qactive_o;
-// four-phase wake_req_o/wake_ack_i and cluster_quiesce_req_o/_ack_i per cluster; the gateway
-// hand-over of the gateway's unit page. A fabric reset alone may come at any moment: the fresh
-// level and its acknowledge end an engaged request, so every handshake completes.
+// four-phase wake_req_o/wake_ack_i, cluster_quiesce_req_o/_ack_i and the clctrl write per
+// cluster; the gateway hand-over. A fabric reset alone may come at any moment: the fresh level
+// and its acknowledge end an engaged request, so every handshake completes.
 // Constraints: the inputs marked async are false paths into their synchronizers; the
 // flop-to-flop crossings between the slices need a datapath-only max delay of one receiving
 // period. The power status crossing needs a fabric clock above twice the always-on clock.
@@ -42,6 +43,8 @@ module esk_power #(
     output logic                 [NumClusters-1:0] wake_req_o,
     input  logic                 [NumClusters-1:0] wake_ack_i,
     // Raw request valids, asynchronous to the always-on clock: bit 0 AW, bit 1 AR; per hart
+    // the CSR channel's hart_req_active (a hart-clock flop: request valid while the port is
+    // open, low while it is closed or the cluster is in reset)
     input  logic                 [            1:0] imsic_axi_valid_i,
     input  logic                 [            1:0] aplic_axi_valid_i,
     input  logic                 [   NumHarts-1:0] hart_req_valid_i,
@@ -68,16 +71,20 @@ module esk_power #(
     output logic                                   hold_o,
     input  logic                                   imsic_req_pending_i,
     input  logic                                   aplic_req_pending_i,
-    // Light idle: clock requests (fabric, combinational at the units) and the gated clocks
+    // Light idle: clock requests (fabric, from flops of the ungated fabric clock) and the gated
+    // clocks
     input  logic                                   bank_clk_req_i,
     input  logic                                   notifier_clk_req_i,
     input  logic                 [NumClusters-1:0] cluster_clk_req_i,
     output logic                                   clk_bank_o,
     output logic                                   clk_notifier_o,
     output logic                 [NumClusters-1:0] clk_cluster_o,
-    // Control and status page, fabric: pwrctrl light-idle enable, clctrl SLEEP
+    // Control and status page, fabric: pwrctrl light-idle enable; clctrl write (pulse per
+    // cluster, the written SLEEP) and the SLEEP read value (held in the always-on domain)
     input  logic                                   light_idle_en_i,
-    input  logic                 [NumClusters-1:0] sleep_i,
+    input  logic                 [NumClusters-1:0] sleep_wr_i,
+    input  logic                                   sleep_wdata_i,
+    output logic                 [NumClusters-1:0] cl_sleep_o,
     // CSR channel, fabric: cluster quiesce handshake
     output logic                 [NumClusters-1:0] cluster_quiesce_req_o,
     input  logic                 [NumClusters-1:0] cluster_quiesce_ack_i,
@@ -85,7 +92,8 @@ module esk_power #(
     input  logic                 [   NumHarts-1:0] fab_meip_i,
     input  logic                 [   NumHarts-1:0] fab_seip_i,
     input  logic                 [   NumHarts-1:0] fab_sgeip_i,
-    // Control and status page, fabric: pwrstatus and clstatus fields (flops)
+    // Control and status page, fabric: pwrstatus and clstatus fields (flops; ASLEEP and WAKE
+    // synchronized from the always-on domain)
     output esk_pkg::esk_qstate_e                   pwr_qstate_o,
     output logic                                   pwr_light_idle_o,
     output logic                                   pwr_denied_o,
@@ -115,8 +123,17 @@ module esk_power #(
   logic                                   aon_fab_busy;
   logic                                   aon_fab_fresh;
   logic                                   aon_fresh_ack;
+  logic                                   aon_recover;
+  logic                 [NumClusters-1:0] aon_set_req;
+  logic                 [NumClusters-1:0] aon_clr_req;
+  logic                 [NumClusters-1:0] aon_wr_ack;
+  logic                 [NumClusters-1:0] aon_sleep;
+  logic                 [NumClusters-1:0] aon_quiesce_req;
+  logic                 [NumClusters-1:0] aon_quiesce_ack;
+  logic                 [NumClusters-1:0] aon_line;
+  logic                 [NumClusters-1:0] aon_asleep;
   logic                 [NumClusters-1:0] aon_want;
-  logic                 [NumClusters-1:0] aon_sleeping;
+  logic                 [   NumHarts-1:0] aon_csr_awake;
   logic                                   aon_pq_req;
   logic                                   aon_wake_busy;
   esk_pkg::esk_qstate_e                   aon_qstate;
@@ -133,8 +150,13 @@ module esk_power #(
   logic                                   fab_busy;
   logic                                   fab_fresh;
   logic                                   fab_fresh_ack;
-  logic                 [NumClusters-1:0] fab_want;
-  logic                 [NumClusters-1:0] fab_sleeping;
+  logic                                   fab_recovering;
+  logic                 [NumClusters-1:0] fab_set_req;
+  logic                 [NumClusters-1:0] fab_clr_req;
+  logic                 [NumClusters-1:0] fab_wr_ack;
+  logic                 [NumClusters-1:0] fab_sleep;
+  logic                 [NumClusters-1:0] fab_line;
+  logic                                   fab_cluster_rest;
   logic                 [    StatusW-1:0] fab_status;
   esk_pkg::esk_qstate_e                   fab_qstate;
   logic                                   fab_denied;
@@ -207,16 +229,17 @@ module esk_power #(
       })
   );
 
-  // Sleep period and wake condition: a wake starts only on both (esk_power_wake).
+  // Per cluster: the clctrl write requests (one wire per value, so each bit is used alone), the
+  // CSR channel's quiesce acknowledge (a fabric flop) and the registered interrupt line OR.
   esk_sync #(
-      .Width     (2 * NumClusters),
+      .Width     (4 * NumClusters),
       .Stages    (2),
       .ResetValue('0)
   ) i_sync_cluster (
       .clk_i (clk_aon_i),
       .rst_ni(rst_aon_ni),
-      .d_i   ({fab_want, fab_sleeping}),
-      .q_o   ({aon_want, aon_sleeping})
+      .d_i   ({fab_line, cluster_quiesce_ack_i, fab_clr_req, fab_set_req}),
+      .q_o   ({aon_line, aon_quiesce_ack, aon_clr_req, aon_set_req})
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -250,16 +273,19 @@ module esk_power #(
   assign fab_denied = fab_status[$bits(esk_pkg::esk_qdeny_e)];
   assign fab_cause  = esk_pkg::esk_qdeny_e'(fab_status[$bits(esk_pkg::esk_qdeny_e)-1:0]);
 
-  // clstatus.WAKE, status only.
+  // Per cluster, always-on flops: the clctrl write acknowledge, SLEEP, the quiesce request to
+  // the CSR channel (the synchronizer's last flop is the fabric's cluster_quiesce_req_o), and
+  // the status bits ASLEEP and WAKE. Each bit is used alone: SLEEP is read only once the write
+  // handshake has ended (esk_power_cluster), two or more always-on cycles after it changed.
   esk_sync #(
-      .Width     (NumClusters),
+      .Width     (5 * NumClusters),
       .Stages    (2),
       .ResetValue('0)
-  ) i_sync_wake (
+  ) i_sync_sleep (
       .clk_i (clk_fabric_i),
       .rst_ni(rst_fabric_ni),
-      .d_i   (wake_req_o),
-      .q_o   (cl_wake_o)
+      .d_i   ({wake_req_o, aon_asleep, aon_quiesce_req, aon_sleep, aon_wr_ack}),
+      .q_o   ({cl_wake_o, cl_asleep_o, cluster_quiesce_req_o, fab_sleep, fab_wr_ack})
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -284,10 +310,11 @@ module esk_power #(
       .fab_busy_s_i      (aon_fab_busy),
       .fab_fresh_s_i     (aon_fab_fresh),
       .fresh_ack_o       (aon_fresh_ack),
+      .recover_o         (aon_recover),
       .pq_req_o          (aon_pq_req),
       .axi_imsic_s_i     (|aon_axi[1:0]),
       .axi_aplic_s_i     (|aon_axi[3:2]),
-      .csr_req_s_i       (|aon_csr),
+      .csr_req_s_i       (|aon_csr_awake),
       .wake_busy_i       (aon_wake_busy),
       .gw_arm_o          (gw_arm_o),
       .gw_freeze_o       (gw_freeze_o),
@@ -298,16 +325,41 @@ module esk_power #(
       .deny_cause_o      (aon_cause)
   );
 
+  esk_power_sleep #(
+      .NumClusters(NumClusters)
+  ) i_sleep (
+      .clk_i          (clk_aon_i),
+      .rst_ni         (rst_aon_ni),
+      .set_req_s_i    (aon_set_req),
+      .clr_req_s_i    (aon_clr_req),
+      .wr_ack_o       (aon_wr_ack),
+      .sleep_o        (aon_sleep),
+      .quiesce_req_o  (aon_quiesce_req),
+      .quiesce_ack_s_i(aon_quiesce_ack),
+      .recover_i      (aon_recover),
+      .line_s_i       (aon_line),
+      .asleep_o       (aon_asleep),
+      .want_o         (aon_want)
+  );
+
+  // A cluster that is asleep never raises QACTIVE or the CSR deny cause with its request
+  // activity, whatever its port does (the CSR channel masks it already with the port state).
+  for (genvar c = 0; c < NumClusters; c++) begin : gen_csr_mask
+    for (genvar j = 0; j < Cfg.HartsPerCluster; j++) begin : gen_hart
+      assign aon_csr_awake[c*Cfg.HartsPerCluster+j] =
+          aon_csr[c*Cfg.HartsPerCluster+j] && !aon_asleep[c];
+    end
+  end
+
   esk_power_wake #(
       .NumClusters(NumClusters)
   ) i_wake (
-      .clk_i       (clk_aon_i),
-      .rst_ni      (rst_aon_ni),
-      .want_s_i    (aon_want),
-      .sleeping_s_i(aon_sleeping),
-      .ack_s_i     (aon_wake_ack),
-      .wake_req_o  (wake_req_o),
-      .wake_busy_o (aon_wake_busy)
+      .clk_i      (clk_aon_i),
+      .rst_ni     (rst_aon_ni),
+      .want_i     (aon_want),
+      .ack_s_i    (aon_wake_ack),
+      .wake_req_o (wake_req_o),
+      .wake_busy_o(aon_wake_busy)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -338,6 +390,8 @@ module esk_power #(
       .top_idle_i         (top_idle_i),
       .idc_idle_i         (idc_idle_i),
       .cluster_idle_i     (cluster_idle_i),
+      .cluster_rest_i     (fab_cluster_rest),
+      .recovering_o       (fab_recovering),
       .hold_o             (hold_o),
       .imsic_req_pending_i(imsic_req_pending_i),
       .aplic_req_pending_i(aplic_req_pending_i),
@@ -359,22 +413,31 @@ module esk_power #(
   ) i_cluster (
       .clk_i        (clk_fabric_i),
       .rst_ni       (rst_fabric_ni),
-      .sleep_i      (sleep_i),
-      .quiesce_req_o(cluster_quiesce_req_o),
+      .wr_i         (sleep_wr_i),
+      .wdata_i      (sleep_wdata_i),
+      .sleep_o      (cl_sleep_o),
+      .set_req_o    (fab_set_req),
+      .clr_req_o    (fab_clr_req),
+      .wr_ack_s_i   (fab_wr_ack),
+      .sleep_s_i    (fab_sleep),
+      .recovering_i (fab_recovering),
+      .quiesce_req_i(cluster_quiesce_req_o),
       .quiesce_ack_i(cluster_quiesce_ack_i),
       .meip_i       (fab_meip_i),
       .seip_i       (fab_seip_i),
       .sgeip_i      (fab_sgeip_i),
-      .asleep_o     (cl_asleep_o),
-      .pending_o    (cl_pending_o),
-      .sleeping_o   (fab_sleeping),
-      .want_o       (fab_want)
+      .line_o       (fab_line),
+      .rest_o       (fab_cluster_rest)
   );
 
+  // clstatus.PENDING: the registered line OR, a fabric flop.
+  assign cl_pending_o = fab_line;
+
   // ---------------------------------------------------------------------------------------------
-  // Light-idle clock gates. The enables are combinational from the units' clk_req (their
-  // registers and input valids) and the pwrctrl flop; each gate's latch captures its enable at
-  // the rising edge, so a change later in the cycle never cuts a pulse.
+  // Light-idle clock gates. Each enable is the OR of the unit's clk_req and the inverted pwrctrl
+  // flop: flops of the ungated fabric clock and reset, or a few gates from them (the units'
+  // contract), and no term of another clock or reset domain; each gate's latch captures its
+  // enable at the rising edge, so the enable settles within the cycle and never cuts a pulse.
   // ---------------------------------------------------------------------------------------------
   logic                   bank_en;
   logic                   notifier_en;
@@ -437,10 +500,29 @@ module esk_power #(
     end
   end
 
+  // Each gate enable is built from flops of the ungated fabric clock: with zero-delay flops it
+  // changes only in the time step of a rising edge of clk_fabric_i (or with the fabric reset's
+  // assertion). A term of another clock, or an asynchronous reset of another domain, would
+  // change it at another time.
+  longint unsigned chk_fab_rise_time;
+  // Blocking on purpose: the time of the edge is recorded before the flops it clocks update.
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk_fabric_i) begin : p_chk_fab_rise
+    chk_fab_rise_time = $time;
+  end
+  /* verilator lint_on BLKSEQ */
+  always @(bank_en or notifier_en or cluster_en) begin : p_chk_gate_en_source
+    if (rst_fabric_ni === 1'b1 && $time != 0) begin
+      a_gate_en_from_fabric_flops :
+      assert (clk_fabric_i === 1'b1 && chk_fab_rise_time == $time)
+      else $error("%m: a clock-gate enable changed outside a rising edge of the fabric clock");
+    end
+  end
+
   // Known outputs after reset.
   a_known_fab :
   assert property (@(posedge clk_fabric_i) disable iff (!rst_fabric_ni) !$isunknown(
-      {hold_o, gw_resume_o, cluster_quiesce_req_o, cl_asleep_o, cl_wake_o, cl_pending_o}
+      {hold_o, gw_resume_o, cluster_quiesce_req_o, cl_sleep_o, cl_asleep_o, cl_wake_o, cl_pending_o}
   ));
   a_known_aon :
   assert property (@(posedge clk_aon_i) disable iff (!rst_aon_ni) !$isunknown(

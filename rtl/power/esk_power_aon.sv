@@ -43,6 +43,8 @@ module esk_power_aon #(
     // Fabric half, synchronized: fresh from a fabric reset; its acknowledge (a flop)
     input  logic                 fab_fresh_s_i,
     output logic                 fresh_ack_o,
+    // The fabric half is recovering from a fabric reset (for the cluster sleep state machines)
+    output logic                 recover_o,
     // Fabric half: quiesce request (a flop)
     output logic                 pq_req_o,
     // Requests waiting, synchronized: either AXI slave port, any hart CSR port
@@ -248,6 +250,7 @@ module esk_power_aon #(
   assign qactive_o    = qactive_q;
   assign pq_req_o     = pq_req_q;
   assign fresh_ack_o  = fresh_ack_q;
+  assign recover_o    = recover;
   assign gw_arm_o     = arm_q;
   assign gw_freeze_o  = freeze_q;
   assign qstate_o     = state_q;
@@ -344,6 +347,7 @@ module esk_power_aon #(
         qactive_o,
         pq_req_o,
         fresh_ack_o,
+        recover_o,
         gw_arm_o,
         gw_freeze_o,
         qstate_o,

@@ -1,16 +1,17 @@
 `default_nettype none
-// esk_power_cluster: the per-cluster sleep state machines of the power and quiesce controller,
-// in the fabric clock.
-// Function: for each cluster c, clctrl.SLEEP (sleep_i[c]) runs the four-phase cluster quiesce
-// handshake with the CSR channel (ClAwake, ClQuiesce, ClAsleep, ClRelease); ASLEEP from the
-// acknowledge after SLEEP = 1 until the acknowledge falls after SLEEP = 0. The wake condition
-// want_o[c] = ClAsleep and an interrupt line of one of the cluster's harts high (meip, seip, or
-// sgeip: a guest line whose hgeie bit is set); pending_o[c] the line OR alone.
-// Latency: every output is a flop loaded from the next state and the current lines: a line high
-// in cycle F0 makes want_o high at F1; SLEEP = 1 raises the quiesce request one cycle later.
-// Handshakes: cluster_quiesce_req_o / cluster_quiesce_ack_i four-phase: the request rises only
-// while the acknowledge is low and falls only after it was high. sleeping_o and want_o are read
-// by the always-on half through esk_sync.
+// esk_power_cluster: the fabric side of the per-cluster sleep state of the power and quiesce
+// controller: clctrl writes towards the always-on sleep state, the clctrl.SLEEP read value, the
+// interrupt line OR per cluster and the cluster handshakes' rest level for the quiesce decision.
+// Function: a clctrl[c] write (wr_i[c], wdata_i) is kept as pending; when cluster c has no
+// write in flight, the always-on acknowledge is low and the fabric is not recovering from a
+// fabric reset, it becomes one request level (set_req_o for SLEEP = 1, clr_req_o for 0), held
+// until the acknowledge is high. A later write replaces the pending value (the last write
+// wins). sleep_o[c] is the pending or in-flight value while a write is in flight, else the
+// always-on SLEEP as synchronized. line_o[c] registers the OR of meip, seip and sgeip of the
+// cluster's harts (clstatus.PENDING, and the wake condition through esk_sync). rest_o: every
+// cluster's quiesce request equals its acknowledge and no clctrl write is in flight.
+// Latency: a write is requested one cycle after wr_i, at the earliest; the line register is one
+// cycle. Handshakes: set_req_o/clr_req_o against wr_ack_s_i, four-phase; the value is the wire.
 module esk_power_cluster #(
     parameter  esk_pkg::esk_cfg_t Cfg             = esk_pkg::EskCfgTensorArray,
     // Derived, do not override.
@@ -24,41 +25,41 @@ module esk_power_cluster #(
     /* verilator lint_off SYNCASYNCNET */
     input  logic                   rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // Control and status page: clctrl.SLEEP per cluster
-    input  logic [NumClusters-1:0] sleep_i,
-    // CSR channel: cluster quiesce request (flops) and acknowledge
-    output logic [NumClusters-1:0] quiesce_req_o,
+    // Control and status page: clctrl write (pulse per cluster, one value); SLEEP read value
+    input  logic [NumClusters-1:0] wr_i,
+    input  logic                   wdata_i,
+    output logic [NumClusters-1:0] sleep_o,
+    // Always-on sleep state: write requests (flops); acknowledge and SLEEP, synchronized
+    output logic [NumClusters-1:0] set_req_o,
+    output logic [NumClusters-1:0] clr_req_o,
+    input  logic [NumClusters-1:0] wr_ack_s_i,
+    input  logic [NumClusters-1:0] sleep_s_i,
+    // Recovering from a fabric reset (esk_power_fab)
+    input  logic                   recovering_i,
+    // Cluster quiesce handshake as the CSR channel sees it
+    input  logic [NumClusters-1:0] quiesce_req_i,
     input  logic [NumClusters-1:0] quiesce_ack_i,
-    // Interrupt lines of every hart, fabric domain
+    // Interrupt lines of every hart, fabric domain; their OR per cluster (flops)
     input  logic [   NumHarts-1:0] meip_i,
     input  logic [   NumHarts-1:0] seip_i,
     input  logic [   NumHarts-1:0] sgeip_i,
-    // clstatus ASLEEP and PENDING; sleep period and wake condition for the always-on half
-    output logic [NumClusters-1:0] asleep_o,
-    output logic [NumClusters-1:0] pending_o,
-    output logic [NumClusters-1:0] sleeping_o,
-    output logic [NumClusters-1:0] want_o
+    output logic [NumClusters-1:0] line_o,
+    // Quiesce decision: every cluster handshake at rest, no clctrl write in flight
+    output logic                   rest_o
 );
 
-  typedef enum logic [1:0] {
-    ClAwake   = 2'd0,  // running: no quiesce request
-    ClQuiesce = 2'd1,  // SLEEP = 1: request high, waiting for the drain and reset
-    ClAsleep  = 2'd2,  // drained and held in reset: ASLEEP, wake rule active
-    ClRelease = 2'd3   // SLEEP = 0: request low, waiting for both halves to leave reset
-  } cl_state_e;
-
-  cl_state_e                   state_d    [NumClusters];
-  cl_state_e                   state_q    [NumClusters];
-  logic      [NumClusters-1:0] line_any;
-  logic      [NumClusters-1:0] req_d;
-  logic      [NumClusters-1:0] req_q;
-  logic      [NumClusters-1:0] asleep_d;
-  logic      [NumClusters-1:0] asleep_q;
-  logic      [NumClusters-1:0] sleeping_d;
-  logic      [NumClusters-1:0] sleeping_q;
-  logic      [NumClusters-1:0] want_d;
-  logic      [NumClusters-1:0] want_q;
-  logic      [NumClusters-1:0] pending_q;
+  logic [NumClusters-1:0] line_any;
+  logic [NumClusters-1:0] pend_d;
+  logic [NumClusters-1:0] pend_q;
+  logic [NumClusters-1:0] val_d;
+  logic [NumClusters-1:0] val_q;
+  logic [NumClusters-1:0] set_d;
+  logic [NumClusters-1:0] set_q;
+  logic [NumClusters-1:0] clr_d;
+  logic [NumClusters-1:0] clr_q;
+  logic [NumClusters-1:0] start;
+  logic [NumClusters-1:0] busy;
+  logic [NumClusters-1:0] line_q;
 
   // Hart h = c * HartsPerCluster + j is in cluster c.
   always_comb begin : p_lines
@@ -69,46 +70,54 @@ module esk_power_cluster #(
     end
   end
 
-  always_comb begin : p_state_next
+  // A request starts only with the acknowledge of the previous one seen low and, after a fabric
+  // reset, only once the always-on half has seen the reset (recovery ended): a request level
+  // cut by the reset has then been taken or dropped there, and its acknowledge has been seen.
+  always_comb begin : p_write_next
     for (int unsigned c = 0; c < NumClusters; c++) begin
-      state_d[c] = state_q[c];
-      unique case (state_q[c])
-        ClAwake:   if (sleep_i[c] && !quiesce_ack_i[c]) state_d[c] = ClQuiesce;
-        ClQuiesce: if (quiesce_ack_i[c]) state_d[c] = ClAsleep;
-        ClAsleep:  if (!sleep_i[c]) state_d[c] = ClRelease;
-        ClRelease: if (!quiesce_ack_i[c]) state_d[c] = ClAwake;
-        default:   state_d[c] = ClAwake;
-      endcase
-      req_d[c]      = (state_d[c] == ClQuiesce) || (state_d[c] == ClAsleep);
-      asleep_d[c]   = (state_d[c] == ClAsleep) || (state_d[c] == ClRelease);
-      sleeping_d[c] = state_d[c] == ClAsleep;
-      want_d[c]     = sleeping_d[c] && line_any[c];
+      start[c]  = pend_q[c] && !set_q[c] && !clr_q[c] && !wr_ack_s_i[c] && !recovering_i;
+      pend_d[c] = (pend_q[c] && !start[c]) || wr_i[c];
+      val_d[c]  = wr_i[c] ? wdata_i : val_q[c];
+      set_d[c]  = set_q[c];
+      clr_d[c]  = clr_q[c];
+      if ((set_q[c] || clr_q[c]) && wr_ack_s_i[c]) begin
+        set_d[c] = 1'b0;
+        clr_d[c] = 1'b0;
+      end
+      if (start[c]) begin
+        set_d[c] = val_q[c];
+        clr_d[c] = !val_q[c];
+      end
+      busy[c] = pend_q[c] || set_q[c] || clr_q[c] || wr_ack_s_i[c];
     end
+  end
+
+  always_comb begin : p_out
+    for (int unsigned c = 0; c < NumClusters; c++) begin
+      sleep_o[c] = busy[c] ? val_q[c] : sleep_s_i[c];
+    end
+    rest_o = (quiesce_req_i == quiesce_ack_i) && !(|busy);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_regs
     if (!rst_ni) begin
-      for (int unsigned c = 0; c < NumClusters; c++) state_q[c] <= ClAwake;
-      req_q      <= '0;
-      asleep_q   <= '0;
-      sleeping_q <= '0;
-      want_q     <= '0;
-      pending_q  <= '0;
+      pend_q <= '0;
+      val_q  <= '0;
+      set_q  <= '0;
+      clr_q  <= '0;
+      line_q <= '0;
     end else begin
-      for (int unsigned c = 0; c < NumClusters; c++) state_q[c] <= state_d[c];
-      req_q      <= req_d;
-      asleep_q   <= asleep_d;
-      sleeping_q <= sleeping_d;
-      want_q     <= want_d;
-      pending_q  <= line_any;
+      pend_q <= pend_d;
+      val_q  <= val_d;
+      set_q  <= set_d;
+      clr_q  <= clr_d;
+      line_q <= line_any;
     end
   end
 
-  assign quiesce_req_o = req_q;
-  assign asleep_o      = asleep_q;
-  assign sleeping_o    = sleeping_q;
-  assign want_o        = want_q;
-  assign pending_o     = pending_q;
+  assign set_req_o = set_q;
+  assign clr_req_o = clr_q;
+  assign line_o    = line_q;
 
   initial begin : p_param_check
     if (esk_pkg::cfg_error(Cfg) != "") begin
@@ -122,18 +131,23 @@ module esk_power_cluster #(
   default disable iff (!rst_ni);
 
   for (genvar c = 0; c < NumClusters; c++) begin : gen_chk
-    // Cluster quiesce four-phase order.
+    // One request wire at a time; it rises only with the acknowledge low and not while
+    // recovering, stays until the acknowledge and falls only then.
+    a_one_req :
+    assert property (!(set_q[c] && clr_q[c]));
     a_req_rise :
-    assert property ($rose(quiesce_req_o[c]) |-> $past(!quiesce_ack_i[c]));
+    assert property ($rose(set_q[c] || clr_q[c]) |-> $past(!wr_ack_s_i[c] && !recovering_i));
+    a_req_hold :
+    assert property ((set_q[c] || clr_q[c]) && !wr_ack_s_i[c] |=> $stable({set_q[c], clr_q[c]}));
     a_req_fall :
-    assert property ($fell(quiesce_req_o[c]) |-> $past(quiesce_ack_i[c]));
-    // The wake condition only while asleep; ASLEEP covers the sleep period.
-    a_want_sleeping :
-    assert property (want_o[c] |-> sleeping_o[c] && asleep_o[c]);
+    assert property ($fell(set_q[c] || clr_q[c]) |-> $past(wr_ack_s_i[c]));
+    // A written value is never dropped: after a write the cluster is busy until it is sent.
+    a_write_kept :
+    assert property (wr_i[c] |=> pend_q[c] && val_q[c] == $past(wdata_i));
   end
 
   a_known :
-  assert property (!$isunknown({quiesce_req_o, asleep_o, sleeping_o, want_o, pending_o}));
+  assert property (!$isunknown({set_req_o, clr_req_o, sleep_o, line_o, rest_o}));
 `endif
 
 endmodule

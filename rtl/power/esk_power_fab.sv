@@ -49,6 +49,10 @@ module esk_power_fab #(
     input  logic                                   top_idle_i,
     input  logic                                   idc_idle_i,
     input  logic                 [NumClusters-1:0] cluster_idle_i,
+    // Every cluster quiesce handshake at rest and no clctrl write in flight (esk_power_cluster)
+    input  logic                                   cluster_rest_i,
+    // Recovering from a fabric reset: fresh, or its acknowledge not yet seen low
+    output logic                                   recovering_o,
     // Slave-port register slices: hold (a flop); a new AW or AR waits at the held port
     output logic                                   hold_o,
     input  logic                                   imsic_req_pending_i,
@@ -132,7 +136,8 @@ module esk_power_fab #(
 
   always_comb begin : p_idle
     all_idle = ingress_idle_i && aplic_idle_i && notifier_idle_i && router_idle_i &&
-               msi_master_idle_i && bank_idle_i && top_idle_i && idc_idle_i && (&cluster_idle_i);
+               msi_master_idle_i && bank_idle_i && top_idle_i && idc_idle_i && (&cluster_idle_i) &&
+               cluster_rest_i;
     settle_ok = all_idle && gw_wait_resume_i;
     settle_done = settle_ok && (settle_cnt_q == SettleW'(QuiesceSettle - 1));
     timeout = timeout_cnt_q == TimeoutW'(QuiesceTimeout - 1);
@@ -259,6 +264,7 @@ module esk_power_fab #(
   assign resumed_o        = resumed_q;
   assign busy_o           = busy_q;
   assign fresh_o          = fresh_q;
+  assign recovering_o     = recovering;
   assign hold_o           = hold_q;
   assign gw_resume_o      = resume_q;
   assign pwr_qstate_o     = status_q.qstate;
@@ -327,6 +333,7 @@ module esk_power_fab #(
         resumed_o,
         busy_o,
         fresh_o,
+        recovering_o,
         hold_o,
         gw_resume_o,
         pwr_qstate_o,

@@ -1,15 +1,16 @@
 `default_nettype none
 // esk_power_wake: the per-cluster wake request state machines of the power and quiesce
 // controller, in the always-on clock.
-// Function: for each cluster c, on the synchronized wake condition (want_s_i: ASLEEP and an
-// interrupt deliverable to one of its harts) and sleep period (sleeping_s_i), runs one
-// four-phase handshake on wake_req_o[c] / wake_ack_i[c] (ack_s_i synchronized) per sleep
-// period: WIdle, WReq (request high until the acknowledge is high), WAck (until it is low),
-// WDone (until the sleep period ends). wake_busy_o: a wake is in progress or about to start.
-// Latency: wake_req_o[c] is a flop loaded from the next state: it rises one cycle after want_s_i
-// and sleeping_s_i are both high (A3 after the fabric flop changed: A1, A2 synchronizer).
-// Handshakes: four-phase; the request rises only while the acknowledge is low, falls only after
-// it was seen high, and rises at most once per sleep period.
+// Function: for each cluster c, on the wake condition (want_i: the cluster ASLEEP and
+// an interrupt deliverable to one of its harts, from esk_power_sleep) runs four-phase handshakes
+// on wake_req_o[c] / wake_ack_i[c] (ack_s_i synchronized): WIdle, WReq (request high until the
+// acknowledge is high), WAck (until it is low), then WIdle again, so that a new request follows
+// each acknowledge's fall for as long as the condition holds. wake_busy_o: a wake is in
+// progress or about to start.
+// Latency: wake_req_o[c] is a flop loaded from the next state: it rises one cycle after want_i
+// is high with the acknowledge low.
+// Handshakes: four-phase; the request rises only while the acknowledge is seen low, falls only
+// after it was seen high, and does not rise again before the acknowledge was seen low.
 module esk_power_wake #(
     parameter int unsigned NumClusters = 1
 ) (
@@ -19,9 +20,8 @@ module esk_power_wake #(
     /* verilator lint_off SYNCASYNCNET */
     input  logic                   rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // Fabric cluster state machines, synchronized: wake condition, sleep period
-    input  logic [NumClusters-1:0] want_s_i,
-    input  logic [NumClusters-1:0] sleeping_s_i,
+    // Sleep state machines: wake condition
+    input  logic [NumClusters-1:0] want_i,
     // Wake pairs: acknowledge (synchronized) and request (flops)
     input  logic [NumClusters-1:0] ack_s_i,
     output logic [NumClusters-1:0] wake_req_o,
@@ -30,10 +30,9 @@ module esk_power_wake #(
 );
 
   typedef enum logic [1:0] {
-    WIdle = 2'd0,  // no wake in this sleep period yet
+    WIdle = 2'd0,  // no handshake: a request starts on the condition
     WReq  = 2'd1,  // request high, waiting for the acknowledge
-    WAck  = 2'd2,  // request low, waiting for the acknowledge to fall
-    WDone = 2'd3   // woken in this sleep period, waiting for its end
+    WAck  = 2'd2   // request low, waiting for the acknowledge to fall
   } wake_state_e;
 
   wake_state_e                   state_d[NumClusters];
@@ -46,15 +45,14 @@ module esk_power_wake #(
     for (int unsigned c = 0; c < NumClusters; c++) begin
       state_d[c] = state_q[c];
       unique case (state_q[c])
-        WIdle:   if (want_s_i[c] && sleeping_s_i[c] && !ack_s_i[c]) state_d[c] = WReq;
+        WIdle:   if (want_i[c] && !ack_s_i[c]) state_d[c] = WReq;
         WReq:    if (ack_s_i[c]) state_d[c] = WAck;
-        WAck:    if (!ack_s_i[c]) state_d[c] = WDone;
-        WDone:   if (!sleeping_s_i[c]) state_d[c] = WIdle;
+        WAck:    if (!ack_s_i[c]) state_d[c] = WIdle;
         default: state_d[c] = WIdle;
       endcase
       req_d[c] = state_d[c] == WReq;
       busy[c]  = (state_q[c] == WReq) || (state_q[c] == WAck) ||
-                 ((state_q[c] == WIdle) && want_s_i[c] && sleeping_s_i[c]);
+                 ((state_q[c] == WIdle) && want_i[c]);
     end
   end
 
@@ -82,17 +80,6 @@ module esk_power_wake #(
   endclocking
   default disable iff (!rst_ni);
 
-  // Per cluster: woken in this sleep period (for the once-per-period rule).
-  logic [NumClusters-1:0] chk_woken_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_chk_woken
-    if (!rst_ni) begin
-      chk_woken_q <= '0;
-    end else begin
-      chk_woken_q <= (chk_woken_q | req_q) & sleeping_s_i;
-    end
-  end
-
   for (genvar c = 0; c < NumClusters; c++) begin : gen_chk
     // Four-phase order: rise while the acknowledge is low, stay until it is high, then fall.
     a_req_rise :
@@ -103,9 +90,11 @@ module esk_power_wake #(
     assert property ($fell(wake_req_o[c]) |-> $past(ack_s_i[c]));
     a_no_rise_before_ack_low :
     assert property (state_q[c] == WAck |-> !wake_req_o[c]);
-    // At most one wake per sleep period.
-    a_once_per_period :
-    assert property ($rose(wake_req_o[c]) |-> !chk_woken_q[c]);
+    // A request only on the wake condition; the condition with the acknowledge low starts one.
+    a_req_on_want :
+    assert property ($rose(wake_req_o[c]) |-> $past(want_i[c]));
+    a_want_served :
+    assert property (want_i[c] && state_q[c] == WIdle && !ack_s_i[c] |=> wake_req_o[c]);
   end
 
   a_known :

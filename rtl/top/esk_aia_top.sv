@@ -759,6 +759,8 @@ module esk_aia_top #(
   localparam int unsigned NumClusters = Cfg.NumClusters;
 
   logic                                   light_idle_en;
+  logic                 [NumClusters-1:0] cluster_sleep_wr;
+  logic                                   cluster_sleep_wdata;
   logic                 [NumClusters-1:0] cluster_sleep;
   logic                 [NumClusters-1:0] cluster_asleep;
   logic                 [NumClusters-1:0] cluster_wake;
@@ -815,7 +817,9 @@ module esk_aia_top #(
       .clk_notifier_o       (clk_notifier),
       .clk_cluster_o        (cluster_clk),
       .light_idle_en_i      (light_idle_en),
-      .sleep_i              (cluster_sleep),
+      .sleep_wr_i           (cluster_sleep_wr),
+      .sleep_wdata_i        (cluster_sleep_wdata),
+      .cl_sleep_o           (cluster_sleep),
       .cluster_quiesce_req_o(cluster_quiesce_req),
       .cluster_quiesce_ack_i(cluster_quiesce_ack),
       .fab_meip_i           (fab_meip),
@@ -850,7 +854,9 @@ module esk_aia_top #(
       .pwr_denied_i      (pwr_denied),
       .pwr_deny_cause_i  (pwr_deny_cause),
       .light_idle_en_o   (light_idle_en),
-      .sleep_o           (cluster_sleep),
+      .sleep_wr_o        (cluster_sleep_wr),
+      .sleep_wdata_o     (cluster_sleep_wdata),
+      .cl_sleep_i        (cluster_sleep),
       .cl_asleep_i       (cluster_asleep),
       .cl_wake_i         (cluster_wake),
       .cl_pending_i      (cluster_pending),

@@ -8,17 +8,17 @@
 // the test) and idle units. Scenarios:
 // 1. quiesce, deep idle with the fabric clock stopped, a wired edge: QACTIVE within 3 always-on
 //    cycles, exit, the edge delivered once;
-// 2. a fabric reset alone, pulse short or long, asserted at every fabric-cycle offset from the
-//    QREQn fall through the request, the stopped state and the exit: every handshake completes
-//    (accept or deny, then Q_RUN), a request made while the reset is held is denied, the port
-//    hold is released, and afterwards a new quiesce and a wired edge in run and in deep idle each
-//    work and the edge is delivered exactly once;
+// 2. a fabric reset alone, pulse short or long, at every fabric-cycle offset from the QREQn fall
+//    through the request, the stopped state and the exit: every handshake completes, a request
+//    while the reset is held is denied, the hold is released, and then a quiesce and a wired
+//    edge in run and in deep idle work and the edge is delivered exactly once;
 // 3. the always-on reset alone in Q_RUN, the fabric half out of reset: afterwards a quiesce of
-//    the idle block is accepted and the wired edge paths work as after power-on.
+//    the idle block is accepted and the wired edge paths work as after power-on;
+// 4. cluster sleep by the clctrl write pulse (unit page, "Cluster sleep and wake").
 // Checks: every wait has a bound (FAIL on time-out); rise counts per source; the port hold in
 // every fabric cycle of Q_STOPPED; the unit's own assertions (Q-channel rules, bounded response).
-// Clocks: +fab_period_ps (default 2000), +aon_period_ps (default 10000), random phase.
-// Ends with PASS, or FAIL: reason and a non-zero exit. Seed: +verilator+seed+<n>.
+// Clocks: +fab_period_ps (default 2000), +aon_period_ps (default 10000), random phase. Ends with
+// PASS, or FAIL: reason and a non-zero exit. Seed: +verilator+seed+<n>.
 `include "esk_cfg_default.svh"
 
 module tb_esk_power;
@@ -98,7 +98,7 @@ module tb_esk_power;
   logic                                   qdeny;
   logic                                   qactive;
   logic                 [ NumSources-1:0] irq;
-  esk_pkg::esk_sm_e                       src_mode         [NumSources:0];
+  esk_pkg::esk_sm_e                       src_mode                                  [NumSources:0];
   logic                 [   NumSources:0] src_mode_chg;
   logic                 [   NumSources:0] rect_level;
   logic                 [   NumSources:0] rect_rise;
@@ -117,6 +117,14 @@ module tb_esk_power;
   logic                                   pwr_light_idle;
   logic                                   pwr_denied;
   esk_pkg::esk_qdeny_e                    pwr_cause;
+  logic                 [NumClusters-1:0] cl_sleep;
+  logic                 [NumClusters-1:0] cl_quiesce_ack;
+  logic                 [NumClusters-1:0] wake_ack;
+  logic                 [NumClusters-1:0] sleep_wr;
+  logic                                   sleep_wdata;
+  logic                 [   NumHarts-1:0] hart_req_active;
+  logic                 [   NumHarts-1:0] fab_meip;
+  logic                 [NumClusters-1:0] hart_up;  // the cluster's hart clock runs
   logic                 [NumClusters-1:0] cl_asleep;
   logic                 [NumClusters-1:0] cl_wake;
   logic                 [NumClusters-1:0] cl_pending;
@@ -159,10 +167,10 @@ module tb_esk_power;
       .qdeny_o              (qdeny),
       .qactive_o            (qactive),
       .wake_req_o           (wake_req),
-      .wake_ack_i           ('0),
+      .wake_ack_i           (wake_ack),
       .imsic_axi_valid_i    (2'b00),
       .aplic_axi_valid_i    (2'b00),
-      .hart_req_valid_i     ({NumHarts{1'b0}}),
+      .hart_req_valid_i     (hart_req_active),
       .gw_arm_o             (gw_arm),
       .gw_freeze_o          (gw_freeze),
       .gw_activity_next_i   (gw_activity_next),
@@ -189,10 +197,12 @@ module tb_esk_power;
       .clk_notifier_o       (clk_notifier),
       .clk_cluster_o        (clk_cluster),
       .light_idle_en_i      (1'b0),
-      .sleep_i              ({NumClusters{1'b0}}),
+      .sleep_wr_i           (sleep_wr),
+      .sleep_wdata_i        (sleep_wdata),
+      .cl_sleep_o           (cl_sleep),
       .cluster_quiesce_req_o(cl_quiesce_req),
-      .cluster_quiesce_ack_i({NumClusters{1'b0}}),
-      .fab_meip_i           ({NumHarts{1'b0}}),
+      .cluster_quiesce_ack_i(cl_quiesce_ack),
+      .fab_meip_i           (fab_meip),
       .fab_seip_i           ({NumHarts{1'b0}}),
       .fab_sgeip_i          ({NumHarts{1'b0}}),
       .pwr_qstate_o         (pwr_qstate),
@@ -243,6 +253,70 @@ module tb_esk_power;
         hold !== 1'b1) begin
       $display("FAIL: the port hold is low in Q_STOPPED (time %0t)", $time);
       $fatal(1, "FAIL");
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // The CSR channel's side of the cluster quiesce handshake (architecture specification, "Power
+  // and quiesce interfaces"; fabric flops, cleared by the fabric reset): the acknowledge rises
+  // QsDrainCycles after the request when the cluster's hart clock runs, QsTimeoutCycles after
+  // it when it is stopped (the stop time-out), and falls QsDrainCycles after the request fell,
+  // only while the hart clock runs (both halves leave reset).
+  // ---------------------------------------------------------------------------------------------
+  localparam int QsDrainCycles = 6;
+  localparam int QsTimeoutCycles = 40;
+  int unsigned qs_cnt[NumClusters];
+
+  always_ff @(posedge clk_fab or negedge rst_fab_n) begin : p_csr_quiesce
+    if (!rst_fab_n) begin
+      cl_quiesce_ack <= '0;
+      for (int c = 0; c < NumClusters; c++) qs_cnt[c] <= 0;
+    end else begin
+      for (int c = 0; c < NumClusters; c++) begin
+        if (cl_quiesce_req[c] == cl_quiesce_ack[c]) begin
+          qs_cnt[c] <= 0;
+        end else if (cl_quiesce_req[c] ?
+                     (qs_cnt[c] >= (hart_up[c] ? QsDrainCycles : QsTimeoutCycles)) :
+                     (hart_up[c] && qs_cnt[c] >= QsDrainCycles)) begin
+          cl_quiesce_ack[c] <= cl_quiesce_req[c];
+          qs_cnt[c]         <= 0;
+        end else begin
+          qs_cnt[c] <= qs_cnt[c] + 1;
+        end
+      end
+    end
+  end
+
+  // The clusters' power controllers: each wake request is acknowledged after a short random
+  // delay; a cluster that is down is powered up first (its hart clock starts). Rises counted.
+  int unsigned                   wake_rises    [NumClusters];
+  logic        [NumClusters-1:0] wake_req_prev;
+
+  always @(posedge clk_aon or negedge rst_aon_n) begin : p_wake_count
+    if (!rst_aon_n) begin
+      for (int c = 0; c < NumClusters; c++) wake_rises[c] <= 0;
+      wake_req_prev <= '0;
+    end else begin
+      for (int c = 0; c < NumClusters; c++) begin
+        if (wake_req[c] === 1'b1 && wake_req_prev[c] !== 1'b1) wake_rises[c] <= wake_rises[c] + 1;
+      end
+      wake_req_prev <= wake_req;
+    end
+  end
+
+  for (genvar gc = 0; gc < NumClusters; gc++) begin : gen_wake_responder
+    initial begin : p_wake_responder
+      wake_ack[gc] = 1'b0;
+      forever begin
+        @(posedge clk_aon);
+        if (rst_aon_n !== 1'b1 || wake_req[gc] !== 1'b1) continue;
+        #($urandom_range(2 * aon_ps));
+        hart_up[gc]  = 1'b1;
+        wake_ack[gc] = 1'b1;
+        while (wake_req[gc] === 1'b1) @(posedge clk_aon);
+        #($urandom_range(2 * aon_ps));
+        wake_ack[gc] = 1'b0;
+      end
     end
   end
 
@@ -459,6 +533,148 @@ module tb_esk_power;
     check_after_reset(what);
   endtask
 
+  // ---------------------------------------------------------------------------------------------
+  // Cluster sleep through the page's clctrl write pulse (power controller unit page, "Cluster
+  // sleep and wake"). Cluster 0, its first hart's machine line.
+  // ---------------------------------------------------------------------------------------------
+  // Always-on cycles a wake may take from the line: 1 F + 4 A, and the register stage of the
+  // line; margin of one cycle.
+  localparam int WakeBound = 6;
+  // Always-on cycles within which a wake of a cluster still asleep with its line high follows
+  // the acknowledge's fall (responder delays up to 2 A each, synchronizers, margin).
+  localparam int RewakeBound = 24;
+
+  // A clctrl write as the page makes it: a one-cycle pulse; the read value is the written one
+  // from the cycle after the pulse on.
+  task automatic write_sleep(int c, bit v);
+    @(negedge clk_fab);
+    sleep_wr[c] = 1'b1;
+    sleep_wdata = v;
+    @(negedge clk_fab);
+    sleep_wr[c] = 1'b0;
+    if (cl_sleep[c] !== v)
+      fail($sformatf("clctrl.SLEEP reads %0b after writing %0b", cl_sleep[c], v));
+  endtask
+
+  task automatic wait_asleep(int c, bit v, string what);
+    int n;
+    n = 0;
+    while (cl_asleep[c] !== v) begin
+      @(posedge clk_aon);
+      if (++n > WaitBound) fail($sformatf("%s: ASLEEP does not become %0b", what, v));
+    end
+  endtask
+
+  // The next wake request of cluster c within bound always-on cycles.
+  task automatic wait_wake(int c, int unsigned rises, int bound, string what);
+    int n;
+    n = 0;
+    while (wake_rises[c] < rises) begin
+      @(posedge clk_aon);
+      if (++n > bound) fail({what, ": no wake request"});
+    end
+  endtask
+
+  // The line falls; once the handshake in progress has ended, no further wake request.
+  task automatic line_off_quiet(int c, string what);
+    int unsigned r0;
+    int          n;
+    @(negedge clk_fab);
+    fab_meip[c*Cfg.HartsPerCluster] = 1'b0;
+    wait_aon(6);
+    n = 0;
+    while (wake_req[c] !== 1'b0 || wake_ack[c] !== 1'b0) begin
+      @(posedge clk_aon);
+      if (++n > WaitBound) fail({what, ": the wake handshake does not end"});
+    end
+    r0 = wake_rises[c];
+    wait_aon(30);
+    if (wake_rises[c] != r0) fail({what, ": a wake request with no interrupt deliverable"});
+  endtask
+
+  task automatic cluster_sleep(int c);
+    bit          acc;
+    int unsigned r0;
+    int          h;
+    h = c * int'(Cfg.HartsPerCluster);
+
+    // SLEEP = 1: the quiesce handshake, ASLEEP.
+    write_sleep(c, 1'b1);
+    wait_asleep(c, 1'b1, "SLEEP = 1");
+    if (cl_quiesce_req[c] !== 1'b1) fail("ASLEEP without the cluster quiesce request");
+
+    // The port activity of a sleeping cluster raises neither QACTIVE nor a deny.
+    hart_req_active[h] = 1'b1;
+    wait_aon(6);
+    if (qactive !== 1'b0) fail("QACTIVE high for the CSR port activity of a sleeping cluster");
+    q_request(acc, "sleeping cluster with its port active");
+    if (!acc) fail("a quiesce request denied for the CSR port activity of a sleeping cluster");
+    n_accept++;
+    q_exit("sleeping cluster with its port active");
+    wait_fabric_idle("sleeping cluster with its port active");
+    hart_req_active[h] = 1'b0;
+
+    // Powered down, an interrupt: a wake powers it up; with the line still high and SLEEP still
+    // 1, a new request follows each acknowledge's fall.
+    hart_up[c]         = 1'b0;
+    r0                 = wake_rises[c];
+    @(negedge clk_fab);
+    fab_meip[h] = 1'b1;
+    wait_wake(c, r0 + 1, WakeBound, "an interrupt to a sleeping cluster");
+    wait_wake(c, r0 + 2, RewakeBound, "the interrupt still deliverable after the acknowledge");
+    if (!hart_up[c]) fail("the cluster not powered up by its wake");
+    line_off_quiet(c, "asleep, line low");
+
+    // A fabric reset in deep idle with the fabric clock stopped: the sleep state stays, and the
+    // first interrupt after the reset wakes the cluster.
+    hart_up[c] = 1'b0;
+    q_request(acc, "deep idle with a sleeping cluster");
+    if (!acc) fail("an idle block with a sleeping cluster denied the quiesce request");
+    n_accept++;
+    @(negedge clk_aon);
+    fab_run = 1'b0;
+    wait_aon(4);
+    #($urandom_range(aon_ps - 1));
+    rst_fab_in_n = 1'b0;
+    wait_aon(20);
+    if (i_dut.aon_sleep[c] !== 1'b1 || i_dut.aon_asleep[c] !== 1'b1) begin
+      fail("a fabric reset with the fabric clock stopped cleared SLEEP or ASLEEP");
+    end
+    if (qactive !== 1'b1) fail("no QACTIVE for the fabric's recovery");
+    @(negedge clk_aon);
+    fab_run = 1'b1;
+    wait_aon(2);
+    rst_fab_in_n = 1'b1;
+    q_exit("deep idle with a sleeping cluster, fabric reset");
+    wait_fabric_idle("deep idle with a sleeping cluster, fabric reset");
+    wait_asleep(c, 1'b1, "after the fabric reset");
+    if (cl_sleep[c] !== 1'b1) fail("clctrl.SLEEP reads 0 after a fabric reset");
+    r0 = wake_rises[c];
+    @(negedge clk_fab);
+    fab_meip[h] = 1'b1;
+    wait_wake(c, r0 + 1, WakeBound, "the first interrupt after a fabric reset");
+    line_off_quiet(c, "after the fabric reset, line low");
+
+    // SLEEP = 0 while the cluster is down: it stays ASLEEP (its halves cannot leave reset) and
+    // the first interrupt wakes it, after which ASLEEP falls.
+    hart_up[c] = 1'b0;
+    wait_aon(4);
+    r0 = wake_rises[c];
+    write_sleep(c, 1'b0);
+    wait_aon(40);
+    if (cl_asleep[c] !== 1'b1) fail("ASLEEP fell while the cluster's hart clock is stopped");
+    if (wake_rises[c] != r0) fail("a wake request with no interrupt deliverable in the release");
+    if (cl_sleep[c] !== 1'b0) fail("clctrl.SLEEP does not read 0 after writing 0");
+    @(negedge clk_fab);
+    fab_meip[h] = 1'b1;
+    wait_wake(c, r0 + 1, WakeBound, "an interrupt in the release");
+    wait_asleep(c, 1'b0, "the release after the wake");
+    line_off_quiet(c, "awake, line low");
+    if (cl_quiesce_req[c] !== 1'b0 || cl_quiesce_ack[c] !== 1'b0) begin
+      fail("the cluster quiesce handshake is not at rest when awake");
+    end
+  endtask
+
   initial begin : p_watchdog
     #(64'd4_000_000_000);
     fail("watchdog: simulation time limit");
@@ -470,15 +686,20 @@ module tb_esk_power;
   initial begin : p_main
     int len_short;
     int len_long;
-    qreqn        = 1'b1;
-    fab_run      = 1'b1;
-    irq          = '0;
-    mode_wr_src  = 0;
-    mode_wr_val  = esk_pkg::SmInactive;
-    mode_wr_req  = 1'b0;
+    qreqn           = 1'b1;
+    fab_run         = 1'b1;
+    irq             = '0;
+    mode_wr_src     = 0;
+    mode_wr_val     = esk_pkg::SmInactive;
+    mode_wr_req     = 1'b0;
+    sleep_wr        = '0;
+    sleep_wdata     = 1'b0;
+    hart_req_active = '0;
+    fab_meip        = '0;
+    hart_up         = '1;
     // Start high and fall, so that every reset flop sees an asserting edge.
-    rst_fab_in_n = 1'b1;
-    rst_aon_in_n = 1'b1;
+    rst_fab_in_n    = 1'b1;
+    rst_aon_in_n    = 1'b1;
     #1;
     rst_fab_in_n    = 1'b0;
     rst_aon_in_n    = 1'b0;
@@ -514,6 +735,15 @@ module tb_esk_power;
     rst_aon_in_n = 1'b1;
     wait_aon(4);
     check_after_reset("always-on reset alone");
+
+    // 4. Cluster sleep through the clctrl write: ASLEEP, the port activity of a sleeping cluster
+    // masked, a new wake after each acknowledge, a fabric reset in deep idle with the fabric
+    // clock stopped keeps the sleep state, SLEEP = 0 with the hart clock stopped waits for the
+    // wake. First and last cluster.
+    cluster_sleep(0);
+    if (NumClusters > 1) cluster_sleep(NumClusters - 1);
+    check_after_reset("after the cluster sleep");
+    $display("TEST tb_esk_power: cluster sleep: %0d wake requests of cluster 0", wake_rises[0]);
 
     $display("TEST tb_esk_power: %0d accepts, %0d denies, %0d stops, %0d denied in reset",
              n_accept, n_deny, n_stopped, n_deny_in_reset);
