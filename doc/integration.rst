@@ -632,6 +632,18 @@ combinational requests.
   the ingress's set register) +652.2 ps; the worst register-to-register path +776.1 ps (the
   APLIC's domain write register to its ``msi_pend`` registers, 23 levels).
 
+Clock-gate cell. With ``ESK_ASAP7_MACROS`` (the flow's define) ``esk_clk_gate`` is the
+platform's integrated clock-gate cell ``ICGx2_ASAP7_75t_R``, so the timer checks each enable
+against the rising edge with the cell's clock-gating setup (about 54 ps) instead of the
+behavioural latch's falling edge, and clock-tree synthesis sees a clock gate. ``make synth
+CONFIG=bringup`` after that mapping and the power controller's always-on sleep state (the
+CSR channel's latest changes not included; the table above and tensor-array not rerun):
+56,558 cells, 8,292.4 um2, 11,249 flops, the three cells ``i_gate_bank``, ``i_gate_notifier``
+and ``gen_cluster_gate[0].i_gate`` in the netlist, worst setup slack fabric +712.0 ps, hart
++902.0 ps, always-on +4,866.2 ps, no failing endpoint; the enables' clock-gating checks
++1,451.3 ps (notifier), +1,562.7 ps (cluster), +1,639.8 ps (file bank), measured with
+OpenSTA's ``report_checks`` on that netlist at the slow corner.
+
 Before the clock requests were built from registered terms, the file bank's enable at
 tensor-array (22 logic levels, through the claim port's arbitration) borrowed time (slack
 0.0 ps reported) and the notifier's (a configuration-write pulse of the APLIC) had +80.6 ps.

@@ -745,6 +745,20 @@ tensor-array ``pwr_deep`` and ``pwr_deep_wired`` fail their own reach check as t
 issues say. The unit testbench
 ``tb_esk_power`` (test plan, "Unit testbenches") drives this unit with the real gateway: the
 fabric reset alone at every fabric-cycle offset of a quiesce handshake, with short and long
-pulses and the fabric clock running or stopped in Q_STOPPED. Light idle is enabled from reset
+pulses and the fabric clock running or stopped in Q_STOPPED; and cluster sleep through the
+clctrl write pulse, with the testbench as the CSR channel's quiesce side (acknowledge after a
+drain, or after a time-out with the hart clock stopped; release only with the hart clock
+running) and as the clusters' power controllers: ASLEEP, a sleeping cluster's port activity
+raising neither QACTIVE nor a deny, a new wake after each acknowledge while the interrupt stays
+deliverable, a fabric reset in deep idle with the fabric clock stopped keeping SLEEP and ASLEEP
+and the first interrupt after it waking the cluster, SLEEP = 0 with the hart clock stopped
+keeping ASLEEP until the wake. Four deliberate faults, each applied to a copy of the unit and
+not kept (the wake state machine waiting after an acknowledge while the condition holds, the
+wake condition without ClRelease, the sleep state reset by the fabric reset, the CSR activity
+unmasked), each fail it; so does an enable term of another reset domain
+(``a_gate_en_from_fabric_flops``). Of the top-level tests, ``pwr_wake``, ``pwr_claim_sleep`` and
+``pwr_status`` check the former rule of one wake per sleep period (a second request while the
+cluster is still ASLEEP with its interrupt pending, and WAKE read 1 then) and fail against this
+page's rule until they and the reference model follow it. Light idle is enabled from reset
 (pwrctrl), so the gates open and close by the units' clock requests in every top-level test; no
 test reads pwrstatus (its light-idle bit and denial cause) or writes pwrctrl.
