@@ -426,15 +426,20 @@ slave's control and status page):
 #. Gate the cluster's hart clock and power the cluster down. Clamp the cluster's CSR request
    valids and response readies to 0 while it is off (isolation): a high valid is pending work
    and keeps ``qactive_o`` high.
-#. While ASLEEP, an interrupt deliverable to a hart of the cluster raises ``wake_req_o[c]``. The
-   cluster's power controller raises ``wake_ack_i[c]`` when it has taken the request, keeps it
-   high until ``wake_req_o[c]`` is low, then lowers it. One wake per sleep period.
+#. While ASLEEP, an interrupt deliverable to a hart of the cluster raises ``wake_req_o[c]``. The cluster's power controller raises ``wake_ack_i[c]``
+   when it has taken the request (at once when the cluster is powered), keeps it high until
+   ``wake_req_o[c]`` is low, then lowers it. After each handshake a new request follows while
+   an interrupt is still deliverable and SLEEP has not been cleared, so a cluster that went down
+   again after a wake is woken again. SLEEP, ASLEEP and the wake state are in the always-on
+   domain: a fabric reset keeps them.
 
 Cluster power-up:
 
 #. Power the cluster, run its hart clock, release ``rst_hart_ni[c]`` if it was asserted.
 #. Write clctrl[c].SLEEP = 0; poll clstatus[c] until ASLEEP = 0; the CSR ports of the cluster
-   then take accesses again.
+   then take accesses again. ASLEEP falls only once the cluster's hart clock runs: a cluster
+   whose SLEEP is cleared while it is still down stays ASLEEP, and its next deliverable
+   interrupt raises its wake request.
 
 Device tree
 ===========
@@ -626,6 +631,18 @@ combinational requests.
   arriving at 541 ps) +459.0 ps, the cluster gates' +589.1 ps, the file bank's (6 levels, from
   the ingress's set register) +652.2 ps; the worst register-to-register path +776.1 ps (the
   APLIC's domain write register to its ``msi_pend`` registers, 23 levels).
+
+Clock-gate cell. With ``ESK_ASAP7_MACROS`` (the flow's define) ``esk_clk_gate`` is the
+platform's integrated clock-gate cell ``ICGx2_ASAP7_75t_R``, so the timer checks each enable
+against the rising edge with the cell's clock-gating setup (about 54 ps) instead of the
+behavioural latch's falling edge, and clock-tree synthesis sees a clock gate. ``make synth
+CONFIG=bringup`` after that mapping and the power controller's always-on sleep state (the
+CSR channel's latest changes not included; the table above and tensor-array not rerun):
+56,558 cells, 8,292.4 um2, 11,249 flops, the three cells ``i_gate_bank``, ``i_gate_notifier``
+and ``gen_cluster_gate[0].i_gate`` in the netlist, worst setup slack fabric +712.0 ps, hart
++902.0 ps, always-on +4,866.2 ps, no failing endpoint; the enables' clock-gating checks
++1,451.3 ps (notifier), +1,562.7 ps (cluster), +1,639.8 ps (file bank), measured with
+OpenSTA's ``report_checks`` on that netlist at the slow corner.
 
 Before the clock requests were built from registered terms, the file bank's enable at
 tensor-array (22 logic levels, through the claim port's arbitration) borrowed time (slack
