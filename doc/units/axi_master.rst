@@ -5,10 +5,12 @@ AXI MSI master
 The AXI MSI master sends the external messages, those whose MSI address lies outside the block's
 IMSIC aperture, as AXI4 writes on the block's 64-bit manager port. Each message becomes one
 single-beat 32-bit write of the MSI data to the MSI address. Up to ``AxiMstOutstanding`` writes
-are outstanding, each with its own AXI ID: the external entry that the MSI notifier allocated
-and put in the message's tag. The B response completes the message and is reported, with its
-response, to the notifier, which records errors; a B that does not come within the programmed
-timeout is reported once as a timeout. The bus rules
+are live, each in its own write slot: the external entry that the MSI notifier allocated and
+put in the message's tag. Each slot owns two AXI IDs of a pool of ``2 * AxiMstOutstanding``. The
+B response completes the message and is reported, with its response, to the notifier, which
+records errors; a write whose B does not come within the programmed timeout is retired: reported
+once, its slot freed for the next message, its AXI ID kept out of use until its late B, which is
+consumed without a report. The bus rules
 are those of "AMBA AXI and ACE Protocol Specification": chapter "Single Interface
 Requirements" (handshake process, dependencies between the channel handshake signals, read and
 write response structure) and chapter "Transaction Identifiers" (write ordering by ID). The
@@ -24,9 +26,9 @@ Overview
 ==================  ============================================================================
 module              function
 ==================  ============================================================================
-``esk_axi_master``  ID slots (named by the message tag), the AW and W FIFOs, the AXI request with
-                    the captured write attributes, B handling, completion register, timeout
-                    counters and report, idle
+``esk_axi_master``  write slots (named by the message tag) and their AXI IDs, the AW and W FIFOs,
+                    the AXI request with the captured write attributes, B handling, completion
+                    register, timeout counters and retirement, blocked slots, idle
 ==================  ============================================================================
 
 File list: ``rtl/axi_master/axi_master.f``. It needs ``rtl/pkg`` and the common cells
@@ -44,13 +46,15 @@ parameter         default                   meaning
 ``msg_t``         ``logic``                 ``esk_msg_t`` of ``ESK_TYPEDEF_ALL(Cfg)``
 ================  ========================  ======================================================
 
-Elaboration checks: the configuration is legal, AxiMstOutstanding fits the 8-bit ID space,
+Elaboration checks: the configuration is legal (``esk_pkg::cfg_error`` requires
+``axi_mst_slot_w + 1`` ID bits, so the pool fits the 8-bit ID space),
 ``msg_t`` has the configured tag width, a 64-bit address and 32-bit data, and ``axi_req_t`` has
 64-bit data and 8-bit IDs.
 
 Configuration fields used: ``AxiMstOutstanding`` (8 at tensor-array, 2 at bring-up); derived
-``msi_tag_w``. The AW and W FIFOs have AxiMstOutstanding entries each, one per slot, so a message
-whose slot is free always finds room.
+``msi_tag_w``, ``axi_mst_slot_w`` (3, 1) and ``axi_mst_id_pool`` (16, 4 IDs). The AW and W FIFOs
+have ``axi_mst_id_pool`` entries each, one per AXI ID, so a message of a free, unblocked slot
+always finds room, also while retired writes still wait there for AWREADY or WREADY.
 
 Ports
 =====
@@ -72,11 +76,15 @@ port              dir    meaning
 ``cpl_valid_o``,  out    one cycle after a B handshake of a busy slot: the slot (the message
 ``cpl_tag_o``,           tag) and BRESP; registered
 ``cpl_resp_o``
-``to_valid_o``,   out    once per write whose counter ran out before its B, in a cycle without
-``to_tag_o``             ``cpl_valid_o``; registered
+``to_valid_o``,   out    once per live write whose counter ran out before its B, in a cycle
+``to_tag_o``             without ``cpl_valid_o``: the write is retired and its slot is free;
+                         registered
+``blocked_o``     out    ``[AxiMstOutstanding-1:0]``, from registers: both AXI IDs of the slot
+                         are outstanding (retired writes); the notifier does not use the entry
 ``axi_req_o``     out    AXI4 manager outputs: AW, W, B ready, AR (unused), R ready
 ``axi_rsp_i``     in     AXI4 subordinate outputs: AW and W ready, B; AR ready and R unused
-``idle_o``        out    no write outstanding and no report pending
+``idle_o``        out    no live write, nothing in the AW and W FIFOs and no report pending; a
+                         retired write already sent, whose late B has not come, does not count
 ================  =====  =======================================================================
 
 Write format
@@ -85,7 +93,9 @@ Write format
 ===========  ===========================================================================
 field        value
 ===========  ===========================================================================
-AWID         the slot number 0..AxiMstOutstanding-1, zero-extended to 8 bits
+AWID         ``{alt, slot}`` zero-extended to 8 bits: the slot number 0..AxiMstOutstanding-1
+             in the low ``axi_mst_slot_w`` bits and the slot's ID choice ``alt`` (0 or 1)
+             above them
 AWADDR       the MSI address (``msg_i.addr``), unchanged
 AWLEN        0 (one beat)
 AWSIZE       2 (4 bytes)
@@ -113,30 +123,47 @@ Block diagram
 
 ::
 
-   msg_i ---+--> {ID = tag, addr, msi_axattr} --> AW FIFO (N, registered) --> AW channel
+   msg_i ---+--> {ID = {alt, tag}, addr, msi_axattr} --> AW FIFO (2N, registered) --> AW
             |                                                   (AWVALID, AW from registers)
-            +--> {data, bit 2} --> W FIFO (N, registered) --> W channel
+            +--> {data, bit 2} --> W FIFO (2N, registered) --> W channel
             |                                                   (WVALID, W from registers)
-            +--> slot tag: busy, timeout counter <= msi_timeout
+            +--> slot tag: busy, alt, timeout counter <= msi_timeout; ID {alt, tag} out
 
-   B channel (BREADY = 1) --> ID in range and busy? --> free the slot
-                                                     --> completion register: slot, BRESP
+   B channel (BREADY = 1) --> ID outstanding? --> free the ID
+                                               --> the slot's live ID? free the slot,
+                                                   completion register: slot, BRESP
    timeout counters --> expired, not yet reported --> lowest first, in a cycle without a B
-                                                     --> timeout register: slot
+                                                     --> retire: free the slot, keep the ID,
+                                                         timeout register: slot
+   ID outstanding per slot --> both out --> blocked_o
 
 Slots and IDs
 =============
 
-Slot i is AXI ID i and external entry i of the notifier, which allocates it (the message tag)
-and reuses it only after the completion of slot i has reached it. A slot is busy from the cycle
-its message is accepted until its B handshake, so outstanding writes always have distinct IDs,
-and responses may return in any order. A slot freed by a B in cycle t can take a message in
-t + 1.
+Slot e is external entry e of the notifier, which allocates it (the message tag) and reuses it
+only after the completion or the retirement of slot e has reached it, and never while
+``blocked_o[e]`` is set. Slot e owns the AXI IDs ``{0, e}`` and ``{1, e}``. A message of slot e
+takes ``{0, e}`` unless that ID is still outstanding (held by a retired write), else ``{1, e}``;
+the ID is outstanding from the acceptance to its B, whether its write is live or retired. So no
+ID is ever reused while a write with it is outstanding, outstanding writes always have distinct
+IDs, and responses may return in any order. A slot is busy (holds a live write) from the cycle
+its message is accepted until its B handshake or its retirement; a slot freed in cycle t can
+take a message in t + 1. ``blocked_o[e]`` is the AND of the two IDs' outstanding flags; it
+rises only while the slot is busy (when its second ID goes out) and falls when a late B frees
+one of them.
+
+Pool exhaustion: a slot is blocked when two of its writes were retired and neither late B has
+come. When every slot is blocked, ``2 * AxiMstOutstanding`` writes (16 at tensor-array, 4 at
+bring-up) are outstanding on the bus without a B, and the master starts no new write: the
+notifier sees no free entry, defers its external source messages and keeps an external genmsi
+in its domain's register; internal delivery goes on. Each of those writes was reported as
+retired (the notifier's timeout record), so the state is recorded, and it ends with the first
+late B. This is the stated bound of the master: at most two writes per slot without a B.
 
 ``msg_ready_o`` is "room in the AW FIFO and room in the W FIFO", registers. Each FIFO entry
-belongs to a busy slot and the FIFOs have a slot's worth of entries each, so a message whose
-slot is free always finds room; ``a_always_ready`` asserts it, and the router relies on it. One
-message per cycle is accepted.
+belongs to an outstanding ID and the FIFOs have one entry per ID of the pool, so a message of a
+free, unblocked slot always finds room; ``a_always_ready`` asserts it, and the router relies on
+it. One message per cycle is accepted.
 
 AW and W
 ========
@@ -160,12 +187,16 @@ is freed, and ``cpl_valid_o`` with the slot and BRESP is high in the next cycle,
 * SLVERR and DECERR: reported with the response; the notifier records the error, re-pends the
   source and holds it (MSI notifier unit page). Nothing is retried here.
 * Timeout: at acceptance the slot's counter is loaded with ``msi_timeout_i`` and armed when it
-  is not 0; it counts down every cycle, and when it runs out before the B the slot's timeout is
-  pending. Pending timeouts are reported one per cycle, lowest slot first, in cycles without a
-  completion, so the notifier never gets both in one cycle; a B of the slot cancels a timeout
-  not yet reported. The write is not cut: it stays outstanding and completes with its B.
-* A B whose ID is not busy, or is out of range, breaks the subordinate's protocol. It is
-  ignored: no slot is freed and nothing is reported. ``a_b_expected`` asserts that it does not
+  is not 0; it counts down every cycle, and when it runs out before the B the slot's
+  retirement is pending. Pending retirements are decided one per cycle, lowest slot first, in
+  cycles without a completion, so the notifier never gets both in one cycle; a B of the live
+  write cancels a retirement not yet decided. A retirement frees the slot (its ID stays
+  outstanding) and raises ``to_valid_o`` in the next cycle; no completion ever follows for that
+  write: its late B, with any response, frees its ID only and is not reported. A B that
+  arrives after the slot sent again with its other ID is therefore never taken for the new
+  write.
+* A B whose ID is not outstanding, or is not an ID of the pool, breaks the subordinate's
+  protocol. It is ignored: nothing is freed and nothing is reported. ``a_b_expected`` asserts that it does not
   happen.
 
 Latency
@@ -176,7 +207,9 @@ event                                                   cycle
 ======================================================  =====================================
 AWVALID and WVALID, message accepted in t, FIFOs empty  t + 1
 ``cpl_valid_o``, B handshake in t                       t + 1
-``to_valid_o``, counter runs out in t (no B then)       t + 1 (later while B reports win)
+``to_valid_o``, retirement decided in t                 t + 1 (the counter ran out in t - 1 or
+                                                        earlier; later while completions win)
+slot free for a new message, retirement decided in t    t + 1
 slot free for a new message, B handshake in t           t + 1
 ======================================================  =====================================
 
@@ -185,7 +218,8 @@ Timing
 
 The outputs to the bus are register outputs. The only logic on them is the constant fields, the
 replicated data and a 2:1 strobe multiplexer. ``msg_ready_o`` is an AND of two FIFO flags. On
-the B path, the ID range compare and the slot's busy bit feed the completion register. Each
+the B path, the ID range compare, the ID's outstanding bit and the slot's busy bit and ID
+choice (a 1-bit compare) feed the completion register; ``blocked_o`` is an AND of two flops. Each
 timeout counter is a 24-bit decrement and a compare with 1 into its own register; the report is
 a first-set tree over AxiMstOutstanding pending bits. Each of these is about one adder,
 comparator or multiplexer tree level. These depth
@@ -197,15 +231,22 @@ Assertions
 At the end of the module, under ``ifndef SYNTHESIS``, with ``disable iff (!rst_ni)``:
 
 * router handshake: ``a_msg_stable``, ``a_msg_external``, ``a_msg_aligned``;
-  ``a_accept_free`` (a message names a free slot), ``a_always_ready``;
+  ``a_accept_free`` (a message names a free slot that is not blocked), ``a_always_ready``;
 * AXI handshakes: ``a_aw_stable``, ``a_w_stable`` (valid and payload hold until ready), in the
   common AXI4 handshake checker ``i_axi_chk`` (``esk_axi_handshake_chk`` with AW and W only);
 * write format: ``a_aw_single_beat`` (AWLEN 0, AWSIZE 4 bytes, INCR), ``a_w_last``,
   ``a_w_strb_half``;
-* IDs: ``a_aw_slot_busy`` (an AW names a busy slot whose AW has not been sent), ``a_w_slot_busy``
-  (the W beat's slot, found through a checker queue of slots in acceptance order, is busy and its
-  W has not been sent), ``a_w_order_room``, ``a_w_order_count``, ``a_fifo_per_slot``;
-* subordinate rule: ``a_b_expected`` (a B only for a busy ID whose AW and W have both been sent);
+* IDs: ``a_id_free_at_accept`` and ``a_id_once_on_bus`` (an AXI ID is never reused while a
+  write with it is outstanding: the ID taken is free, and a checker count of AW less B
+  handshakes per ID never exceeds one), ``a_on_bus_outstanding``, ``a_live_id_out``,
+  ``a_aw_id_out`` (an AW names an outstanding ID whose AW has not been sent), ``a_w_id_out``
+  (the W beat's ID, found through a checker queue of IDs in acceptance order, is outstanding
+  and its W has not been sent), ``a_w_order_room``, ``a_w_order_count``, ``a_fifo_per_id``;
+* retirement: ``a_retired_no_cpl`` (a late B is never reported), ``a_cpl_live`` (a completion
+  names a live write never retired since its acceptance), ``a_retire_once``,
+  ``a_retire_onehot0``;
+* subordinate rule: ``a_b_expected`` (a B only for an outstanding ID whose AW and W have both
+  been sent);
 * unused read channel: ``a_no_read``;
 * completion and timeout: ``a_cpl_to_excl``, ``a_to_busy``, ``a_to_pend_busy``, ``a_to_once``,
   ``a_queue_counts``;
@@ -220,6 +261,7 @@ The unit has no testbench in ``dv/`` yet, and no test in ``dv/tests.list`` runs 
 requirements ask for an AXI master agent in the class-based environment, and that agent does not
 exist yet. The top-level tests send external MSIs through it, answered OKAY; no test in
 ``dv/tests.list`` answers SLVERR or DECERR, holds a B past a timeout or changes the write
-attributes, so those paths are checked only by the assertions above. The latency figures above
+attributes, so those paths are checked only by the assertions above. The top-level test
+msi_error holds one B past the timeout, so it runs a retirement and a late B. The latency figures above
 follow from the structure and are not measured by any make target. Verilator ``-Wall`` and slang, run over the whole design with the flags of
 ``make lint`` in both shipped configurations, report nothing in this unit's file.

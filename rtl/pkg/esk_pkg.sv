@@ -53,7 +53,7 @@ package esk_pkg;
     int unsigned WriteBufDepth;  // aperture write buffer: outstanding writes
     int unsigned DirectDepth;  // direct channel FIFO entries (the router's credits)
     int unsigned MsiInFlight;  // notifier messages in flight
-    int unsigned AxiMstOutstanding;  // MSI master outstanding writes (one ID each)
+    int unsigned AxiMstOutstanding;  // MSI master write slots (two AXI IDs each)
     logic [AxiAddrW-1:0] ImsicMBase;  // machine-level IMSIC region base
     logic [AxiAddrW-1:0] ImsicSBase;  // supervisor-level IMSIC region base
     int unsigned HartIdxBits;  // LHXW: hart-within-group bits of a hart index
@@ -196,6 +196,16 @@ package esk_pkg;
   function automatic int unsigned msi_tag_w(esk_cfg_t cfg);
     return bits_for((cfg.MsiInFlight > cfg.AxiMstOutstanding) ? cfg.MsiInFlight :
                     cfg.AxiMstOutstanding);
+  endfunction
+  // AXI MSI master IDs: write slot e (external entry e) owns the two AXI IDs {0, e} and {1, e},
+  // with e in the low axi_mst_slot_w bits, so that a write retired by a B time-out keeps its ID
+  // until its late B while the slot sends again with the other one. The pool holds
+  // axi_mst_id_pool IDs for AxiMstOutstanding slots.
+  function automatic int unsigned axi_mst_slot_w(esk_cfg_t cfg);
+    return bits_for(cfg.AxiMstOutstanding);
+  endfunction
+  function automatic int unsigned axi_mst_id_pool(esk_cfg_t cfg);
+    return 2 * cfg.AxiMstOutstanding;
   endfunction
   function automatic int unsigned idc_hart_w(esk_cfg_t cfg);  // IDC index 0..NumIdcHarts-1
     return bits_for(cfg.NumIdcHarts);
@@ -538,6 +548,8 @@ package esk_pkg;
     if (cfg.WriteBufDepth < 1 || cfg.DirectDepth < 1 || cfg.MsiInFlight < 1)
       return "queue depths must be at least 1";
     if (cfg.AxiMstOutstanding < 1) return "AxiMstOutstanding must be at least 1";
+    if (axi_mst_slot_w(cfg) + 1 > AxiIdW)
+      return "AxiMstOutstanding too large: the AXI ID pool needs axi_mst_slot_w + 1 ID bits";
     if ((1 << (cfg.HartIdxBits + cfg.GroupBits)) < cfg.NumHarts)
       return "HartIdxBits + GroupBits cannot index every hart";
     if (cfg.HartIdxBits > 15 || cfg.GroupBits > 7 || cfg.GroupShift > 31)
