@@ -148,8 +148,10 @@ port                    dir     meaning
                                 earlier message of the domain have committed; clears Busy
 ``msi_sent_valid_i``    in      the notifier issued the message of source ``msi_sent_src_i``
 ``msi_sent_src_i``      in      (the commit point); clears its pending bit
-``msi_repend_valid_i``  in      an external message of source ``msi_repend_src_i`` was not
-``msi_repend_src_i``    in      delivered: set its pending bit again as setipnum would
+``msi_repend_valid_i``  in      an external message of source ``msi_repend_src_i`` sent by
+``msi_repend_src_i``    in      domain ``msi_repend_dom_i`` was not delivered: set its pending
+``msi_repend_dom_i``    in      bit again as a setipnum write of that domain would, only while
+                                that domain owns the source and is in MSI delivery mode
 ``idc_pend_o``          out     per domain (unpacked ``[NumDomains]`` of
                                 ``logic [NumSources:0]``), registered: the source is active in
                                 the domain, pending, enabled, the domain has DM = 0 and the
@@ -344,7 +346,9 @@ Pending update rules
 Each source's pending bit is computed once per cycle from its current state and the inputs of
 that cycle (register specification, section "Interpretations", items 3, 5, 6, 16 and 20 and the
 items on claims and re-pends). "set" is a setip or by-number set request from the owner domain
-or a re-pend (``msi_repend``), "clear" an in_clrip or clripnum request from the owner domain or
+or a re-pend (``msi_repend`` naming the source and its current owner domain, while that domain's
+DM is 1; a re-pend naming another domain, or a domain in direct mode, changes nothing), "clear"
+an in_clrip or clripnum request from the owner domain or
 an IDC claim (``idc_claim``), "sent" the notifier's ``msi_sent`` for the source, "rise" and
 "level" the gateway's inputs (ignored in the cycle of ``src_mode_chg_o``). "Direct mode" is the
 owner domain's current DM = 0.
@@ -462,7 +466,9 @@ Concurrent assertions at the end of each module, under ``default disable iff (!r
 * Direct mode (``esk_aplic_src``, ``esk_aplic``, ``esk_aplic_dom``, ``esk_aplic_target``): a
   source eligible for an IDC in at most one domain, never also eligible for an MSI, only while
   the domain's DM is 0, and only while pending and enabled; DM never 0 in a domain that cannot
-  run in direct mode; no IPRIO 0 in the target view; claims and re-pends name existing sources.
+  run in direct mode; no IPRIO 0 in the target view; claims and re-pends name existing sources
+  and domains, and no re-pend names a source owned by another domain than the one that sent
+  the message (``a_repend_owner``, a rule the notifier's stale flag guarantees).
 * Pending rules (``esk_aplic_src``): a level source of a direct-mode domain is pending exactly
   while its rectified input was high in the cycle before; a claim of an edge or detached source
   without a new edge or set clears it; a re-pend of an edge or detached source sets it.

@@ -74,6 +74,7 @@ module esk_aplic #(
     // Notifier: an external message of a source was not delivered; sets its pending bit again
     input  logic                                    msi_repend_valid_i,
     input  logic                   [      SrcW-1:0] msi_repend_src_i,
+    input  logic                   [      DomW-1:0] msi_repend_dom_i,
     // IDCs: direct-mode eligibility per domain and the direct-mode target view per source,
     // registered
     output logic                   [  NumSources:0] idc_pend_o        [  NumDomains],
@@ -343,6 +344,7 @@ module esk_aplic #(
       .msi_sent_src_i    (msi_sent_src_i),
       .msi_repend_valid_i(msi_repend_valid_i),
       .msi_repend_src_i  (msi_repend_src_i),
+      .msi_repend_dom_i  (msi_repend_dom_i),
       .idc_pend_o        (idc_pend),
       .idc_claim_valid_i (idc_claim_valid_i),
       .idc_claim_src_i   (idc_claim_src_i),
@@ -512,7 +514,7 @@ module esk_aplic #(
   a_idc_claim_known :
   assert property (idc_claim_valid_i |-> !$isunknown(idc_claim_src_i));
   a_repend_known :
-  assert property (msi_repend_valid_i |-> !$isunknown(msi_repend_src_i));
+  assert property (msi_repend_valid_i |-> !$isunknown({msi_repend_src_i, msi_repend_dom_i}));
   // Gateway contract: no rectified value for a source that does not rectify (Inactive,
   // Detached), outside the first cycle of a new mode. A rising edge may come with a low level:
   // an edge the always-on slice recorded while the fabric clock was stopped is handed over even

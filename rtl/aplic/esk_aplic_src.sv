@@ -39,9 +39,11 @@ module esk_aplic_src #(
     output logic             [NumDomains-1:0][NumSources:0] msi_pend_o,
     input  logic                                            msi_sent_valid_i,
     input  logic             [      SrcW-1:0]               msi_sent_src_i,
-    // Notifier: an external message was not delivered; set pending again as setipnum would
+    // Notifier: an external message of the domain was not delivered; set pending again as a
+    // setipnum write of that domain would, only while the domain owns the source in MSI mode
     input  logic                                            msi_repend_valid_i,
     input  logic             [      SrcW-1:0]               msi_repend_src_i,
+    input  logic             [      DomW-1:0]               msi_repend_dom_i,
     // IDCs: eligibility for direct delivery, the claimed source (clears pending by the
     // direct-mode rules)
     output logic             [NumDomains-1:0][NumSources:0] idc_pend_o,
@@ -159,15 +161,21 @@ module esk_aplic_src #(
   end
 
   // The notifier commits one message and re-pends one source per cycle at most, an IDC claims
-  // one source per cycle at most: a comparator per source and input.
+  // one source per cycle at most: a comparator per source and input. A re-pend acts only in
+  // the domain that sent the message, while it owns the source and is in MSI delivery mode.
+  logic repend_dom_msi;
+
+  assign repend_dom_msi = msi_repend_valid_i & dm_pad[msi_repend_dom_i];
+
   always_comb begin : p_sent_decode
     sent   = '0;
     repend = '0;
     claim  = '0;
     for (int unsigned i = 1; i <= NumSources; i++) begin
-      sent[i]   = msi_sent_valid_i & (msi_sent_src_i == SrcW'(i));
-      repend[i] = msi_repend_valid_i & (msi_repend_src_i == SrcW'(i));
-      claim[i]  = idc_claim_valid_i & (idc_claim_src_i == SrcW'(i));
+      sent[i] = msi_sent_valid_i & (msi_sent_src_i == SrcW'(i));
+      repend[i] = repend_dom_msi & (msi_repend_src_i == SrcW'(i)) &
+          (owner_q[i] == msi_repend_dom_i);
+      claim[i] = idc_claim_valid_i & (idc_claim_src_i == SrcW'(i));
     end
   end
 
@@ -459,7 +467,13 @@ module esk_aplic_src #(
                    (32'(msi_sent_src_i) <= NumSources));
   a_repend_in_range :
   assert property (msi_repend_valid_i |-> (msi_repend_src_i != '0) &&
-                   (32'(msi_repend_src_i) <= NumSources));
+                   (32'(msi_repend_src_i) <= NumSources) &&
+                   (32'(msi_repend_dom_i) < NumDomains));
+  // No re-pend reaches a source owned by another domain than the one that sent the message:
+  // the notifier drops the re-pend of a message whose source or domain was configured after
+  // its issue, and every owner change comes with such a configuration write.
+  a_repend_owner :
+  assert property (msi_repend_valid_i |-> owner_q[msi_repend_src_i] == msi_repend_dom_i);
   a_claim_in_range :
   assert property (idc_claim_valid_i |-> (idc_claim_src_i != '0) &&
                    (32'(idc_claim_src_i) <= NumSources));
