@@ -19,16 +19,22 @@ shared package ``rtl/pkg/pkg.f`` and the common cells ``esk_fifo``, ``esk_first_
 ==================================  ===========================================================
 file                                contents
 ==================================  ===========================================================
-``esk_msi_notifier.sv``             top: one scan per domain, genmsi holding register, launch
-                                    arbiter and target read, launch and response queues, issue
-                                    stage and output register, route record, idle, clock request
+``esk_msi_notifier.sv``             top: one scan per domain, launch arbiter and target read,
+                                    launch and response queues, idle, clock request
+``esk_msi_notifier_gm.sv``          the genmsi holding registers, one per domain, and their
+                                    round robin at the launch
+``esk_msi_notifier_issue.sv``       issue stage: re-check, commit, the outcome of each message,
+                                    output register, route refusal record
 ``esk_msi_notifier_scan.sv``        one domain's round-robin scan: summary stage and choice stage
 ``esk_msi_notifier_mask.sv``        the scan mask in registers: busy, route-held, error-held and
                                     deferred sources, with their set and release rules
+``esk_msi_notifier_defer.sv``       the deferred set and its round-robin release, one source per
+                                    ended external entry
 ``esk_msi_notifier_tags.sv``        message tags: allocation, staleness flags, release, genmsi
                                     completion of internal messages
-``esk_msi_notifier_ext.sv``         external entries: allocation at issue, completion, error and
-                                    timeout records, re-pend, genmsi completion of external ones
+``esk_msi_notifier_ext.sv``         external entries: allocation at issue, stale flags,
+                                    completion and retirement, error and timeout records,
+                                    re-pend, genmsi completion of external ones
 ``esk_msi_notifier_form.sv``        registered msiaddrcfg copy, address stage (formula and fit
                                     check) and check stage (aperture decode, route check, message,
                                     registered one-hot selects)
@@ -137,7 +143,7 @@ port                        dir   meaning
                                   (section "Clock request")
 ``genmsi_req_i``,           in    genmsi ``{dom, hart_index, eiid}``, valid/ready
 ``genmsi_valid_i``
-``genmsi_ready_o``          out
+``genmsi_ready_o``          out   the request's domain has no genmsi held or in the pipeline
 ``genmsi_done_o``           out   per domain: the genmsi message and every earlier issued
                                   message of the domain have committed (pulse)
 ``msi_sent_valid_o``,       out   the message of the source was issued (the commit point); the
@@ -149,14 +155,20 @@ port                        dir   meaning
 ``ext_cpl_valid_i``,        in    the AXI master: the B of the external message tagged
 ``ext_cpl_tag_i``,                ``ext_cpl_tag_i`` with its response (valid only)
 ``ext_cpl_resp_i``
-``ext_to_valid_i``,         in    the AXI master: that write's B timed out (valid only, never
-``ext_to_tag_i``                  with ``ext_cpl_valid_i``)
+``ext_to_valid_i``,         in    the AXI master: that write's B timed out and the write is
+``ext_to_tag_i``                  retired (valid only, never with ``ext_cpl_valid_i``); no
+                                  ``ext_cpl`` follows for it
+``ext_blocked_i``           in    ``[AxiMstOutstanding-1:0]``, registers of the AXI master: both
+                                  AXI IDs of the entry's write slot are held by retired writes;
+                                  the entry is not taken while its bit is set
 ``msi_err_valid_o``,        out   error record for the control and status page (pulse):
 ``msi_err_o``                     SLVERR/DECERR or timeout, source, domain, genmsi, address
 ``route_err_valid_o``,      out   route refusal record (pulse): source, domain, genmsi
 ``route_err_o``
-``msi_repend_valid_o``,     out   to the APLIC (pulse): set the source pending again; its
-``msi_repend_src_o``              external write failed
+``msi_repend_valid_o``,     out   to the APLIC (pulse): the external message of source
+``msi_repend_src_o``,             ``msi_repend_src_o`` sent by domain ``msi_repend_dom_o`` ended
+``msi_repend_dom_o``              undelivered, and neither was configured since its issue: set
+                                  the source pending again in that domain
 ``clk_req_o``               out   the notifier needs its clock this cycle, from registered
                                   terms only (section "Clock request")
 ``idle_o``                  out   no candidate, no tag in use, no external entry, no genmsi
@@ -181,8 +193,8 @@ F4     A (scan, per domain): eligible = ``msi_pend_i[d] & ~mask``, cut into 64-b
 F5     B (scan): the first eligible source after the pointer in cyclic order (the pointer's
        word above the pointer, else the lowest word above the pointer's word, else the
        lowest word); registered as the domain's candidate, the pointer moves to it.
-F6     L (launch): ``esk_rr_arb`` over the candidates that are not stale and the held
-       genmsi; under the registered launch room (a tag free and room in the launch queue in
+F6     L (launch): ``esk_rr_arb`` over the candidates that are not stale and the genmsi
+       registers (one requester: the domains' waiting genmsi, round robin among them); under the registered launch room (a tag free and room in the launch queue in
        this cycle, computed in the previous cycle from the next state of the tags and the
        queue) the winner presents its target read (``tgt_rd_valid_o``) and, when accepted,
        takes the lowest free tag and enters the launch queue. A genmsi needs no target read.
@@ -252,12 +264,26 @@ tags bound the messages in the pipeline and the internal messages not yet commit
 can hold a tag.
 
 External entries (``esk_msi_notifier_ext``): ``AxiMstOutstanding`` entries. An external message
-is issued only while an entry is free (``room``, registered from the next state); it takes the
-lowest free entry, whose index is its tag on ``msg_o`` and its AXI ID, and keeps it until
-``ext_cpl_valid_i`` names it. The entry holds the source, the domain, the genmsi flag and the
-address for the error record. An external source message that finds no free entry is deferred;
-an external genmsi goes back to its holding register and launches again only when an entry is
-free (or after a ``dom_cfg_wr``).
+is issued only while an entry is free and its write slot is not blocked (``room``, registered
+from the next state and ``ext_blocked_i``); it takes the lowest such entry, whose index is its
+tag on ``msg_o`` and its write slot in the AXI master, and keeps it until ``ext_cpl_valid_i``
+or ``ext_to_valid_i`` names it (an entry ends once: completion or retirement). The entry holds
+the source, the domain, the genmsi flag, the address for the error record and a stale flag:
+cleared when the entry is taken (no configuration pulse can come in its issue cycle, or the
+message would not be sent) and set by every later ``src_cfg_wr`` of its source or
+``dom_cfg_wr`` of its domain while it is in use. The master unblocks a slot only while its
+entry is free, so the registered room never names a blocked entry. An external source message
+that finds no entry is deferred; an external genmsi goes back to its own domain's holding
+register and launches again only when an entry is free (or after a ``dom_cfg_wr``).
+
+genmsi holding registers (``esk_msi_notifier_gm``): one per domain. ``genmsi_ready_o`` is high
+when the request's domain has neither a genmsi held nor one in the pipeline (the APLIC holds one
+request per domain until its ``genmsi_done``, so this is always so for a request it presents).
+The domains' waiting genmsi share one launch requester, round robin among them. Only an external
+genmsi without a free entry comes back and waits for room, and it waits in its own domain's
+register: an internal genmsi never waits for external room, and no domain's genmsi waits behind
+another domain's. Several domains' genmsi may be in the pipeline at once, each completing by
+its own domain's rule (``esk_msi_notifier_tags``, ``esk_msi_notifier_ext``).
 
 
 Commit point and cancel rules
@@ -278,9 +304,9 @@ In the first cycle a message is in the issue stage it is:
 * **held** if it is fresh but fails the route check: it is dropped, its tag released, and its
   source enters the held set;
 * **deferred** if it is fresh and routable but external and no external entry is free: it is
-  dropped, its tag released, and its source enters the deferred set until an entry completes,
-  a ``dom_cfg_wr`` of any domain, a ``src_cfg_wr`` of the source, or a cycle in which it is
-  eligible in no domain;
+  dropped, its tag released, and its source enters the deferred set until the round-robin
+  release below picks it, a ``dom_cfg_wr`` of any domain, a ``src_cfg_wr`` of the source, or a
+  cycle in which it is eligible in no domain;
 * **dropped** otherwise (stale, or a genmsi that fails the route check, which pulses
   ``route_err``): its tag is released; a stale source that is still eligible is scanned again.
 
@@ -295,9 +321,18 @@ index never carries into the hart bits and a hart index is never truncated onto 
 an address outside both regions of the aperture is an external message and passes whatever its
 EIID; an aperture address passes only if it maps to a file (no hole), the hart is in the domain's
 hart set, the file's level matches the domain (machine file for a machine-level domain,
-supervisor or guest file otherwise) and the EIID is 1..NumIds. Refusal was chosen over masking:
-the target register stores Hart Index and Guest Index as written (WARL), and a masked index
-would deliver to another hart or guest file.
+supervisor or guest file otherwise), the EIID is 1..NumIds, and the file is the one the target
+names in the block's own layout: the decoded hart number equals the target's Hart Index (also
+for a machine-level domain), and the decoded file is FileM for a machine-level domain and FileS
+plus the Guest Index for a supervisor-level one. Stage F registers the Hart Index and that
+expected file beside the address (a 7-bit add of a constant, in parallel with the formula);
+stage C compares them with the decode, in parallel with the hart-number range compare, so the
+stage keeps its depth. A domain whose msiaddrcfg differs from the block's layout (another LHXW,
+an sLHXS other than the block's guest bits) can form an address of another hart's or guest's
+file; the compare refuses it (held, ``route_err``) instead of delivering it there. External
+messages keep the formula. Refusal was chosen over masking: the target register stores Hart
+Index and Guest Index as written (WARL), and a masked index would deliver to another hart or
+guest file.
 
 Held sources stay out of the scan until a ``src_cfg_wr`` of the source, a ``dom_cfg_wr`` of a
 domain in which it is eligible, or until it is eligible in no domain (then nothing could be sent
@@ -321,21 +356,41 @@ arrive faster than the released sources are re-checked keep the notifier re-chec
 specification's rule requires; a source is still never read twice with no release between
 (assertion ``a_tgt_rd_not_held`` below).
 
-Error-held sources: an external write of a source answered SLVERR or DECERR completes its entry
-and, one cycle later, pulses ``msi_err`` (``esk_msi_err_t``: source, domain, genmsi, response,
-address) and ``msi_repend`` (the APLIC sets the source pending again); the source is error-held
-from the cycle after the B's report until a ``src_cfg_wr`` of the source or a ``dom_cfg_wr`` of
-any domain (the APLIC's re-pend may come later than the hold, so a missing eligibility does not
-release it). A timeout report (``ext_to``) pulses ``msi_err`` with ``timeout`` set and changes
-nothing else. A message of the source already in the pipeline when its error arrives is not
-cancelled.
+Error-held sources: an external write of a source that ends undelivered, answered SLVERR or
+DECERR (``ext_cpl``) or retired after a B time-out (``ext_to``), frees its entry and, one cycle
+later, pulses ``msi_err`` (``esk_msi_err_t``: source, domain, genmsi, response or timeout,
+address). If the entry is not stale at its end (its stale flag clear and no ``src_cfg_wr`` of
+the source or ``dom_cfg_wr`` of the domain in the end cycle itself), it also pulses
+``msi_repend {src, dom}`` in that cycle and the source is error-held from the cycle after the
+end until a ``src_cfg_wr`` of the source or a ``dom_cfg_wr`` of any domain (the APLIC's re-pend
+may come later than the hold, so a missing eligibility does not release it). A stale end only
+records: the source was re-delegated, switched to direct mode or reconfigured while its write
+was outstanding, so a re-pend would turn the old configuration's failure into the new
+configuration's interrupt, and a hold would hide the new owner's source. The APLIC applies a
+re-pend only while ``dom`` still owns the source in MSI mode, and asserts that no re-pend names a
+source owned by another domain (``a_repend_owner`` in ``esk_aplic_src``). A message of the
+source already in the pipeline when its end arrives is not cancelled. A genmsi end records only.
 
-genmsi: one genmsi is in the notifier at a time (``genmsi_ready_o`` low from the request until
-its message is issued or refused); it is never cancelled by configuration pulses and does not
-depend on IE. When its message is issued or refused, the internal tags and the external entries
-of its domain issued before it are recorded together with its own tag or entry (if issued);
-``genmsi_done_o[d]`` pulses in the cycle after the last of them has committed (the file bank's
-done, or the B).
+Deferred release (``esk_msi_notifier_defer``): every ended entry (completion or retirement; at
+most one per cycle) owes one release, and the owed releases take the deferred sources one at a
+time in round-robin order from the last one released, so a freed entry costs one target read
+and launch, not one per deferred source. The picker runs over the registered deferred set in
+three registered stages (per 64-bit word the lowest deferred source and the lowest one after the
+pointer; the word choice; the one-hot decode and the next pointer mask), each one comparator or
+first-set tree level; a release checks that the picked source is still deferred (an AND-OR over
+the one-hot), clears it and moves the pointer, and the picker refills for three cycles, so
+releases are at least four cycles apart. A released source that then leaves the scan without
+taking the entry (it became ineligible) would leave room unused while others stay deferred: after
+16 cycles with an entry free, a source deferred and no release owed, one release is owed again.
+The owed count is at most AxiMstOutstanding and ends when no source is deferred. The release
+adds no cycle to any source's path when nothing is deferred; the wired-edge budget is unchanged.
+
+genmsi: one genmsi per domain is in the notifier at a time (``genmsi_ready_o`` low for a
+request of a domain from its request until its message is issued or refused); it is never
+cancelled by configuration pulses and does not depend on IE. When its message is issued or
+refused, the internal tags and the external entries of its domain issued before it are recorded
+together with its own tag or entry (if issued); ``genmsi_done_o[d]`` pulses in the cycle after
+the last of them has committed (the file bank's done, or the B, or the entry's retirement).
 
 
 Latency and throughput
@@ -416,12 +471,10 @@ Assertions
 
 ``esk_msi_notifier``: a launch only with a free tag and queue room, and the registered room
 matches them; ``msg_done_i`` only for tags in use; the tag split (``a_int_tag_in_use``: an
-internal message carries a notifier tag in use; ``a_ext_needs_entry``: an external message only
-with a free entry; ``a_ext_never_waits`` and ``a_out_internal``: an external message never waits
-for the router, so only an internal message ever holds the issue stage); the issue outcomes
-one-hot; the registered busy mask equal to the candidates and tags (``a_busy_as_specified``);
-one genmsi at a time; ``a_clk_req``; valid held and payload stable until ready on the message,
-target read and genmsi handshakes; one-hot launch grants and candidate takes; a locked read keeps
+internal message carries a notifier tag in use; the issue stage's checks below); the registered busy mask equal to the candidates and tags (``a_busy_as_specified``);
+a genmsi at the issue stage belongs to a domain whose genmsi is in the pipeline, and a refused
+one leaves; ``a_clk_req``; valid held and payload stable until ready on the target read and
+genmsi handshakes; one-hot launch grants and candidate takes; a locked read keeps
 its room; target read sources legal; responses never beyond the launch queue and in launch order;
 ``msi_sent`` only with the first cycle of a source message, with a legal source, never for a held
 source; held sources never in the pipeline; the held set equal to a checker's held set, built
@@ -439,11 +492,26 @@ locked one is not dropped; pointer in range; known outputs.
 and not issued, never both in one cycle; done only for issued tags; one tag per source; one
 genmsi per domain until its done; known outputs.
 
-``esk_msi_notifier_ext``: a take only with room, of a free entry, one-hot; completions and
-timeouts only for entries in use, never both in one cycle; every error completion gives one
-record and, for a source, one re-pend in the next cycle (``a_err_record``, ``a_err_repend``); a
-timeout one record and no re-pend; no record or re-pend without its cause; genmsi waits only on
-entries in use.
+``esk_msi_notifier_ext``: a take only with room, of a free entry that is not blocked, one-hot;
+completions and retirements only for entries in use, never both in one cycle, and a retired
+entry free in the next cycle, so it is never completed or retired again before it is taken
+again (``a_cpl_in_use``, ``a_to_in_use``, ``a_retired_free``); every error end and retirement
+gives one record; a source end not stale by a checker's flag (kept apart from the entry's stale
+register) gives one re-pend with the entry's source and domain in the next cycle
+(``a_err_repend``), a stale one none and no hold (``a_stale_no_repend``); no record or re-pend
+without its cause; genmsi waits only on entries in use.
+
+``esk_msi_notifier_defer``: a release names one deferred source and only while one is owed; the
+owed count within the entries; a free entry and a deferred source lead to a release, or to the
+set or the room emptying, within 24 cycles (``a_no_stranding``).
+
+``esk_msi_notifier_gm``: one genmsi per domain, held or in the pipeline; a launch only of an
+offered domain; back and leave only for a domain in the pipeline; only a genmsi that came back
+waits for room.
+
+``esk_msi_notifier_issue``: an external message only with a free entry and never waiting for
+the router; the output register holds only internal messages; the outcomes one-hot; valid held
+and payload stable until ready; ``msi_sent`` only with the first cycle of a source message.
 
 ``esk_msi_notifier_mask``: a choice names a source not busy, a release a busy one, never both;
 the issue stage's select one-hot when it acts; a hold or deferral always releases the tag.

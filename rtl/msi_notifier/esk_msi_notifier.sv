@@ -1,24 +1,23 @@
 `default_nettype none
 // esk_msi_notifier: MSI notifier, from the APLIC's eligible sources to messages for the router.
-// Function: per-domain exact round-robin scans over the 64-bit words of msi_pend_i[d] less the
-// masked sources (esk_msi_notifier_mask: busy, route-held, error-held, deferred); a round-robin
-// launch over the candidates and genmsi to the target read port, with a tag
-// (esk_msi_notifier_tags); address formation and route check (esk_msi_notifier_form); the
-// issue stage. Commit point: a message is issued in its first issue-stage cycle if its source
-// is still eligible in its domain, the domain's IE and DM are set, no src_cfg_wr of the source
-// or dom_cfg_wr of the domain was seen from its scan on, and, for an external message, an
-// external entry is free (esk_msi_notifier_ext); msg_valid_o and msi_sent_valid_o then rise
-// together. Internal messages keep their tag until msg_done_i; external ones release it at the
-// issue stage and hold an external entry (their tag and AXI ID) until the AXI master's B. A
-// stale message is dropped; a route-check refusal holds the source and pulses route_err; an
-// external message without a free entry defers its source until an entry completes. An error B
-// pulses msi_err and msi_repend and holds the source until a configuration write.
+// Function: per-domain exact round-robin scans over msi_pend_i[d] less the masked sources
+// (esk_msi_notifier_mask: busy, route-held, error-held, deferred); a round-robin launch over
+// the candidates and the per-domain genmsi registers (esk_msi_notifier_gm) to the target read
+// port, with a tag (esk_msi_notifier_tags); address formation and route check
+// (esk_msi_notifier_form); the issue stage. Commit point: a message is issued in its first
+// issue-stage cycle if its source is still eligible in its domain, IE and DM are set, no
+// src_cfg_wr of the source or dom_cfg_wr of the domain was seen from its scan on, and, for an
+// external message, an external entry is free (esk_msi_notifier_ext); msg_valid_o and
+// msi_sent_valid_o then rise together. Internal messages keep their tag until msg_done_i;
+// external ones hold an external entry until the AXI master's B or retirement. A stale message
+// is dropped; a route refusal holds the source and pulses route_err; an external message
+// without a free entry defers its source. An error B or a retirement of a message whose source
+// and domain were not configured since its issue pulses msi_repend {src, dom} and holds it.
 // Latency: msi_pend_i rising in F4: summary F4, candidate F5, target read F6, address F7, check
 // F8, msg_valid_o and msi_sent_valid_o in F9, when idle and target reads answer next cycle.
 // Handshakes: tgt_rd, msg and genmsi valid/ready (valid held with a stable payload until
 // ready); target responses, msg_done_i, ext_cpl and ext_to valid only, always taken.
-// clk_req_o from registered terms only: the previous cycle's need, the flop-sourced inputs and
-// the APLIC's busy level (covering dom_cfg_wr_i).
+// clk_req_o from registered terms only (previous need, flop-sourced inputs, APLIC busy level).
 module esk_msi_notifier #(
     parameter  esk_pkg::esk_cfg_t Cfg          = esk_pkg::EskCfgTensorArray,
     parameter  type               tgt_rd_req_t = logic,
@@ -75,14 +74,17 @@ module esk_msi_notifier #(
     input logic [1:0] ext_cpl_resp_i,
     input logic ext_to_valid_i,
     input logic [TagW-1:0] ext_to_tag_i,
+    // AXI master: per write slot, both AXI IDs held by retired writes (registered)
+    input logic [Cfg.AxiMstOutstanding-1:0] ext_blocked_i,
     // Control and status page: error and route records (one-cycle pulses)
     output logic msi_err_valid_o,
     output msi_err_t msi_err_o,
     output logic route_err_valid_o,
     output route_err_t route_err_o,
-    // APLIC: re-pend a source whose external MSI write failed
+    // APLIC: re-pend a source of domain msi_repend_dom_o whose external MSI write failed
     output logic msi_repend_valid_o,
     output logic [SrcW-1:0] msi_repend_src_o,
+    output logic [esk_pkg::dom_w(Cfg)-1:0] msi_repend_dom_o,
     // Power controller
     output logic clk_req_o,  // the notifier needs its clock in this cycle (registered terms)
     output logic idle_o  // nothing in the pipeline or in flight
@@ -182,49 +184,21 @@ module esk_msi_notifier #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // genmsi holding register. One genmsi is in the notifier at a time: genmsi_ready_o stays low
-  // from the request until its message is issued or refused. An external genmsi that finds no
-  // free external entry comes back here and waits for one (or for a dom_cfg_wr).
+  // genmsi holding registers, one per domain (esk_msi_notifier_gm): an external genmsi that
+  // finds no free external entry waits in its own domain's register, so it holds neither
+  // internal genmsi nor other domains' genmsi.
   // ---------------------------------------------------------------------------------------------
-  logic        gm_hold_valid_d;
-  logic        gm_hold_valid_q;
-  logic        gm_in_pipe_d;
-  logic        gm_in_pipe_q;
-  logic        gm_wait_room_d;
-  logic        gm_wait_room_q;
-  genmsi_req_t gm_hold_q;
-  logic        gm_accept;
-  logic        gm_launch;
-  logic        gm_back;  // the issue stage returns the genmsi: no free external entry
-  logic        gm_leave;  // the issue stage issues or refuses the genmsi
-  logic        ext_room;
+  logic                  gm_launch_req;
+  logic [      DomW-1:0] gm_launch_dom;
+  logic [HartIndexW-1:0] gm_launch_hart_index;
+  logic [     EiidW-1:0] gm_launch_eiid;
+  logic                  gm_launch;
+  logic                  gm_back;  // the issue stage returns the genmsi: no free external entry
+  logic                  gm_leave;  // the issue stage issues or refuses the genmsi
+  logic [NumDomains-1:0] gm_in_pipe;
+  logic                  gm_idle;
+  logic                  ext_room;
 
-  assign genmsi_ready_o = ~gm_hold_valid_q & ~gm_in_pipe_q;
-  assign gm_accept      = genmsi_valid_i & genmsi_ready_o;
-
-  always_comb begin : p_gm_hold_next
-    gm_hold_valid_d = (gm_hold_valid_q & ~gm_launch) | gm_accept | gm_back;
-    gm_in_pipe_d    = (gm_in_pipe_q | gm_launch) & ~gm_back & ~gm_leave;
-    gm_wait_room_d  = (gm_wait_room_q & ~gm_launch & ~|dom_cfg_wr_i) | gm_back;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_gm_hold_ctrl_reg
-    if (!rst_ni) begin
-      gm_hold_valid_q <= 1'b0;
-      gm_in_pipe_q    <= 1'b0;
-      gm_wait_room_q  <= 1'b0;
-    end else begin
-      gm_hold_valid_q <= gm_hold_valid_d;
-      gm_in_pipe_q    <= gm_in_pipe_d;
-      gm_wait_room_q  <= gm_wait_room_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin : p_gm_hold_data_reg
-    if (gm_accept) begin
-      gm_hold_q <= genmsi_req_i;
-    end
-  end
 
   // ---------------------------------------------------------------------------------------------
   // Launch: round robin over the domains' candidates and genmsi, one per cycle. Room (a free tag
@@ -233,34 +207,34 @@ module esk_msi_notifier #(
   // presented and not accepted is locked: the arbiter then sees only that requester, so valid
   // and payload hold until ready.
   // ---------------------------------------------------------------------------------------------
-  logic               tag_free_valid;
-  logic               tag_free_next;
-  logic [   TagW-1:0] tag_free;
-  logic               ctx_push_ready;
-  logic [CtxCntW-1:0] ctx_count;
-  logic [CtxCntW-1:0] ctx_count_next;
-  logic               room_d;
-  logic               room_q;
-  logic [ NumReq-1:0] launch_req;
-  logic [ NumReq-1:0] arb_req;
-  logic [ NumReq-1:0] arb_gnt;
-  logic [   ReqW-1:0] arb_gnt_idx;
-  logic               arb_gnt_valid;
-  logic               launch;
-  logic               gnt_gm;
-  logic               lock_d;
-  logic               lock_q;
-  logic [   ReqW-1:0] lock_idx_d;
-  logic [   ReqW-1:0] lock_idx_q;
-  logic [   DomW-1:0] gnt_dom;
-  logic               ctx_pop;
-  ctx_t               ctx_push;
+  logic                  tag_free_valid;
+  logic                  tag_free_next;
+  logic [      TagW-1:0] tag_free;
+  logic                  ctx_push_ready;
+  logic [   CtxCntW-1:0] ctx_count;
+  logic [   CtxCntW-1:0] ctx_count_next;
+  logic                  room_d;
+  logic                  room_q;
+  logic [    NumReq-1:0] launch_req;
+  logic [    NumReq-1:0] arb_req;
+  logic [    NumReq-1:0] arb_gnt;
+  logic [      ReqW-1:0] arb_gnt_idx;
+  logic                  arb_gnt_valid;
+  logic                  launch;
+  logic                  gnt_gm;
+  logic                  lock_d;
+  logic                  lock_q;
+  logic [      ReqW-1:0] lock_idx_d;
+  logic [      ReqW-1:0] lock_idx_q;
+  logic [      DomW-1:0] gnt_dom;
+  logic                  ctx_pop;
+  ctx_t                  ctx_push;
 
   always_comb begin : p_launch_req
     for (int unsigned d = 0; d < NumDomains; d++) begin
       launch_req[d] = cand_valid[d] & cand_ok[d];
     end
-    launch_req[GmReq] = gm_hold_valid_q & (~gm_wait_room_q | ext_room);
+    launch_req[GmReq] = gm_launch_req;
     arb_req           = room_q ? launch_req : '0;
     if (lock_q) begin
       arb_req             = '0;
@@ -325,11 +299,11 @@ module esk_msi_notifier #(
   always_comb begin : p_ctx_push
     ctx_push               = '0;
     ctx_push.gm            = gnt_gm;
-    ctx_push.dom           = gnt_gm ? gm_hold_q.dom : gnt_dom;
+    ctx_push.dom           = gnt_gm ? gm_launch_dom : gnt_dom;
     ctx_push.src           = gnt_gm ? '0 : tgt_rd_req_o.src;
     ctx_push.tag           = tag_free;
-    ctx_push.gm_hart_index = gm_hold_q.hart_index;
-    ctx_push.gm_eiid       = gm_hold_q.eiid;
+    ctx_push.gm_hart_index = gm_launch_hart_index;
+    ctx_push.gm_eiid       = gm_launch_eiid;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -396,7 +370,6 @@ module esk_msi_notifier #(
   logic [       SrcW-1:0] iss_src;
   logic [   NumSources:0] iss_src_onehot;
   logic [ NumDomains-1:0] iss_dom_onehot;
-  logic [ NumDomains-1:0] iss_dom_eligible;
 
   assign form_in_valid = ctx_head_valid & (ctx_head.gm | rsp_head_valid);
   assign ctx_pop       = form_in_valid & form_in_ready;
@@ -441,26 +414,15 @@ module esk_msi_notifier #(
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Issue stage: re-check, commit, hand-over. The stage evaluates its message whenever the
-  // output register is free and always leaves after evaluating, so the re-check drives only
-  // msg_valid_o, msi_sent_valid_o and register inputs; it never reaches the stall logic of the
-  // stages before it. A committed message that the router does not take at once waits in the
-  // output register (an internal one waiting for a direct-channel credit).
+  // Issue stage (esk_msi_notifier_issue): re-check, commit, hand-over, route refusal record
   // ---------------------------------------------------------------------------------------------
   logic [MsiInFlight-1:0]           tag_ok;
   logic [MsiInFlight-1:0]           tag_in_use;
   logic [MsiInFlight-1:0]           tag_live;
   logic [MsiInFlight-1:0][SrcW-1:0] tag_src;
-  logic                             out_valid_d;
-  logic                             out_valid_q;  // msg_valid_o waits for ready with out_msg_q
-  msg_t                             out_msg_q;
-  msg_t                             iss_msg_out;
+  logic                             out_valid_q;
   logic                             iss_eval;
   logic                             iss_int;
-  logic                             iss_hit;
-  logic                             iss_eligible;
-  logic                             iss_fresh;
-  logic                             iss_path;
   logic                             iss_send;
   logic                             iss_drop;
   logic                             iss_defer;
@@ -468,100 +430,79 @@ module esk_msi_notifier #(
   logic                             gm_refused;
   logic [       TagW-1:0]           iss_tag;
   logic [       TagW-1:0]           ext_free_tag;
+  logic                             route_err_valid_q;
 
-  assign iss_tag   = iss_msg.tag;
-  assign iss_int   = iss_msg.internal;
-  assign iss_eval  = iss_valid & ~out_valid_q;
-  assign iss_ready = iss_eval;
+  assign iss_tag = iss_msg.tag;
+  assign iss_int = iss_msg.internal;
 
-  // The re-check reads this cycle's eligibility. The source and domain selects are registered
-  // one-hot vectors, so the NumSources-wide select is one AND level and an OR tree per domain,
-  // in parallel, then a NumDomains-wide AND-OR with IE and DM.
-  always_comb begin : p_recheck
-    for (int unsigned d = 0; d < NumDomains; d++) begin
-      iss_dom_eligible[d] = |(msi_pend_i[d] & iss_src_onehot);
-    end
-    iss_hit      = (src_cfg_wr_valid_i & (src_cfg_wr_src_i == iss_src)) |
-        (|(dom_cfg_wr_i & iss_dom_onehot));
-    iss_eligible = |(iss_dom_onehot & iss_dom_eligible & dom_ie_i & dom_dm_i);
-    iss_fresh = tag_ok[iss_tag] & ~iss_hit & iss_eligible;
-  end
-
-  // A source message is sent when fresh, routable and its path has room (an internal message
-  // always has: it waits for a credit after the commit; an external one needs a free external
-  // entry), held when fresh and refused, deferred when fresh and routable but external without
-  // a free entry, and dropped otherwise. A genmsi is sent when routable and its path has room,
-  // refused when not routable, and returned to its holding register otherwise.
-  always_comb begin : p_issue
-    iss_path   = iss_int | ext_room;
-    iss_send   = iss_eval & iss_route_ok & (iss_gm | iss_fresh) & iss_path;
-    iss_drop   = iss_eval & ~iss_send;
-    iss_defer  = iss_eval & ~iss_gm & iss_fresh & iss_route_ok & ~iss_path;
-    hold_event = iss_eval & ~iss_gm & iss_fresh & ~iss_route_ok;
-    gm_refused = iss_eval & iss_gm & ~iss_route_ok;
-    gm_back    = iss_eval & iss_gm & iss_route_ok & ~iss_path;
-    gm_leave   = iss_eval & iss_gm & ~gm_back;
-  end
-
-  // An external message carries its external entry as its tag (and AXI ID).
-  always_comb begin : p_msg_out
-    iss_msg_out = iss_msg;
-    if (!iss_int) begin
-      iss_msg_out.tag = ext_free_tag;
-    end
-  end
-
-  assign out_valid_d = (out_valid_q | iss_send) & ~msg_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_out_ctrl_reg
-    if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-    end else begin
-      out_valid_q <= out_valid_d;
-    end
-  end
-
-  // Datapath: loaded whenever the stage evaluates (an enable from registers); used only when
-  // the evaluated message was sent and not taken.
-  always_ff @(posedge clk_i) begin : p_out_data_reg
-    if (iss_eval) begin
-      out_msg_q <= iss_msg_out;
-    end
-  end
-
-  assign msg_o            = out_valid_q ? out_msg_q : iss_msg_out;
-  assign msg_valid_o      = out_valid_q | iss_send;
-  assign msi_sent_valid_o = iss_send & ~iss_gm;
-  assign msi_sent_src_o   = iss_src;
-
-  // Route refusals, registered: one pulse per refused source message or genmsi.
-  logic       route_err_valid_q;
-  route_err_t route_err_d;
-  route_err_t route_err_q;
-
-  always_comb begin : p_route_err_next
-    route_err_d        = '0;
-    route_err_d.src    = iss_gm ? '0 : iss_src;
-    route_err_d.dom    = iss_dom;
-    route_err_d.genmsi = iss_gm;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_route_err_ctrl_reg
-    if (!rst_ni) begin
-      route_err_valid_q <= 1'b0;
-    end else begin
-      route_err_valid_q <= hold_event | gm_refused;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin : p_route_err_data_reg
-    if (hold_event || gm_refused) begin
-      route_err_q <= route_err_d;
-    end
-  end
+  esk_msi_notifier_issue #(
+      .Cfg        (Cfg),
+      .msg_t      (msg_t),
+      .route_err_t(route_err_t)
+  ) i_issue (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .in_valid_i        (iss_valid),
+      .in_ready_o        (iss_ready),
+      .in_msg_i          (iss_msg),
+      .in_route_ok_i     (iss_route_ok),
+      .in_gm_i           (iss_gm),
+      .in_dom_i          (iss_dom),
+      .in_src_i          (iss_src),
+      .in_src_onehot_i   (iss_src_onehot),
+      .in_dom_onehot_i   (iss_dom_onehot),
+      .in_tag_ok_i       (tag_ok[iss_tag]),
+      .msi_pend_i        (msi_pend_i),
+      .dom_ie_i          (dom_ie_i),
+      .dom_dm_i          (dom_dm_i),
+      .src_cfg_wr_valid_i(src_cfg_wr_valid_i),
+      .src_cfg_wr_src_i  (src_cfg_wr_src_i),
+      .dom_cfg_wr_i      (dom_cfg_wr_i),
+      .ext_room_i        (ext_room),
+      .ext_free_tag_i    (ext_free_tag),
+      .eval_o            (iss_eval),
+      .send_o            (iss_send),
+      .drop_o            (iss_drop),
+      .defer_o           (iss_defer),
+      .hold_o            (hold_event),
+      .gm_refused_o      (gm_refused),
+      .gm_back_o         (gm_back),
+      .gm_leave_o        (gm_leave),
+      .msg_o             (msg_o),
+      .msg_valid_o       (msg_valid_o),
+      .msg_ready_i       (msg_ready_i),
+      .msi_sent_valid_o  (msi_sent_valid_o),
+      .msi_sent_src_o    (msi_sent_src_o),
+      .route_err_valid_o (route_err_valid_q),
+      .route_err_o       (route_err_o),
+      .out_valid_o       (out_valid_q)
+  );
 
   assign route_err_valid_o = route_err_valid_q;
-  assign route_err_o       = route_err_q;
+
+  // genmsi holding registers (declared with the launch above).
+  esk_msi_notifier_gm #(
+      .Cfg         (Cfg),
+      .genmsi_req_t(genmsi_req_t)
+  ) i_gm (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .genmsi_req_i       (genmsi_req_i),
+      .genmsi_valid_i     (genmsi_valid_i),
+      .genmsi_ready_o     (genmsi_ready_o),
+      .launch_req_o       (gm_launch_req),
+      .launch_dom_o       (gm_launch_dom),
+      .launch_hart_index_o(gm_launch_hart_index),
+      .launch_eiid_o      (gm_launch_eiid),
+      .launch_i           (gm_launch),
+      .gm_back_i          (gm_back),
+      .gm_leave_i         (gm_leave),
+      .issue_dom_i        (iss_dom),
+      .ext_room_i         (ext_room),
+      .dom_cfg_wr_i       (dom_cfg_wr_i),
+      .in_pipe_o          (gm_in_pipe),
+      .idle_o             (gm_idle)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Tags, external entries and genmsi completion
@@ -623,6 +564,10 @@ module esk_msi_notifier #(
       .gm_end_i          (gm_leave),
       .gm_end_dom_i      (iss_dom),
       .gm_pending_o      (gm_ext_pending),
+      .src_cfg_wr_valid_i(src_cfg_wr_valid_i),
+      .src_cfg_wr_src_i  (src_cfg_wr_src_i),
+      .dom_cfg_wr_i      (dom_cfg_wr_i),
+      .blocked_i         (ext_blocked_i),
       .cpl_valid_i       (ext_cpl_valid_i),
       .cpl_tag_i         (ext_cpl_tag_i),
       .cpl_resp_i        (ext_cpl_resp_i),
@@ -632,6 +577,7 @@ module esk_msi_notifier #(
       .msi_err_o         (msi_err_o),
       .msi_repend_valid_o(msi_repend_valid_o),
       .msi_repend_src_o  (msi_repend_src_o),
+      .msi_repend_dom_o  (msi_repend_dom_o),
       .err_hold_valid_o  (ext_err_hold_valid),
       .err_hold_src_o    (ext_err_hold_src),
       .freed_o           (ext_freed),
@@ -661,6 +607,7 @@ module esk_msi_notifier #(
       .err_hold_valid_i  (ext_err_hold_valid),
       .err_hold_src_i    (ext_err_hold_src),
       .ext_freed_i       (ext_freed),
+      .ext_room_i        (ext_room),
       .mask_o            (scan_mask),
       .busy_o            (busy),
       .held_o            (held),
@@ -669,7 +616,7 @@ module esk_msi_notifier #(
 
   // Idle: no candidate, no tag in use, no genmsi waiting or completing, no external entry or
   // record, no message waiting for the router, and no eligible source in the last summary.
-  assign idle_o = ~|cand_valid & ~|tag_in_use & ~gm_hold_valid_q & ~gm_in_pipe_q & ~|gm_armed &
+  assign idle_o = ~|cand_valid & ~|tag_in_use & gm_idle & ~|gm_armed &
       ~|scan_any & ext_idle & ~out_valid_q & ~route_err_valid_q;
 
   // Clock request. The notifier needs its clock while any state is not idle, for an eligible
@@ -768,8 +715,7 @@ module esk_msi_notifier #(
   always_comb begin : p_chk_hold
     chk_iss_elig = msi_pend_i[iss_dom][iss_src] & dom_ie_i[iss_dom] & dom_dm_i[iss_dom];
     chk_iss_hit = (src_cfg_wr_valid_i & (src_cfg_wr_src_i == iss_src)) | dom_cfg_wr_i[iss_dom];
-    chk_hold     = iss_valid & ~out_valid_q & ~iss_gm & ~iss_route_ok & tag_ok[iss_tag] &
-        ~chk_iss_hit & chk_iss_elig;
+    chk_hold = iss_eval & ~iss_gm & ~iss_route_ok & tag_ok[iss_tag] & ~chk_iss_hit & chk_iss_elig;
   end
 
   always_comb begin : p_chk_held_next
@@ -831,29 +777,8 @@ module esk_msi_notifier #(
   a_int_tag_in_use :
   assert property (msg_valid_o && msg_o.internal |->
                    32'(msg_o.tag) < MsiInFlight && tag_in_use[msg_o.tag]);
-  a_ext_needs_entry :
-  assert property (iss_send && !iss_int |-> ext_room);
-  a_ext_never_waits :
-  assert property (msg_valid_o && !msg_o.internal |-> msg_ready_i);
-  a_out_internal :
-  assert property (out_valid_q |-> out_msg_q.internal);
-  // The issue stage's outcomes are exclusive; the tag of every evaluated message is released or
-  // kept for an internal message.
-  a_outcome_onehot :
-  assert property (iss_eval |-> $onehot(
-      {
-        iss_send,
-        hold_event,
-        iss_defer,
-        gm_refused,
-        gm_back,
-        iss_drop & ~hold_event & ~iss_defer & ~gm_refused & ~gm_back
-      }
-  ));
-  // Handshakes: valid held and payload stable until ready (msg and tgt_rd check this unit,
-  // genmsi checks the APLIC).
-  a_msg_stable :
-  assert property (msg_valid_o && !msg_ready_i |=> msg_valid_o && $stable(msg_o));
+  // Handshakes: valid held and payload stable until ready (tgt_rd checks this unit, genmsi the
+  // APLIC; msg is checked in the issue stage).
   a_tgt_rd_stable :
   assert property (tgt_rd_valid_o && !tgt_rd_ready_i |=> tgt_rd_valid_o && $stable(tgt_rd_req_o));
   a_genmsi_stable :
@@ -876,8 +801,6 @@ module esk_msi_notifier #(
   a_rsp_count :
   assert property (rsp_count <= ctx_count);
   // The commit point: msi_sent only with the first cycle of a source message.
-  a_sent_with_msg :
-  assert property (msi_sent_valid_o |-> msg_valid_o && !out_valid_q && !iss_gm);
   a_sent_src_legal :
   assert property (msi_sent_valid_o |-> (msi_sent_src_o != '0) &&
                    (32'(msi_sent_src_o) <= NumSources));
@@ -895,9 +818,12 @@ module esk_msi_notifier #(
   assert property (held == chk_held_q);
   a_tgt_rd_not_held :
   assert property (tgt_rd_valid_o |-> !chk_held_q[tgt_rd_req_o.src]);
-  // One genmsi in the notifier at a time.
-  a_gm_one :
-  assert property (!(gm_hold_valid_q && gm_in_pipe_q));
+  // A refused genmsi leaves the pipeline (it is not retried).
+  a_gm_refused_leaves :
+  assert property (gm_refused |-> gm_leave && !gm_back);
+  // A genmsi at the issue stage belongs to a domain whose genmsi is in the pipeline.
+  a_gm_in_pipe :
+  assert property (iss_valid && iss_gm |-> gm_in_pipe[iss_dom]);
   // Clock request: whenever a valid-only output or any state is active.
   a_clk_req :
   assert property (!clk_req_o |-> idle_o && !msg_valid_o && !tgt_rd_valid_o &&
@@ -936,8 +862,6 @@ module esk_msi_notifier #(
   assert property (msg_valid_o |-> !$isunknown(msg_o));
   a_sent_known :
   assert property (msi_sent_valid_o |-> !$isunknown(msi_sent_src_o));
-  a_route_err_known :
-  assert property (route_err_valid_o |-> !$isunknown(route_err_o));
 `endif
 
 endmodule

@@ -1,23 +1,22 @@
 `default_nettype none
 // esk_msi_notifier_form: MSI address formation and route check of the MSI notifier.
-//
 // Function: stage F (address) forms the MSI address of a launched message by the AIA formula
 // from a registered copy of the root's msiaddrcfg fields and of the masks and shift amounts
 // derived from them (machine PPN and LHXS for a machine-level domain, supervisor PPN and LHXS
-// with the guest index for a supervisor-level one), and checks that the target fits the
-// formula: every set bit of the hart index inside the LHXW + HHXW bits, and for a
-// supervisor-level domain the guest index below 2^LHXS, so that it never carries into the hart
-// bits. Stage C (check) decodes the address against the block's aperture
-// (esk_msi_notifier_addr_dec) and applies the route check: a target that does not fit is
-// refused; an address outside the aperture is external (sent whatever its EIID); an aperture
-// address passes only if it maps to a file, the hart is in the domain's hart set, the file
-// level matches the domain and the EIID is 1..NumIds. Stage C registers the message (internal:
-// hart, file, identity; external: address, data = EIID), route_ok, and the source and domain
-// one-hot, so that the issue stage's re-check is an AND-OR over registered selects.
+// with the guest index for a supervisor-level one), checks that the target fits the formula
+// (hart index inside LHXW + HHXW bits; supervisor guest index below 2^LHXS), and registers the
+// file the target names in the block's own layout (hart index, FileM or FileS + guest). Stage
+// C (check) decodes the address against the aperture (esk_msi_notifier_addr_dec) and applies
+// the route check: a target that does not fit is refused; an address outside the aperture is
+// external (sent whatever its EIID); an aperture address passes only if it maps to a file, that
+// file is the one the target names, the hart is in the domain's hart set, the file level
+// matches the domain and the EIID is 1..NumIds. Stage C registers the message, route_ok, and
+// the source and domain one-hot, so the issue stage's re-check is an AND-OR over registers.
 // Timing: the configuration copy takes every mask, adder and variable shift amount off the
 // target path; after the RAM read stage F is one AND level, one 6-bit and one 3-bit barrel
-// shifter and an OR level. The copy lags msi_addr_cfg_i by one cycle.
-// Latency: a message accepted in cycle t is at out_* in t + 2.
+// shifter and an OR level. Stage C's target compare runs beside the hart-number compare.
+// Latency: a message accepted in cycle t is at out_* in t + 2; the copy lags msi_addr_cfg_i
+// by one cycle.
 // Handshakes: in valid/ready and out valid/ready; each stage holds while the next is full and
 // not taking; in_ready_o = stage F empty or moving.
 module esk_msi_notifier_form #(
@@ -103,6 +102,8 @@ module esk_msi_notifier_form #(
   localparam int unsigned GgAmtW = 6;  // HHXS + 15 - LHXW: 0..46
   localparam int unsigned GgBias = 3;  // keeps the shift amount positive for LHXW up to 15
   localparam int unsigned WideW = GgBias + PpnW;  // the group shifter's result
+  // The file a target names in the block's own layout: FileM, or FileS + guest index.
+  localparam int unsigned ExpFileW = GuestIndexW + 1;
 
   typedef struct packed {
     logic [PpnW-1:0]        m_ppn;
@@ -171,6 +172,9 @@ module esk_msi_notifier_form #(
   logic               [       SrcW-1:0] f_src_q;
   logic               [       TagW-1:0] f_tag_q;
   logic               [      EiidW-1:0] f_eiid_q;
+  logic               [ HartIndexW-1:0] f_hart_index_q;
+  logic               [   ExpFileW-1:0] exp_file_d;
+  logic               [   ExpFileW-1:0] f_exp_file_q;
   logic                                 c_valid_d;
   logic                                 c_valid_q;
   logic                                 c_load;
@@ -190,6 +194,10 @@ module esk_msi_notifier_form #(
     f_addr_d = AddrW'({ppn, 12'h000});
     unused_gg_low = ^gg_wide[GgBias-1:0];  // below the PPN: dropped by the formula
     fit_d = ((in_hart_index_i & ~acfg_q.fit_mask) == '0) && ((guest & ~acfg_q.guest_mask) == '0);
+    // In parallel with the formula: the file the target names, for the route check's compare
+    // with the file the address names.
+    exp_file_d = supervisor ? ExpFileW'(esk_pkg::FileS) + ExpFileW'(guest) :
+        ExpFileW'(esk_pkg::FileM);
   end
 
   assign f_move     = f_valid_q & (~c_valid_q | out_ready_i);
@@ -214,13 +222,15 @@ module esk_msi_notifier_form #(
 
   always_ff @(posedge clk_i) begin : p_f_data_reg
     if (f_load) begin
-      f_addr_q <= f_addr_d;
-      f_fit_q  <= fit_d;
-      f_gm_q   <= in_gm_i;
-      f_dom_q  <= in_dom_i;
-      f_src_q  <= in_src_i;
-      f_tag_q  <= in_tag_i;
-      f_eiid_q <= in_eiid_i;
+      f_addr_q       <= f_addr_d;
+      f_fit_q        <= fit_d;
+      f_gm_q         <= in_gm_i;
+      f_dom_q        <= in_dom_i;
+      f_src_q        <= in_src_i;
+      f_tag_q        <= in_tag_i;
+      f_eiid_q       <= in_eiid_i;
+      f_hart_index_q <= in_hart_index_i;
+      f_exp_file_q   <= exp_file_d;
     end
   end
 
@@ -235,6 +245,7 @@ module esk_msi_notifier_form #(
   logic                  hart_in_dom;
   logic                  level_ok;
   logic                  eiid_ok;
+  logic                  names_target;
   logic                  route_ok;
   msg_t                  msg_d;
   msg_t                  c_msg_q;
@@ -259,9 +270,15 @@ module esk_msi_notifier_form #(
   );
 
   assign hart_in_dom = DomainHarts[f_dom_q][dec_hart];
-  assign level_ok    = DomainIsMachine[f_dom_q] == dec_m_region;
-  assign eiid_ok     = (f_eiid_q != '0) && (32'(f_eiid_q) <= Cfg.NumIds);
-  assign route_ok    = f_fit_q & (dec_outside | (dec_file_ok & hart_in_dom & level_ok & eiid_ok));
+  assign level_ok = DomainIsMachine[f_dom_q] == dec_m_region;
+  assign eiid_ok = (f_eiid_q != '0) && (32'(f_eiid_q) <= Cfg.NumIds);
+  // The block's own files are laid out by its own hart-index layout; a domain's msiaddrcfg may
+  // differ from it, so an aperture address can name another hart's or guest's file than the
+  // target register does. Such a message is refused, never delivered there.
+  assign names_target = (32'(dec_hart) == 32'(f_hart_index_q)) &&
+      (32'(dec_file) == 32'(f_exp_file_q));
+  assign route_ok    = f_fit_q & (dec_outside |
+      (dec_file_ok & hart_in_dom & level_ok & eiid_ok & names_target));
 
   always_comb begin : p_msg
     msg_d          = '0;

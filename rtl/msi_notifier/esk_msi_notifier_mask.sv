@@ -9,8 +9,9 @@
 // domain in which it is eligible, or a cycle in which it is eligible in no domain. err_held:
 // the source's external MSI write was answered SLVERR or DECERR; released only by a src_cfg_wr
 // of the source or a dom_cfg_wr of any domain, so a failing target causes no retry storm.
-// deferred: the source's external message found no free external entry; released when an
-// entry completes, by the release events of held, or by a dom_cfg_wr of any domain.
+// deferred (esk_msi_notifier_defer): the source's external message found no free external
+// entry; released one at a time per ended entry in round-robin order, by the release events of
+// held, or by a dom_cfg_wr of any domain.
 // A set event wins over a release of the same source in the same cycle.
 // Timing: every set and release is a decode of registered source numbers or one-hot vectors
 // (the scan's choice is the exception: its source comes from the scan's choice stage); the
@@ -53,6 +54,7 @@ module esk_msi_notifier_mask #(
     input logic err_hold_valid_i,
     input logic [SrcW-1:0] err_hold_src_i,
     input logic ext_freed_i,
+    input logic ext_room_i,  // an external entry is free (registered)
     // Mask and state
     output logic [NumSources:0] mask_o,
     output logic [NumSources:0] busy_o,
@@ -67,8 +69,8 @@ module esk_msi_notifier_mask #(
   logic [NumSources:0] held_q;
   logic [NumSources:0] err_held_d;
   logic [NumSources:0] err_held_q;
-  logic [NumSources:0] defer_d;
   logic [NumSources:0] defer_q;
+  logic                defer_release;
   logic [NumSources:0] busy_set;
   logic [NumSources:0] busy_clr;
   logic [NumSources:0] any_pend;
@@ -118,12 +120,9 @@ module esk_msi_notifier_mask #(
     held_d     = (held_q & any_pend & ~dom_release & ~src_release) |
         (iss_hold_i ? iss_src_onehot_i : '0);
     err_held_d = (any_dom_wr ? '0 : (err_held_q & ~src_release)) | err_set;
-    defer_d    = ((any_dom_wr | ext_freed_i) ? '0 : (defer_q & any_pend & ~src_release)) |
-        (iss_defer_i ? iss_src_onehot_i : '0);
     busy_d[0] = 1'b0;
     held_d[0] = 1'b0;
     err_held_d[0] = 1'b0;
-    defer_d[0] = 1'b0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_mask_reg
@@ -131,14 +130,28 @@ module esk_msi_notifier_mask #(
       busy_q     <= '0;
       held_q     <= '0;
       err_held_q <= '0;
-      defer_q    <= '0;
     end else begin
       busy_q     <= busy_d;
       held_q     <= held_d;
       err_held_q <= err_held_d;
-      defer_q    <= defer_d;
     end
   end
+
+  // The deferred set and its round-robin release, one source per ended external entry.
+  esk_msi_notifier_defer #(
+      .Cfg(Cfg)
+  ) i_defer (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .defer_i       (iss_defer_i),
+      .defer_onehot_i(iss_src_onehot_i),
+      .keep_i        (any_pend & ~src_release),
+      .clear_all_i   (any_dom_wr),
+      .freed_i       (ext_freed_i),
+      .room_i        (ext_room_i),
+      .defer_o       (defer_q),
+      .release_o     (defer_release)
+  );
 
   assign mask_o        = busy_q | held_q | err_held_q | defer_q;
   assign busy_o        = busy_q;
@@ -173,7 +186,7 @@ module esk_msi_notifier_mask #(
   a_src0 :
   assert property (!mask_o[0]);
   a_known :
-  assert property (!$isunknown({mask_o, release_due_o}));
+  assert property (!$isunknown({mask_o, release_due_o, defer_release}));
 `endif
 
 endmodule

@@ -5,5 +5,8 @@ rtl/msi_notifier/esk_msi_notifier_scan.sv
 rtl/msi_notifier/esk_msi_notifier_tags.sv
 rtl/msi_notifier/esk_msi_notifier_form.sv
 rtl/msi_notifier/esk_msi_notifier_ext.sv
+rtl/msi_notifier/esk_msi_notifier_defer.sv
 rtl/msi_notifier/esk_msi_notifier_mask.sv
+rtl/msi_notifier/esk_msi_notifier_gm.sv
+rtl/msi_notifier/esk_msi_notifier_issue.sv
 rtl/msi_notifier/esk_msi_notifier.sv
