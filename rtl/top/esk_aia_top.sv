@@ -315,6 +315,9 @@ module esk_aia_top #(
   esk_route_err_t route_err;
   logic msi_repend_valid;
   logic [SrcW-1:0] msi_repend_src;
+  logic [esk_pkg::dom_w(Cfg)-1:0] msi_repend_dom;
+  // AXI MSI master to notifier: write slots whose two AXI IDs are held by retired writes
+  logic [Cfg.AxiMstOutstanding-1:0] ext_blocked;
   logic notifier_clk_req;
   // Control and status page inputs of the MSI master, at their reset values until the page is
   // built: the configuration's write attributes and no timeout.
@@ -579,6 +582,7 @@ module esk_aia_top #(
       // The notifier re-pends the source of an external message the MSI master could not deliver.
       .msi_repend_valid_i(msi_repend_valid),
       .msi_repend_src_i  (msi_repend_src),
+      .msi_repend_dom_i  (msi_repend_dom),
       .idc_pend_o        (aplic_idc_pend),
       .idc_hart_o        (aplic_idc_hart),
       .idc_prio_o        (aplic_idc_prio),
@@ -689,12 +693,14 @@ module esk_aia_top #(
       .ext_cpl_resp_i    (ext_cpl_resp),
       .ext_to_valid_i    (ext_to_valid),
       .ext_to_tag_i      (ext_to_tag),
+      .ext_blocked_i     (ext_blocked),
       .msi_err_valid_o   (msi_err_valid),
       .msi_err_o         (msi_err),
       .route_err_valid_o (route_err_valid),
       .route_err_o       (route_err),
       .msi_repend_valid_o(msi_repend_valid),
       .msi_repend_src_o  (msi_repend_src),
+      .msi_repend_dom_o  (msi_repend_dom),
       .clk_req_o         (notifier_clk_req),
       .idle_o            (notifier_idle)
   );
@@ -744,6 +750,7 @@ module esk_aia_top #(
       .cpl_resp_o   (ext_cpl_resp),
       .to_valid_o   (ext_to_valid),
       .to_tag_o     (ext_to_tag),
+      .blocked_o    (ext_blocked),
       .axi_req_o    (msi_axi_req),
       .axi_rsp_i    (msi_axi_rsp),
       .idle_o       (msi_master_idle)

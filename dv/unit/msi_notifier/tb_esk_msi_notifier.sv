@@ -176,12 +176,14 @@ module tb_esk_msi_notifier #(
       .ext_cpl_resp_i    (2'b00),
       .ext_to_valid_i    (1'b0),
       .ext_to_tag_i      ('0),
+      .ext_blocked_i     ('0),
       .msi_err_valid_o   (),
       .msi_err_o         (),
       .route_err_valid_o (),
       .route_err_o       (),
       .msi_repend_valid_o(),
       .msi_repend_src_o  (),
+      .msi_repend_dom_o  (),
       .clk_req_o         (),
       .idle_o            (idle)
   );
