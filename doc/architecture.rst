@@ -322,7 +322,7 @@ Error and route records (notifier and AXI master to the control and status page)
 
 * ``msi_err {valid, esk_msi_err_t}`` one cycle pulse: an external MSI write was answered SLVERR or
   DECERR, or its B did not arrive within the programmed timeout (``timeout`` set; the write is
-  still outstanding on the bus and is completed normally when its B comes).
+  retired, section "AXI master to notifier").
 * ``route_err {valid, esk_route_err_t}`` one cycle pulse: a message was refused at the route
   check (section "APLIC-to-file message path").
 * From the page: ``msi_axattr {prot, cache, qos}`` (the AWPROT, AWCACHE and AWQOS of every MSI
@@ -765,8 +765,9 @@ still eligible); a message issued is delivered to the target it was formed for. 
 * a target that does not fit the address formula (a hart index with bits beyond LHXW + HHXW, or
   a guest index not below 2^sLHXS), or whose address falls in the block's aperture but names a
   file the domain may not reach (a hart outside the domain's hart set, a supervisor or guest file
-  from a machine-level domain, a machine file from a supervisor-level domain, a hole) or carries
-  an identity 0 or above NumIds, is not sent: the source is held pending and masked from the
+  from a machine-level domain, a machine file from a supervisor-level domain, a hole, or another
+  file than the one the target's hart index and guest index name in the block's own layout) or
+  carries an identity 0 or above NumIds, is not sent: the source is held pending and masked from the
   scan until its sourcecfg or target, or its domain's domaincfg or msiaddrcfg, is written, and
   the refusal pulses ``route_err``. An aperture address is never delivered to another file and
   never sent out of the AXI MSI master. A bad configuration masks; it never misroutes.
@@ -780,26 +781,29 @@ can hold up internal delivery.
   in the notifier's pipeline and the internal messages not yet committed, and they return within
   a bound set by the file bank alone.
 * External entries: an external message is issued only with one of AxiMstOutstanding external
-  entries free; it keeps the entry (its tag and AXI ID) until the AXI master reports its B. An
-  external source message that finds no free entry is not issued: its source stays pending and
-  is deferred (masked from the scan) until an entry completes, so it neither blocks the issue
-  stage nor re-reads its target in a loop. A genmsi that finds no free entry returns to its
-  holding register and waits for one.
-* Errors: an external write answered SLVERR or DECERR completes its entry and pulses
-  ``msi_err`` (record for the control and status page) and ``msi_repend`` (the APLIC sets the
-  source pending again by the rule of a setipnum write); the source is masked from the scan
-  until a src_cfg_wr of the source or a dom_cfg_wr of any domain, so a failing target causes no
-  retry storm. A failed genmsi is recorded and not retried. A write whose B has not come
-  ``msi_timeout`` cycles after the master took it pulses ``msi_err`` with ``timeout`` set; the
-  write stays outstanding on the bus and completes normally. What software sees and how it
-  recovers is in the register specification (section "Interpretations").
+  entries free; it keeps the entry (its tag and write slot) until the AXI master reports its B
+  or retires the write. An external source message that finds no free entry is not issued: its
+  source stays pending and is deferred (masked from the scan); each entry that ends releases one
+  deferred source, round robin, so it neither blocks the issue stage nor re-reads its target in
+  a loop. A genmsi that finds no free entry returns to its own domain's holding register and
+  waits for one there; an internal genmsi never waits for external room, and no domain's genmsi
+  waits behind another's.
+* Errors: an external write answered SLVERR or DECERR, or retired because its B has not come
+  ``msi_timeout`` cycles after the master took it, ends its entry and pulses ``msi_err`` (record
+  for the control and status page, ``timeout`` set for a retirement) and, by the rule of section
+  "Notifier to APLIC: re-pend" (not when the source or its domain was configured after the
+  issue), ``msi_repend``; a re-pended source is masked from the scan until a src_cfg_wr of the
+  source or a dom_cfg_wr of any domain, so a failing target causes no retry storm. A failed
+  genmsi is recorded and not retried. A retired write's AXI ID stays out of use until its late
+  B, which completes nothing. What software sees and how it recovers is in the register
+  specification (section "Interpretations").
 
 A held (masked) source is also released when it stops being eligible in every domain, and is
 checked again when it is eligible again. A genmsi message is never cancelled by a configuration
 write; its address is formed from the msiaddrcfg fields as registered in the notifier one cycle
 before it passes the address stage. genmsi's busy bit clears when its message and every message
 of its domain issued before it have committed (internal: the file bank's done; external: the
-B).
+B or the retirement).
 
 Internal messages never leave the block: the router passes them over the direct channel into the
 file bank's port 1, which has its own queues and credits and does not depend on the AXI ports, so

@@ -327,7 +327,11 @@ The formula is applied only to a target that fits it (section "Interpretations",
 set bit of the hart index lies in its low LHXW + HHXW bits, and, for a supervisor-level domain,
 the guest index is below 2^sLHXS. A target that does not fit is refused like a route-check
 failure (item 10), for external addresses too, since its address would name another hart or
-another guest's file.
+another guest's file. A target that fits and whose address falls in the block's aperture must also
+name, by that address, the file of its own Hart Index and Guest Index in the block's layout;
+with an msiaddrcfg that differs from the block's layout the formula can name another file,
+and the message is then refused too (item 10). For example at bring-up with sLHXS 0, hart
+index 1 and guest index 0 form the address of hart 0's guest file, and are refused.
 
 Shipped configurations with the msiaddrcfg values of section "IMSIC aperture": at bring-up
 (LHXW 1, HHXW 0, sLHXS 1) hart indices 0 and 1 and, in the supervisor domain, guest indices 0
@@ -519,7 +523,8 @@ offset                   register       access  fields
 0x02C                    msierrcount    RO      errors and timeouts since reset, saturating at
                                                 0xFFFF_FFFF
 0x030                    msitimeout     RW      23:0: fabric cycles a B may take before the
-                                                write is recorded as a timeout; 0 (reset) off
+                                                write is retired and recorded as a timeout; 0
+                                                (reset) off
 0x034                    msiaxattr      RW      AWPROT 2:0, AWCACHE 7:4, AWQOS 11:8 of every MSI
                                                 write; reset MsiAwProt, MsiAwCache, MsiAwQos
                                                 (shipped: 0b010 non-secure unprivileged data,
@@ -653,7 +658,15 @@ specification.
    and, when its address falls in the block's IMSIC aperture (either region, holes included),
    it names a file the domain may reach: a hart in the domain's hart set (``DomainHarts``), a
    machine file for a machine-level domain, a supervisor or guest file for a supervisor-level
-   domain, not a hole, and EIID 1..NumIds. An aperture address is never sent to another file
+   domain, not a hole, and EIID 1..NumIds, and that file is the one the target register names
+   in the block's own layout: the hart whose hart number equals the target's Hart Index, and its
+   machine file (machine-level domain) or the file of the target's Guest Index, 0 being the
+   supervisor file (supervisor-level domain). The block's own layout is its aperture's (section
+   "IMSIC aperture": LHXW = HartIdxBits, HHXW = GroupBits, HHXS = GroupShift, mLHXS 0, sLHXS =
+   the guest bits of a page); a domain's msiaddrcfg that differs from it (for example sLHXS 0,
+   or an sLHXS above the guest bits, or another LHXW) can make the formula's address name
+   another hart's or guest's file, and such a message is refused, never delivered there.
+   External addresses keep the formula. An aperture address is never sent to another file
    and never leaves through the AXI MSI master. Otherwise the source stays pending and is masked
    from delivery until its sourcecfg or target, or its domain's domaincfg or msiaddrcfg, is
    written, and the refusal is counted in routeerrcount and recorded in routeerrlast of the
@@ -738,25 +751,32 @@ specification.
    effect on the pending bit, which follows the input. A claim is applied in the cycle of the
    claimi response, whatever the domain's DM is in that cycle: a claim in the cycle of a switch
    to MSI mode clears a level source as in_clrip would.
-#. (added) Re-pend. When the MSI master records an error for an external message of source i
-   (architecture specification, section "Notifier to APLIC: re-pend"), source i is set pending
-   again by the rule of a setipnum write of its owner domain: edge and detached sources become
-   pending; a level source in MSI mode only while its rectified input is high; an inactive
-   source, or a level source in direct mode, is not changed. The re-pend names the source only:
-   it acts in the source's owner domain at the time of the error, whichever domain sent the
-   message.
+#. (added) Re-pend. An external message of source i sent by domain d that ends undelivered
+   (answered SLVERR or DECERR, or retired after a B time-out, item on msitimeout) re-pends
+   source i only if neither source i nor domain d was configured after the message was issued:
+   no sourcecfg or target write of i and no domaincfg or msiaddrcfg write of d whose
+   configuration pulse (architecture specification, section "APLIC to notifier") comes after
+   the issue cycle and up to the cycle of the re-pend (the notifier keeps a stale flag per
+   external entry). The re-pend names the source and d, and the APLIC applies it only while d
+   still owns source i and is in MSI delivery mode, by the rule of a setipnum write of d: edge
+   and detached sources become pending; a level source only while its rectified input is high;
+   an inactive source is not changed. A re-pend therefore never reaches a source owned by
+   another domain, and never turns one domain's failed message into another domain's (or
+   another privilege level's) interrupt: a source re-delegated, switched to direct mode or
+   reconfigured while its write was outstanding is left as the new configuration made it. A
+   configuration write whose pulse comes in the cycle of the re-pend is ordered after it (an SM
+   or delegation change then clears the pending bit again).
 #. (added) External MSI write errors. An external MSI write answered SLVERR or DECERR is not
    lost: the block records it in the control and status page (msierrstatus with V, RESP, SRC,
-   DOM, GENMSI; msierraddrlo/hi; msierrcount), sets the source's pending bit again by the rule of
-   a setipnum write (a level source only while its input is high), and masks the source from
-   delivery until its sourcecfg or target, or the domaincfg or msiaddrcfg of any domain, is
-   written. Software sees the record and the pending bit in setip; it recovers by correcting the
-   target (or the external target's state) and writing the source's target or sourcecfg, after
-   which the MSI is sent again once; clearing V in msierrstatus re-arms the record. A failed
-   genmsi is recorded (GENMSI set) and not retried; Busy clears as for a sent MSI. A write whose B
-   has not come msitimeout fabric cycles after the AXI master took it is recorded as a timeout
-   (TO set, RESP 0); the write stays outstanding and completes normally, and a later error
-   answer to it is recorded again (OVF when V is still set).
+   DOM, GENMSI; msierraddrlo/hi; msierrcount) and, under the re-pend rule above, sets the
+   source's pending bit again and masks the source from delivery until its sourcecfg or
+   target, or the domaincfg or msiaddrcfg of any domain, is written. A stale end (the source or
+   its domain configured after the issue) is recorded only: it neither re-pends nor masks, so
+   the new owner's or the new configuration's interrupts are delivered at once. Software sees
+   the record and the pending bit in setip; it recovers by correcting the target (or the
+   external target's state) and writing the source's target or sourcecfg, after which the MSI
+   is sent again once; clearing V in msierrstatus re-arms the record. A failed genmsi is
+   recorded (GENMSI set) and not retried; Busy clears as for a sent MSI.
 #. (added) The AXI MSI master sends every MSI write with the AWPROT, AWCACHE and AWQOS of
    msiaxattr as they were when it took the message. The reset values (MsiAwProt 0b010:
    unprivileged, non-secure, data; MsiAwCache 0b0000: device non-bufferable, so the B comes from
@@ -772,8 +792,17 @@ specification.
    claimi read 0, and the IDC adds nothing to its hart's line, with iforce 1 too. Its registers
    still read and write, and take effect when DM returns to 0.
 #. (added) msitimeout counts fabric cycles from the AXI MSI master's acceptance of the message
-   (at or before its AW valid); a timeout only records (TO 1, RESP 0, counted in msierrcount):
-   the source is neither re-pended nor held, and the write completes with its B.
+   (at or before its AW valid). A write whose B has not come by then is retired: it is recorded
+   (TO 1, RESP 0, counted in msierrcount), its source is re-pended and masked by the rules of
+   the two items above (not when stale), and its write slot is free again, so external delivery
+   goes on without a reset. The write's AXI ID stays out of use until its late B arrives; the
+   late B is consumed without a record, whatever its response, and never completes a later
+   write. Each write slot has two AXI IDs (the AXI MSI master unit page), so a slot whose two
+   IDs are both held by retired writes takes no message until one of their late Bs arrives;
+   while every slot is so blocked (at most 2 * AxiMstOutstanding retired writes whose B never
+   comes: 16 at tensor-array, 4 at bring-up) the master starts no new write, external messages
+   wait (their sources stay pending and deferred, and a genmsi waits in its domain's register),
+   and internal delivery is not affected. Each retired write was recorded when it retired.
 #. (added) msierrstatus: only a write with bit 0 (V) set clears the record (V, OVF and the
    fields); other written bits are ignored. msierrcount counts every recorded error and timeout,
    also one that came while V was set (which sets OVF and is not recorded).
