@@ -62,7 +62,7 @@ Overview
    │ B  round-robin choice after the     │
    │    pointer; candidate register      │
    └─────────────────────────────────────┘
-                   │ cand_valid, cand_src, cand_ok          genmsi holding register
+                   │ cand_valid, cand_src, cand_ok   genmsi registers (per domain)
                    v                                                 │
    ┌──────────────────────────────────────────────────────────────────┴──┐
    │ L  launch: round robin over the domains' candidates and genmsi;     │──> tgt_rd_req_o
@@ -380,7 +380,8 @@ pointer; the word choice; the one-hot decode and the next pointer mask), each on
 first-set tree level; a release checks that the picked source is still deferred (an AND-OR over
 the one-hot), clears it and moves the pointer, and the picker refills for three cycles, so
 releases are at least four cycles apart. A released source that then leaves the scan without
-taking the entry (it became ineligible) would leave room unused while others stay deferred: after
+taking the entry (it became ineligible), or a write slot that the AXI master unblocks when a
+late B arrives (no entry ends then), would leave room unused while others stay deferred: after
 16 cycles with an entry free, a source deferred and no release owed, one release is owed again.
 The owed count is at most AxiMstOutstanding and ends when no source is deferred. The release
 adds no cycle to any source's path when nothing is deferred; the wired-edge budget is unchanged.
