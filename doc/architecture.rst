@@ -220,8 +220,8 @@ Notifier to router, router to external master
 
 ``esk_msg_t {internal, hart, file, id, addr, data, tag}`` valid/ready. ``internal`` messages carry
 hart, file and identity and a notifier tag (below MsiInFlight); external ones the MSI address and
-data and, as their tag, their external entry (below AxiMstOutstanding), which is also their AXI
-ID. ``msi_tag_w`` covers both. Completion of internal messages back to the notifier:
+data and, as their tag, their external entry (below AxiMstOutstanding), which is also their
+write slot in the AXI master (AXI ID ``{alt, entry}``, one of the slot's two IDs). ``msi_tag_w`` covers both. Completion of internal messages back to the notifier:
 ``msg_done[MsiInFlight-1:0]`` mask, as for the set ports. The router always takes an external
 message (the notifier issues one only with a free external entry, and the AXI master has a slot
 and FIFO room for each entry).

@@ -192,7 +192,8 @@ package esk_pkg;
     return bits_for(set_tags(cfg));
   endfunction
   // Message tags: internal messages carry a notifier tag (0..MsiInFlight-1), external ones the
-  // index of their external entry, which is also their AXI ID (0..AxiMstOutstanding-1).
+  // index of their external entry, which is also their AXI master write slot
+  // (0..AxiMstOutstanding-1).
   function automatic int unsigned msi_tag_w(esk_cfg_t cfg);
     return bits_for((cfg.MsiInFlight > cfg.AxiMstOutstanding) ? cfg.MsiInFlight :
                     cfg.AxiMstOutstanding);
