@@ -756,8 +756,9 @@ specification.
    source i only if neither source i nor domain d was configured after the message was issued:
    no sourcecfg or target write of i and no domaincfg or msiaddrcfg write of d whose
    configuration pulse (architecture specification, section "APLIC to notifier") comes after
-   the issue cycle and up to the cycle of the re-pend (the notifier keeps a stale flag per
-   external entry). The re-pend names the source and d, and the APLIC applies it only while d
+   the issue cycle and up to the cycle in which the notifier learns of the end (one cycle after
+   the B handshake, or the time-out report), the cycle before the re-pend (the notifier keeps a
+   stale flag per external entry). The re-pend names the source and d, and the APLIC applies it only while d
    still owns source i and is in MSI delivery mode, by the rule of a setipnum write of d: edge
    and detached sources become pending; a level source only while its rectified input is high;
    an inactive source is not changed. A re-pend therefore never reaches a source owned by
@@ -784,8 +785,10 @@ specification.
    software to write AWPROT[1] = 0.
 #. (added) Route refusals are counted whatever their kind: a target that does not fit the address
    formula (item 9), an aperture hole, a hart outside the domain's hart set, a file of the other
-   level, an EIID 0 or above NumIds for an aperture address. Each adds one to routeerrcount and
-   is recorded in routeerrlast; a genmsi refusal records SRC 0 with GENMSI 1. A refused source
+   level, an EIID 0 or above NumIds for an aperture address, an aperture address that names
+   another file than the target's Hart Index and Guest Index (item 10). Each adds one to
+   routeerrcount and is recorded in routeerrlast; a genmsi refusal records SRC 0 with GENMSI 1.
+   A refused source
    is held (item 10) and not checked again until a write releases it, so one refusal of a held
    source counts once.
 #. (added) An IDC of a domain in MSI delivery mode (DM = 1) has no eligible source: topi and
