@@ -788,9 +788,8 @@ specification.
    level, an EIID 0 or above NumIds for an aperture address, an aperture address that names
    another file than the target's Hart Index and Guest Index (item 10). Each adds one to
    routeerrcount and is recorded in routeerrlast; a genmsi refusal records SRC 0 with GENMSI 1.
-   A refused source
-   is held (item 10) and not checked again until a write releases it, so one refusal of a held
-   source counts once.
+   A refused source is held (item 10) and not checked again until a write releases it, so one
+   refusal of a held source counts once.
 #. (added) An IDC of a domain in MSI delivery mode (DM = 1) has no eligible source: topi and
    claimi read 0, and the IDC adds nothing to its hart's line, with iforce 1 too. Its registers
    still read and write, and take effect when DM returns to 0.
