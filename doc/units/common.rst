@@ -174,6 +174,56 @@ Assertions
    ``rst_ni`` pulse between two edges restarts the delay without being sampled.
 
 
+esk_rst_req_sync: reset-request synchronizer
+--------------------------------------------
+
+Function
+   Resets flops of the ``clk_i`` domain on behalf of an asynchronous reset request of another
+   reset domain (``req_rst_ni``), with both the assertion and the release on rising edges of
+   ``clk_i``: logic of the ``clk_i`` domain that reads the flops it resets never sees them change
+   between two edges, so no asynchronous reset edge of another domain reaches that logic. The
+   request is caught by an ``esk_rst_sync`` of ``CatchStages`` flops (asserted at once, released
+   after ``CatchStages`` edges), which turns a request pulse of any length, also one shorter than
+   a period, into a level of at least ``CatchStages - 1`` edges; that level passes an ``esk_sync``
+   of ``Stages`` flops (reset value 0) into ``rst_no``. The domain's own reset ``rst_ni`` asserts
+   ``rst_no`` at once, as it asserts every flop of the domain. The caught level is an output too
+   (``caught_no``): a level of the requesting domain, for synchronizers and reset synchronizers
+   only. The cell needs the ``clk_i`` clock to run for a request to take effect.
+
+Parameters
+   ``Stages`` (int unsigned, default 2, at least 2); ``CatchStages`` (int unsigned, default 4,
+   at least ``Stages + 2``, so that ``rst_no`` is asserted while ``caught_no`` is still low).
+
+Ports
+   ``clk_i``, ``rst_ni`` (the domain's own reset, released in ``clk_i``), ``req_rst_ni`` (the
+   other domain's reset request, asynchronous, active low), ``caught_no`` (the caught request),
+   ``rst_no`` (the reset of the flops it serves).
+
+Latency
+   Assertion: ``Stages`` rising edges of ``clk_i`` after ``req_rst_ni`` falls, one more when the
+   first synchronizer flop resolves late; the same for a pulse shorter than a period. Release:
+   ``CatchStages + Stages`` edges after ``req_rst_ni`` rises, one fewer or more at a metastable
+   edge. ``caught_no`` rises only while ``rst_no`` is low.
+
+Timing constraints
+   ``req_rst_ni`` to the reset pins of the catch chain is a false path; ``caught_no`` into the
+   first synchronizer flop is an asynchronous path (a false path, or one ``clk_i`` period);
+   ``rst_no`` comes from a flop of ``clk_i`` and is timed as recovery/removal to every flop it
+   resets.
+
+Assertions
+   ``a_rst_on_edge`` (immediate: ``rst_no`` changes only in the time step of a rising edge of
+   ``clk_i`` while ``rst_ni`` is high), ``a_request_asserts`` (a caught level low at two edges
+   asserts ``rst_no`` within ``Stages - 1`` more edges), ``a_caught_covers_reset`` (``caught_no``
+   rises only with ``rst_no`` low).
+
+User
+   ``esk_csr_channel``: the reset of each cluster's fabric halves of the CSR crossings from the
+   cluster's reset request (unit page, section "Clocks, resets, quiesce and rollback"). The cell
+   has no unit testbench of its own yet; its assertions run in the CSR channel's unit tests and
+   in every top-level test.
+
+
 esk_cdc_req_rsp: asynchronous request/response crossing
 -------------------------------------------------------
 
@@ -609,10 +659,11 @@ Users
 Unit tests
 ----------
 
-Each cell except the wrapper halves, the AXI4 handshake checker and the AXI4 register slice has
-a self-checking Verilator testbench in ``dv/unit/common/`` (``tb_<cell>``). The register slice
-has no testbench of its own yet; it runs in every top-level test at its three ports, with its
-assertions on. The checker has no logic to test; its
+Each cell except the wrapper halves, the AXI4 handshake checker, the AXI4 register slice and
+the reset-request synchronizer has a self-checking Verilator testbench in ``dv/unit/common/``
+(``tb_<cell>``). The register slice has no testbench of its own yet; it runs in every top-level
+test at its three ports, with its assertions on; likewise the reset-request synchronizer runs in
+the CSR channel's unit tests and every top-level test. The checker has no logic to test; its
 assertions run in the top-level tests through the units that instantiate it. The expected
 values come from a model in the testbench: a queue (FIFO, crossing), a word array (RAM), a loop
 (first-set finder, arbiter), a counter (credit counter), a delay line (synchronizers) or a

@@ -1,6 +1,7 @@
 rtl/common/esk_first_set.sv
 rtl/common/esk_sync.sv
 rtl/common/esk_rst_sync.sv
+rtl/common/esk_rst_req_sync.sv
 rtl/common/esk_clk_gate.sv
 rtl/common/esk_ram_sp.sv
 rtl/common/esk_fifo.sv
