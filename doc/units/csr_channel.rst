@@ -3,8 +3,8 @@ Hart CSR channel
 
 ``rtl/csr_channel/``, top module ``esk_csr_channel``, file list ``rtl/csr_channel/csr_channel.f``
 (paths from the repository root; the list needs the shared package ``rtl/pkg/pkg.f`` and the
-common cells ``esk_sync``, ``esk_rst_sync``, ``esk_first_set``, ``esk_rr_arb`` and
-``esk_cdc_req_rsp`` with its two halves).
+common cells ``esk_sync``, ``esk_rst_sync``, ``esk_rst_req_sync``, ``esk_first_set``,
+``esk_rr_arb`` and ``esk_cdc_req_rsp`` with its two halves).
 
 The hart CSR channel carries each hart's CSR accesses (the indirect registers behind miselect,
 siselect and vsiselect, the topei registers, hgeip and hgeie) from the hart's cluster clock into
@@ -39,9 +39,10 @@ Overview
 ====================== ===========================================================================
 module                 function
 ====================== ===========================================================================
-``esk_csr_channel``    top: per-cluster reset synchronizers, hart-port enable, crossing-up flag
-                       and quiesce sequence; per hart the crossing, the engine, the line
-                       synchronizers, the hart-idle flop, the answer-taken toggles and sgeip;
+``esk_csr_channel``    top: per-cluster reset synchronizers of both crossing halves, hart-port
+                       enable, crossing-up flag and quiesce sequence; per hart the crossing,
+                       the engine, the line synchronizers, the hart-idle flop, the
+                       request-active flop, the answer-taken toggles and sgeip;
                        one CSR row port per bank, the claim port, the interrupt-register port,
                        the response registers, ``cluster_idle_o``, the cluster clock requests;
                        interface assertions
@@ -97,7 +98,7 @@ port                        dir   type                                  meaning
 ``clk_cluster_i``           in    ``logic [NumClusters-1:0]``           gated fabric clock of the
                                                                         cluster's engines
 ``cluster_clk_req_o``       out   ``logic [NumClusters-1:0]``           the cluster needs that
-                                                                        clock (combinational)
+                                                                        clock (a flop of clk_i)
 ``rst_fabric_ni``           in    ``logic``                             fabric reset input before
                                                                         its synchronizer
 ``clk_hart_i``              in    ``logic [NumClusters-1:0]``           hart clock per cluster
@@ -141,9 +142,15 @@ port                        dir   type                                  meaning
 ``fab_sgeip_o``             out   ``logic [NumHarts-1:0]``              ``|(hgeip & hgeie)``, fabric
                                                                         clock, registered
 ``cluster_idle_o``          out   ``logic [NumClusters-1:0]``           no access of the cluster
-                                                                        in flight (registered)
+                                                                        in flight, no answer
+                                                                        owed, quiesce handshake
+                                                                        at rest (a flop of clk_i)
 ``cluster_quiesce_req_i``   in    ``logic [NumClusters-1:0]``           cluster quiesce, four-phase
 ``cluster_quiesce_ack_o``   out   ``logic [NumClusters-1:0]``           (ack registered)
+``hart_req_active_o``       out   ``logic [NumHarts-1:0]``              request valid with the
+                                                                        port open (a flop in the
+                                                                        hart clock of h's
+                                                                        cluster)
 =========================== ===== ===================================== ===========================
 
 Hart h belongs to cluster ``h / HartsPerCluster``; the RTL builds hart h as
@@ -152,35 +159,84 @@ Hart h belongs to cluster ``h / HartsPerCluster``; the RTL builds hart h as
 Clocks, resets, quiesce and rollback
 ------------------------------------
 
-Per cluster c the asynchronous request ``rst_fabric_ni && rst_hart_ni[c]`` (the two reset inputs
-before synchronization) goes to two ``esk_rst_sync``, one in ``clk_hart_i[c]`` and one in ``clk_i``;
-the quiesce sequence's reset flop goes to two more, one in each clock. Each half's reset is the AND
-of its clock's two synchronizer outputs. The hart reset resets the hart halves of the cluster's
-crossings, the line synchronizers, the hart-port enable and the answer-taken toggles; the fabric one
-resets the fabric halves, the synchronizers of the hart-idle levels and of the taken toggles, the
-sent toggles and the crossing-up flag. Both halves of a crossing are therefore asserted from one
-source and released each in its own clock, which is the reset rule of ``esk_cdc_req_rsp``. The
-engines, hgeie, the owed-claim and rollback state, the shared ports and ``cluster_idle_o`` are reset
-by ``rst_ni`` only: hgeie keeps its value while a cluster is reset or powered down, as the
-architecture specification's interpretation of hgeie requires for wake decisions.
+Reset domains. Per cluster c the asynchronous request ``rst_fabric_ni && rst_hart_ni[c]`` (the
+two reset inputs before synchronization) and the quiesce sequence's reset flop reset the two
+halves of the cluster's crossings, in an order that keeps every signal that the engines read
+synchronous to ``clk_i``:
 
-The hart-port enable is a flop in the hart clock, loaded every cycle with the inverse of the
-cluster's stop level (below) as seen through a two-flop ``esk_sync`` in the hart clock (reset value
-"stopped"); it is low in reset and in the first three cycles after it. ``hart_req_ready_o``, the
-request into the crossing and ``hart_rsp_valid_o`` are gated with it, and so is the response
+* Fabric halves (``rst_xing_n``): the request goes to an ``esk_rst_req_sync`` in ``clk_i``
+  (common cells page), which catches it (asserted at once, a level of at least three edges for a
+  pulse of any length) and passes it through a two-flop synchronizer, so the fabric halves'
+  reset asserts two or three fabric edges after the request falls and releases on a fabric edge;
+  the quiesce's reset flop passes an ``esk_rst_sync`` in ``clk_i`` (it is a fabric flop, so that
+  reset also changes only at fabric edges). ``rst_xing_n`` is the AND of the two outputs. The
+  fabric reset ``rst_ni`` asserts it at once, as it does every fabric flop. It resets the fabric
+  halves, the synchronizers of the hart-idle levels, of the taken toggles and of the port enable,
+  the sent toggles and the crossing-up flag. Everything the engines and ``cluster_idle_o`` read
+  from the crossings (request valid, response ready, idle, the taken confirmation, the crossing-up
+  flag) therefore changes only at fabric clock edges; ``xing_down`` is the inverse of the
+  crossing-up flag and needs no synchronizer.
+* Hart halves (``rst_hart_n``): the AND of two ``esk_rst_sync`` outputs in ``clk_hart_i[c]``, one
+  fed by the request itself and one by the caught request ANDed with ``rst_xing_n``. The hart
+  halves are therefore reset at once with the request and stay in reset until the fabric halves
+  have been reset and released, also for a request pulse shorter than a fabric period (the caught
+  level rises only while ``rst_xing_n`` is low, so the AND has no gap). A hart half never leaves
+  reset while its fabric half still holds a response toggle from before the reset, which it would
+  take for a new answer. The quiesce reset reaches the hart halves through ``rst_xing_n`` at the
+  fabric edge at which it asserts the fabric halves. ``rst_hart_n`` resets the hart halves, the
+  hart-port enable, the hart-idle flops and the answer-taken toggles.
+* The cluster's own reset in the hart clock (``rst_hart_own_n``, an ``esk_rst_sync`` of
+  ``rst_hart_ni[c]`` alone) resets the line synchronizers, the stop's synchronizer and the
+  request-active flops: neither the fabric reset nor the quiesce resets them, so the lines keep
+  their synchronized values at the core and a fabric reset clears them at their fabric source.
+
+Skew and why it is harmless. The fabric halves are reset two or three fabric cycles after the
+hart halves. What the hart half's reset changes reaches the fabric through two-flop synchronizers
+from the same instant, so it is seen at most one cycle before the fabric halves' reset: a request
+toggle that the reset clears looks like a request at most one cycle before the reset, so an
+engine can take it at the edge at which the reset asserts, and then abandons it in its decode
+cycle (``rsp_ready_i`` is low); a taken toggle that the reset clears can match the sent toggle in
+at most one cycle with the crossing up, and the confirmation needs two. This is the crossing's
+reset rule with the assertion skew bounded by the synchronizers, not by the reset tree.
+
+The engines, hgeie, the owed-claim and rollback state, the shared ports, the clock requests and
+``cluster_idle_o`` are reset by ``rst_ni`` only: hgeie keeps its value while a cluster is reset
+or powered down, as the architecture specification's interpretation of hgeie requires for wake
+decisions. The reset-domain check of the whole block is in the integration guide, section
+"Reset-domain crossings".
+
+The hart-port enable (``port_en_q``, one flop per cluster in the hart clock) closes the ports
+while the cluster's stop level (below) is seen through a two-flop ``esk_sync`` in the hart clock
+(reset value "stopped"), and is low in reset. It falls only at a hart edge at which no answer is
+offered at a port of the cluster without being taken (``rsp_held``): a valid answer is held
+until taken, as the port's handshake rule states, and the ports close between answers. It opens
+at the first hart edge after the hart halves leave reset with the stop low. ``hart_req_ready_o``,
+the request into the crossing and ``hart_rsp_valid_o`` are gated with it, and so is the response
 ready into the crossing, so a hart that keeps running during a fabric reset or a quiesce never
 sees a handshake that the reset would lose, and takes no answer while the port is closed.
 
-Clocks: the engines of cluster c run on ``clk_cluster_i[c]``. The fabric half of each crossing holds
-the request-toggle synchronizer, which must see a new request while the cluster's clock is gated, so
-the fabric halves stay on the free-running ``clk_i`` (the common cell has one clock per half); a
-request waiting there raises ``cluster_clk_req_o[c]``. Everything shared (the ports, the claim port,
-the quiesce sequences, the taken toggles, sgeip) runs on ``clk_i`` too. The engines and the logic on
-``clk_i`` share one clock root, so their signals need no crossing. ``cluster_clk_req_o[c]`` is high
-while a hart half holds a request, a fabric half is not idle, an engine is not idle or owes a
-claim's answer, the quiesce request or acknowledge is high, or the crossing is in reset. A cluster
-whose hart never takes a claim's answer keeps its clock request until the answer is taken or rolled
-back.
+Request active (``hart_req_active_o[h]``, for the power controller's QACTIVE and deny cause): a
+flop in the hart clock, reset by the cluster's own reset, loaded with hart h's request valid while
+the port is open or waits to open after a reset (stop low): a core that issues an access while
+its port waits for the fabric halves' reset, with the fabric clock stopped, raises QACTIVE so
+that the fabric clock is restarted. It is low while the quiesce's stop is seen with the port
+closed (quiesce, sleep) and while the cluster's reset is asserted, so a port held closed with an
+unisolated valid neither keeps QACTIVE high nor denies a request. One hart cycle after the valid.
+
+Clocks: the engines of cluster c run on ``clk_cluster_i[c]``, except their accept stage: the
+request register and the decode flag of each engine are on the free-running ``clk_i``, so a
+request is taken at the same edge whether the cluster's clock is gated or not, and the accept
+raises the cluster's clock request for the decode cycle that follows. The fabric half of each
+crossing holds the request-toggle synchronizer and stays on ``clk_i`` as well (the common cell
+has one clock per half). Everything shared (the ports, the claim port, the quiesce sequences, the
+taken toggles, sgeip) runs on ``clk_i`` too. The engines and the logic on ``clk_i`` share one
+clock root, so their signals need no crossing. ``cluster_clk_req_o[c]`` is a flop of ``clk_i``,
+reset by ``rst_ni`` only, loaded with: an engine of the cluster takes an access, is not idle, or
+owes a claim's answer, or the quiesce request or acknowledge is high. So the gate's enable comes
+from a flop of its own domain, and it is high in every cycle in which a gated flop of an engine
+can change (the decode after an accept; every cycle of an access, a rollback or an owed answer)
+and one cycle after. A cluster whose hart never takes a claim's answer keeps its clock request
+until the answer is taken or rolled back.
 
 Owed answers and rollback (per hart). A claim's answer enters the crossing in the capture cycle;
 the engine marks it owed. The hart half flips a toggle at each response handshake at the hart
@@ -190,8 +246,8 @@ has taken every answer, and clears owed (so does the hart's next access). Both t
 synchronizer and the crossing-up flag are cleared by the crossing reset at once, and the
 two-cycle confirmation needs the flag in its second cycle, so the cycle in which a reset clears
 the toggles cannot confirm an answer that was not taken. The crossing reset also reaches the
-engines as a clean level through a synchronizer of the flag (``xing_down``); owed and
-``xing_down`` make the rollback due (one flop decides it, from clean inputs). A claim captured
+engines as the inverse of the flag (``xing_down``), which changes only at fabric edges; owed and
+``xing_down`` make the rollback due (one flop decides it, from inputs of the fabric domain). A claim captured
 while the crossing was already reset (its answer could not be sent) makes the rollback due at
 once. The rollback, a Set of the claimed eip bit on the bank's CSR row port, goes before the
 engine takes any new access; it produces a row event like any CSR row operation and no answer.
@@ -209,10 +265,11 @@ state          behaviour
 QsRun          accesses flow. ``cluster_quiesce_req_i[c]``: QsDrain
 QsDrain        the engines take no new access (requests waiting in the crossings stay there); every
                engine of the cluster idle (no access, no rollback): QsStop
-QsStop         the stop level (a fabric flop) is high: the hart half closes its port at the first
-               hart edge that sees it through its synchronizer (no answer can be taken from that
-               edge on). The port enable, synchronized back into ``clk_i`` (``port_up``), is the
-               acknowledge: ``port_up`` low, or ``StopTimeout`` cycles in QsStop: QsSettle
+QsStop         the stop level (a fabric flop) is high: the hart half closes its ports at the first
+               hart edge that sees it through its synchronizer with no answer offered and not
+               taken (no answer can be taken from that edge on). The port enable, synchronized
+               back into ``clk_i`` (``port_up``), is the acknowledge: ``port_up`` low, or
+               ``StopTimeout`` cycles in QsStop: QsSettle
 QsSettle       ``SettleCycles`` cycles: the taken toggle's synchronizer may show the last take one
                cycle after the acknowledge, the confirmation takes two cycles and the engine's
                owed flag one more, so the owed state is final when this state ends: QsReset
@@ -230,24 +287,30 @@ specification): ``StopTimeout`` 128 fabric cycles, ``SettleCycles`` 4.
 No duplicate on the quiesce path: the take toggle changes last at the hart edge where the port
 closes, so when QsSettle ends, owed is low exactly when the hart has taken the answer, and the
 rollback re-pends exactly the claims whose answer the hart never took. A request still waiting in
-a crossing is discarded by the reset without effect; an answer that was on the port but not taken
-when the port closed is withdrawn (its ``hart_rsp_valid_o`` falls without a handshake, as in a
-reset) and the claim is rolled back. The cluster is being powered down, and the integration rule
-asks the harts to have stopped issuing accesses first, so a withdrawn answer waits for no one.
+a crossing is discarded by the reset without effect. An answer on a port is never withdrawn by
+the close: the ports close only at an edge with every offered answer taken or none offered, and
+an answer that reaches the hart half after the close is not offered and, for a claim, is rolled
+back. The cluster is being powered down, and the integration rule asks the harts to have stopped
+issuing accesses first, so an access left without an answer waits for no one.
 
-Bound and the stopped hart clock: with the hart clock running, the acknowledge comes within 4
-hart cycles and 3 fabric cycles of QsStop (``StopTimeout`` covers a hart clock down to about 1/30
-of the fabric clock). A stopped hart clock cannot close the port, and the sequence goes on after
-``StopTimeout`` cycles; that is still exact as long as the hart clock stays stopped until the
-crossing reset is asserted (no answer can be taken without a hart edge, and the reset closes the
-hart half asynchronously). A hart clock that restarts in the ``SettleCycles`` window after the
-timeout may take an answer that is then rolled back (the duplicate of the asynchronous-reset
-limit). The drain itself is bounded by the engines' longest access (a claim's bank operation or
-an interrupt-register Set/Clear, including its wait for top_busy). The release needs the hart
-clock.
+Bound and the stopped hart clock: with the hart clock running and every offered answer taken,
+the acknowledge comes within 4 hart cycles and 3 fabric cycles of QsStop, plus the cycles the
+core takes to take an answer on its port (``StopTimeout`` covers a hart clock down to about 1/30
+of the fabric clock). The wait for the ports has one exit besides their closing: a stopped hart
+clock cannot close them, and the sequence goes on after ``StopTimeout`` cycles; that is still
+exact as long as the hart clock stays stopped until the crossing reset is asserted (no answer can
+be taken without a hart edge, and the reset closes the hart half asynchronously). The same
+time-out ends the wait for a core that does not take an offered answer within ``StopTimeout``
+fabric cycles: the crossing reset then withdraws that answer, as any reset of the crossing does
+(the port rule of the integration guide, section "Reset-domain crossings"). A hart clock that
+restarts, or a core that takes an answer, in the ``SettleCycles`` window after the time-out may
+take an answer that is then rolled back (the duplicate of the asynchronous-reset limit). The
+drain itself is bounded by the engines' longest access (a claim's bank operation or an
+interrupt-register Set/Clear, including its wait for top_busy). The release needs the hart clock.
 
-A reset without the quiesce (``rst_hart_ni[c]`` at any moment): an engine that had started an
-operation finishes it (a claim's bank operation, a row operation, an interrupt-register access,
+A reset without the quiesce (``rst_hart_ni[c]`` at any moment; the fabric halves need the
+fabric clock to enter their reset, and the hart halves stay in reset until then): an engine that
+had started an operation finishes it (a claim's bank operation, a row operation, an interrupt-register access,
 including its wait for top_busy), sees that the fabric half no longer owes a response
 (``rsp_ready_i`` low) and drops the answer; an access still in its decode or execute cycle is
 abandoned without effect; an owed claim is rolled back. No claim is lost and no access is
@@ -270,7 +333,8 @@ Pipeline of one access in the fabric clock (A is the engine's accept cycle):
 cycle       logic in the cycle                                                  registered at
                                                                                 its end
 =========== =================================================================== ================
-A           request valid from the crossing, engine idle: handshake             ``req_q``
+A           request valid from the crossing, engine idle: handshake (on the     ``req_q``,
+            free-running clock; the cluster's clock request rises for A + 1)    decode flag
 A + 1       decode of ``req_q`` (``esk_csr_decode``): isel and vgein compares,  decode register
             class priority, file; bank function, data and mask                  (class, file,
                                                                                 row, mask),
@@ -328,18 +392,40 @@ write) answers in A + 9. The lines: ``meip_i``, ``seip_i`` and ``geip_i`` are re
 source and go straight into a two-flop ``esk_sync`` (2 to 3 H); sgeip has one more fabric register
 (``|(geip & hgeie)``).
 
+Resets, quiesce and power outputs (F fabric, H hart cycles; none of them is on the claim path,
+whose count above is that of an engine on a gated cluster clock too, the accept being on the
+free-running clock):
+
+* Cluster reset input to the fabric halves' reset: 2 to 3 F (the fabric clock must run); its
+  release 6 F after the input rises (the catch's 4 edges and the synchronizer's 2, one fewer or
+  more at a metastable edge). The hart halves are in reset from the input at once and leave it 2
+  H after the fabric halves; the ports open 1 H later.
+* Quiesce: the crossing reset flop asserts both halves in the cycle after it is set, and the
+  engines and the quiesce see it (``xing_down``) in that cycle; at the release the fabric halves
+  leave reset 2 F after the reset flop falls and the hart halves 2 H after that.
+* The ports close at the first hart edge with the stop seen and no answer offered without being
+  taken: an answer waiting at a port adds the cycles until the core takes it, bounded by
+  ``StopTimeout``.
+* ``cluster_clk_req_o``: high in the cycle after an accept (the decode cycle) and after every
+  cycle with an engine busy, an answer owed or a quiesce step, so it stays high one cycle after
+  the work. ``cluster_idle_o``: one cycle after its terms. ``hart_req_active_o``: one hart cycle
+  after the request valid, and low one hart cycle after the port closes; the power controller's
+  synchronizer adds its own stages.
+
 The per-hart engine
 -------------------
 
 ================ =================================================================================
 state            meaning and exit
 ================ =================================================================================
-``StIdle``       a due rollback goes first (``StBankReq``); else, unless the cluster is quiesced,
-                 request ready; on a request: load the request register, go to ``StDecode``
-``StDecode``     decode the request register into the decode register. A row access goes to
-                 ``StBankReq``, an eidelivery or eithreshold access to ``StIregReq``, every other
-                 class to ``StExec``. If the crossing was reset since the handshake
-                 (``rsp_ready_i`` low), the access is abandoned (``StIdle``).
+``StIdle``       unless a rollback is due, an access is being decoded or the cluster is quiesced,
+                 request ready; a request handshake loads the request register and sets the
+                 decode flag (both on the free-running clock). With the flag set (the cycle after
+                 the handshake, the decode cycle): decode the request register into the decode
+                 register; a row access goes to ``StBankReq``, an eidelivery or eithreshold
+                 access to ``StIregReq``, every other class to ``StExec``; if the crossing was
+                 reset since the handshake (``rsp_ready_i`` low) the access is abandoned (stays
+                 in ``StIdle``). Else a due rollback goes to ``StBankReq``.
 ``StExec``       answer from the decode register: errors, registers without identities, hgeip,
                  hgeie, topei reads and claims with top 0 answer and go to ``StIdle``; a claim with
                  top t not 0 loads t and goes to ``StClaimReq``. A topei access waits here while
@@ -362,9 +448,10 @@ state            meaning and exit
                  response ends the access with the stored old value
 ================ =================================================================================
 
-Registers: state, the class bits of the decode register, the rollback flag, the owed and
-rollback-due flags, the phase of a Set/Clear interrupt-register access and hgeie are control
-state with reset; the request register, the
+Registers: state, the decode flag, the class bits of the decode register, the rollback flag, the
+owed and rollback-due flags, the phase of a Set/Clear interrupt-register access and hgeie are
+control state with reset; the request register and the decode flag are on the free-running
+clock, everything else on the gated cluster clock; the request register, the
 operands of the decode register (file, interrupt register, row, eie, half, identity-0 flag, bank
 function, mask), the claimed identity and the stored old value are datapath registers loaded by
 their enables only. The bank data is the decode's wiring of ``req_q.wdata``. The response data is
@@ -526,10 +613,18 @@ ireg response only one cycle after a request and for its hart; one-hot claim and
 hart's row operation offered to one bank port; a claim's done only for a claim in flight, one claim
 in flight per hart; a claim notice only while top_busy of the file is low and top_id is not 0; a
 quiesce acknowledge only with the crossings in reset, every engine idle and nothing owed; the
-cluster clock request high while an engine is busy; known outputs after reset. Per hart, in its
-cluster's hart clock (disabled while the hart half is in reset): request held and stable until
-ready, response held and stable until ready, one access outstanding (no ready and no second request
-while one is outstanding, no response without one), known outputs after reset.
+cluster clock request high while an engine is busy or owes an answer, and in the cycle after an
+accept; ``cluster_idle_o`` low after a cycle with an answer owed or the quiesce handshake not at
+rest; known outputs after reset. Reset domains (``a_fabric_outputs_on_edge``, immediate):
+``cluster_clk_req_o``, ``cluster_idle_o`` and the fabric halves' reset change only in the time
+step of a rising edge of ``clk_i`` while ``rst_ni`` is high, so each is a flop (or an AND of
+flops) of the fabric clock and no asynchronous reset edge of another domain reaches it. Per
+hart, in its cluster's hart clock (disabled while the hart half is in reset): request held and
+stable until ready; response held and stable until ready, with no exemption for the quiesce (the
+ports close only between answers, ``a_port_close_between_answers``); no answer offered while the
+port is closed; one access outstanding (no ready and no second request while one is
+outstanding, no response without one); the request-active flop low after a cycle with the port
+closed by the quiesce (disabled only in the cluster's own reset); known outputs after reset.
 
 ``esk_csr_engine``: bank, claim and ireg requests held until taken; one bank and one ireg
 operation outstanding, no response without one, no request accepted while one is owed; takes
@@ -538,7 +633,11 @@ top_busy is low and top_id is not 0, naming the identity read; a claim's answer 
 capture cycle; an owed answer and a crossing reset make the rollback due; no new access while a
 rollback is due; the rollback's Set is one eip bit; no operation can change the bit of identity
 0; the answer only while the crossing expects it; an error answers zero data; at HartXlen 32 the
-upper 32 answer bits are zero; known outputs after reset.
+upper 32 answer bits are zero; the decode flag only in ``StIdle`` and never with an accept;
+known outputs after reset. Reset domains (``a_inputs_on_edge``, immediate): the request valid,
+the response ready, the taken confirmation, ``xing_down_i`` and ``hold_i`` change only in the
+time step of a rising edge of the free-running fabric clock while ``rst_ni`` is high: the
+engine's state changes only on inputs of its own clock and reset domain.
 
 ``esk_csr_claim_port``: one-hot takes for requesters only; a claim sent only to a ready bank;
 each hart's wait within the stated bound; requests held; the notice the cycle after the

@@ -1,23 +1,22 @@
 `default_nettype none
 // esk_csr_channel: the hart CSR channel (architecture specification, section "Hart CSR channel
 // and claims").
-// Function: per hart an esk_cdc_req_rsp crossing (hart clock to the free-running fabric clock,
-// whose half holds the request-toggle synchronizer), an esk_csr_engine on the cluster's gated
-// fabric clock and the answer-taken toggles; one round-robin CSR row port per bank
-// (esk_csr_arb_port), so a busy bank holds only the harts waiting for it; the claim port
-// (esk_csr_claim_port: one capture per cycle, registered notice); the interrupt-register port;
-// per cluster the quiesce sequence (esk_csr_quiesce) and the reset of both crossing halves from
-// rst_fabric_ni, rst_hart_ni[c] or the quiesce. Lines pass esk_sync in the hart clock; sgeip is
-// registered here on clk_i.
+// Function: per hart an esk_cdc_req_rsp crossing (hart clock to the free-running fabric clock),
+// an esk_csr_engine on the cluster's gated fabric clock (its accept stage on the free-running
+// one) and the answer-taken toggles; one round-robin CSR row port per bank (esk_csr_arb_port);
+// the claim port (esk_csr_claim_port); the interrupt-register port; per cluster the quiesce
+// sequence (esk_csr_quiesce) and the crossing resets: the fabric halves reset on fabric clock
+// edges (esk_rst_req_sync), the hart halves at once and until the fabric halves are through.
+// Lines pass esk_sync in the hart clock; sgeip is registered here on clk_i.
 // Latency: claim response, idle: request toggle 2 to 3 fabric cycles, engine 3, claim capture
 // 1, response toggle 2 to 3 hart cycles: 7 to 8 hart cycles at 2.0 ns / 2.22 ns; notice 1 cycle
 // after the capture. Lines 2 to 3 hart cycles (sgeip one fabric cycle more).
-// Handshakes: hart ports valid/ready, one access outstanding; bank ports valid/ready; a claim
-// is sent only to a bank with claim_ready_i high; ireg valid only, response one cycle later;
-// bank responses and claim dones valid only. cluster_quiesce_ack_o[c] rises with the cluster's
-// crossings drained, its hart ports closed, the claims not taken rolled back and the crossings
-// held in reset, and falls after the request has fallen and both halves have left reset.
-// cluster_clk_req_o[c] is combinational.
+// Handshakes: hart ports valid/ready, one access outstanding, an answer held until taken; bank
+// ports valid/ready; a claim only to a bank with claim_ready_i high; ireg valid only, response
+// one cycle later. cluster_quiesce_ack_o[c] rises with the cluster's crossings drained, its ports
+// closed (between answers), the claims not taken rolled back and the crossings held in reset, and
+// falls after the request has fallen and both halves have left reset. cluster_clk_req_o,
+// cluster_idle_o (fabric clock) and hart_req_active_o (hart clock) are flops.
 module esk_csr_channel #(
     parameter  esk_pkg::esk_cfg_t Cfg            = esk_pkg::EskCfgTensorArray,
     parameter  type               csr_req_t      = esk_pkg::csr_req_t,
@@ -89,10 +88,13 @@ module esk_csr_channel #(
     input  logic          [   NumGuests-1:0]          geip_i               [NumHarts],
     // |(hgeip & hgeie) per hart, fabric clock, registered (the wake rule)
     output logic          [    NumHarts-1:0]          fab_sgeip_o,
-    // Power controller: no access of the cluster's harts in flight (registered); cluster quiesce
+    // Power controller: no access of the cluster's harts in flight, nothing owed, the quiesce at
+    // rest (a flop); cluster quiesce; per hart its request valid while its port is open (a flop
+    // in the hart clock of its cluster, for the power controller's synchronizers)
     output logic          [ NumClusters-1:0]          cluster_idle_o,
     input  logic          [ NumClusters-1:0]          cluster_quiesce_req_i,
-    output logic          [ NumClusters-1:0]          cluster_quiesce_ack_o
+    output logic          [ NumClusters-1:0]          cluster_quiesce_ack_o,
+    output logic          [    NumHarts-1:0]          hart_req_active_o
 );
 
   localparam int unsigned HartsPerCluster = Cfg.HartsPerCluster;
@@ -116,36 +118,46 @@ module esk_csr_channel #(
   // ---------------------------------------------------------------------------------------------
   // Per cluster: resets of the crossings, hart-port enable
   // ---------------------------------------------------------------------------------------------
-  // Asserted by the fabric or the cluster's reset input, both asynchronous and unsynchronized (an
-  // AND of two reset inputs, so it falls whenever either does), and separately by the cluster's
-  // quiesce (a fabric flop). Each is released in the hart clock (hart halves, line synchronizers)
-  // and in the fabric clock (fabric halves): both halves are reset together, as the crossing's
-  // reset rule requires.
-  logic [NumClusters-1:0] rst_cluster_n;
+  // Reset domains (unit page, section "Clocks, resets, quiesce and rollback"). The cluster's
+  // reset request (rst_fabric_ni && rst_hart_ni[c], two asynchronous inputs) is caught in the
+  // fabric clock and reaches the fabric halves as a reset asserted and released on fabric clock
+  // edges (esk_rst_req_sync), together with the quiesce's reset (from a fabric flop), so that
+  // everything the engines read from the crossings changes only at fabric clock edges. The hart
+  // halves are reset at once by the caught request and stay in reset until the fabric halves
+  // have been reset and released (both halves are reset together, as the crossing's reset rule
+  // requires, and no hart half leaves reset while its fabric half still holds a response toggle
+  // from before the reset).
+  logic [NumClusters-1:0] rst_req_n;  // asynchronous: both reset inputs
+  logic [NumClusters-1:0] rst_caught_n;  // the request caught in clk_i (for the hart halves)
+  logic [NumClusters-1:0] rst_xing_req_n;  // fabric clock: the request as a synchronous reset
   logic [NumClusters-1:0] quiesce_rst;
   logic [NumClusters-1:0] quiesce_rst_n;
-  logic [NumClusters-1:0] rst_hart_in_n;
-  logic [NumClusters-1:0] rst_xing_in_n;
-  logic [NumClusters-1:0] rst_hart_qs_n;
   logic [NumClusters-1:0] rst_xing_qs_n;
+  logic [NumClusters-1:0] rst_hart_req_n;  // the hart halves' reset request from the fabric side
+  logic [NumClusters-1:0] rst_hart_in_n;  // hart clock: the reset inputs
+  logic [NumClusters-1:0] rst_hart_xing_n;  // hart clock: the fabric side's request
+  logic [NumClusters-1:0] rst_hart_own_n;  // hart clock: the cluster's own reset only
   logic [NumClusters-1:0] quiesce_hold;
   // The quiesce's stop level (fabric flop) and as seen in the hart clock (reset value: stopped).
   logic [NumClusters-1:0] quiesce_stop;
   logic [NumClusters-1:0] stop_hart;
-  // Fabric clock: the crossing halves are out of reset (cleared by their reset at once) and its
-  // clean delayed inverse; the hart half's port enable as seen in the fabric clock.
+  // Fabric clock: the crossing halves are out of reset (cleared by their reset, which changes at
+  // fabric clock edges) and its inverse; the hart ports' enable as seen in the fabric clock.
   logic [NumClusters-1:0] xing_up_q;
   logic [NumClusters-1:0] xing_down;
   logic [NumClusters-1:0] port_up;
-  // Also read by the assertions' disable iff (here and in the crossing), which Verilator counts as
-  // a synchronous use.
+  // Also read by the assertions' disable iff (here and in the crossing), which Verilator counts as a
+  // synchronous use.
   /* verilator lint_off SYNCASYNCNET */
   logic [NumClusters-1:0] rst_hart_n;
   logic [NumClusters-1:0] rst_xing_n;
   /* verilator lint_on SYNCASYNCNET */
-  // Hart clock: the port is open (not stopped); low in reset and in the first cycles after. The
+  // Hart clock: the cluster's ports are open; low in reset and while the quiesce's stop is seen,
+  // but it falls only between answers (no answer on a port that is not taken in that edge). The
   // hart ports take no request and offer no answer while it is low.
   logic [NumClusters-1:0] port_en_q;
+  logic [NumClusters-1:0] port_en_d;
+  logic [NumClusters-1:0] rsp_held;  // an answer offered at a port of the cluster and not taken
 
   // ---------------------------------------------------------------------------------------------
   // Per hart
@@ -204,37 +216,31 @@ module esk_csr_channel #(
   ireg_rsp_t ireg_rsp_q;
   logic [NumClusters-1:0] cluster_idle_d;
   logic [NumClusters-1:0] cluster_idle_q;
+  logic [NumClusters-1:0] cluster_clk_req_d;
+  logic [NumClusters-1:0] cluster_clk_req_q;
+  logic [NumHarts-1:0] eng_accept;  // an engine takes an access from its crossing
+  logic [NumHarts-1:0] req_active_q;  // hart clock: hart_req_active_o
 
   for (genvar c = 0; c < NumClusters; c++) begin : gen_cluster
-    assign rst_cluster_n[c] = rst_fabric_ni && rst_hart_ni[c];
+    assign rst_req_n[c]     = rst_fabric_ni && rst_hart_ni[c];
     assign quiesce_rst_n[c] = !quiesce_rst[c];
 
-    esk_rst_sync #(
-        .Stages(SyncStages)
-    ) i_rst_sync_hart (
-        .clk_i (clk_hart_i[c]),
-        .rst_ni(rst_cluster_n[c]),
-        .rst_no(rst_hart_in_n[c])
+    // The reset request caught in the fabric clock and turned into a reset of the fabric halves
+    // that asserts and releases on fabric clock edges (the fabric clock runs; the fabric reset
+    // itself asserts it at once, as every fabric flop).
+    esk_rst_req_sync #(
+        .Stages     (SyncStages),
+        .CatchStages(SyncStages + 2)
+    ) i_rst_xing (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .req_rst_ni(rst_req_n[c]),
+        .caught_no (rst_caught_n[c]),
+        .rst_no    (rst_xing_req_n[c])
     );
 
-    esk_rst_sync #(
-        .Stages(SyncStages)
-    ) i_rst_sync_xing (
-        .clk_i (clk_i),
-        .rst_ni(rst_cluster_n[c]),
-        .rst_no(rst_xing_in_n[c])
-    );
-
-    // The quiesce reset of both halves, from one flop, asserted at once and released in each
-    // half's clock like the reset inputs.
-    esk_rst_sync #(
-        .Stages(SyncStages)
-    ) i_rst_sync_quiesce_hart (
-        .clk_i (clk_hart_i[c]),
-        .rst_ni(quiesce_rst_n[c]),
-        .rst_no(rst_hart_qs_n[c])
-    );
-
+    // The quiesce reset of the fabric halves: from one fabric flop, so it also changes only at
+    // fabric clock edges.
     esk_rst_sync #(
         .Stages(SyncStages)
     ) i_rst_sync_quiesce_xing (
@@ -243,23 +249,66 @@ module esk_csr_channel #(
         .rst_no(rst_xing_qs_n[c])
     );
 
-    // Each half's reset: the AND of two synchronizer outputs (flops) of its own clock.
-    assign rst_hart_n[c] = rst_hart_in_n[c] && rst_hart_qs_n[c];
-    assign rst_xing_n[c] = rst_xing_in_n[c] && rst_xing_qs_n[c];
+    // The fabric halves' reset: an AND of flops of clk_i.
+    assign rst_xing_n[c]     = rst_xing_req_n[c] && rst_xing_qs_n[c];
 
-    // The quiesce's stop, synchronized into the hart clock. It closes the port at one hart edge,
-    // after which no answer is taken, so that the taken toggle is final when the quiesce decides
-    // which claims to roll back.
+    // The hart halves' reset request: low at once with the caught request (both reset inputs
+    // reach it asynchronously) and with the fabric halves' reset (cluster request, quiesce), and
+    // high only after the fabric halves have been reset and released. The caught level is
+    // released only while the fabric halves' reset is asserted (esk_rst_req_sync), so the AND
+    // has no gap. Released in the hart clock.
+    assign rst_hart_req_n[c] = rst_caught_n[c] && rst_xing_n[c];
+
+    esk_rst_sync #(
+        .Stages(SyncStages)
+    ) i_rst_sync_hart_xing (
+        .clk_i (clk_hart_i[c]),
+        .rst_ni(rst_hart_req_n[c]),
+        .rst_no(rst_hart_xing_n[c])
+    );
+
+    // The reset inputs also reach the hart halves through a synchronizer of their own, which
+    // asserts with the inputs whatever state the fabric side's catch flops start in.
+    esk_rst_sync #(
+        .Stages(SyncStages)
+    ) i_rst_sync_hart (
+        .clk_i (clk_hart_i[c]),
+        .rst_ni(rst_req_n[c]),
+        .rst_no(rst_hart_in_n[c])
+    );
+
+    // Each hart half's reset: the AND of two synchronizer outputs (flops) of its own clock.
+    assign rst_hart_n[c] = rst_hart_in_n[c] && rst_hart_xing_n[c];
+
+    // The cluster's own reset in the hart clock: the line synchronizers, the stop's synchronizer
+    // and the request-active flops, which neither the fabric reset nor the quiesce reaches.
+    esk_rst_sync #(
+        .Stages(SyncStages)
+    ) i_rst_sync_hart_own (
+        .clk_i (clk_hart_i[c]),
+        .rst_ni(rst_hart_ni[c]),
+        .rst_no(rst_hart_own_n[c])
+    );
+
+    // The quiesce's stop, synchronized into the hart clock. It closes the ports at the first hart
+    // edge with no answer waiting at any of them, after which no answer is taken, so that the
+    // taken toggles are final when the quiesce decides which claims to roll back.
     esk_sync #(
         .Width     (1),
         .Stages    (SyncStages),
         .ResetValue(1'b1)
     ) i_sync_stop (
         .clk_i (clk_hart_i[c]),
-        .rst_ni(rst_hart_n[c]),
+        .rst_ni(rst_hart_own_n[c]),
         .d_i   (quiesce_stop[c]),
         .q_o   (stop_hart[c])
     );
+
+    // An answer is held at a port until taken: the ports close only between answers. The wait is
+    // bounded by the quiesce's stop time-out, after which the crossing reset ends it.
+    assign rsp_held[c] = |(xing_rsp_valid[c*HartsPerCluster+:HartsPerCluster] &
+                           ~hart_rsp_ready_i[c*HartsPerCluster+:HartsPerCluster]);
+    assign port_en_d[c] = !stop_hart[c] || (port_en_q[c] && rsp_held[c]);
 
     // One flop per cluster, each in its own hart clock.
     logic port_en_flop_q;
@@ -267,13 +316,14 @@ module esk_csr_channel #(
       if (!rst_hart_n[c]) begin
         port_en_flop_q <= 1'b0;
       end else begin
-        port_en_flop_q <= !stop_hart[c];
+        port_en_flop_q <= port_en_d[c];
       end
     end
     assign port_en_q[c] = port_en_flop_q;
 
-    // Cleared by the crossing reset at once (with the fabric halves and the toggles below), so
-    // that no answer can be seen as taken from toggles that the reset has just cleared.
+    // Cleared by the crossing reset (with the fabric halves and the toggles below, at one fabric
+    // clock edge), so that no answer can be seen as taken from toggles that the reset has just
+    // cleared.
     logic xing_up_flop_q;
     always_ff @(posedge clk_i or negedge rst_xing_n[c]) begin : p_xing_up_reg
       if (!rst_xing_n[c]) begin
@@ -284,20 +334,11 @@ module esk_csr_channel #(
     end
     assign xing_up_q[c] = xing_up_flop_q;
 
-    // The crossing reset as a clean fabric-clock level for the engines' rollback decision: its
-    // assertion is asynchronous to clk_i, so it passes a synchronizer.
-    esk_sync #(
-        .Width     (1),
-        .Stages    (SyncStages),
-        .ResetValue(1'b1)
-    ) i_sync_xing_down (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .d_i   (~xing_up_q[c]),
-        .q_o   (xing_down[c])
-    );
+    // The crossing reset as a level for the engines' rollback decision: xing_up_q changes only at
+    // fabric clock edges, so it needs no synchronizer.
+    assign xing_down[c] = !xing_up_q[c];
 
-    // The hart half has left reset (its port enable), as seen in the fabric clock.
+    // The hart ports' enable, as seen in the fabric clock.
     esk_sync #(
         .Width     (1),
         .Stages    (SyncStages),
@@ -412,19 +453,34 @@ module esk_csr_channel #(
         end
       end
 
-      // Interrupt lines: each a registered fabric signal, synchronized bit by bit.
+      // Interrupt lines: each a registered fabric signal, synchronized bit by bit. Reset by the
+      // cluster's own reset only: a fabric reset clears the lines at their fabric source, and the
+      // synchronizer carries that into the hart clock like any other change.
       esk_sync #(
           .Width     (LineW),
           .Stages    (SyncStages),
           .ResetValue('0)
       ) i_sync_lines (
           .clk_i (clk_hart_i[c]),
-          .rst_ni(rst_hart_n[c]),
+          .rst_ni(rst_hart_own_n[c]),
           .d_i   ({sgeip_q[H], geip_i[H], seip_i[H], meip_i[H]}),
           .q_o   ({hart_sgeip_o[H], hart_geip_o[H], hart_seip_o[H], hart_meip_o[H]})
       );
 
+      // Request active, for the power controller's QACTIVE and deny cause: the request valid
+      // while the port is open, or while it waits to open after a reset (the fabric clock may
+      // be stopped then and has to be restarted); low while the quiesce's stop is seen with the
+      // port closed, and in the cluster's reset. A flop, so its synchronizer sees no glitch.
+      always_ff @(posedge clk_hart_i[c] or negedge rst_hart_own_n[c]) begin : p_req_active_reg
+        if (!rst_hart_own_n[c]) begin
+          req_active_q[H] <= 1'b0;
+        end else begin
+          req_active_q[H] <= hart_req_valid_i[H] && (port_en_q[c] || !stop_hart[c]);
+        end
+      end
+
       // Fabric clock side
+      assign eng_accept[H]         = eng_req_valid[H] && eng_req_ready[H];
       assign eng_bank_rsp_valid[H] = bank_rsp_valid_q && (bank_rsp_q.hart == HartW'(H));
       assign eng_ireg_rsp_valid[H] = ireg_rsp_valid_q && (ireg_rsp_q.hart == HartW'(H));
       assign hart_idle[H]          = src_idle_sync[H] && xing_dst_idle[H] && eng_idle[H];
@@ -438,6 +494,7 @@ module esk_csr_channel #(
           .HartIdx       (H)
       ) i_engine (
           .clk_i           (clk_cluster_i[c]),
+          .clk_free_i      (clk_i),
           .rst_ni          (rst_ni),
           .req_i           (eng_req[H]),
           .req_valid_i     (eng_req_valid[H]),
@@ -482,7 +539,12 @@ module esk_csr_channel #(
       end
     end
 
-    assign cluster_idle_d[c] = &hart_idle[c*HartsPerCluster+:HartsPerCluster];
+    // Idle: no access of the cluster's harts in flight, no answer owed (it may still need its
+    // rollback), and the quiesce handshake at rest. Every term is a fabric-domain flop or changes
+    // only at fabric clock edges.
+    assign cluster_idle_d[c] = (&hart_idle[c*HartsPerCluster+:HartsPerCluster]) &&
+        !(|eng_owed[c*HartsPerCluster+:HartsPerCluster]) &&
+        (cluster_quiesce_req_i[c] == cluster_quiesce_ack_o[c]);
 
     // Quiesce of the cluster: hold the engines, drain, reset both crossing halves, roll back
     // the owed claims, acknowledge; release on the request's fall.
@@ -505,15 +567,29 @@ module esk_csr_channel #(
         .xing_rst_o (quiesce_rst[c])
     );
 
-    // The cluster's gated clock: any access, answer, rollback or quiesce step in progress, a
-    // request waiting in a hart half (seen on the free-running clock), or the crossing in reset.
-    assign cluster_clk_req_o[c] =
-        (|(~src_idle_sync[c*HartsPerCluster+:HartsPerCluster])) |
-        (|(~xing_dst_idle[c*HartsPerCluster+:HartsPerCluster])) |
+    // The cluster's gated clock, requested for the next cycle (registered below): an engine that
+    // takes an access (its decode is next), is not idle, or owes an answer (whose take or
+    // rollback it records), or a quiesce step in progress. The accept itself runs on the
+    // free-running clock, so a request waiting in a crossing needs no gated clock.
+    assign cluster_clk_req_d[c] =
+        (|eng_accept[c*HartsPerCluster+:HartsPerCluster]) |
         (|(~eng_idle[c*HartsPerCluster+:HartsPerCluster])) |
         (|eng_owed[c*HartsPerCluster+:HartsPerCluster]) |
-        cluster_quiesce_req_i[c] | cluster_quiesce_ack_o[c] | ~xing_up_q[c];
+        cluster_quiesce_req_i[c] | cluster_quiesce_ack_o[c];
   end
+
+  // Clock requests of the clusters: flops of the free-running fabric clock, reset by the fabric
+  // reset only, so each gate's enable comes from a flop of its own domain.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_cluster_clk_req_reg
+    if (!rst_ni) begin
+      cluster_clk_req_q <= '1;
+    end else begin
+      cluster_clk_req_q <= cluster_clk_req_d;
+    end
+  end
+
+  assign cluster_clk_req_o = cluster_clk_req_q;
+  assign hart_req_active_o = req_active_q;
 
   // Answer-taken confirmation register (fabric reset only: it must see the crossing reset).
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_taken_reg
@@ -670,6 +746,23 @@ module esk_csr_channel #(
   end
 
 `ifndef SYNTHESIS
+  // Reset domains: the outputs that feed the power controller's state machines and the clock
+  // gates, and the fabric halves' reset that the engines read through the crossings, are flops of
+  // clk_i (or ANDs of such flops): each changes only in the time step of a rising edge of clk_i,
+  // never at the moment an asynchronous reset input of another domain changes.
+  longint unsigned rise_time;
+  // A checker's time stamp: blocking, so the checks below read it in the same time step.
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk_i) begin : p_rise_time
+    rise_time = $time;
+  end
+  /* verilator lint_on BLKSEQ */
+  always @(cluster_clk_req_o or cluster_idle_o or rst_xing_n) begin : p_chk_on_edge
+    if (rst_ni) begin
+      a_fabric_outputs_on_edge : assert ($time == rise_time);
+    end
+  end
+
   default clocking cb_assert @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni);
@@ -726,6 +819,16 @@ module esk_csr_channel #(
                      && !(|eng_owed[c*HartsPerCluster+:HartsPerCluster]));
     a_clk_req_when_busy :
     assert property (!(&eng_idle[c*HartsPerCluster+:HartsPerCluster]) |-> cluster_clk_req_o[c]);
+    // The decode cycle after an accept, and every cycle with an answer owed, has the clock.
+    a_clk_req_after_accept :
+    assert property (|eng_accept[c*HartsPerCluster+:HartsPerCluster] |=> cluster_clk_req_o[c]);
+    a_clk_req_when_owed :
+    assert property (|eng_owed[c*HartsPerCluster+:HartsPerCluster] |-> cluster_clk_req_o[c]);
+    // Not idle while an answer is owed or the quiesce handshake is not at rest.
+    a_idle_not_owed :
+    assert property (|eng_owed[c*HartsPerCluster+:HartsPerCluster] |=> !cluster_idle_o[c]);
+    a_idle_handshake_at_rest :
+    assert property (cluster_quiesce_req_i[c] != cluster_quiesce_ack_o[c] |=> !cluster_idle_o[c]);
   end
   a_known_after_reset :
   assert property (!$isunknown(
@@ -745,6 +848,10 @@ module esk_csr_channel #(
 
   // Hart ports and one access outstanding per hart, in each cluster's hart clock.
   for (genvar c = 0; c < NumClusters; c++) begin : gen_assert_cluster
+    // The ports close only at an edge with no answer offered and not taken.
+    a_port_close_between_answers :
+    assert property (@(posedge clk_hart_i[c]) disable iff (!rst_hart_n[c])
+        port_en_q[c] && !port_en_d[c] |-> !rsp_held[c]);
     for (genvar j = 0; j < HartsPerCluster; j++) begin : gen_assert_hart
       localparam int unsigned H = c * HartsPerCluster + j;
       // Hart side: requests outstanding (0 or 1), from the port handshakes.
@@ -781,14 +888,23 @@ module esk_csr_channel #(
       a_hart_req_stable :
       assert property (@(posedge clk_hart_i[c]) disable iff (!rst_hart_n[c])
           hart_req_valid_i[H] && !hart_req_ready_o[H] |=> req_chk == req_prev_q);
-      // An answer stays until taken, unless the quiesce closes the port first (stop_hart is the
-      // port enable's next value), which withdraws it as the following crossing reset would.
+      // An answer stays, stable, until taken: the quiesce closes the port only between answers.
+      // Only a reset of the crossing ends it (the cluster's or the fabric reset, or the
+      // quiesce's after its stop time-out: integration guide, section "Reset-domain crossings").
       a_hart_rsp_held :
       assert property (@(posedge clk_hart_i[c]) disable iff (!rst_hart_n[c])
-          hart_rsp_valid_o[H] && !hart_rsp_ready_i[H] && !stop_hart[c] |=> hart_rsp_valid_o[H]);
+          hart_rsp_valid_o[H] && !hart_rsp_ready_i[H] |=> hart_rsp_valid_o[H]);
       a_hart_rsp_stable :
       assert property (@(posedge clk_hart_i[c]) disable iff (!rst_hart_n[c])
-          hart_rsp_valid_o[H] && !hart_rsp_ready_i[H] && !stop_hart[c] |=> rsp_chk == rsp_prev_q);
+          hart_rsp_valid_o[H] && !hart_rsp_ready_i[H] |=> rsp_chk == rsp_prev_q);
+      // The request-active flop is low after a cycle with the port closed by the quiesce.
+      a_req_active_closed :
+      assert property (@(posedge clk_hart_i[c]) disable iff (!rst_hart_own_n[c])
+          !port_en_q[c] && stop_hart[c] |=> !hart_req_active_o[H]);
+      a_req_active_known :
+      assert property (@(posedge clk_hart_i[c]) disable iff (!rst_hart_own_n[c]) !$isunknown(
+          hart_req_active_o[H]
+      ));
       // No answer is offered, and so none taken, while the port is closed.
       a_hart_no_rsp_closed :
       assert property (@(posedge clk_hart_i[c]) disable iff (!rst_hart_n[c])

@@ -1,22 +1,23 @@
 `default_nettype none
 // esk_csr_engine: fabric-side CSR engine of one hart.
 // Function: takes one access from the fabric half of the hart's crossing into a request register
-// (cycle A), decodes it (esk_csr_decode) into the decode register (A + 1) and performs it:
-// errors, registers without identities, hgeip, hgeie (a flop here) and topei reads answer in the
-// execute cycle A + 2; eip/eie become one CSR row operation, eidelivery/eithreshold one or two
-// interrupt-register accesses, offered from A + 2. A claim (topei write, top_id != 0) offers the
-// read-and-clear of that identity to the claim port from A + 3; its answer leaves in the cycle
-// the file bank captures it (claim_taken_i) and stays owed until the hart has taken it
-// (rsp_taken_i). A crossing reset first (xing_down_i), or at the capture, makes the rollback due:
-// a Set of the claimed eip bit on the bank port, sent before anything else. The next access is
-// taken after the operation or claim has completed in the bank and, after a claim or a write,
-// top_busy of the file is low; hold_i (cluster quiesce) stops new accesses.
-// Latency: topei reads, hgeip, hgeie and errors in A + 2 (topei waits while top_busy); a claim
-// at its capture, A + 3 at the earliest; row and interrupt-register accesses in the cycle their
-// (registered) response arrives.
-// Handshakes: req valid/ready; rsp_valid_o only while rsp_ready_i is high. rsp_ready_i low
-// during an access means the crossing was reset: the answer is dropped (an access not yet
-// executed is abandoned without effect). bank, ireg and claim requests held until taken.
+// (cycle A, on the free-running clock, so a gated cluster clock costs no cycle), decodes it
+// (esk_csr_decode) into the decode register (A + 1, on the gated clock, which the accept has
+// requested) and performs it: errors, registers without identities, hgeip, hgeie (a flop here)
+// and topei reads answer in A + 2; eip/eie become one CSR row operation, eidelivery/eithreshold
+// one or two interrupt-register accesses, offered from A + 2. A claim (topei write, top_id != 0)
+// offers the read-and-clear to the claim port from A + 3; its answer leaves in the cycle the file
+// bank captures it (claim_taken_i) and stays owed until the hart has taken it (rsp_taken_i). A
+// crossing reset first (xing_down_i), or at the capture, makes the rollback due: a Set of the
+// claimed eip bit on the bank port, sent before anything else. The next access is taken after the
+// operation has completed in the bank and, after a claim or a write, top_busy of the file is low;
+// hold_i (cluster quiesce) stops new accesses.
+// Latency: topei reads, hgeip, hgeie and errors in A + 2 (topei waits while top_busy); a claim at
+// its capture, A + 3 at the earliest; row and ireg accesses the cycle their response arrives.
+// Handshakes: req valid/ready; rsp_valid_o only with rsp_ready_i. rsp_ready_i low during an access
+// means the crossing was reset: the answer is dropped (an access not yet executed is abandoned).
+// bank, ireg and claim requests held until taken. Every control input changes only at a rising
+// edge of the fabric clock (the crossing's fabric half is reset in that clock).
 module esk_csr_engine #(
     parameter esk_pkg::esk_cfg_t Cfg = esk_pkg::EskCfgTensorArray,
     parameter type csr_req_t = esk_pkg::csr_req_t,
@@ -33,7 +34,10 @@ module esk_csr_engine #(
     // Guests visible in hgeip and hgeie: bits 1..HgeW of an XLEN-bit register.
     localparam int unsigned HgeW = (NumGuests < Cfg.HartXlen) ? NumGuests : Cfg.HartXlen - 1
 ) (
+    // Gated cluster clock (state machine, decode register, hgeie) and the free-running fabric
+    // clock of the same root (request register and the decode flag)
     input  logic                                      clk_i,
+    input  logic                                      clk_free_i,
     // Also read by the assertions' disable iff, which Verilator counts as a synchronous use.
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                      rst_ni,
@@ -90,8 +94,7 @@ module esk_csr_engine #(
   localparam int unsigned TopeiIdW = 11;  // identity field of a topei value (bits 26:16, 10:0)
 
   typedef enum logic [3:0] {
-    StIdle,      // waiting for an access (or sending a pending rollback)
-    StDecode,    // access in the request register: decode into the decode register
+    StIdle,      // waiting for an access, decoding one (dec_pend_q), or sending a rollback
     StExec,      // answer from the decode register (errors, flops, topei, claim)
     StClaimReq,  // claim offered to the claim arbiter; answers when the bank captures it
     StClaimRsp,  // claim captured and answered, waiting for its row write in the bank
@@ -104,10 +107,12 @@ module esk_csr_engine #(
 
   state_e                              state_d;
   state_e                              state_q;
-  // Access being performed (datapath, loaded on the request handshake).
+  // Access being performed (datapath, loaded on the request handshake) and the flag that it is
+  // to be decoded in this cycle, both on the free-running clock.
   csr_req_t                            req_q;
+  logic                                dec_pend_q;
 
-  // Combinational decode of req_q (valid in StDecode)
+  // Combinational decode of req_q (used in the decode cycle)
   logic                                dec_error;
   logic                                dec_ireg;
   logic                                dec_row;
@@ -126,8 +131,8 @@ module esk_csr_engine #(
   logic                    [     63:0] dec_bank_data;
   logic                    [     63:0] dec_bank_mask;
 
-  // Decode register, loaded in StDecode. The class bits steer the state machine and are reset;
-  // the operands are datapath, read only in the states after StDecode. A register without
+  // Decode register, loaded in the decode cycle. The class bits steer the state machine and are
+  // reset; the operands are datapath, read only in the states after it. A register without
   // identities needs no class bit: it is the execute-cycle answer of zero without error.
   logic                                cls_error_q;
   logic                                cls_topei_q;
@@ -206,12 +211,14 @@ module esk_csr_engine #(
       .bank_mask_o(dec_bank_mask)
   );
 
-  // No new access while a rollback is due (it goes first) or while the cluster is quiesced.
-  assign req_ready_o = (state_q == StIdle) && !roll_pend_q && !hold_i;
+  // No new access while one is being decoded, while a rollback is due (it goes first) or while
+  // the cluster is quiesced.
+  assign req_ready_o = (state_q == StIdle) && !dec_pend_q && !roll_pend_q && !hold_i;
   assign req_accept = req_valid_i && req_ready_o;
-  assign in_decode = state_q == StDecode;
+  // The decode cycle: the state is StIdle, the flag set by the accept of the previous cycle.
+  assign in_decode = dec_pend_q;
   assign in_exec = state_q == StExec;
-  assign idle_o = (state_q == StIdle) && !roll_pend_q;
+  assign idle_o = (state_q == StIdle) && !dec_pend_q && !roll_pend_q;
   assign claim_owed_o = owed_q;
 
   // top_id_i and top_busy_i are registered at their source and file_q is a register: one
@@ -240,23 +247,22 @@ module esk_csr_engine #(
     state_d = state_q;
     unique case (state_q)
       StIdle: begin
-        if (roll_pend_q) begin
+        // Decode: row and interrupt-register accesses start from the decode register without
+        // waiting for the execute cycle; everything else answers there. If the crossing was
+        // reset since the handshake (rsp_ready_i low), the access is abandoned. A rollback made
+        // due in the accept cycle waits for the decode cycle to pass.
+        if (in_decode) begin
+          if (!rsp_ready_i) begin
+            state_d = StIdle;
+          end else if (dec_row) begin
+            state_d = StBankReq;
+          end else if (dec_ireg) begin
+            state_d = StIregReq;
+          end else begin
+            state_d = StExec;
+          end
+        end else if (roll_pend_q) begin
           state_d = StBankReq;
-        end else if (req_valid_i && !hold_i) begin
-          state_d = StDecode;
-        end
-      end
-      StDecode: begin
-        // Row and interrupt-register accesses start from the decode register without waiting
-        // for the execute cycle; everything else answers there.
-        if (!rsp_ready_i) begin
-          state_d = StIdle;
-        end else if (dec_row) begin
-          state_d = StBankReq;
-        end else if (dec_ireg) begin
-          state_d = StIregReq;
-        end else begin
-          state_d = StExec;
         end
       end
       StExec: begin
@@ -403,9 +409,19 @@ module esk_csr_engine #(
     end
   end
 
-  // Datapath registers, loaded by their enables only. req_q is loaded only on the request
-  // handshake: it is the only flop that reads the crossing's held payload.
-  always_ff @(posedge clk_i) begin : p_req_reg
+  // Accept stage on the free-running clock: the request register (datapath, loaded only on the
+  // request handshake: it is the only flop that reads the crossing's held payload) and the decode
+  // flag, high for the one cycle after each accept. The accept raises the cluster's clock request
+  // for that cycle, so the decode always finds the gated clock running.
+  always_ff @(posedge clk_free_i or negedge rst_ni) begin : p_dec_pend_reg
+    if (!rst_ni) begin
+      dec_pend_q <= 1'b0;
+    end else begin
+      dec_pend_q <= req_accept;
+    end
+  end
+
+  always_ff @(posedge clk_free_i) begin : p_req_reg
     if (req_accept) begin
       req_q <= req_i;
     end
@@ -583,9 +599,31 @@ module esk_csr_engine #(
     ireg_req_prev_q <= ireg_req_bits;
   end
 
+  // The engine's next state reads only inputs of its own clock and reset domain: each control
+  // input changes only in the time step of a rising edge of the fabric clock (flops of the fabric
+  // domain, or of the crossing's fabric half, whose reset is asserted in that clock), never at the
+  // moment an asynchronous reset of another domain arrives.
+  longint unsigned rise_time;
+  // A checker's time stamp: blocking, so the checks below read it in the same time step.
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk_free_i) begin : p_rise_time
+    rise_time = $time;
+  end
+  /* verilator lint_on BLKSEQ */
+  always @(req_valid_i or rsp_ready_i or rsp_taken_i or xing_down_i or hold_i) begin : p_chk_sync
+    if (rst_ni) begin
+      a_inputs_on_edge : assert ($time == rise_time);
+    end
+  end
+
   default clocking cb_assert @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni);
+
+  // The decode cycle follows each accept, in StIdle; the gated clock runs in it (the accept
+  // raised the clock request), so the decode is never skipped.
+  a_decode_in_idle :
+  assert property (dec_pend_q |-> state_q == StIdle && !req_accept);
 
   // Requests held until taken, valid and payload.
   a_bank_valid_held :
@@ -656,6 +694,7 @@ module esk_csr_engine #(
       {
         req_ready_o,
         rsp_valid_o,
+        dec_pend_q,
         bank_valid_o,
         ireg_valid_o,
         claim_valid_o,

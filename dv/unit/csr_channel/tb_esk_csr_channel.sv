@@ -139,6 +139,7 @@ module tb_esk_csr_channel;
   logic [HartW-1:0] dut_notice_hart;
   logic [FileW-1:0] dut_notice_file;
   logic [NumClusters-1:0] dut_cluster_clk_req;
+  logic [NumHarts-1:0] dut_hart_req_active;
   logic [NumClusters-1:0] dut_quiesce_ack;
   logic [NumClusters-1:0] qs_req;  // cluster quiesce request (fabric clock)
   logic [NumHarts-1:0] dut_fab_sgeip;
@@ -273,7 +274,8 @@ module tb_esk_csr_channel;
       .fab_sgeip_o          (dut_fab_sgeip),
       .cluster_idle_o       (cluster_idle),
       .cluster_quiesce_req_i(qs_req),
-      .cluster_quiesce_ack_o(dut_quiesce_ack)
+      .cluster_quiesce_ack_o(dut_quiesce_ack),
+      .hart_req_active_o    (dut_hart_req_active)
   );
 
   // ---------------------------------------------------------------------------------------------
