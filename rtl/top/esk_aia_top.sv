@@ -224,6 +224,7 @@ module esk_aia_top #(
   logic [Cfg.NumClusters-1:0] cluster_quiesce_req;
   logic [Cfg.NumClusters-1:0] cluster_quiesce_ack;
   logic [NumHarts-1:0] fab_sgeip;
+  logic [NumHarts-1:0] hart_req_active;  // hart clock: request valid with its port open
 
   localparam int unsigned NumIdcPorts = (Cfg.NumIdcHarts > 0) ? Cfg.NumIdcHarts : 1;
   // IDC lines of the IDC harts, for the top-identity engine's eidelivery hand-off
@@ -485,7 +486,8 @@ module esk_aia_top #(
       .fab_sgeip_o          (fab_sgeip),
       .cluster_idle_o       (cluster_idle),
       .cluster_quiesce_req_i(cluster_quiesce_req),
-      .cluster_quiesce_ack_o(cluster_quiesce_ack)
+      .cluster_quiesce_ack_o(cluster_quiesce_ack),
+      .hart_req_active_o    (hart_req_active)
   );
 
   // Each cluster's engines run on the power controller's gated clock of the cluster; the
@@ -788,7 +790,7 @@ module esk_aia_top #(
       .wake_ack_i           (wake_ack_i),
       .imsic_axi_valid_i    ({imsic_axi_req_i.ar_valid, imsic_axi_req_i.aw_valid}),
       .aplic_axi_valid_i    ({aplic_axi_req_i.ar_valid, aplic_axi_req_i.aw_valid}),
-      .hart_req_valid_i     (hart_csr_req_valid_i),
+      .hart_req_valid_i     (hart_req_active),
       .gw_arm_o             (gw_arm),
       .gw_freeze_o          (gw_freeze),
       .gw_activity_next_i   (gw_activity_next),
