@@ -290,6 +290,133 @@ Reset inputs (``esk_rst_sync``)
 A hold check between unrelated clocks has no meaning; the SDC makes every inter-clock hold check
 a false path.
 
+Reset-domain crossings
+======================
+
+The design-review check of every reset domain of the block: which flops each reset clears, every
+signal that leaves the domain into logic of another, and how it is made safe. A signal is safe
+when it reaches the other domain only through a synchronizer (``esk_sync``, ``esk_rst_sync``,
+``esk_rst_req_sync``, the toggles of ``esk_cdc_req_rsp``), or when it changes only at edges of the
+receiving clock (a flop of that clock, or a reset that the common cells assert and release on
+those edges), or when the receiving logic is in reset at the same moment. Clock-gate enables are
+listed with the domain of their flops. The CSR channel's rows are the hart CSR channel unit page,
+section "Clocks, resets, quiesce and rollback"; the power controller's follow the contracts of the
+architecture specification, section "Power and quiesce interfaces" (its unit page gives the
+implementation).
+
+Reset domains
+-------------
+
+=====================  ===========================================  ================================
+domain                 reset                                        clears
+=====================  ===========================================  ================================
+fabric                 ``rst_fabric_ni``, ``esk_rst_sync`` in the   every fabric unit, the CSR
+                       fabric clock: asserted at once, released on  engines, the power controller's
+                       a fabric edge                                fabric half, the gateway's
+                                                                    fabric slice, the AXI register
+                                                                    slices, the fabric-side
+                                                                    synchronizers
+always-on              ``rst_aon_ni``, ``esk_rst_sync`` in the      the power controller's
+                       always-on clock                              always-on half (Q-channel, wake
+                                                                    pairs, cluster sleep state), the
+                                                                    gateway's always-on slice, the
+                                                                    always-on synchronizers
+cluster c (hart)       ``rst_hart_ni[c]``, ``esk_rst_sync`` in the  the line synchronizers, the
+                       cluster's hart clock                         stop synchronizer and the
+                                                                    request-active flops of the
+                                                                    cluster's harts
+cluster c crossings,   ``rst_hart_ni[c]`` or ``rst_fabric_ni`` at   the hart halves of the cluster's
+hart halves            once (``esk_rst_sync`` in the hart clock),   CSR crossings, the port enable,
+                       the quiesce reset at its fabric edge;        the hart-idle flops and the
+                       released only after the fabric halves        answer-taken toggles
+cluster c crossings,   the fabric reset at once; the cluster's      the fabric halves of the
+fabric halves          reset request through ``esk_rst_req_sync``   cluster's CSR crossings, their
+                       and the quiesce reset through an             synchronizers, the sent toggles,
+                       ``esk_rst_sync`` of its flop: asserted and   the crossing-up flag
+                       released on fabric edges
+quiesce c              the CSR channel's quiesce reset flop         both halves of cluster c's
+                       (fabric), set after the cluster's ports      crossings (rows above)
+                       have closed or the stop time-out
+=====================  ===========================================  ================================
+
+Signals that leave a reset domain
+---------------------------------
+
+Cluster reset ``rst_hart_ni[c]``
+   * Into the fabric halves of the cluster's crossings: only through ``esk_rst_req_sync``, so the
+     fabric halves' reset and every output of the fabric halves change at fabric edges. The CSR
+     engines, ``cluster_idle`` and ``cluster_clk_req`` read the crossings only through these
+     outputs (assertions ``a_inputs_on_edge`` of the engine and ``a_fabric_outputs_on_edge`` of
+     the channel). The fabric clock must run for the fabric halves to enter the reset; until they
+     have, the hart halves stay in reset.
+   * What the hart halves' reset changes (request toggle, answer-taken toggle, hart-idle level,
+     port enable) into the fabric: through two-flop ``esk_sync`` chains (the request toggle inside
+     the crossing), from the same instant as the fabric halves' reset request, so it is seen at
+     most one fabric cycle before that reset: a request that the reset fakes is abandoned in the
+     engine's decode cycle, a take that it fakes fails the two-cycle confirmation.
+   * Request-active flops (cleared at once) into the power controller: through its ``esk_sync``
+     in the always-on clock.
+   * Hart CSR port outputs and interrupt lines to the core: the core's own reset.
+
+Fabric reset ``rst_fabric_ni``
+   * Hart halves of every cluster's crossings: asserted at once with the fabric halves (the
+     crossing's reset rule: both halves together), released only after the fabric halves. The
+     hart CSR port outputs ``hart_csr_req_ready_o`` and ``hart_csr_rsp_valid_o`` then fall
+     between two hart edges, a change that reaches the core unsynchronized. Port rule: assert the
+     fabric reset together with the reset of every cluster, or only while no hart of the cluster
+     has a CSR request valid or an access outstanding.
+   * Interrupt lines: the fabric flops that drive them clear, and the change passes the lines'
+     ``esk_sync`` in the hart clock (the line synchronizers are reset by the cluster's reset
+     only). The quiesce stop level likewise (``esk_sync``, reset by the cluster's reset).
+   * Response toggles of the crossings: the hart halves are held in reset until the fabric halves
+     have been reset and released, so no hart half takes a cleared toggle for an answer.
+   * Power controller, fabric to always-on: the fabric's handshake levels (``fresh``, busy,
+     resumed, the deny and accept levels, the cluster levels) through ``esk_sync`` in the
+     always-on clock; ``fresh``, set by the fabric reset, tells the always-on half to abandon an
+     engaged handshake (power controller unit page, section "Fabric reset during a handshake").
+     The cluster sleep and wake state is held in the always-on domain, so the fabric reset does
+     not reach it; the control and status page reaches it only through crossings (architecture
+     specification, section "Power and quiesce interfaces").
+   * Gateway, fabric to always-on: the fabric slice's samples and active flags through
+     ``esk_sync`` in the always-on clock (gateway unit page).
+   * AXI port outputs: flops of the register slices, cleared at once. The AXI ports share the
+     fabric reset with the SoC's side of each port (ARESETn is asserted asynchronously, "AMBA AXI
+     and ACE Protocol Specification", section "Reset"): assert the SoC's reset of the three AXI
+     interfaces with ``rst_fabric_ni``.
+   * Clock-gate enables: the file bank's, the notifier's and each cluster's clock request, the
+     pwrctrl light-idle flop and ``test_en_i`` are fabric-domain terms; each cluster's request is
+     a flop of the ungated fabric clock (``cluster_clk_req``).
+
+Always-on reset ``rst_aon_ni``
+   * Into the fabric: the power controller's always-on levels (quiesce request, ``fresh``
+     acknowledge, power status, wake requests, the cluster sleep state) and the gateway's
+     always-on counts and samples, each through ``esk_sync`` in the fabric clock.
+   * Q-channel and wake outputs: always-on flops; the clock controller holds ``qreqn_i`` high
+     through the always-on reset (section "Q-channel, cluster sleep, wake and power-down").
+   * The bring-up order releases it with the fabric reset (section "Software bring-up order");
+     the power controller's unit page does not describe an always-on reset without the fabric
+     reset, and this check does not cover one.
+
+Quiesce reset (cluster c)
+   * Into the fabric halves: from a fabric flop through an ``esk_rst_sync`` in the fabric clock,
+     so it asserts and releases on fabric edges, with the engines reading the crossings as above.
+   * Into the hart halves: asserted at the fabric edge that sets it, asynchronous to the hart
+     clock. It is set only after the quiesce stop has closed the cluster's ports (the port
+     outputs are then low and stay low), or after the stop time-out, which the quiesce takes only
+     when the ports did not close: with the hart clock stopped no hart edge sees the change; with
+     it running, a core that has not taken an offered answer within ``StopTimeout`` (128) fabric
+     cycles sees that answer withdrawn. Port rule: while a cluster quiesce is in progress (from
+     clctrl.SLEEP = 1 until ASLEEP = 1), the core takes every answer offered at its port within
+     128 fabric cycles, or stops its hart clock. The lines and the request-active flops are not
+     reset by the quiesce.
+   * What it changes in the hart halves (toggles, hart-idle level, port enable) into the fabric:
+     through ``esk_sync``, with the fabric halves reset at the same edge.
+
+Raw inputs
+   ``irq_i``, ``qreqn_i``, ``wake_ack_i`` and the AXI AW and AR valids (QACTIVE) enter only
+   through ``esk_sync`` chains of the receiving domain; the CSR request valids reach the power
+   controller only as the request-active flops (hart clock), through ``esk_sync``.
+
 Timing constraints
 ==================
 

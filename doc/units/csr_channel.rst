@@ -345,10 +345,10 @@ A + 2       execute: 1-of-FilesPerHart multiplexer of ``top_id_i`` and          
             and topei reads answer; a claim loads the claimed identity          toggle,
                                                                                 ``claim_id_q``,
                                                                                 hgeie
-A + 3       claim port: ``esk_rr_arb`` over the harts, the granted claim's bank  bank's claim
-            ready (8:1 multiplexer of registers, in parallel), one-hot AND-OR    register,
-            multiplexer; captured by the bank; the answer (from ``claim_id_q``)  crossing's
-            is loaded into the crossing in the same cycle                        response
+A + 3       claim port: ``esk_rr_arb`` over the harts, the granted claim's      bank's claim
+            bank ready (8:1 multiplexer of registers, in parallel), one-hot     register,
+            AND-OR multiplexer; captured by the bank; the answer (from          crossing's
+            ``claim_id_q``) is loaded into the crossing in the same cycle       response
                                                                                 register
 A + 4       claim notice (registered)
 A + 5       the claim at bank S1 (armed); A + 7 its row event and claim done
