@@ -219,9 +219,13 @@ Assertions
 
 User
    ``esk_csr_channel``: the reset of each cluster's fabric halves of the CSR crossings from the
-   cluster's reset request (unit page, section "Clocks, resets, quiesce and rollback"). The cell
-   has no unit testbench of its own yet; its assertions run in the CSR channel's unit tests and
-   in every top-level test.
+   cluster's reset request (unit page, section "Clocks, resets, quiesce and rollback").
+
+Unit test
+   ``tb_esk_rst_req_sync``: two instances (Stages 2 and 3) against a cycle model of the two
+   chains, with request pulses at random times, a third of them shorter than a clock period, and
+   pulses of the own reset; ``rst_no`` and ``caught_no`` are compared after every rising edge,
+   ``rst_no`` is checked not to change between edges, and every request pulse must assert it.
 
 
 esk_cdc_req_rsp: asynchronous request/response crossing
@@ -659,11 +663,10 @@ Users
 Unit tests
 ----------
 
-Each cell except the wrapper halves, the AXI4 handshake checker, the AXI4 register slice and
-the reset-request synchronizer has a self-checking Verilator testbench in ``dv/unit/common/``
-(``tb_<cell>``). The register slice has no testbench of its own yet; it runs in every top-level
-test at its three ports, with its assertions on; likewise the reset-request synchronizer runs in
-the CSR channel's unit tests and every top-level test. The checker has no logic to test; its
+Each cell except the wrapper halves, the AXI4 handshake checker and the AXI4 register slice has
+a self-checking Verilator testbench in ``dv/unit/common/`` (``tb_<cell>``). The register slice
+has no testbench of its own yet; it runs in every top-level test at its three ports, with its
+assertions on. The checker has no logic to test; its
 assertions run in the top-level tests through the units that instantiate it. The expected
 values come from a model in the testbench: a queue (FIFO, crossing), a word array (RAM), a loop
 (first-set finder, arbiter), a counter (credit counter), a delay line (synchronizers) or a
