@@ -371,12 +371,16 @@ Fabric reset ``rst_fabric_ni``
    * Response toggles of the crossings: the hart halves are held in reset until the fabric halves
      have been reset and released, so no hart half takes a cleared toggle for an answer.
    * Power controller, fabric to always-on: the fabric's handshake levels (``fresh``, busy,
-     resumed, the deny and accept levels, the cluster levels) through ``esk_sync`` in the
+     resumed, the deny and accept levels), the clctrl write requests, the cluster quiesce
+     acknowledges and the interrupt lines of the wake rule, each through ``esk_sync`` in the
      always-on clock; ``fresh``, set by the fabric reset, tells the always-on half to abandon an
      engaged handshake (power controller unit page, section "Fabric reset during a handshake").
      The cluster sleep and wake state is held in the always-on domain, so the fabric reset does
      not reach it; the control and status page reaches it only through crossings (architecture
-     specification, section "Power and quiesce interfaces").
+     specification, section "Power and quiesce interfaces"). A fabric reset clears the CSR
+     channel's side of a cluster quiesce (its acknowledge falls); the always-on side takes no
+     transition on the acknowledge while the fabric recovers and quiesces the cluster again
+     (power controller unit page).
    * Gateway, fabric to always-on: the fabric slice's samples and active flags through
      ``esk_sync`` in the always-on clock (gateway unit page).
    * AXI port outputs: flops of the register slices, cleared at once. The AXI ports share the
@@ -388,9 +392,11 @@ Fabric reset ``rst_fabric_ni``
      a flop of the ungated fabric clock (``cluster_clk_req``).
 
 Always-on reset ``rst_aon_ni``
-   * Into the fabric: the power controller's always-on levels (quiesce request, ``fresh``
-     acknowledge, power status, wake requests, the cluster sleep state) and the gateway's
-     always-on counts and samples, each through ``esk_sync`` in the fabric clock.
+   * Into the fabric: the power controller's always-on levels (the Q-channel quiesce request,
+     the ``fresh`` acknowledge, the power status, the wake requests, and per cluster SLEEP,
+     ASLEEP, the clctrl write acknowledge and the cluster quiesce request, whose synchronizer's
+     last flop is the CSR channel's ``cluster_quiesce_req``) and the gateway's always-on counts
+     and samples, each through ``esk_sync`` in the fabric clock.
    * Q-channel and wake outputs: always-on flops; the clock controller holds ``qreqn_i`` high
      through the always-on reset (section "Q-channel, cluster sleep, wake and power-down").
    * The bring-up order releases it with the fabric reset (section "Software bring-up order");
