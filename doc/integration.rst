@@ -548,8 +548,9 @@ slave's control and status page):
 
 #. Stop the cluster's harts from issuing CSR accesses (the block cannot stop a hart).
 #. Write clctrl[c].SLEEP = 1; poll clstatus[c] until ASLEEP = 1. The block has then drained the
-   cluster's CSR crossings, closed the cluster's CSR ports in the hart clock (an answer still on
-   a port and not taken is withdrawn), rolled back every claim whose answer a hart did not take
+   cluster's CSR crossings, closed the cluster's CSR ports in the hart clock between answers (an
+   answer on a port waits until the hart takes it, at most 128 fabric cycles: section
+   "Reset-domain crossings"), rolled back every claim whose answer a hart did not take
    (its identity is pending again; a claim whose answer was taken is never rolled back) and
    holds both halves in reset. Keep the cluster's hart clock running until ASLEEP = 1: the ports
    close in that clock. With the hart clock stopped, ASLEEP still comes, 128 fabric cycles
