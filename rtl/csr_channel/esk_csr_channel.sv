@@ -136,7 +136,6 @@ module esk_csr_channel #(
   logic [NumClusters-1:0] rst_hart_req_n;  // the hart halves' reset request from the fabric side
   logic [NumClusters-1:0] rst_hart_in_n;  // hart clock: the reset inputs
   logic [NumClusters-1:0] rst_hart_xing_n;  // hart clock: the fabric side's request
-  logic [NumClusters-1:0] rst_hart_own_n;  // hart clock: the cluster's own reset only
   logic [NumClusters-1:0] quiesce_hold;
   // The quiesce's stop level (fabric flop) and as seen in the hart clock (reset value: stopped).
   logic [NumClusters-1:0] quiesce_stop;
@@ -151,6 +150,9 @@ module esk_csr_channel #(
   /* verilator lint_off SYNCASYNCNET */
   logic [NumClusters-1:0] rst_hart_n;
   logic [NumClusters-1:0] rst_xing_n;
+  logic [NumClusters-1:0] rst_hart_own_n;  // hart clock: the cluster's own reset only
+  // The cluster's reset input alone, for its own synchronizer (whose assertions sample it).
+  logic [NumClusters-1:0] rst_own_req_n;
   /* verilator lint_on SYNCASYNCNET */
   // Hart clock: the cluster's ports are open; low in reset and while the quiesce's stop is seen,
   // but it falls only between answers (no answer on a port that is not taken in that edge). The
@@ -278,15 +280,17 @@ module esk_csr_channel #(
     );
 
     // Each hart half's reset: the AND of two synchronizer outputs (flops) of its own clock.
-    assign rst_hart_n[c] = rst_hart_in_n[c] && rst_hart_xing_n[c];
+    assign rst_hart_n[c]    = rst_hart_in_n[c] && rst_hart_xing_n[c];
 
     // The cluster's own reset in the hart clock: the line synchronizers, the stop's synchronizer
     // and the request-active flops, which neither the fabric reset nor the quiesce reaches.
+    assign rst_own_req_n[c] = rst_hart_ni[c];
+
     esk_rst_sync #(
         .Stages(SyncStages)
     ) i_rst_sync_hart_own (
         .clk_i (clk_hart_i[c]),
-        .rst_ni(rst_hart_ni[c]),
+        .rst_ni(rst_own_req_n[c]),
         .rst_no(rst_hart_own_n[c])
     );
 
@@ -471,13 +475,15 @@ module esk_csr_channel #(
       // while the port is open, or while it waits to open after a reset (the fabric clock may
       // be stopped then and has to be restarted); low while the quiesce's stop is seen with the
       // port closed, and in the cluster's reset. A flop, so its synchronizer sees no glitch.
+      logic req_active_flop_q;
       always_ff @(posedge clk_hart_i[c] or negedge rst_hart_own_n[c]) begin : p_req_active_reg
         if (!rst_hart_own_n[c]) begin
-          req_active_q[H] <= 1'b0;
+          req_active_flop_q <= 1'b0;
         end else begin
-          req_active_q[H] <= hart_req_valid_i[H] && (port_en_q[c] || !stop_hart[c]);
+          req_active_flop_q <= hart_req_valid_i[H] && (port_en_q[c] || !stop_hart[c]);
         end
       end
+      assign req_active_q[H]       = req_active_flop_q;
 
       // Fabric clock side
       assign eng_accept[H]         = eng_req_valid[H] && eng_req_ready[H];

@@ -29,7 +29,11 @@ module esk_aia_top #(
     input logic                       clk_fabric_i,   // fabric clock
     input logic                       rst_fabric_ni,  // fabric reset, asynchronous
     input logic [Cfg.NumClusters-1:0] clk_hart_i,     // each cluster's hart clock
+    // Also sampled by the reset synchronizers' assertions (the CSR channel's own synchronizer of
+    // each cluster reset), which Verilator counts as a synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
     input logic [Cfg.NumClusters-1:0] rst_hart_ni,    // each cluster's reset, asynchronous
+    /* verilator lint_on SYNCASYNCNET */
     input logic                       clk_aon_i,      // always-on clock
     input logic                       rst_aon_ni,     // always-on reset, asynchronous
     input logic                       test_en_i,      // scan test: clock gates open
