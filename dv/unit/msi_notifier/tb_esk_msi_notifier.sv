@@ -315,8 +315,12 @@ module tb_esk_msi_notifier #(
     r.hart = hart;
     r.file = in_m ? esk_pkg::FileM : esk_pkg::FileS + k;
     r.id = 32'(eiid);
+    // The file the address names must be the one the target names in the block's own layout
+    // (register specification, route check): the hart numbered by the Hart Index, and in a
+    // supervisor-level domain the file of the Guest Index (0 the supervisor file).
     r.good = !hole && (in_m == !sup) && (hart < NumHarts) && Cfg.DomainHarts[d][hart % 32]
-        && (eiid >= 1) && (int'(eiid) <= NumIds);
+        && (eiid >= 1) && (int'(eiid) <= NumIds) && (64'(hart) == 64'(hi))
+        && (in_m || k == int'(gi));
     return r;
   endfunction
 
