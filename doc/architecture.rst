@@ -391,8 +391,9 @@ Power and quiesce interfaces
   ``esk_sync`` for QACTIVE and the CSR deny cause, in place of the raw request valid.
 * Cluster sleep state: clctrl.SLEEP and each cluster's sleep and wake state are held in the
   always-on domain, reset by the always-on reset only, so that a fabric reset does not lose
-  them; the control and status page writes SLEEP and reads ASLEEP, WAKE and PENDING through
-  crossings (power controller unit page).
+  them; the control and status page writes SLEEP through a request/acknowledge crossing and
+  reads SLEEP, ASLEEP and WAKE through synchronizers; PENDING is a fabric flop (power controller
+  unit page).
 
 Configurations
 ==============
@@ -734,9 +735,13 @@ handshake: the controller raises the cluster quiesce request to the CSR channel,
 cluster's crossings (rolling back a claim whose answer the hart never took) and holds both halves
 in reset; the acknowledge makes clstatus.ASLEEP 1. While ASLEEP, an interrupt deliverable to any
 of the cluster's harts (meip, seip, or a guest line whose hgeie bit is set) raises
-``wake_req_o[c]`` by the four-phase rule, once per sleep period, also from deep idle (an MSI or a
-wired edge first raises QACTIVE, the fabric restarts, the interrupt reaches the line). SLEEP = 0
-releases the crossings; ASLEEP falls when both halves have left reset.
+``wake_req_o[c]`` by the four-phase rule, also from deep idle (an MSI or a wired edge first
+raises QACTIVE, the fabric restarts, the interrupt reaches the line), and again after each
+acknowledge falls while the condition holds, so an interrupt that arrives after a wake was
+acknowledged is signalled too. The sleep state, ASLEEP and the wake state are held in the
+always-on domain, so that a fabric reset does not lose them. SLEEP = 0 releases the crossings;
+ASLEEP falls when both halves have left reset, and the wake rule holds through that release
+phase, so a cluster whose hart clock is stopped can still be woken to leave sleep.
 
 Decided for this project (binding on the RTL, the model and the tests):
 
@@ -744,9 +749,11 @@ Decided for this project (binding on the RTL, the model and the tests):
   the always-on reset is asserted and for two always-on cycles after its release. A request
   withdrawn (QREQn high again) before QACCEPTn or QDENY answers it is a protocol error of the
   controller. The fabric clock runs in every Q-channel state but Q_STOPPED.
-* A cluster is woken at most once per sleep period (from ASLEEP rising to the SLEEP = 0 write).
-  The wake request rises only while the acknowledge is low, stays high until the acknowledge is
-  high, and does not rise again before the acknowledge is low.
+* A cluster's wake request rises while ASLEEP and an interrupt deliverable to one of its harts
+  coincide, from ASLEEP rising until ASLEEP falls (the release phase after SLEEP = 0
+  included), and again after each acknowledge falls while they still coincide. It rises only
+  while the acknowledge is low, stays high until the acknowledge is high, and does not rise
+  again before the acknowledge is low.
 
 APLIC-to-file message path
 ==========================
