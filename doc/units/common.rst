@@ -185,8 +185,10 @@ Function
    request is caught by an ``esk_rst_sync`` of ``CatchStages`` flops (asserted at once, released
    after ``CatchStages`` edges), which turns a request pulse of any length, also one shorter than
    a period, into a level of at least ``CatchStages - 1`` edges; that level passes an ``esk_sync``
-   of ``Stages`` flops (reset value 0) into ``rst_no``. The domain's own reset ``rst_ni`` asserts
-   ``rst_no`` at once, as it asserts every flop of the domain. The caught level is an output too
+   of ``Stages`` flops (reset value 0) and, ANDed with ``rst_ni``, into ``rst_no``. The domain's
+   own reset ``rst_ni`` asserts ``rst_no`` at once, as it asserts every flop of the domain (the
+   AND of two flops of ``clk_i`` is glitch-free: ``rst_ni`` rises on an edge, before the
+   synchronizer can). The caught level is an output too
    (``caught_no``): a level of the requesting domain, for synchronizers and reset synchronizers
    only. The cell needs the ``clk_i`` clock to run for a request to take effect.
 
@@ -208,7 +210,7 @@ Latency
 Timing constraints
    ``req_rst_ni`` to the reset pins of the catch chain is a false path; ``caught_no`` into the
    first synchronizer flop is an asynchronous path (a false path, or one ``clk_i`` period);
-   ``rst_no`` comes from a flop of ``clk_i`` and is timed as recovery/removal to every flop it
+   ``rst_no`` is an AND of two flops of ``clk_i`` and is timed as recovery/removal to every flop it
    resets.
 
 Assertions

@@ -6,14 +6,14 @@
 // the clk_i domain that reads those flops never sees them change between two edges. The request
 // is caught by an esk_rst_sync (asserted at once, released after CatchStages edges), which
 // stretches a pulse of any length to at least CatchStages - 1 edges, and that level passes an
-// esk_sync into rst_no. The domain's own reset (rst_ni) asserts rst_no at once, as it does every
-// flop of the domain.
+// esk_sync into rst_no. The domain's own reset (rst_ni) asserts rst_no at once (it clears the
+// synchronizer and gates its output), as it does every flop of the domain.
 // Latency: assertion Stages rising edges of clk_i after req_rst_ni falls (one more when the first
 // synchronizer flop resolves late), also for a pulse shorter than a period; release CatchStages
 // plus Stages edges after req_rst_ni rises (one fewer or more at a metastable edge).
 // Constraints: req_rst_ni to the reset pins of the catch chain is a false path; the catch output
 // into the first flop of the synchronizer is asynchronous (a false path, or one clk_i period);
-// rst_no is timed as recovery/removal to every flop it resets.
+// rst_no (an AND of two clk_i flops) is timed as recovery/removal to every flop it resets.
 // Handshakes: none. The clk_i clock must run for the request to take effect.
 module esk_rst_req_sync #(
     parameter int unsigned Stages      = 2,
@@ -44,6 +44,8 @@ module esk_rst_req_sync #(
       .rst_no(caught_no)
   );
 
+  logic synced_n;
+
   esk_sync #(
       .Width     (1),
       .Stages    (Stages),
@@ -52,8 +54,13 @@ module esk_rst_req_sync #(
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .d_i   (caught_no),
-      .q_o   (rst_no)
+      .q_o   (synced_n)
   );
+
+  // The own reset also gates the output directly: an AND of two flops of clk_i (rst_ni is
+  // released on a clk_i edge, before the synchronizer's flops can rise), so it stays glitch-free,
+  // and the output is low whenever rst_ni is, whatever state the chain's flops start in.
+  assign rst_no = rst_ni && synced_n;
 
   initial begin : p_param_check
     if (Stages < 2) begin

@@ -171,9 +171,12 @@ module tb_esk_rst_req_sync;
         if (pending && !rst_n) begin
           pending = 1'b0;
           asserts++;
-        end else if (pending && ++wait_edges > Stages) begin
-          missed++;
-          fail($sformatf("Stages %0d: a request pulse did not assert rst_no", Stages));
+        end else if (pending) begin
+          wait_edges++;
+          if (wait_edges > Stages) begin
+            missed++;
+            fail($sformatf("Stages %0d: a request pulse did not assert rst_no", Stages));
+          end
         end
         // Between edges rst_no changes only with the own reset.
         #($urandom_range(17, 1) * 0.1ns);
