@@ -19,10 +19,11 @@
 // External MSIs: ext_msi_done() takes the response (or timeout) of each external write, records
 // errors in the control and status page and re-pends the failing source.
 // Power: clctrl SLEEP per cluster; a cluster is pending when one of its harts has meip, seip or
-// sgeip; wake_expected(c) is SLEEP and pending (register specification, "Control and status
-// page", cluster sleep); clstatus WAKE is that until the sleep period's wake handshake ended.
-// The model takes SLEEP = 1 as asleep: ASLEEP follows SLEEP after the power controller's drain,
-// which the untimed model does not have.
+// sgeip; wake_expected(c) is asleep and pending (register specification, "Control and status
+// page", cluster sleep), asleep being SLEEP = 1 or the release phase after SLEEP = 0 until the
+// test has read ASLEEP = 0 (esk_csp_model::releasing); clstatus WAKE is that until the sleep
+// period's wake handshake ended. The model takes SLEEP = 1 as asleep: ASLEEP follows SLEEP after
+// the power controller's drain, which the untimed model does not have.
 // Public methods: imsic_write/imsic_write1/imsic_read/imsic_read1 (aperture bursts),
 // aplic_write/aplic_write32/aplic_read/aplic_read32 (APLIC slave bursts, the page included),
 // aplic_decode (domain and offset of an address), csp_decode (offset in the control and status
@@ -33,10 +34,11 @@
 // of an external MSI), claim_rollback (a claim whose answer was never taken), file_of (one
 // interrupt file), set_file (replaces one), file_set (a set of one identity in one file),
 // aplic_write_cancels (which sources a write beat would make ineligible had their messages not
-// been sent), reset. ext_msis lists the external MSIs not yet matched; sent_log every source
-// message sent, for the scoreboard to pop. set_defer(hart, file, 1), by a caller that orders a
-// file's sets itself (the scoreboard, esk_file_orders), makes file_set queue the file's sets in
-// deferred_sets instead of applying them; reset keeps it.
+// been sent), reset (the whole block), fabric_reset (a fabric reset alone). ext_msis lists the
+// external MSIs not yet matched; sent_log every source message sent, for the scoreboard to pop.
+// set_defer(hart, file, 1), by a caller that orders a file's sets itself (the scoreboard,
+// esk_file_orders), makes file_set queue the file's sets in deferred_sets instead of applying
+// them; reset keeps it.
 class esk_aia_model;
 
   // The configuration is kept whole; this class reads only some of its fields.
@@ -82,6 +84,18 @@ class esk_aia_model;
     foreach (hgeie[h]) hgeie[h] = '0;
     aplic.reset();
     csp.reset();
+    ext_msis.delete();
+    sent_log.delete();
+    deferred_sets.delete();
+  endfunction
+
+  // A fabric reset alone: every file, hgeie, the APLIC and the page's fabric registers are
+  // reset; the page's always-on state (cluster sleep and wake, the denial cause) is kept.
+  function void fabric_reset();
+    foreach (files[f]) files[f].reset();
+    foreach (hgeie[h]) hgeie[h] = '0;
+    aplic.reset();
+    csp.fabric_reset();
     ext_msis.delete();
     sent_log.delete();
     deferred_sets.delete();
@@ -505,9 +519,11 @@ class esk_aia_model;
     return csp.sleep[c];
   endfunction
 
-  // The cluster asked to sleep and an interrupt is deliverable to one of its harts.
+  // The cluster is asleep (SLEEP = 1, or SLEEP = 0 while the release has not ended) and an
+  // interrupt is deliverable to one of its harts (architecture specification, "Power and quiesce
+  // interfaces": the wake is raised in every phase of the sleep state).
   function bit wake_expected(int unsigned c);
-    return csp.sleep[c] && cluster_pending(c);
+    return (csp.sleep[c] || csp.releasing[c]) && cluster_pending(c);
   endfunction
 
   // clstatus WAKE once the cluster's handshakes have settled: the wake is expected and this

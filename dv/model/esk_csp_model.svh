@@ -6,6 +6,8 @@
 // (reset from the configuration's MsiAwProt, MsiAwCache, MsiAwQos), the route-refusal record
 // (routeerrcount, routeerrlast) and each cluster's clctrl. clstatus needs the interrupt lines and
 // is composed by esk_aia_model. Offsets are byte offsets within the 4 KiB page.
+// Reset domains: reset() is the reset of the whole block; fabric_reset() a fabric reset alone,
+// which keeps the always-on state (SLEEP, the release phase, the wake state, the denial cause).
 // Untimed: a record is made at the event that causes it (esk_aplic_model for a refusal,
 // esk_aia_model for an external write's response or timeout).
 // Power status: pwrstatus and the ASLEEP and WAKE bits of clstatus follow the power
@@ -15,7 +17,8 @@
 // or a deny with the set of causes that the stimulus can have provoked, from the register
 // specification's list), pwr_idle_known (the block idle, so light idle is active when pwrctrl
 // enables it), cl_settle (the cluster's sleep handshake has ended: ASLEEP equals SLEEP) and
-// cl_wake_acked (the cluster's wake handshake of this sleep period has ended); the register
+// cl_wake_acked (the cluster's wake handshake of this sleep period has ended) and cl_released
+// (ASLEEP read 0 after SLEEP = 0: the release phase has ended); the register
 // specification's rules give the fields from these. pwr_checked and cl_checked[c] say that the
 // test keeps them up to date; until then, and from each model reset or SLEEP write until the
 // next cl_settle, unchecked_mask() names those bits. A deny whose cause set has more than one
@@ -59,12 +62,16 @@ class esk_csp_model;
   // Cluster status ASLEEP and WAKE, from the handshakes a test reports
   bit cl_checked[];
   bit wake_done[];  // this sleep period's wake ended
+  // SLEEP written 0 after 1 and ASLEEP not yet seen 0 by the test (cl_released): the release
+  // phase, in which the cluster is still asleep for the wake rule.
+  bit releasing[];
 
   function new(esk_pkg::esk_cfg_t cfg_in);
     cfg        = cfg_in;
     sleep      = new[cfg_in.NumClusters];
     cl_checked = new[cfg_in.NumClusters];
     wake_done  = new[cfg_in.NumClusters];
+    releasing  = new[cfg_in.NumClusters];
     reset();
   endfunction
 
@@ -90,6 +97,33 @@ class esk_csp_model;
     pwr_idle_known = 1'b0;
     foreach (cl_checked[c]) cl_checked[c] = 1'b0;
     foreach (wake_done[c]) wake_done[c] = 1'b0;
+    foreach (releasing[c]) releasing[c] = 1'b0;
+  endfunction
+
+  // A fabric reset alone (architecture specification, "Power and quiesce interfaces": clctrl
+  // SLEEP and each cluster's sleep and wake state are held in the always-on domain; register
+  // specification, pwrstatus: the denial cause is held there too). Every other register of the
+  // page is in the fabric domain and returns to its reset value; pwrstatus and the ASLEEP and
+  // WAKE bits are unchecked until the test reports the handshakes again.
+  function void fabric_reset();
+    bit          keep_sleep    [];
+    bit          keep_release  [];
+    bit          keep_wake_done[];
+    logic [15:0] keep_causes;
+    keep_sleep     = sleep;
+    keep_release   = releasing;
+    keep_wake_done = wake_done;
+    keep_causes    = pwr_causes;
+    reset();
+    sleep      = keep_sleep;
+    releasing  = keep_release;
+    wake_done  = keep_wake_done;
+    pwr_causes = keep_causes;
+  endfunction
+
+  // The test has read ASLEEP = 0 after SLEEP = 0: the release has ended.
+  function void cl_released(int unsigned c);
+    releasing[c] = 1'b0;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -243,7 +277,10 @@ class esk_csp_model;
     c = cluster_of(off);
     if (c >= 0) begin
       if (!off[2]) begin
-        // ASLEEP follows after the handshake; a new sleep period starts at SLEEP = 0.
+        // ASLEEP follows after the handshake; a new sleep period starts at SLEEP = 0, and the
+        // cluster is in its release phase until ASLEEP has fallen.
+        if (sleep[c] && !w[0]) releasing[c] = 1'b1;
+        if (w[0]) releasing[c] = 1'b0;
         sleep[c]      = w[0];
         cl_checked[c] = 1'b0;
         if (!w[0]) wake_done[c] = 1'b0;

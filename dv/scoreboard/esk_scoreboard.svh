@@ -138,7 +138,7 @@
 //                              resolve the internal record of src from the port (sent or not).
 //                              maybe_opened, maybe_sent, maybe_cancelled count the records,
 //                              maybe_sent_after_b the external ones sent after the write's B.
-//   check_final(), summary(), reset()
+//   check_final(), summary(), reset(fabric_only)
 //                              end of test, its one-line summary, reset of the block.
 //   stable_lines (knob, +sb_stable_lines)
 //                              line checks stay on during CSR writes and rescans: a CSR write no
@@ -1414,8 +1414,11 @@ class esk_scoreboard extends esk_dv_subscriber;
 
   // Reset of the block: the model back to its reset state, every expectation dropped, every
   // line expected low (after reset every file reads zero) from the next arming of the lines.
-  function void reset();
-    model.reset();
+  // fabric_only: a fabric reset alone, which keeps the model's always-on state (the cluster sleep
+  // and wake state, the denial cause) and the wake pairs' checks.
+  function void reset(bit fabric_only = 1'b0);
+    if (fabric_only) model.fabric_reset();
+    else model.reset();
     for (int unsigned p = 0; p < 2; p++) begin
       exp_b[p].delete();
       exp_r[p].delete();
@@ -1455,7 +1458,8 @@ class esk_scoreboard extends esk_dv_subscriber;
     if (order_hart >= 0) begin
       foreach (orders[f]) orders[f].reset(model.file_of(32'(order_hart), f));
     end
-    reset_wake();
+    // The wake pairs and the cluster sleep state are always-on: a fabric reset alone keeps them.
+    if (!fabric_only) reset_wake();
     // The deadlines count from the end of the reset (wait_reset_done arms the lines).
     foreach (line_deadline[k]) line_deadline[k] = longint'($time) + 400000 + csr_bound();
     foreach (line_free[k]) line_free[k] = 0;

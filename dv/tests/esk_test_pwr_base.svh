@@ -160,7 +160,10 @@ class esk_test_pwr_base extends esk_test_base;
     logic [31:0] v;
     for (int unsigned n = 0; n < PollLimit; n++) begin
       csp_read(OffClstatus + 8 * c, v);
-      if (v[0] == value) return;
+      if (v[0] == value) begin
+        if (!value) env.sb.model.csp.cl_released(c);
+        return;
+      end
       env.wait_fabric(8);
     end
     check(1'b0, $sformatf("cluster %0d: ASLEEP did not become %0d", c, value));

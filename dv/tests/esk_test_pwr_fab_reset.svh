@@ -104,7 +104,7 @@ class esk_test_pwr_fab_reset extends esk_test_pwr_base;
     env.imsic.drv.flush();
     env.aplic.drv.flush();
     env.imsic.drv.bready_pct = 75;
-    env.sb.reset();
+    env.sb.reset(1'b1);
     for (int unsigned s = 1; s <= cfg.NumSources; s++) env.sb.model.wire_set(s, env.wires.level(s));
     hold_lines();
     #(FabResetHoldPs);
