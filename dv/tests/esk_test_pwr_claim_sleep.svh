@@ -334,8 +334,7 @@ class esk_test_pwr_claim_sleep extends esk_test_pwr_base;
     st_ready_done = (ready != 1);
     cluster_asleep[c] = 1'b1;
     for (int unsigned j = 0; j < cfg.HartsPerCluster; j++) begin
-      env.sb.hold_lines[c*cfg.HartsPerCluster+j]       = 1'b1;
-      env.csr[c*cfg.HartsPerCluster+j].mon.withdraw_ok = 1'b1;
+      env.sb.hold_lines[c*cfg.HartsPerCluster+j] = 1'b1;
     end
     env.wake.hold_ack[c]         = 1'b1;
     w0                           = env.wake.wakes[c];
@@ -422,9 +421,6 @@ class esk_test_pwr_claim_sleep extends esk_test_pwr_base;
     while (!st_it.done) env.wait_fabric(1);
     st_stop = 1'b1;
     while (!st_watch_done || !st_ready_done) env.wait_fabric(1);
-    for (int unsigned j = 0; j < cfg.HartsPerCluster; j++) begin
-      env.csr[c*cfg.HartsPerCluster+j].mon.withdraw_ok = 1'b0;
-    end
     env.csr[h].drv.think_max     = 6;
     env.csr[h].drv.rsp_ready_pct = 60;
     env.aplic.drv.gap_pct        = 25;

@@ -5,10 +5,9 @@
 // rules: request and response valid stay high with a stable payload until ready; valid and
 // ready are never unknown; a response comes only for an outstanding request (one at a time)
 // and in a later cycle than its request; the response payload is known.
-// withdraw_ok, set by a test while its cluster's quiesce may close the hart port, allows a
-// response valid to fall without a handshake (the quiesce withdraws an answer not taken, hart
-// CSR channel unit page, "Clocks, resets, quiesce and rollback"): such a response is counted in
-// withdrawn and ends the outstanding access unanswered instead of being a protocol error.
+// The rules hold in every test and at every moment out of reset: a cluster quiesce never
+// withdraws a response (architecture specification, "Power and quiesce interfaces"); only the
+// cluster's reset ends an outstanding access unanswered.
 // Timing: the values sampled at an edge are those of the cycle that ends there.
 class esk_csr_monitor;
 
@@ -21,8 +20,6 @@ class esk_csr_monitor;
   esk_pkg::csr_rsp_t rsp_q;
   bit                req_wait_q;  // request valid and not ready at the last edge
   bit                rsp_wait_q;
-  bit                withdraw_ok;
-  int unsigned       withdrawn;
 
   function new(virtual esk_csr_if vif_in, int unsigned hart_in);
     vif         = vif_in;
@@ -31,8 +28,6 @@ class esk_csr_monitor;
     outstanding = 1'b0;
     req_wait_q  = 1'b0;
     rsp_wait_q  = 1'b0;
-    withdraw_ok = 1'b0;
-    withdrawn   = 0;
   endfunction
 
   function void add_subscriber(esk_dv_subscriber s);
@@ -80,11 +75,9 @@ class esk_csr_monitor;
       rsp_valid = vif.rsp_valid;
       rsp_ready = vif.rsp_ready;
       if (req_wait_q && (!req_valid || req != req_q)) error("request changed before ready");
-      if (rsp_wait_q && !rsp_valid && withdraw_ok) begin
-        withdrawn++;
-        outstanding = 1'b0;
-      end else if (rsp_wait_q && !rsp_valid) begin
+      if (rsp_wait_q && !rsp_valid) begin
         error("response valid fell before ready");
+        outstanding = 1'b0;
       end
       if (rsp_wait_q && rsp_valid && rsp != rsp_q) error("response changed before ready");
       if (rsp_valid && !outstanding) error("response valid without an outstanding request");
