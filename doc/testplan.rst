@@ -453,6 +453,63 @@ test                  stimulus and oracle
                       bounds of the release; an MSI and a wired edge claimed before and after each
                       reset, then an idle request accepted and left; the model reset with the
                       fabric. A step that hangs is reported and the whole block reset
+``pwr_rst_sweep``     a cluster reset (rst_hart_ni) asserted s = 0..15 free-running fabric edges
+                      after the request handshake of a topei read, a claim, an eie Set of a bit
+                      already set and an eidelivery Set of 1 (every state of the fabric-side
+                      engine), each at phase p = 0 (in the timestep of a fabric edge) and every
+                      250 ps of the fabric period (500 ps at tensor-array), with the seed's hart
+                      clock drifting against the fabric clock; after each release, at the ports:
+                      every hart of the cluster answers a topei read within its bound, and (every
+                      second step, every eighth at tensor-array, and every step of the last
+                      phase) the idle block accepts a quiesce request and SLEEP = 1 reaches
+                      ASLEEP. A claim cut by the reset leaves its identity pending if its answer
+                      was not taken, claimed if it was taken longer than the confirmation delay
+                      before. Verilator is two-state, so an X or random value at the reset's
+                      asynchronous edge is not simulated; the deliberate test bug below shows
+                      the check at the ports
+``pwr_sleep_reset``   a fabric reset alone while a cluster is asleep and powered down (hart clock
+                      stopped, cluster reset held): clctrl SLEEP reads 1 (against the model,
+                      which keeps the always-on state), clstatus ASLEEP 1 and WAKE 0 in four
+                      reads, an idle request accepted; then the cluster's own power-up, SLEEP = 0,
+                      its file re-initialised, asleep again: the first deliverable interrupt
+                      raises the wake and is claimed. An interrupt deliverable to the sleeping
+                      cluster between the fabric reset and its power-up cannot be made at the
+                      ports (the reset clears every file's eidelivery and enables, which only the
+                      cluster's harts set)
+``pwr_wake_stopped``  with the hart clock stopped and the cluster's reset held: SLEEP = 0 written
+                      while it is down, then an MSI to its hart: the wake must rise (the release
+                      phase is still asleep for the wake rule); woken, acknowledged and powered
+                      down again with SLEEP = 1, then an MSI: a new wake must rise. Claims
+                      against the model, whose wake rule holds through the release phase
+``pwr_qreq_quiesce``  the hart clock stopped, SLEEP = 1, and QREQn k = 0..170 fabric cycles after
+                      the write's B (every third at tensor-array): the cluster quiesce runs on its
+                      time-out; after an accept (fabric clock stopped, then the exit) the first
+                      clstatus read shows ASLEEP = 1, so the block never accepted with a cluster
+                      quiesce in progress; the answer within the quiesce timeout
+``pwr_rsp_hold``      a claim, a topei read and an eie Set whose answer the hart leaves waiting at
+                      the port; SLEEP = 1, and rsp_ready raised 0..200 hart cycles later: the
+                      answer is taken (never withdrawn: the CSR monitor's rule, in every test),
+                      a claim taken is not rolled back (its identity reads 0 after the wake)
+``pwr_sleep_valid``   a request valid held at the port of a sleeping cluster (hart clock running,
+                      reset released) and of a cluster held in reset: QACTIVE low within 40
+                      always-on cycles and an idle request accepted within its bound; the held
+                      request is taken after the wake and answered against the model
+``pwr_burst_wake``    QREQn in each beat (every second at tensor-array) of an 8-beat APLIC write
+                      and read burst and of an 8-MSI stream while a wake races in 0..3 always-on
+                      cycles later: a rising edge of a source aimed at a sleeping, powered-down
+                      hart, or an MSI to it. An accept only after the burst was answered; an
+                      edge in Q_STOPPED raises QACTIVE within 5 always-on cycles; the wake rises
+                      after the return to Q_RUN; the claim against the model; both accepts and
+                      denies seen
+``pwr_claim_stop``    a claim on a hart with one pending identity i, SLEEP = 1 q = 0..14 fabric
+                      cycles after it, the hart clock stopped 0..8 cycles after that write (the
+                      cluster quiesce runs on its time-out), and an MSI re-setting i 0..14 cycles
+                      after the claim (every third combination at tensor-array); then ASLEEP, the
+                      reset held with the clock stopped, the wake, SLEEP = 0 and i's bit read. At
+                      the ports: an answer taken is i; i pending afterwards when the MSI was
+                      accepted after the answer was taken, not pending when its B came before
+                      the claim's request, either in between; pending when the answer was not
+                      taken; a wake exactly when i was pending while asleep
 ====================  =============================================================================
 
 Performance
@@ -744,6 +801,19 @@ on the design as it is.
        ineligible, against the clear window's bound of 1); on a machine loaded by other work
        the run then reached the runner's wall-clock limit, so the run ended as a time-out
        after those mismatches
+
+   * - ``esk_csr_engine.sv`` 264 (the execute state left when the crossing was reset: a split
+       of the engine's state by the cluster reset's asynchronous edge, which a two-state
+       simulator cannot show otherwise)
+     - ``state_d = StIdle;``
+     - ``state_d = (cls_topei_q && cls_write_q) ? StClaimRsp : StIdle;``
+     - ``pwr_rst_sweep`` fails at seeds 1 to 3 (bring-up), in its first claim step with the
+       reset in the engine's execute cycle (3 fabric edges after the request, phase 0): "hart 0:
+       no answer to a topei read within 471600 ps after a cluster reset 3 F + 0 ps after the
+       request of a claim" (the engine waits in StClaimRsp for a claim that was never captured).
+       The test passes at seeds 1 to 3 on the design as it was before the cluster reset was
+       synchronized into the fabric clock, since there one asynchronous edge reaches every state
+       flop in the same simulated cycle
 
 Mutant table
 ============

@@ -87,7 +87,9 @@
 // Held stimulus: hold_imsic, hold_aplic, hold_wires and hold_csr[h] take a port's (or hart's)
 // events out of the scoreboard, hold_lines[h] stops checking a hart's lines, for the corner-case
 // tests that apply those events to the model in the order of the block's commit point and compare
-// the responses themselves; release_lines reopens every line window of a hart.
+// the responses themselves; release_lines reopens every line window of a hart. hold_wake[c]
+// stops the wake checks of cluster c (a test whose model state is resolved only after the sleep
+// judges the wake itself); on its release no missed wake is reported for that sleep.
 // Control and status page: reads are compared like APLIC reads, except the bits the model does
 // not predict (pwrstatus, clstatus ASLEEP and WAKE: esk_csp_model::unchecked_mask), a clstatus
 // PENDING bit while a line of the cluster's harts is within its bound and has not reached the
@@ -307,6 +309,7 @@ class esk_scoreboard extends esk_dv_subscriber;
   bit hold_wires;
   bit hold_csr[];
   bit hold_lines[];  // the hart's lines are not checked
+  bit hold_wake[];  // per cluster: the wake request is not checked
   esk_pkg::axi_id_t held_b[2][$];  // IDs of held writes whose B is not compared here
   bit held_csr_out[];
   // Port-event bookkeeping for tests with their own port-level oracles (no expected values
@@ -450,6 +453,8 @@ class esk_scoreboard extends esk_dv_subscriber;
       hold_lines[h]   = 1'b0;
       held_csr_out[h] = 1'b0;
     end
+    hold_wake = new[cfg_in.NumClusters];
+    foreach (hold_wake[c]) hold_wake[c] = 1'b0;
     foreach (checks[k]) checks[k] = 0;
     csr_exp           = new[num_harts];
     csr_req_q         = new[num_harts];
@@ -1565,8 +1570,13 @@ class esk_scoreboard extends esk_dv_subscriber;
     if (slp && !sleep_q[c]) wake_raised[c] = 1'b0;  // a new sleep
     sleep_q[c] = slp;
     if (exp && !wake_exp_q[c]) wake_exp_since[c] = now;
-    if (exp) wake_exp_last[c] = now;
+    if (exp || hold_wake[c]) wake_exp_last[c] = now;
     wake_exp_q[c] = exp;
+    if (hold_wake[c]) begin
+      wake_q[c]      = wake_req;
+      wake_raised[c] = 1'b1;
+      return;
+    end
     if (wake_req && !wake_q[c]) begin
       checks[ChkLine]++;
       if (!exp && (wake_exp_last[c] == 0 || now > wake_exp_last[c] + wake_bound_ps)) begin

@@ -43,11 +43,13 @@ package esk_dv_test_pkg;
   `include "esk_test_pwr_status.svh"
   `include "esk_test_pwr_fab_reset.svh"
   `include "esk_test_pwr_rst_sweep.svh"
-  `include "esk_test_pwr_sleep_fab_reset.svh"
+  `include "esk_test_pwr_sleep_reset.svh"
   `include "esk_test_pwr_wake_stopped.svh"
-  `include "esk_test_pwr_qreq_cl_quiesce.svh"
+  `include "esk_test_pwr_qreq_quiesce.svh"
   `include "esk_test_pwr_rsp_hold.svh"
   `include "esk_test_pwr_sleep_valid.svh"
+  `include "esk_test_pwr_burst_wake.svh"
+  `include "esk_test_pwr_claim_stop.svh"
   `include "esk_test_driver.svh"
   `include "esk_test_port_base.svh"
   `include "esk_test_route.svh"
@@ -73,54 +75,56 @@ package esk_dv_test_pkg;
 
   // The test named name, or null when there is none.
   function automatic esk_test_base make_test(string name, esk_env env);
-    esk_test_smoke               t_smoke;
-    esk_test_aplic_regs          t_aplic_regs;
-    esk_test_errors              t_errors;
-    esk_test_src_modes           t_src_modes;
-    esk_test_delegation          t_delegation;
-    esk_test_random              t_random;
-    esk_test_claim_race          t_claim_race;
-    esk_test_level_drop          t_level_drop;
-    esk_test_cfg_race            t_cfg_race;
-    esk_test_clear_race          t_clear_race;
-    esk_test_msiaddr_race        t_msiaddr_race;
-    esk_test_reset_traffic       t_reset_traffic;
-    esk_test_pwr_qch             t_pwr_qch;
-    esk_test_pwr_deny            t_pwr_deny;
-    esk_test_pwr_edge            t_pwr_edge;
-    esk_test_pwr_burst           t_pwr_burst;
-    esk_test_pwr_deep            t_pwr_deep;
-    esk_test_pwr_wake            t_pwr_wake;
-    esk_test_pwr_claim_reset     t_pwr_claim_reset;
-    esk_test_pwr_claim_sleep     t_pwr_claim_sleep;
-    esk_test_pwr_random          t_pwr_random;
-    esk_test_pwr_status          t_pwr_status;
-    esk_test_pwr_fab_reset       t_pwr_fab_reset;
-    esk_test_pwr_rst_sweep       t_pwr_rst_sweep;
-    esk_test_pwr_sleep_fab_reset t_pwr_sleep_fab_reset;
-    esk_test_pwr_wake_stopped    t_pwr_wake_stopped;
-    esk_test_pwr_qreq_cl_quiesce t_pwr_qreq_cl_quiesce;
-    esk_test_pwr_rsp_hold        t_pwr_rsp_hold;
-    esk_test_pwr_sleep_valid     t_pwr_sleep_valid;
-    esk_test_driver              t_driver;
-    esk_test_route               t_route;
-    esk_test_stable_lines        t_stable_lines;
-    esk_test_isolation           t_isolation;
-    esk_test_no_hol              t_no_hol;
-    esk_test_msi_error           t_msi_error;
-    esk_test_aperture_lanes      t_aperture_lanes;
-    esk_test_aplic_access        t_aplic_access;
-    esk_test_aplic_bursts        t_aplic_bursts;
-    esk_test_ext_backpressure    t_ext_backpressure;
-    esk_test_dropped_msgs        t_dropped_msgs;
-    esk_test_idc_regs            t_idc_regs;
-    esk_test_idc_handoff         t_idc_handoff;
-    esk_test_idc_perf            t_idc_perf;
-    esk_test_direct_switch       t_direct_switch;
-    esk_test_direct_random       t_direct_random;
-    esk_test_direct_driver       t_direct_driver;
-    esk_test_idc_race            t_idc_race;
-    esk_test_idc_read_toggle     t_idc_read_toggle;
+    esk_test_smoke            t_smoke;
+    esk_test_aplic_regs       t_aplic_regs;
+    esk_test_errors           t_errors;
+    esk_test_src_modes        t_src_modes;
+    esk_test_delegation       t_delegation;
+    esk_test_random           t_random;
+    esk_test_claim_race       t_claim_race;
+    esk_test_level_drop       t_level_drop;
+    esk_test_cfg_race         t_cfg_race;
+    esk_test_clear_race       t_clear_race;
+    esk_test_msiaddr_race     t_msiaddr_race;
+    esk_test_reset_traffic    t_reset_traffic;
+    esk_test_pwr_qch          t_pwr_qch;
+    esk_test_pwr_deny         t_pwr_deny;
+    esk_test_pwr_edge         t_pwr_edge;
+    esk_test_pwr_burst        t_pwr_burst;
+    esk_test_pwr_deep         t_pwr_deep;
+    esk_test_pwr_wake         t_pwr_wake;
+    esk_test_pwr_claim_reset  t_pwr_claim_reset;
+    esk_test_pwr_claim_sleep  t_pwr_claim_sleep;
+    esk_test_pwr_random       t_pwr_random;
+    esk_test_pwr_status       t_pwr_status;
+    esk_test_pwr_fab_reset    t_pwr_fab_reset;
+    esk_test_pwr_rst_sweep    t_pwr_rst_sweep;
+    esk_test_pwr_sleep_reset  t_pwr_sleep_reset;
+    esk_test_pwr_wake_stopped t_pwr_wake_stopped;
+    esk_test_pwr_qreq_quiesce t_pwr_qreq_quiesce;
+    esk_test_pwr_rsp_hold     t_pwr_rsp_hold;
+    esk_test_pwr_sleep_valid  t_pwr_sleep_valid;
+    esk_test_pwr_burst_wake   t_pwr_burst_wake;
+    esk_test_pwr_claim_stop   t_pwr_claim_stop;
+    esk_test_driver           t_driver;
+    esk_test_route            t_route;
+    esk_test_stable_lines     t_stable_lines;
+    esk_test_isolation        t_isolation;
+    esk_test_no_hol           t_no_hol;
+    esk_test_msi_error        t_msi_error;
+    esk_test_aperture_lanes   t_aperture_lanes;
+    esk_test_aplic_access     t_aplic_access;
+    esk_test_aplic_bursts     t_aplic_bursts;
+    esk_test_ext_backpressure t_ext_backpressure;
+    esk_test_dropped_msgs     t_dropped_msgs;
+    esk_test_idc_regs         t_idc_regs;
+    esk_test_idc_handoff      t_idc_handoff;
+    esk_test_idc_perf         t_idc_perf;
+    esk_test_direct_switch    t_direct_switch;
+    esk_test_direct_random    t_direct_random;
+    esk_test_direct_driver    t_direct_driver;
+    esk_test_idc_race         t_idc_race;
+    esk_test_idc_read_toggle  t_idc_read_toggle;
     case (name)
       "smoke": begin
         t_smoke = new(env);
@@ -218,17 +222,17 @@ package esk_dv_test_pkg;
         t_pwr_rst_sweep = new(env);
         return t_pwr_rst_sweep;
       end
-      "pwr_sleep_fab_reset": begin
-        t_pwr_sleep_fab_reset = new(env);
-        return t_pwr_sleep_fab_reset;
+      "pwr_sleep_reset": begin
+        t_pwr_sleep_reset = new(env);
+        return t_pwr_sleep_reset;
       end
       "pwr_wake_stopped": begin
         t_pwr_wake_stopped = new(env);
         return t_pwr_wake_stopped;
       end
-      "pwr_qreq_cl_quiesce": begin
-        t_pwr_qreq_cl_quiesce = new(env);
-        return t_pwr_qreq_cl_quiesce;
+      "pwr_qreq_quiesce": begin
+        t_pwr_qreq_quiesce = new(env);
+        return t_pwr_qreq_quiesce;
       end
       "pwr_rsp_hold": begin
         t_pwr_rsp_hold = new(env);
@@ -237,6 +241,14 @@ package esk_dv_test_pkg;
       "pwr_sleep_valid": begin
         t_pwr_sleep_valid = new(env);
         return t_pwr_sleep_valid;
+      end
+      "pwr_burst_wake": begin
+        t_pwr_burst_wake = new(env);
+        return t_pwr_burst_wake;
+      end
+      "pwr_claim_stop": begin
+        t_pwr_claim_stop = new(env);
+        return t_pwr_claim_stop;
       end
       "pwr_deep_wired": begin
         t_pwr_deep = new(env, "pwr_deep_wired");

@@ -1,4 +1,4 @@
-// esk_test_pwr_sleep_fab_reset: a fabric reset alone while a cluster is asleep and powered down
+// esk_test_pwr_sleep_reset: a fabric reset alone while a cluster is asleep and powered down
 // (its hart clock stopped), on both configurations.
 //
 // Rule under test (architecture specification, "Power and quiesce interfaces", cluster sleep
@@ -27,7 +27,7 @@
 // Not reachable at the ports: an interrupt deliverable to the sleeping cluster between the reset
 // and its power-up, since the fabric reset clears every file's eidelivery and enables and only
 // the cluster's own harts can set them again.
-class esk_test_pwr_sleep_fab_reset extends esk_test_pwr_base;
+class esk_test_pwr_sleep_reset extends esk_test_pwr_base;
 
   localparam int unsigned FabResetHoldPs = 20000;
   localparam int unsigned SettleCycles = 64;
@@ -37,7 +37,7 @@ class esk_test_pwr_sleep_fab_reset extends esk_test_pwr_base;
   int unsigned n_cases;
 
   function new(esk_env env_in);
-    super.new(env_in, "pwr_sleep_fab_reset");
+    super.new(env_in, "pwr_sleep_reset");
     claim(ChkAxiB);
     claim(ChkAxiR);
     claim(ChkCsr);
@@ -88,11 +88,10 @@ class esk_test_pwr_sleep_fab_reset extends esk_test_pwr_base;
     leave();
     env.wait_fabric(SettleCycles);
     csp_read(OffClctrl + 8 * c, v);
-    $display("TEST pwr_sleep_fab_reset: cluster %0d after the fabric reset: clctrl 0x%08h", c, v);
+    $display("TEST pwr_sleep_reset: cluster %0d after the fabric reset: clctrl 0x%08h", c, v);
     for (int unsigned n = 0; n < StatusReads; n++) begin
       csp_read(OffClstatus + 8 * c, v);
-      $display("TEST pwr_sleep_fab_reset: cluster %0d after the fabric reset: clstatus 0x%08h", c,
-               v);
+      $display("TEST pwr_sleep_reset: cluster %0d after the fabric reset: clstatus 0x%08h", c, v);
       check(v[0] == 1'b1, $sformatf(
             {
               "cluster %0d, powered down and asleep: ASLEEP reads 0 after ",

@@ -1,4 +1,4 @@
-// esk_test_pwr_qreq_cl_quiesce: QREQn falling at every fabric cycle of a cluster quiesce, with the
+// esk_test_pwr_qreq_quiesce: QREQn falling at every fabric cycle of a cluster quiesce, with the
 // cluster's hart clock stopped, on both configurations.
 //
 // Rule under test (architecture specification, "Power and quiesce interfaces", cluster_idle):
@@ -20,7 +20,7 @@
 // monitor and the bound checker); SLEEP = 1 reaches ASLEEP and SLEEP = 0 releases it. The sweep
 // must have had an accept and a request that fell while the quiesce was still running (an
 // accept that came before ASLEEP could first be read, judged by the times at the ports).
-class esk_test_pwr_qreq_cl_quiesce extends esk_test_pwr_base;
+class esk_test_pwr_qreq_quiesce extends esk_test_pwr_base;
 
   localparam int unsigned Span = 170;  // fabric cycles: StopTimeout 128, drain, settle, reset
   localparam int unsigned QuiesceTimeoutF = 1024;
@@ -33,10 +33,10 @@ class esk_test_pwr_qreq_cl_quiesce extends esk_test_pwr_base;
 
   function new(esk_env env_in);
     int unsigned v;
-    super.new(env_in, "pwr_qreq_cl_quiesce");
+    super.new(env_in, "pwr_qreq_quiesce");
     claim(ChkAxiB);
     k_step = (cfg.NumHarts > BigHarts) ? 3 : 1;
-    if ($value$plusargs("qreq_cl_quiesce_step=%d", v)) k_step = (v == 0) ? 1 : v;
+    if ($value$plusargs("qreq_quiesce_step=%d", v)) k_step = (v == 0) ? 1 : v;
     watchdog_cycles = 3000000;
     n_accept        = 0;
     n_deny          = 0;
@@ -82,11 +82,11 @@ class esk_test_pwr_qreq_cl_quiesce extends esk_test_pwr_base;
             c,
             k
             ));
-      $display("TEST pwr_qreq_cl_quiesce: k %0d accepted, ASLEEP %0d after the exit", k, v[0]);
+      $display("TEST pwr_qreq_quiesce: k %0d accepted, ASLEEP %0d after the exit", k, v[0]);
     end else begin
       n_deny++;
       leave();
-      $display("TEST pwr_qreq_cl_quiesce: k %0d denied", k);
+      $display("TEST pwr_qreq_quiesce: k %0d denied", k);
     end
     wait_asleep(c, 1'b1);
     env.clk.start_hart(c);
@@ -102,7 +102,7 @@ class esk_test_pwr_qreq_cl_quiesce extends esk_test_pwr_base;
     if (last != 0) begin
       for (int unsigned k = 0; k <= Span; k += 8 * k_step) step(last, k);
     end
-    $display("TEST pwr_qreq_cl_quiesce: %0d accepted, %0d denied, %0d requests in the time-out",
+    $display("TEST pwr_qreq_quiesce: %0d accepted, %0d denied, %0d requests in the time-out",
              n_accept, n_deny, n_early);
     check(n_accept != 0, "no request was accepted");
     check(n_early != 0, "no request fell while the cluster quiesce waited for its time-out");
