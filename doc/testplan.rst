@@ -401,8 +401,9 @@ test                  stimulus and oracle
                       also meet a block with no CSR request waiting; at least one accept with the
                       fabric clock stopped (reach check)
 ``pwr_deep``          the same with MSIs at random times, also while the block is in Q_STOPPED
-``pwr_wake``          cluster sleep through the page, power-down, wake on an MSI, one wake per
-                      sleep period, a wake for an interrupt pending at sleep, a wake from deep idle
+``pwr_wake``          cluster sleep through the page, power-down, wake on an MSI, a new wake after
+                      the acknowledge while ASLEEP with an interrupt deliverable and none after the
+                      release, a wake for an interrupt pending at sleep, a wake from deep idle
                       (``PERF pwr_wake_msi``, budget 6 F + 4 A)
 ``pwr_claim_reset``   a cluster reset 0..23 hart cycles into a claim: the identity claimed once if
                       the answer was taken more than the stated confirmation delay (synchronizer
@@ -422,14 +423,15 @@ test                  stimulus and oracle
                       steps only the accessed file's line is enabled, with one identity, so that
                       a wake is due at ASLEEP only when its claim did not take effect. Oracles at
                       the ports: a claim answer taken is never delivered again and its bit reads
-                      0 after the wake; one not taken (withdrawn at the port, or its request
+                      0 after the wake; one not taken (left at the port at its close, or its request
                       discarded in the crossing) leaves the identity pending, delivered once; a
                       ledger of every identity sent is delivered exactly once over the sleep;
-                      one wake request per sleep period, at once when the model has an interrupt
-                      deliverable at ASLEEP, on the MSI otherwise; every answer taken against the
-                      model, which abandons the accesses not answered. Probes of the cluster
-                      quiesce request and the hart-port enable count the claims inside the
-                      crossing at the quiesce request and where each access was when the port
+                      a wake request at once when the model has an interrupt deliverable at
+                      ASLEEP, on the MSI otherwise, and a new one after its acknowledge while the
+                      cluster is still ASLEEP with the second MSI deliverable; every answer taken
+                      against the model, which abandons the accesses not answered. Probes of the
+                      cluster quiesce request and the hart-port enable count the claims inside
+                      the crossing at the quiesce request and where each access was when the port
                       closed; the test fails if no claim was inside the crossing, none had its
                       answer waiting at the port close, or none was taken or none rolled back
 ``pwr_random``        the traffic of ``pwr_deep`` with Q-channel requests and cluster sleep,

@@ -521,15 +521,25 @@ class esk_aia_model;
 
   // The cluster is asleep (SLEEP = 1, or SLEEP = 0 while the release has not ended) and an
   // interrupt is deliverable to one of its harts (architecture specification, "Power and quiesce
-  // interfaces": the wake is raised in every phase of the sleep state).
+  // interfaces"; power controller unit page, "Cluster sleep and wake": the wake is raised in
+  // every phase in which the cluster is ASLEEP, and again after each acknowledge while this
+  // holds). The model takes SLEEP = 1 as asleep from the write on: the quiesce before ASLEEP,
+  // which raises no wake, is shorter than the scoreboard's wake bound.
   function bit wake_expected(int unsigned c);
     return (csp.sleep[c] || csp.releasing[c]) && cluster_pending(c);
   endfunction
 
-  // clstatus WAKE once the cluster's handshakes have settled: the wake is expected and this
-  // sleep period's wake handshake has not ended yet (one wake per sleep period).
+  // clstatus WAKE once the cluster's handshakes have settled: the wake is expected (before the
+  // first handshake of the sleep period ends; after it, WAKE is free while the wake is expected,
+  // wake_free, since a new request follows each acknowledge).
   function bit cl_wake_status(int unsigned c);
     return wake_expected(c) && !csp.wake_done[c];
+  endfunction
+
+  // clstatus WAKE of cluster c may read either value: a handshake of this sleep period ended and
+  // the wake is still expected, so requests follow one another.
+  function bit wake_free(int unsigned c);
+    return csp.wake_done[c] && wake_expected(c);
   endfunction
 
   // ---------------------------------------------------------------------------------------------

@@ -17,7 +17,7 @@
 // or a deny with the set of causes that the stimulus can have provoked, from the register
 // specification's list), pwr_idle_known (the block idle, so light idle is active when pwrctrl
 // enables it), cl_settle (the cluster's sleep handshake has ended: ASLEEP equals SLEEP) and
-// cl_wake_acked (the cluster's wake handshake of this sleep period has ended) and cl_released
+// cl_wake_acked (a wake handshake of this sleep period has ended) and cl_released
 // (ASLEEP read 0 after SLEEP = 0: the release phase has ended); the register
 // specification's rules give the fields from these. pwr_checked and cl_checked[c] say that the
 // test keeps them up to date; until then, and from each model reset or SLEEP write until the
@@ -172,8 +172,9 @@ class esk_csp_model;
     cl_checked[c] = 1'b1;
   endfunction
 
-  // The wake handshake of cluster c's present sleep period has ended: WAKE reads 0 until the
-  // next sleep period (one wake per sleep period).
+  // A wake handshake of cluster c's present sleep period has ended. A new request follows each
+  // acknowledge while the wake condition holds (power controller unit page, "Cluster sleep and
+  // wake"), so from now on WAKE reads 0 when nothing is deliverable and either value otherwise.
   function void cl_wake_acked(int unsigned c);
     wake_done[c] = 1'b1;
   endfunction

@@ -1156,6 +1156,9 @@ class esk_scoreboard extends esk_dv_subscriber;
   function logic [31:0] csp_mask(logic [11:0] off);
     logic [31:0] m;
     m = model.csp.unchecked_mask(off);
+    if (model.csp.is_clstatus(off) && model.wake_free(32'(model.csp.cluster_of(off)))) begin
+      m[esk_model_pkg::MClWake] = 1'b1;
+    end
     if (msierr_uncertain && (off == esk_model_pkg::MCspMsierrstatus ||
                              off == esk_model_pkg::MCspMsierraddrlo ||
                              off == esk_model_pkg::MCspMsierraddrhi ||

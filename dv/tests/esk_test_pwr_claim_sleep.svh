@@ -7,7 +7,9 @@
 // and another access at every offset; at tensor-array a claim at every offset of the window
 // WinFirst..WinLast and every fourth outside, another access at every eighth, both set by
 // plusargs, claim_every and other_every); the answer taken at once, after a random ready hold,
-// or not at all. Then, as the register specification's
+// or not at all (breaking the integration guide's port rule, so that the quiesce's stop
+// time-out may withdraw the answer: the CSR monitor allows that only after the time-out). Then,
+// as the register specification's
 // "Cluster sleep" says: ASLEEP, power-down (hart clock stopped, reset held), an MSI, the wake
 // responder's power-up, a second MSI, SLEEP = 0, ASLEEP low, every file claimed until topei is 0.
 // In quiet steps only the accessed file has eidelivery 1 and one identity: a wake is due at
@@ -16,9 +18,11 @@
 // the wake; one not taken leaves the identity pending, delivered once (architecture
 // specification, "Power and quiesce interfaces"; hart CSR channel unit page, "Clocks, resets,
 // quiesce and rollback"): a ledger of the identities sent (B seen) per file must be delivered by
-// taken answers exactly once, a claim answering the file's lowest. One wake request per sleep
-// period, at once if the model has an interrupt deliverable at ASLEEP, else on the MSI (register
-// specification, "Cluster sleep"; power controller unit page, "Cluster sleep and wake"). Every
+// taken answers exactly once, a claim answering the file's lowest. A wake request at once if the
+// model has an interrupt deliverable at ASLEEP, else none until the MSI, which raises one; after
+// its acknowledge, with the cluster still ASLEEP and the second MSI deliverable, a new one
+// (register specification, "Cluster sleep"; power controller unit page, "Cluster sleep and
+// wake"). Every
 // answer taken is the model's; the model abandons an access not answered (a claim rolled back),
 // exact since every access used is a read, a claim or a Set of bits already set.
 // Coverage (probes of the quiesce request and the hart-port enable): claims inside the crossing
@@ -33,6 +37,9 @@ class esk_test_pwr_claim_sleep extends esk_test_pwr_base;
   localparam int unsigned WakeAon = 40;  // always-on cycles a due wake may take (6 F + 4 A)
   localparam int unsigned MaxIdsAll = 512;
   localparam int unsigned BigHarts = 8;  // above: the tensor-array sizing of the sweep
+  // The cluster quiesce's stop time-out (hart CSR channel unit page, StopTimeout): an answer the
+  // hart leaves untaken longer than that may be withdrawn.
+  localparam int unsigned WithdrawAfterF = 128;
   // The offsets around the claim's crossing (the quiesce request from about 5 fabric cycles
   // before the request to the answer's handshake at the port, hart clocks of the test list):
   // every offset there has a claim, also where claim_every thins the sweep.
@@ -336,6 +343,10 @@ class esk_test_pwr_claim_sleep extends esk_test_pwr_base;
     for (int unsigned j = 0; j < cfg.HartsPerCluster; j++) begin
       env.sb.hold_lines[c*cfg.HartsPerCluster+j] = 1'b1;
     end
+    // A hart that never takes its answer breaks the port rule of the quiesce (integration
+    // guide, "Reset-domain crossings"): the stop time-out may withdraw that answer.
+    if (ready == 2)
+      env.csr[h].mon.withdraw_after_ps = WithdrawAfterF * env.fabric_ps - 4 * env.hart_ps;
     env.wake.hold_ack[c]         = 1'b1;
     w0                           = env.wake.wakes[c];
     env.csr[h].drv.think_max     = 0;
@@ -409,11 +420,14 @@ class esk_test_pwr_claim_sleep extends esk_test_pwr_base;
     env.wake.hold_ack[c] = 1'b0;
     for (int unsigned n = 0; n < 400 && env.wake.wakes[c] == w0; n++) wait_aon(1);
     check(env.wake.wakes[c] == w0 + 1, $sformatf("cluster %0d: the wake handshake did not end", c));
+    // The cluster is powered, still ASLEEP, with interrupts deliverable: a new wake request
+    // follows the acknowledge (power controller unit page, "Cluster sleep and wake").
     r0 = st_rises;
     send_new(s, h, f, id);
-    wait_aon(NoWakeAon);
-    check(st_rises == r0 && env.wake_vif.wake_req[c] !== 1'b1, $sformatf(
-          "cluster %0d: a second wake request in one sleep period", c));
+    for (int unsigned n = 0; n < WakeAon && st_rises == r0; n++) wait_aon(1);
+    check(st_rises > r0, $sformatf(
+          "cluster %0d: no new wake request after the acknowledge while ASLEEP and deliverable", c
+          ));
     if (!env.wake.powered[c]) begin
       check(1'b0, $sformatf("cluster %0d: not powered up by its wake", c));
       env.wake.power_up(c);
@@ -421,9 +435,10 @@ class esk_test_pwr_claim_sleep extends esk_test_pwr_base;
     while (!st_it.done) env.wait_fabric(1);
     st_stop = 1'b1;
     while (!st_watch_done || !st_ready_done) env.wait_fabric(1);
-    env.csr[h].drv.think_max     = 6;
-    env.csr[h].drv.rsp_ready_pct = 60;
-    env.aplic.drv.gap_pct        = 25;
+    env.csr[h].mon.withdraw_after_ps = 0;
+    env.csr[h].drv.think_max         = 6;
+    env.csr[h].drv.rsp_ready_pct     = 60;
+    env.aplic.drv.gap_pct            = 25;
     wake_up(c);
 
     // Coverage and the step's line.

@@ -9,8 +9,10 @@
 // Stimulus, per step, on the cluster's first hart (its machine file with eidelivery 1, every
 // identity enabled, one identity pending): an access of kind k (a claim, a topei read, an eie Set
 // of a bit already set) whose answer the hart does not take; once the answer is valid at the port,
-// SLEEP = 1 is written in clctrl, and the hart raises rsp_ready d hart cycles later, for d in
-// HoldCycles (from before the quiesce request to beyond the cluster quiesce's time-out); then
+// SLEEP = 1 is written in clctrl, and the hart raises rsp_ready d hart cycles after the answer
+// appeared, for d in HoldCycles and the longest hold that the port rule allows (integration
+// guide, "Reset-domain crossings": during a quiesce the core takes an offered answer within
+// StopTimeout, 128 fabric cycles), from before the quiesce request to near its time-out; then
 // ASLEEP is awaited, SLEEP = 0 written and ASLEEP awaited low.
 // Checks: the monitor's port rules (a valid that falls before ready is a protocol error, so a
 // mismatch); the answer taken is the model's (scoreboard), a claim's identity reads 0 after the
@@ -20,7 +22,11 @@
 class esk_test_pwr_rsp_hold extends esk_test_pwr_base;
 
   localparam int unsigned NumHolds = 8;
-  localparam int unsigned HoldCycles[NumHolds] = '{0, 1, 2, 4, 8, 16, 64, 200};
+  // Hart cycles; the last entry is replaced by the longest hold the port rule allows.
+  localparam int unsigned HoldCycles[NumHolds] = '{0, 1, 2, 4, 8, 16, 32, 0};
+  // The port rule (integration guide, "Reset-domain crossings"): during a cluster quiesce the core
+  // takes every offered answer within StopTimeout, 128 fabric cycles.
+  localparam int unsigned PortRuleF = 128;
 
   localparam int unsigned DoneLimit = 4000;  // fabric cycles from SLEEP = 1 to the take
 
@@ -109,8 +115,12 @@ class esk_test_pwr_rsp_hold extends esk_test_pwr_base;
 
   virtual task body();
     int unsigned last;
-    last = cfg.NumClusters - 1;
-    id   = rand_id();
+    int unsigned max_hold;
+    last     = cfg.NumClusters - 1;
+    // The hold starts when the answer is offered, before the quiesce; 8 hart cycles of margin
+    // for the driver's edge and the synchronizers.
+    max_hold = int'((PortRuleF * env.fabric_ps) / env.hart_ps) - 8;
+    id       = rand_id();
     for (int unsigned c = 0; c <= last; c += (last == 0) ? 1 : last) begin
       open_file(c * cfg.HartsPerCluster, esk_pkg::FileM, id);
       enable_all_ids(c * cfg.HartsPerCluster, esk_pkg::FileM);
@@ -120,7 +130,8 @@ class esk_test_pwr_rsp_hold extends esk_test_pwr_base;
     env.check_lines();
     for (int unsigned c = 0; c <= last; c += (last == 0) ? 1 : last) begin
       for (int unsigned n = 0; n < NumHolds; n++) begin
-        for (int unsigned k = 0; k < 3; k++) step(c, k, HoldCycles[n]);
+        for (int unsigned k = 0; k < 3; k++)
+        step(c, k, (n == NumHolds - 1) ? max_hold : HoldCycles[n]);
       end
     end
     check(n_steps == NumHolds * 3 * ((last == 0) ? 1 : 2), "not every step ran");

@@ -5,13 +5,15 @@
 // identity enabled): SLEEP = 1 in clctrl (control and status page), ASLEEP awaited in clstatus,
 // the cluster powered down (hart clock stopped, cluster reset held); an MSI to that file; the
 // wake responder powers the cluster up and acknowledges; SLEEP = 0, ASLEEP awaited low; the
-// claim. Then one wake per sleep period: asleep again, an MSI wakes it, a second MSI after the
-// handshake raises no second request until SLEEP = 0. Then an interrupt already deliverable when
-// the cluster goes to sleep wakes it at once. Last, from deep idle: the cluster asleep, the
+// claim. Then the repeated wake: asleep again, an MSI wakes it, and while the interrupt stays
+// deliverable and the cluster ASLEEP a new request follows the acknowledge; after SLEEP = 0 has
+// released the cluster no request follows (one in progress at the release may end). Then an
+// interrupt already deliverable when the cluster goes to sleep wakes it at once. Last, from deep idle: the cluster asleep, the
 // block in Q_STOPPED with the fabric clock stopped, a wired edge of source 1 (aimed at that
 // file): QACTIVE, the clock restarts, the wake request rises.
 // Checks: the page's B and R responses (OKAY) and ASLEEP within PollLimit reads; the wake
-// responder's and the bound checker's four-phase rules; exactly one wake per sleep period;
+// responder's and the bound checker's four-phase rules; a new wake after the acknowledge while
+// ASLEEP and deliverable, none after the release;
 // the wake raised for an interrupt pending at sleep; the claim returns the MSI's identity
 // (scoreboard against the reference model); the MSI handshake to wake_req_o time, printed as
 // PERF pwr_wake_msi in picoseconds against the budget 6 F + 4 A of the power controller unit
@@ -83,7 +85,8 @@ class esk_test_pwr_wake extends esk_test_pwr_base;
     env.topei(h, esk_pkg::FileM, 1'b1, got);
     env.check_lines();
 
-    // One wake per sleep period.
+    // A new wake after each acknowledge while the cluster is ASLEEP with an interrupt
+    // deliverable; none once SLEEP = 0 has released it.
     sleep(c);
     env.wake.power_down(c);
     env.sb.hold_lines[h] = 1'b1;
@@ -91,10 +94,12 @@ class esk_test_pwr_wake extends esk_test_pwr_base;
     env.imsic_msi(h, esk_pkg::FileM, id);
     wait_wakes(c, w0 + 1, "the first MSI of a sleep period");
     env.imsic_msi(h, esk_pkg::FileM, (id % (cfg.NumIds - 1)) + 1);
-    wait_aon(NoWakeAon);
-    check(env.wake.wakes[c] == w0 + 1 && env.wake_vif.wake_req[c] !== 1'b1, $sformatf(
-          "cluster %0d: a second wake request in one sleep period", c));
+    wait_wakes(c, w0 + 2, "the interrupt still deliverable after the first acknowledge");
     wake_up(c);
+    w0 = env.wake.wakes[c];
+    wait_aon(NoWakeAon);
+    check(env.wake.wakes[c] <= w0 + 1 && env.wake_vif.wake_req[c] !== 1'b1, $sformatf(
+          "cluster %0d: wake requests after SLEEP = 0 released it", c));
     env.sb.release_lines(h, env.sb.aperture_bound());
     env.claim_all(h, esk_pkg::FileM);
     env.check_lines();

@@ -6,8 +6,14 @@
 // ready are never unknown; a response comes only for an outstanding request (one at a time)
 // and in a later cycle than its request; the response payload is known.
 // The rules hold in every test and at every moment out of reset: a cluster quiesce never
-// withdraws a response (architecture specification, "Power and quiesce interfaces"); only the
-// cluster's reset ends an outstanding access unanswered.
+// withdraws a response the core takes by the port rule (integration guide, "Reset-domain
+// crossings": during a cluster quiesce the core takes every answer offered within StopTimeout,
+// 128 fabric cycles, or stops its hart clock); only the cluster's reset ends an outstanding
+// access unanswered. withdraw_after_ps, set by a test whose core breaks that rule on purpose
+// (it leaves an answer untaken across a quiesce), allows a response valid to fall without a
+// handshake once the response has been offered for at least that long (the quiesce's stop
+// time-out withdraws it); such a response is counted in withdrawn and ends the access
+// unanswered. 0 (the default): never.
 // Timing: the values sampled at an edge are those of the cycle that ends there.
 class esk_csr_monitor;
 
@@ -20,14 +26,20 @@ class esk_csr_monitor;
   esk_pkg::csr_rsp_t rsp_q;
   bit                req_wait_q;  // request valid and not ready at the last edge
   bit                rsp_wait_q;
+  longint unsigned   withdraw_after_ps;
+  int unsigned       withdrawn;
+  longint unsigned   rsp_since;  // time the waiting response was first offered
 
   function new(virtual esk_csr_if vif_in, int unsigned hart_in);
-    vif         = vif_in;
-    hart        = hart_in;
-    name        = $sformatf("csr%0d", hart_in);
-    outstanding = 1'b0;
-    req_wait_q  = 1'b0;
-    rsp_wait_q  = 1'b0;
+    vif               = vif_in;
+    hart              = hart_in;
+    name              = $sformatf("csr%0d", hart_in);
+    outstanding       = 1'b0;
+    req_wait_q        = 1'b0;
+    rsp_wait_q        = 1'b0;
+    withdraw_after_ps = 0;
+    withdrawn         = 0;
+    rsp_since         = 0;
   endfunction
 
   function void add_subscriber(esk_dv_subscriber s);
@@ -76,7 +88,13 @@ class esk_csr_monitor;
       rsp_ready = vif.rsp_ready;
       if (req_wait_q && (!req_valid || req != req_q)) error("request changed before ready");
       if (rsp_wait_q && !rsp_valid) begin
-        error("response valid fell before ready");
+        if (withdraw_after_ps != 0 && longint'($time) - rsp_since >= withdraw_after_ps) begin
+          withdrawn++;
+        end else begin
+          error($sformatf(
+                "response valid fell before ready (offered for %0d ps)", longint'($time) - rsp_since
+                ));
+        end
         outstanding = 1'b0;
       end
       if (rsp_wait_q && rsp_valid && rsp != rsp_q) error("response changed before ready");
@@ -92,6 +110,7 @@ class esk_csr_monitor;
         foreach (subs[k]) subs[k].csr_req(hart, req);
       end
       req_wait_q = req_valid && !req_ready;
+      if (rsp_valid && !rsp_ready && !rsp_wait_q) rsp_since = longint'($time);
       rsp_wait_q = rsp_valid && !rsp_ready;
       req_q      = req;
       rsp_q      = rsp;
