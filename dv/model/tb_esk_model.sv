@@ -1318,8 +1318,11 @@ module tb_esk_model;
     cr('h10C, 32'h1);
     csr(10, CsrOpWrite, CsrRegHgeie, PrivS, 0, '0, 64'h2, 64'h0, 1'b0);
     cr('h10C, 32'h7);
-    // Awake again: still pending, no wake.
+    // SLEEP = 0: the release phase is still asleep for the wake rule until ASLEEP has fallen;
+    // awake again: still pending, no wake.
     cw('h108, 32'h0);
+    chk("wake(1) in the release phase", 64'(m.wake_expected(1)), 1);
+    m.csp.cl_released(1);
     cr('h10C, 32'h4);
     chk("wake(1) awake", 64'(m.wake_expected(1)), 0);
     // clstatus ASLEEP and WAKE: unchecked from a SLEEP write until the handshake settled; WAKE
@@ -1329,13 +1332,24 @@ module tb_esk_model;
     m.csp.cl_settle(1);
     chk("clstatus mask settled", 64'(m.csp.unchecked_mask('h10C)), 64'h0);
     cr('h10C, 32'h7);
+    chk("WAKE not free before a handshake", 64'(m.wake_free(1)), 0);
     m.csp.cl_wake_acked(1);
     cr('h10C, 32'h5);
+    // A new request follows each acknowledge while the wake is expected: WAKE is free.
+    chk("WAKE free after a handshake, still deliverable", 64'(m.wake_free(1)), 1);
     cw('h108, 32'h0);
+    m.csp.cl_released(1);
     cr('h10C, 32'h4);
     cw('h108, 32'h1);
     cr('h10C, 32'h7);
+    // A fabric reset alone keeps SLEEP and the sleep state (always-on); the files are reset, so
+    // nothing is deliverable and no wake is expected.
+    m.fabric_reset();
+    cr('h108, 32'h1);
+    cr('h10C, 32'h1);
+    chk("wake(1) after a fabric reset, nothing deliverable", 64'(m.wake_expected(1)), 0);
     cw('h108, 32'h0);
+    m.csp.cl_released(1);
     // pwrstatus from the Q-channel events a test reports: unchecked until then; after reset
     // Q_RUN, nothing denied, cause None; a deny sets denied and the cause, an accept clears
     // denied and keeps the cause; light idle active only while enabled and the block idle.
