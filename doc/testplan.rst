@@ -443,7 +443,8 @@ test                  stimulus and oracle
                       specification, in Q_DENIED and again in Q_RUN: Busy (a B held back past the
                       quiesce timeout), AxiImsic, AxiAplic and Edge (the held B keeps the fabric
                       deciding; an MSI, an APLIC read or a wired edge once the request engaged),
-                      Csr (a CSR request held at the port by stopping its cluster clock), Wake
+                      Csr (a CSR request taken at the port, its cluster clock stopped at the next
+                      edge so that its request-active flop stays high), Wake
                       (a sleeping cluster's wake request not acknowledged), Late (a CSR request
                       swept in 1 ns steps over the accept; Csr or Late, Late at least once);
                       clstatus asleep, with the wake request raised, after its handshake and
@@ -1092,10 +1093,15 @@ Not covered yet
   only from the Q-channel answers and handshakes that a test reports to the model
   (``pwr_status``), and are not judged in the other tests. The light-idle bit is judged only with
   the block idle (1 while enabled) and with light idle disabled (0).
-  A cluster quiesce against a claim's answer at the hart port is tested at the top level
-  (``pwr_claim_sleep``) only with the hart clock running through the quiesce; with the hart
-  clock stopped while an answer waits at the port (the stop's time-out) only by the unit
-  testbench ``tb_esk_csr_channel``. A state-changing write (an eip or eie Clear, an eidelivery
+  A cluster quiesce against a claim's answer at the hart port is tested at the top level with
+  the hart clock running through the quiesce (``pwr_claim_sleep``, ``pwr_rsp_hold``) and with
+  it stopped 0 to 8 fabric cycles after the SLEEP write (``pwr_claim_stop``, one claim and one
+  MSI per step, on the first hart only); a hart clock that restarts within the quiesce's settle
+  window after the stop time-out (the stated duplicate) is not tested at the top level. The
+  split of the engine's state by the cluster reset's asynchronous edge is shown only on a copy
+  (deliberate test bugs): the simulator is two-state and evaluates every flop of one edge at
+  once. A wake for an interrupt made deliverable to a sleeping cluster between a fabric reset and
+  the cluster's power-up is not reachable at the ports (``pwr_sleep_reset``). A state-changing write (an eip or eie Clear, an eidelivery
   or eithreshold write) crossing a cluster sleep is not judged: ``pwr_claim_sleep`` crosses the
   sleep with reads, claims and Sets of bits already set only, whose effect is the same whether
   or not an access abandoned by the quiesce ran.

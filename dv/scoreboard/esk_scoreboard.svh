@@ -282,6 +282,9 @@ class esk_scoreboard extends esk_dv_subscriber;
   // Fabric cycles around msitimeout within which either outcome of a timeout is accepted (the
   // design may count from AW valid or handshake and registers the compare).
   localparam int unsigned TimeoutSlack = 8;
+  // Fabric cycles after a change of a wake request in which clstatus WAKE may show either value:
+  // the fabric synchronizer (2 to 3 F) and the page read's request-to-R pipeline, with margin.
+  localparam int unsigned WakeReadSlack = 20;
 
   // The configuration is kept whole; only some of its fields are read here.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -347,6 +350,7 @@ class esk_scoreboard extends esk_dv_subscriber;
   bit sleep_q[];
   longint unsigned wake_exp_since[];
   longint unsigned wake_exp_last[];
+  longint unsigned wake_change[];  // last change of the sampled wake request (clstatus WAKE)
   // Claim oracle
   esk_model_pkg::esk_claim_oracle oracle;
   bit oracle_on;
@@ -438,6 +442,7 @@ class esk_scoreboard extends esk_dv_subscriber;
     sleep_q            = new[cfg_in.NumClusters];
     wake_exp_since     = new[cfg_in.NumClusters];
     wake_exp_last      = new[cfg_in.NumClusters];
+    wake_change        = new[cfg_in.NumClusters];
     reset_wake();
     foreach (line_last[h]) line_last[h] = '0;
     hold_aplic   = 1'b0;
@@ -1152,11 +1157,20 @@ class esk_scoreboard extends esk_dv_subscriber;
     return 1'b1;
   endfunction
 
+  // clstatus WAKE of cluster c is not compared: requests may follow one another (the model's
+  // wake_free), or the wake request at the port is high or changed within WakeReadSlack fabric
+  // cycles (WAKE is that request through a synchronizer, sampled a few cycles before the R, and
+  // a request in progress when the cluster is released completes its handshake).
+  function bit wake_free(int unsigned c);
+    if (model.wake_free(c)) return 1'b1;
+    return wake_q[c] || longint'($time) < wake_change[c] + WakeReadSlack * fabric_ps;
+  endfunction
+
   // Bits of the page register at off that are not compared.
   function logic [31:0] csp_mask(logic [11:0] off);
     logic [31:0] m;
     m = model.csp.unchecked_mask(off);
-    if (model.csp.is_clstatus(off) && model.wake_free(32'(model.csp.cluster_of(off)))) begin
+    if (model.csp.is_clstatus(off) && wake_free(32'(model.csp.cluster_of(off)))) begin
       m[esk_model_pkg::MClWake] = 1'b1;
     end
     if (msierr_uncertain && (off == esk_model_pkg::MCspMsierrstatus ||
@@ -1560,6 +1574,7 @@ class esk_scoreboard extends esk_dv_subscriber;
       sleep_q[c]        = 1'b0;
       wake_exp_since[c] = 0;
       wake_exp_last[c]  = 0;
+      wake_change[c]    = 0;
     end
   endfunction
 
@@ -1570,6 +1585,7 @@ class esk_scoreboard extends esk_dv_subscriber;
     now = longint'($time);
     exp = model.wake_expected(c);
     slp = model.cluster_sleep(c);
+    if (wake_req != wake_q[c]) wake_change[c] = now;
     if (slp && !sleep_q[c]) wake_raised[c] = 1'b0;  // a new sleep
     sleep_q[c] = slp;
     if (exp && !wake_exp_q[c]) wake_exp_since[c] = now;

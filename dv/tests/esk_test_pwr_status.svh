@@ -9,9 +9,10 @@
 // only that cause can be recorded: Busy (an MSI write whose B the manager holds back keeps the
 // ingress busy past the quiesce timeout); AxiImsic, AxiAplic and Edge (the same held B keeps the
 // fabric in its decision, and an MSI, an APLIC read or a wired edge of source 1 comes once the
-// request has engaged); Csr (a CSR request held at hart 0's port by stopping its cluster's clock
-// right after the request rose); Wake (the last cluster asleep, an MSI to its first hart, its
-// power controller slow to acknowledge the wake request); Late (a CSR request of hart 0 swept
+// request has engaged); Csr (a CSR request of hart 0 taken at its port, its cluster's clock stopped
+// right after that edge, so that its request-active flop stays high); Wake (the last cluster
+// asleep, an MSI to its first hart, its power controller slow to acknowledge the wake request);
+// Late (a CSR request of hart 0 swept
 // over the cycles around the accept, one ns a step: the always-on synchronizer may miss a
 // request that the crossing takes at once, which the fabric then reports through its busy level
 // after its accept; power controller unit page, "Known limits"). After each answer pwrstatus is
@@ -227,11 +228,17 @@ class esk_test_pwr_status extends esk_test_pwr_base;
     fork
       env.ireg_read(0, esk_pkg::FileM, esk_pkg::IselEithreshold, v);
       begin
-        // The request rises at a hart clock edge (nonblocking); the clock stops before the next.
+        // The request rises at a hart clock edge (nonblocking); the power controller sees it
+        // through the CSR channel's request-active flop, loaded at the next hart edge
+        // (architecture specification, "Power and quiesce interfaces", hart_req_active), which
+        // is the request's handshake; the clock stops before the edge after that, so the
+        // request-active flop stays high and the answer waits in the crossing.
         do begin
           @(posedge env.csr_vifs[0].clk_i);
           #1;
         end while (env.csr_vifs[0].req_valid !== 1'b1);
+        @(posedge env.csr_vifs[0].clk_i);
+        #1;
         env.clk.stop_hart(c);
         wait_aon(4);
         request(accepted);

@@ -8,9 +8,9 @@
 // claim. Then the repeated wake: asleep again, an MSI wakes it, and while the interrupt stays
 // deliverable and the cluster ASLEEP a new request follows the acknowledge; after SLEEP = 0 has
 // released the cluster no request follows (one in progress at the release may end). Then an
-// interrupt already deliverable when the cluster goes to sleep wakes it at once. Last, from deep idle: the cluster asleep, the
-// block in Q_STOPPED with the fabric clock stopped, a wired edge of source 1 (aimed at that
-// file): QACTIVE, the clock restarts, the wake request rises.
+// interrupt already deliverable when the cluster goes to sleep wakes it at once. Last, from deep
+// idle: the cluster asleep, the block in Q_STOPPED with the fabric clock stopped, a wired edge of
+// source 1 (aimed at that file): QACTIVE, the clock restarts, the wake request rises.
 // Checks: the page's B and R responses (OKAY) and ASLEEP within PollLimit reads; the wake
 // responder's and the bound checker's four-phase rules; a new wake after the acknowledge while
 // ASLEEP and deliverable, none after the release;
