@@ -15,6 +15,7 @@
 //   wire_change     the wired input of source src (1..NumSources) has the new level at this
 //                   fabric clock edge, where the block's first synchronizer flop samples it;
 //   line_sample     the interrupt lines of a hart at a rising edge of its cluster clock;
+//   wake_level      the wake request of a cluster at a rising edge of the always-on clock;
 //   protocol_error  a monitor saw a handshake rule broken.
 // The default bodies use none of their arguments.
 /* verilator lint_off UNUSEDSIGNAL */
@@ -46,6 +47,9 @@ virtual class esk_dv_subscriber;
 
   virtual function void line_sample(int unsigned hart, bit meip, bit seip,
                                     logic [esk_pkg::MaxGuests-1:0] geip, bit sgeip);
+  endfunction
+
+  virtual function void wake_level(int unsigned cluster, bit wake_req);
   endfunction
 
   virtual function void protocol_error(string where, string what);

@@ -170,8 +170,12 @@
 //                              identity is pending again); any other access keeps its effect.
 //   wake_sample(c, wake_req)   the wake request of cluster c at a clock edge: it must rise within
 //                              wake_bound_ps of the model's wake_expected(c) (clctrl SLEEP and a
-//                              deliverable interrupt in the cluster), once per sleep, and it may
-//                              rise only when a wake was expected within the last wake_bound_ps.
+//                              deliverable interrupt in the cluster) at least once per sleep, and
+//                              it may rise only when a wake was expected within the last
+//                              wake_bound_ps. Called by the scoreboard's self-test only: at the top
+//                              level the power tests judge the wake pairs themselves.
+//   wake_level(c, wake_req)    the wake request at the port at each always-on edge (the wake
+//                              responder), for the clstatus WAKE comparison only.
 //   claim_oracle_begin(h, f, id), claim_oracle_end()
 //                              judge claims of identity id of file f (model numbering: 0 M,
 //                              1 S, 1 + g guest g) of hart h against its sets by port events only
@@ -350,7 +354,10 @@ class esk_scoreboard extends esk_dv_subscriber;
   bit sleep_q[];
   longint unsigned wake_exp_since[];
   longint unsigned wake_exp_last[];
-  longint unsigned wake_change[];  // last change of the sampled wake request (clstatus WAKE)
+  // The wake request at the port (wake_level, from the wake responder at every always-on edge)
+  // and the time of its last change, for clstatus WAKE.
+  bit wake_port_q[];
+  longint unsigned wake_change[];
   // Claim oracle
   esk_model_pkg::esk_claim_oracle oracle;
   bit oracle_on;
@@ -443,6 +450,11 @@ class esk_scoreboard extends esk_dv_subscriber;
     wake_exp_since     = new[cfg_in.NumClusters];
     wake_exp_last      = new[cfg_in.NumClusters];
     wake_change        = new[cfg_in.NumClusters];
+    wake_port_q        = new[cfg_in.NumClusters];
+    foreach (wake_port_q[c]) begin
+      wake_port_q[c] = 1'b0;
+      wake_change[c] = 0;
+    end
     reset_wake();
     foreach (line_last[h]) line_last[h] = '0;
     hold_aplic   = 1'b0;
@@ -1163,7 +1175,12 @@ class esk_scoreboard extends esk_dv_subscriber;
   // a request in progress when the cluster is released completes its handshake).
   function bit wake_free(int unsigned c);
     if (model.wake_free(c)) return 1'b1;
-    return wake_q[c] || longint'($time) < wake_change[c] + WakeReadSlack * fabric_ps;
+    return wake_port_q[c] || longint'($time) < wake_change[c] + WakeReadSlack * fabric_ps;
+  endfunction
+
+  virtual function void wake_level(int unsigned cluster, bit wake_req);
+    if (wake_req != wake_port_q[cluster]) wake_change[cluster] = longint'($time);
+    wake_port_q[cluster] = wake_req;
   endfunction
 
   // Bits of the page register at off that are not compared.
@@ -1574,7 +1591,6 @@ class esk_scoreboard extends esk_dv_subscriber;
       sleep_q[c]        = 1'b0;
       wake_exp_since[c] = 0;
       wake_exp_last[c]  = 0;
-      wake_change[c]    = 0;
     end
   endfunction
 
@@ -1585,7 +1601,6 @@ class esk_scoreboard extends esk_dv_subscriber;
     now = longint'($time);
     exp = model.wake_expected(c);
     slp = model.cluster_sleep(c);
-    if (wake_req != wake_q[c]) wake_change[c] = now;
     if (slp && !sleep_q[c]) wake_raised[c] = 1'b0;  // a new sleep
     sleep_q[c] = slp;
     if (exp && !wake_exp_q[c]) wake_exp_since[c] = now;

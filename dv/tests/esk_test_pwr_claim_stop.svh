@@ -24,8 +24,8 @@
 // (the set follows the claim), not pending when the MSI's B came before the claim's request
 // handshake (the claim consumed it), either in between; with the answer not taken, i reads
 // pending (rolled back or never claimed). The wake is raised exactly when i is pending while
-// the cluster is asleep (judged here: the scoreboard's wake checks are held for the step, since
-// the model learns the outcome only after the wake).
+// the cluster is asleep (judged here, since the model learns the outcome only after the wake;
+// the scoreboard's wake rule, hold_wake, is held for the step wherever it runs).
 class esk_test_pwr_claim_stop extends esk_test_pwr_base;
 
   localparam int unsigned NumQ = 6;

@@ -206,9 +206,19 @@ class esk_test_pwr_rst_sweep extends esk_test_pwr_base;
     when = $sformatf("after a cluster reset %0d F + %0d ps after the request of a %s", s, p,
                      kind_name(k));
     env.csr[hart].drv.rsp_ready_pct = 60;
-    for (int unsigned j = 0; j < cfg.HartsPerCluster; j++) begin
-      bounded_read(cluster * cfg.HartsPerCluster + j, when);
-    end
+    // Every hart of the cluster at once; the guard process makes wait fork wait for these reads
+    // only, not for the agents' processes.
+    fork
+      begin
+        for (int unsigned j = 0; j < cfg.HartsPerCluster; j++) begin
+          fork
+            automatic int unsigned jj = cluster * cfg.HartsPerCluster + j;
+            bounded_read(jj, when);
+          join_none
+        end
+        wait fork;
+      end
+    join
     if (k == KClaim) begin
       eip_bit_unchecked(hart, esk_pkg::FileM, id, pend);
       lead_ps = taken ? reset_time - it.rsp_time : 0;

@@ -14,6 +14,7 @@
 // flight" (a topei write between request and response at a hart's port). hold_ack[c] set by a
 // test keeps cluster c's acknowledge low after the delay until it is cleared again (a cluster
 // power controller that is slow to take the request), so the request stays high meanwhile.
+// It passes every cluster's wake request level to the subscribers at each always-on edge.
 // Timing: samples wake_req at the rising edges of clk_aon_i; drives wake_ack asynchronously.
 class esk_wake_responder;
 
@@ -89,6 +90,9 @@ class esk_wake_responder;
     forever begin
       @(posedge vif.clk_aon_i);
       aon_cycles++;
+      for (int unsigned c = 0; c < num_clusters; c++) begin
+        foreach (subs[s]) subs[s].wake_level(c, vif.wake_req[c] === 1'b1);
+      end
     end
   endtask
 
