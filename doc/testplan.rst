@@ -816,7 +816,10 @@ on the design as it is.
        request of a claim" (the engine waits in StClaimRsp for a claim that was never captured).
        The test passes at seeds 1 to 3 on the design as it was before the cluster reset was
        synchronized into the fabric clock, since there one asynchronous edge reaches every state
-       flop in the same simulated cycle
+       flop in the same simulated cycle. The same line (now 270) on a copy of the design with
+       the cluster reset asserted and released on fabric edges fails the test at seeds 1 to 3
+       likewise, with the reset 0 or 1 fabric edges after the claim's request (the accept stage
+       runs on the free-running clock there), and the design as it is passes it
 
 Mutant table
 ============
