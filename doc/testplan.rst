@@ -1104,7 +1104,13 @@ Not covered yet
   split of the engine's state by the cluster reset's asynchronous edge is shown only on a copy
   (deliberate test bugs): the simulator is two-state and evaluates every flop of one edge at
   once. A wake for an interrupt made deliverable to a sleeping cluster between a fabric reset and
-  the cluster's power-up is not reachable at the ports (``pwr_sleep_reset``). A state-changing write (an eip or eie Clear, an eidelivery
+  the cluster's power-up is not reachable at the ports (``pwr_sleep_reset``). In
+  ``pwr_claim_stop`` the MSI is sent 0 or more fabric cycles after the claim is handed to the
+  driver, so its B never came before the claim's request in the runs made (bring-up and
+  tensor-array, seeds 1 to 3): the branch "consumed by the claim" of its oracle is not reached
+  there (``claim_race`` judges that order without a sleep). The scoreboard's wake rule
+  (``wake_sample``) runs in its self-test only; at the top level each power test judges the wake
+  pairs itself and the scoreboard reads the wake request only for clstatus WAKE. A state-changing write (an eip or eie Clear, an eidelivery
   or eithreshold write) crossing a cluster sleep is not judged: ``pwr_claim_sleep`` crosses the
   sleep with reads, claims and Sets of bits already set only, whose effect is the same whether
   or not an access abandoned by the quiesce ran.
