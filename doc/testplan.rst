@@ -416,8 +416,9 @@ test                  stimulus and oracle
                       also meet a block with no CSR request waiting; at least one accept with the
                       fabric clock stopped (reach check)
 ``pwr_deep``          the same with MSIs at random times, also while the block is in Q_STOPPED
-``pwr_wake``          cluster sleep through the page, power-down, wake on an MSI, one wake per
-                      sleep period, a wake for an interrupt pending at sleep, a wake from deep idle
+``pwr_wake``          cluster sleep through the page, power-down, wake on an MSI, a new wake after
+                      the acknowledge while ASLEEP with an interrupt deliverable and none after the
+                      release, a wake for an interrupt pending at sleep, a wake from deep idle
                       (``PERF pwr_wake_msi``, budget 6 F + 4 A)
 ``pwr_claim_reset``   a cluster reset 0..23 hart cycles into a claim: the identity claimed once if
                       the answer was taken more than the stated confirmation delay (synchronizer
@@ -437,14 +438,15 @@ test                  stimulus and oracle
                       steps only the accessed file's line is enabled, with one identity, so that
                       a wake is due at ASLEEP only when its claim did not take effect. Oracles at
                       the ports: a claim answer taken is never delivered again and its bit reads
-                      0 after the wake; one not taken (withdrawn at the port, or its request
+                      0 after the wake; one not taken (left at the port at its close, or its request
                       discarded in the crossing) leaves the identity pending, delivered once; a
                       ledger of every identity sent is delivered exactly once over the sleep;
-                      one wake request per sleep period, at once when the model has an interrupt
-                      deliverable at ASLEEP, on the MSI otherwise; every answer taken against the
-                      model, which abandons the accesses not answered. Probes of the cluster
-                      quiesce request and the hart-port enable count the claims inside the
-                      crossing at the quiesce request and where each access was when the port
+                      a wake request at once when the model has an interrupt deliverable at
+                      ASLEEP, on the MSI otherwise, and a new one after its acknowledge while the
+                      cluster is still ASLEEP with the second MSI deliverable; every answer taken
+                      against the model, which abandons the accesses not answered. Probes of the
+                      cluster quiesce request and the hart-port enable count the claims inside
+                      the crossing at the quiesce request and where each access was when the port
                       closed; the test fails if no claim was inside the crossing, none had its
                       answer waiting at the port close, or none was taken or none rolled back
 ``pwr_random``        the traffic of ``pwr_deep`` with Q-channel requests and cluster sleep,
@@ -456,7 +458,8 @@ test                  stimulus and oracle
                       specification, in Q_DENIED and again in Q_RUN: Busy (a B held back past the
                       quiesce timeout), AxiImsic, AxiAplic and Edge (the held B keeps the fabric
                       deciding; an MSI, an APLIC read or a wired edge once the request engaged),
-                      Csr (a CSR request held at the port by stopping its cluster clock), Wake
+                      Csr (a CSR request taken at the port, its cluster clock stopped at the next
+                      edge so that its request-active flop stays high), Wake
                       (a sleeping cluster's wake request not acknowledged), Late (a CSR request
                       swept in 1 ns steps over the accept; Csr or Late, Late at least once);
                       clstatus asleep, with the wake request raised, after its handshake and
@@ -468,6 +471,63 @@ test                  stimulus and oracle
                       bounds of the release; an MSI and a wired edge claimed before and after each
                       reset, then an idle request accepted and left; the model reset with the
                       fabric. A step that hangs is reported and the whole block reset
+``pwr_rst_sweep``     a cluster reset (rst_hart_ni) asserted s = 0..15 free-running fabric edges
+                      after the request handshake of a topei read, a claim, an eie Set of a bit
+                      already set and an eidelivery Set of 1 (every state of the fabric-side
+                      engine), each at phase p = 0 (in the timestep of a fabric edge) and every
+                      250 ps of the fabric period (500 ps at tensor-array), with the seed's hart
+                      clock drifting against the fabric clock; after each release, at the ports:
+                      every hart of the cluster answers a topei read within its bound, and (every
+                      second step, every eighth at tensor-array, and every step of the last
+                      phase) the idle block accepts a quiesce request and SLEEP = 1 reaches
+                      ASLEEP. A claim cut by the reset leaves its identity pending if its answer
+                      was not taken, claimed if it was taken longer than the confirmation delay
+                      before. Verilator is two-state, so an X or random value at the reset's
+                      asynchronous edge is not simulated; the deliberate test bug below shows
+                      the check at the ports
+``pwr_sleep_reset``   a fabric reset alone while a cluster is asleep and powered down (hart clock
+                      stopped, cluster reset held): clctrl SLEEP reads 1 (against the model,
+                      which keeps the always-on state), clstatus ASLEEP 1 and WAKE 0 in four
+                      reads, an idle request accepted; then the cluster's own power-up, SLEEP = 0,
+                      its file re-initialised, asleep again: the first deliverable interrupt
+                      raises the wake and is claimed. An interrupt deliverable to the sleeping
+                      cluster between the fabric reset and its power-up cannot be made at the
+                      ports (the reset clears every file's eidelivery and enables, which only the
+                      cluster's harts set)
+``pwr_wake_stopped``  with the hart clock stopped and the cluster's reset held: SLEEP = 0 written
+                      while it is down, then an MSI to its hart: the wake must rise (the release
+                      phase is still asleep for the wake rule); woken, acknowledged and powered
+                      down again with SLEEP = 1, then an MSI: a new wake must rise. Claims
+                      against the model, whose wake rule holds through the release phase
+``pwr_qreq_quiesce``  the hart clock stopped, SLEEP = 1, and QREQn k = 0..170 fabric cycles after
+                      the write's B (every third at tensor-array): the cluster quiesce runs on its
+                      time-out; after an accept (fabric clock stopped, then the exit) the first
+                      clstatus read shows ASLEEP = 1, so the block never accepted with a cluster
+                      quiesce in progress; the answer within the quiesce timeout
+``pwr_rsp_hold``      a claim, a topei read and an eie Set whose answer the hart leaves waiting at
+                      the port; SLEEP = 1, and rsp_ready raised 0..200 hart cycles later: the
+                      answer is taken (never withdrawn: the CSR monitor's rule, in every test),
+                      a claim taken is not rolled back (its identity reads 0 after the wake)
+``pwr_sleep_valid``   a request valid held at the port of a sleeping cluster (hart clock running,
+                      reset released) and of a cluster held in reset: QACTIVE low within 40
+                      always-on cycles and an idle request accepted within its bound; the held
+                      request is taken after the wake and answered against the model
+``pwr_burst_wake``    QREQn in each beat (every second at tensor-array) of an 8-beat APLIC write
+                      and read burst and of an 8-MSI stream while a wake races in 0..3 always-on
+                      cycles later: a rising edge of a source aimed at a sleeping, powered-down
+                      hart, or an MSI to it. An accept only after the burst was answered; an
+                      edge in Q_STOPPED raises QACTIVE within 5 always-on cycles; the wake rises
+                      after the return to Q_RUN; the claim against the model; both accepts and
+                      denies seen
+``pwr_claim_stop``    a claim on a hart with one pending identity i, SLEEP = 1 q = 0..14 fabric
+                      cycles after it, the hart clock stopped 0..8 cycles after that write (the
+                      cluster quiesce runs on its time-out), and an MSI re-setting i 0..14 cycles
+                      after the claim (every third combination at tensor-array); then ASLEEP, the
+                      reset held with the clock stopped, the wake, SLEEP = 0 and i's bit read. At
+                      the ports: an answer taken is i; i pending afterwards when the MSI was
+                      accepted after the answer was taken, not pending when its B came before
+                      the claim's request, either in between; pending when the answer was not
+                      taken; a wake exactly when i was pending while asleep
 ====================  =============================================================================
 
 Performance
@@ -757,6 +817,22 @@ on the design as it is.
        the run then reached the runner's wall-clock limit, so the run ended as a time-out
        after those mismatches
 
+   * - ``esk_csr_engine.sv`` 264 (the execute state left when the crossing was reset: a split
+       of the engine's state by the cluster reset's asynchronous edge, which a two-state
+       simulator cannot show otherwise)
+     - ``state_d = StIdle;``
+     - ``state_d = (cls_topei_q && cls_write_q) ? StClaimRsp : StIdle;``
+     - ``pwr_rst_sweep`` fails at seeds 1 to 3 (bring-up), in its first claim step with the
+       reset in the engine's execute cycle (3 fabric edges after the request, phase 0): "hart 0:
+       no answer to a topei read within 471600 ps after a cluster reset 3 F + 0 ps after the
+       request of a claim" (the engine waits in StClaimRsp for a claim that was never captured).
+       The test passes at seeds 1 to 3 on the design as it was before the cluster reset was
+       synchronized into the fabric clock, since there one asynchronous edge reaches every state
+       flop in the same simulated cycle. The same line (now 270) on a copy of the design with
+       the cluster reset asserted and released on fabric edges fails the test at seeds 1 to 3
+       likewise, with the reset 0 or 1 fabric edges after the claim's request (the accept stage
+       runs on the free-running clock there), and the design as it is passes it
+
 Mutant table
 ============
 
@@ -1038,10 +1114,21 @@ Not covered yet
   only from the Q-channel answers and handshakes that a test reports to the model
   (``pwr_status``), and are not judged in the other tests. The light-idle bit is judged only with
   the block idle (1 while enabled) and with light idle disabled (0).
-  A cluster quiesce against a claim's answer at the hart port is tested at the top level
-  (``pwr_claim_sleep``) only with the hart clock running through the quiesce; with the hart
-  clock stopped while an answer waits at the port (the stop's time-out) only by the unit
-  testbench ``tb_esk_csr_channel``. A state-changing write (an eip or eie Clear, an eidelivery
+  A cluster quiesce against a claim's answer at the hart port is tested at the top level with
+  the hart clock running through the quiesce (``pwr_claim_sleep``, ``pwr_rsp_hold``) and with
+  it stopped 0 to 8 fabric cycles after the SLEEP write (``pwr_claim_stop``, one claim and one
+  MSI per step, on the first hart only); a hart clock that restarts within the quiesce's settle
+  window after the stop time-out (the stated duplicate) is not tested at the top level. The
+  split of the engine's state by the cluster reset's asynchronous edge is shown only on a copy
+  (deliberate test bugs): the simulator is two-state and evaluates every flop of one edge at
+  once. A wake for an interrupt made deliverable to a sleeping cluster between a fabric reset and
+  the cluster's power-up is not reachable at the ports (``pwr_sleep_reset``). In
+  ``pwr_claim_stop`` the MSI is sent 0 or more fabric cycles after the claim is handed to the
+  driver, so its B never came before the claim's request in the runs made (bring-up and
+  tensor-array, seeds 1 to 3): the branch "consumed by the claim" of its oracle is not reached
+  there (``claim_race`` judges that order without a sleep). The scoreboard's wake rule
+  (``wake_sample``) runs in its self-test only; at the top level each power test judges the wake
+  pairs itself and the scoreboard reads the wake request only for clstatus WAKE. A state-changing write (an eip or eie Clear, an eidelivery
   or eithreshold write) crossing a cluster sleep is not judged: ``pwr_claim_sleep`` crosses the
   sleep with reads, claims and Sets of bits already set only, whose effect is the same whether
   or not an access abandoned by the quiesce ran.

@@ -87,7 +87,9 @@
 // Held stimulus: hold_imsic, hold_aplic, hold_wires and hold_csr[h] take a port's (or hart's)
 // events out of the scoreboard, hold_lines[h] stops checking a hart's lines, for the corner-case
 // tests that apply those events to the model in the order of the block's commit point and compare
-// the responses themselves; release_lines reopens every line window of a hart.
+// the responses themselves; release_lines reopens every line window of a hart. hold_wake[c]
+// stops the wake checks of cluster c (a test whose model state is resolved only after the sleep
+// judges the wake itself); on its release no missed wake is reported for that sleep.
 // Control and status page: reads are compared like APLIC reads, except the bits the model does
 // not predict (pwrstatus, clstatus ASLEEP and WAKE: esk_csp_model::unchecked_mask), a clstatus
 // PENDING bit while a line of the cluster's harts is within its bound and has not reached the
@@ -138,7 +140,7 @@
 //                              resolve the internal record of src from the port (sent or not).
 //                              maybe_opened, maybe_sent, maybe_cancelled count the records,
 //                              maybe_sent_after_b the external ones sent after the write's B.
-//   check_final(), summary(), reset()
+//   check_final(), summary(), reset(fabric_only)
 //                              end of test, its one-line summary, reset of the block.
 //   stable_lines (knob, +sb_stable_lines)
 //                              line checks stay on during CSR writes and rescans: a CSR write no
@@ -168,8 +170,12 @@
 //                              identity is pending again); any other access keeps its effect.
 //   wake_sample(c, wake_req)   the wake request of cluster c at a clock edge: it must rise within
 //                              wake_bound_ps of the model's wake_expected(c) (clctrl SLEEP and a
-//                              deliverable interrupt in the cluster), once per sleep, and it may
-//                              rise only when a wake was expected within the last wake_bound_ps.
+//                              deliverable interrupt in the cluster) at least once per sleep, and
+//                              it may rise only when a wake was expected within the last
+//                              wake_bound_ps. Called by the scoreboard's self-test only: at the top
+//                              level the power tests judge the wake pairs themselves.
+//   wake_level(c, wake_req)    the wake request at the port at each always-on edge (the wake
+//                              responder), for the clstatus WAKE comparison only.
 //   claim_oracle_begin(h, f, id), claim_oracle_end()
 //                              judge claims of identity id of file f (model numbering: 0 M,
 //                              1 S, 1 + g guest g) of hart h against its sets by port events only
@@ -280,6 +286,9 @@ class esk_scoreboard extends esk_dv_subscriber;
   // Fabric cycles around msitimeout within which either outcome of a timeout is accepted (the
   // design may count from AW valid or handshake and registers the compare).
   localparam int unsigned TimeoutSlack = 8;
+  // Fabric cycles after a change of a wake request in which clstatus WAKE may show either value:
+  // the fabric synchronizer (2 to 3 F) and the page read's request-to-R pipeline, with margin.
+  localparam int unsigned WakeReadSlack = 20;
 
   // The configuration is kept whole; only some of its fields are read here.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -307,6 +316,7 @@ class esk_scoreboard extends esk_dv_subscriber;
   bit hold_wires;
   bit hold_csr[];
   bit hold_lines[];  // the hart's lines are not checked
+  bit hold_wake[];  // per cluster: the wake request is not checked
   esk_pkg::axi_id_t held_b[2][$];  // IDs of held writes whose B is not compared here
   bit held_csr_out[];
   // Port-event bookkeeping for tests with their own port-level oracles (no expected values
@@ -344,6 +354,10 @@ class esk_scoreboard extends esk_dv_subscriber;
   bit sleep_q[];
   longint unsigned wake_exp_since[];
   longint unsigned wake_exp_last[];
+  // The wake request at the port (wake_level, from the wake responder at every always-on edge)
+  // and the time of its last change, for clstatus WAKE.
+  bit wake_port_q[];
+  longint unsigned wake_change[];
   // Claim oracle
   esk_model_pkg::esk_claim_oracle oracle;
   bit oracle_on;
@@ -435,6 +449,12 @@ class esk_scoreboard extends esk_dv_subscriber;
     sleep_q            = new[cfg_in.NumClusters];
     wake_exp_since     = new[cfg_in.NumClusters];
     wake_exp_last      = new[cfg_in.NumClusters];
+    wake_change        = new[cfg_in.NumClusters];
+    wake_port_q        = new[cfg_in.NumClusters];
+    foreach (wake_port_q[c]) begin
+      wake_port_q[c] = 1'b0;
+      wake_change[c] = 0;
+    end
     reset_wake();
     foreach (line_last[h]) line_last[h] = '0;
     hold_aplic   = 1'b0;
@@ -450,6 +470,8 @@ class esk_scoreboard extends esk_dv_subscriber;
       hold_lines[h]   = 1'b0;
       held_csr_out[h] = 1'b0;
     end
+    hold_wake = new[cfg_in.NumClusters];
+    foreach (hold_wake[c]) hold_wake[c] = 1'b0;
     foreach (checks[k]) checks[k] = 0;
     csr_exp           = new[num_harts];
     csr_req_q         = new[num_harts];
@@ -1147,10 +1169,27 @@ class esk_scoreboard extends esk_dv_subscriber;
     return 1'b1;
   endfunction
 
+  // clstatus WAKE of cluster c is not compared: requests may follow one another (the model's
+  // wake_free), or the wake request at the port is high or changed within WakeReadSlack fabric
+  // cycles (WAKE is that request through a synchronizer, sampled a few cycles before the R, and
+  // a request in progress when the cluster is released completes its handshake).
+  function bit wake_free(int unsigned c);
+    if (model.wake_free(c)) return 1'b1;
+    return wake_port_q[c] || longint'($time) < wake_change[c] + WakeReadSlack * fabric_ps;
+  endfunction
+
+  virtual function void wake_level(int unsigned cluster, bit wake_req);
+    if (wake_req != wake_port_q[cluster]) wake_change[cluster] = longint'($time);
+    wake_port_q[cluster] = wake_req;
+  endfunction
+
   // Bits of the page register at off that are not compared.
   function logic [31:0] csp_mask(logic [11:0] off);
     logic [31:0] m;
     m = model.csp.unchecked_mask(off);
+    if (model.csp.is_clstatus(off) && wake_free(32'(model.csp.cluster_of(off)))) begin
+      m[esk_model_pkg::MClWake] = 1'b1;
+    end
     if (msierr_uncertain && (off == esk_model_pkg::MCspMsierrstatus ||
                              off == esk_model_pkg::MCspMsierraddrlo ||
                              off == esk_model_pkg::MCspMsierraddrhi ||
@@ -1414,8 +1453,11 @@ class esk_scoreboard extends esk_dv_subscriber;
 
   // Reset of the block: the model back to its reset state, every expectation dropped, every
   // line expected low (after reset every file reads zero) from the next arming of the lines.
-  function void reset();
-    model.reset();
+  // fabric_only: a fabric reset alone, which keeps the model's always-on state (the cluster sleep
+  // and wake state, the denial cause) and the wake pairs' checks.
+  function void reset(bit fabric_only = 1'b0);
+    if (fabric_only) model.fabric_reset();
+    else model.reset();
     for (int unsigned p = 0; p < 2; p++) begin
       exp_b[p].delete();
       exp_r[p].delete();
@@ -1455,7 +1497,8 @@ class esk_scoreboard extends esk_dv_subscriber;
     if (order_hart >= 0) begin
       foreach (orders[f]) orders[f].reset(model.file_of(32'(order_hart), f));
     end
-    reset_wake();
+    // The wake pairs and the cluster sleep state are always-on: a fabric reset alone keeps them.
+    if (!fabric_only) reset_wake();
     // The deadlines count from the end of the reset (wait_reset_done arms the lines).
     foreach (line_deadline[k]) line_deadline[k] = longint'($time) + 400000 + csr_bound();
     foreach (line_free[k]) line_free[k] = 0;
@@ -1561,8 +1604,13 @@ class esk_scoreboard extends esk_dv_subscriber;
     if (slp && !sleep_q[c]) wake_raised[c] = 1'b0;  // a new sleep
     sleep_q[c] = slp;
     if (exp && !wake_exp_q[c]) wake_exp_since[c] = now;
-    if (exp) wake_exp_last[c] = now;
+    if (exp || hold_wake[c]) wake_exp_last[c] = now;
     wake_exp_q[c] = exp;
+    if (hold_wake[c]) begin
+      wake_q[c]      = wake_req;
+      wake_raised[c] = 1'b1;
+      return;
+    end
     if (wake_req && !wake_q[c]) begin
       checks[ChkLine]++;
       if (!exp && (wake_exp_last[c] == 0 || now > wake_exp_last[c] + wake_bound_ps)) begin

@@ -42,6 +42,14 @@ package esk_dv_test_pkg;
   `include "esk_test_pwr_random.svh"
   `include "esk_test_pwr_status.svh"
   `include "esk_test_pwr_fab_reset.svh"
+  `include "esk_test_pwr_rst_sweep.svh"
+  `include "esk_test_pwr_sleep_reset.svh"
+  `include "esk_test_pwr_wake_stopped.svh"
+  `include "esk_test_pwr_qreq_quiesce.svh"
+  `include "esk_test_pwr_rsp_hold.svh"
+  `include "esk_test_pwr_sleep_valid.svh"
+  `include "esk_test_pwr_burst_wake.svh"
+  `include "esk_test_pwr_claim_stop.svh"
   `include "esk_test_driver.svh"
   `include "esk_test_port_base.svh"
   `include "esk_test_route.svh"
@@ -90,6 +98,14 @@ package esk_dv_test_pkg;
     esk_test_pwr_random       t_pwr_random;
     esk_test_pwr_status       t_pwr_status;
     esk_test_pwr_fab_reset    t_pwr_fab_reset;
+    esk_test_pwr_rst_sweep    t_pwr_rst_sweep;
+    esk_test_pwr_sleep_reset  t_pwr_sleep_reset;
+    esk_test_pwr_wake_stopped t_pwr_wake_stopped;
+    esk_test_pwr_qreq_quiesce t_pwr_qreq_quiesce;
+    esk_test_pwr_rsp_hold     t_pwr_rsp_hold;
+    esk_test_pwr_sleep_valid  t_pwr_sleep_valid;
+    esk_test_pwr_burst_wake   t_pwr_burst_wake;
+    esk_test_pwr_claim_stop   t_pwr_claim_stop;
     esk_test_driver           t_driver;
     esk_test_route            t_route;
     esk_test_stable_lines     t_stable_lines;
@@ -201,6 +217,38 @@ package esk_dv_test_pkg;
       "pwr_fab_reset": begin
         t_pwr_fab_reset = new(env);
         return t_pwr_fab_reset;
+      end
+      "pwr_rst_sweep": begin
+        t_pwr_rst_sweep = new(env);
+        return t_pwr_rst_sweep;
+      end
+      "pwr_sleep_reset": begin
+        t_pwr_sleep_reset = new(env);
+        return t_pwr_sleep_reset;
+      end
+      "pwr_wake_stopped": begin
+        t_pwr_wake_stopped = new(env);
+        return t_pwr_wake_stopped;
+      end
+      "pwr_qreq_quiesce": begin
+        t_pwr_qreq_quiesce = new(env);
+        return t_pwr_qreq_quiesce;
+      end
+      "pwr_rsp_hold": begin
+        t_pwr_rsp_hold = new(env);
+        return t_pwr_rsp_hold;
+      end
+      "pwr_sleep_valid": begin
+        t_pwr_sleep_valid = new(env);
+        return t_pwr_sleep_valid;
+      end
+      "pwr_burst_wake": begin
+        t_pwr_burst_wake = new(env);
+        return t_pwr_burst_wake;
+      end
+      "pwr_claim_stop": begin
+        t_pwr_claim_stop = new(env);
+        return t_pwr_claim_stop;
       end
       "pwr_deep_wired": begin
         t_pwr_deep = new(env, "pwr_deep_wired");
