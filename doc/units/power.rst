@@ -756,9 +756,11 @@ keeping ASLEEP until the wake. Four deliberate faults, each applied to a copy of
 not kept (the wake state machine waiting after an acknowledge while the condition holds, the
 wake condition without ClRelease, the sleep state reset by the fabric reset, the CSR activity
 unmasked), each fail it; so does an enable term of another reset domain
-(``a_gate_en_from_fabric_flops``). Of the top-level tests, ``pwr_wake``, ``pwr_claim_sleep`` and
-``pwr_status`` check the former rule of one wake per sleep period (a second request while the
-cluster is still ASLEEP with its interrupt pending, and WAKE read 1 then) and fail against this
-page's rule until they and the reference model follow it. Light idle is enabled from reset
+(``a_gate_en_from_fabric_flops``). The top-level tests ``pwr_wake``, ``pwr_claim_sleep`` and
+``pwr_status`` and the reference model follow this page's wake rule (a new request after each
+acknowledge while the cluster is ASLEEP with an interrupt deliverable); the directed tests
+``pwr_rst_sweep``, ``pwr_sleep_reset``, ``pwr_wake_stopped``, ``pwr_qreq_quiesce``,
+``pwr_rsp_hold``, ``pwr_sleep_valid``, ``pwr_claim_stop`` and ``pwr_burst_wake`` judge the
+reset-domain, sleep-state, liveness, Q-channel and port rules at the ports (test plan). Light idle is enabled from reset
 (pwrctrl), so the gates open and close by the units' clock requests in every top-level test; no
 test reads pwrstatus (its light-idle bit and denial cause) or writes pwrctrl.
