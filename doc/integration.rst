@@ -541,12 +541,54 @@ Notes:
   supervisor IMSIC, and the hypervisor gives each partition only its harts.
 * Direct mode (the IDCs of harts 0-3 in the root and S1): such a domain's node has
   ``interrupts-extended = <&cpu0_intc 11>, ... <&cpu3_intc 11>`` (9 for S1) instead of
-  ``msi-parent``. S2 and S3 have no IDC hart and run in MSI mode only.
+  ``msi-parent``. S2 and S3 have no IDC hart and run in MSI mode only. The IDC lines reach a
+  hart only through its interrupt file: the hart's meip follows the root's IDCs while its
+  machine file's eidelivery is 0x40000000, and its seip follows S1's IDCs while its supervisor
+  file's eidelivery is 0x40000000 (register specification, sections "Indirect registers" and
+  "Interrupt outputs"). eidelivery resets to 0 in every file, so a direct-mode domain whose
+  harts' files were not handed over never interrupts them; nothing in the device tree or in
+  the APLIC's registers does it. See section "Direct-mode hand-off" below.
 * The control and status page (0x0C02_0000, 4 KiB) is implementation-defined: no generic binding
   describes it; a vendor node with ``reg = <0x0 0x0c020000 0x0 0x1000>`` gives it to the
   platform firmware.
 * The MSI manager port and the block's own APLIC share the IMSIC address layout, so a device
   that writes MSIs over the SoC fabric uses ``msi-parent = <&imsic_s>`` as well.
+
+Direct-mode hand-off
+====================
+
+A domain in direct mode (DM = 0) signals its harts through its IDCs, and each IDC hart's line
+passes through the hart's interrupt file: eidelivery (indirect select 0x70) of the machine file
+selects between the file (1) and the root's direct-mode IDCs (0x40000000) for meip, that of the
+supervisor file between the file and S1's IDCs for seip. The value 0x40000000 exists only in the
+M and S files of harts 0..NumIdcHarts-1; elsewhere a write of it stores 0. Its reset value is 0
+(interrupt delivery off): the ratified "The RISC-V Advanced Interrupt Architecture", chapter
+"Incoming MSI Controller (IMSIC)", makes 0x40000000 an optional value of eidelivery and, as this
+project reads it, gives no rule that an interrupt file start in it, so this block keeps the
+reset value of every other file (register specification, section "Interpretations", the item on
+eidelivery after reset). The hand-off is therefore a software step, once per IDC hart after each
+reset of the block (the files keep their state while a hart sleeps or is powered off), and a
+CSR access of that hart:
+
+* The value is ``ESK_EIDELIVERY_APLIC`` in ``sw/include/esk_aia_regs.h``; the driver's
+  ``esk_imsic_direct_handoff(d, dom, hart)`` writes it into the M file (machine-level domain) or
+  S file (supervisor-level domain) of the hart and reads it back, and ``esk_aplic_direct_init``
+  does the hand-off of every hart in its IDC mask before it sets IE (the top-level test
+  ``direct_driver`` runs that sequence on the RTL).
+* When Linux's APLIC driver runs a domain in direct mode (the ``riscv,aplic`` node with
+  ``interrupts-extended`` to the harts, no ``msi-parent``), Linux programs domaincfg, the
+  sources and the IDCs itself, but it does not write eidelivery: no direct-mode APLIC driver
+  knows of this routing through the interrupt file. The M-mode firmware does it, in its per-hart
+  interrupt-controller initialization on every IDC hart (for OpenSBI, the platform's irqchip
+  initialization that runs on each hart as it boots, before the hart enters the supervisor):
+  through siselect = 0x70 and sireg = 0x40000000 for S1 (M-mode may access the supervisor
+  file's registers), through miselect and mireg for a root domain that M-mode runs in direct
+  mode. A hart that boots later (hotplug) gets the hand-off in the same step on its own boot.
+  This is a reading of the bindings and of how the firmware is structured; no firmware or
+  operating system has been run on the block.
+* A supervisor file handed over is no longer an MSI target of that hart's seip: an operating
+  system that runs S1 in direct mode uses no supervisor IMSIC on the IDC harts, and a
+  device-tree ``riscv,imsics`` node for the supervisor files must not list them.
 
 Software bring-up order
 =======================
@@ -554,8 +596,8 @@ Software bring-up order
 ``sw/`` holds a C register header (``sw/include/esk_aia_regs.h``) and a small bare-metal driver
 (``sw/esk_aia_drv.h``, ``sw/esk_aia_drv.c``) with caller-supplied MMIO and CSR accessors;
 ``sw/README.md`` gives its bring-up order in MSI mode, which the top-level test ``driver`` runs
-on the RTL, and the functions not yet run on the design (direct mode, the control and status
-page).
+on the RTL; the test ``direct_driver`` runs its direct-mode functions (with the hand-off of
+section "Direct-mode hand-off"), its hwcfg read and its cluster sleep and wake.
 
 #. Clocks and resets: start the fabric, always-on and hart clocks; release ``rst_aon_ni``,
    ``rst_fabric_ni`` and each ``rst_hart_ni[c]``. The file bank and the APLIC target array clear

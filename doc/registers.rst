@@ -145,7 +145,8 @@ Indirect registers (csr = Ireg)
 isel        register        reset  rules
 ==========  ==============  =====  =============================================================
 0x70        eidelivery      0      values 0 and 1; 0x40000000 in the M and S files of harts
-                                   0..NumIdcHarts-1 (line from the IDC); any other written
+                                   0..NumIdcHarts-1 (line from the IDC; reset 0 there too,
+                                   "Interpretations"); any other written
                                    value is stored as its bit 0
 0x72        eithreshold     0      ``id_w`` bits (tensor-array 9: 0..511, bring-up 6: 0..63);
                                    higher written bits are dropped
@@ -673,7 +674,10 @@ specification.
    read-only zero, which the ratified text permits: the domain's registers and its MSIs are
    little-endian.
 #. After reset every interrupt file and every target reads zero; eidelivery 0, eithreshold 0,
-   hgeie 0; domaincfg 0x8000_0000 in a domain that can run in direct mode and 0x8000_0004 in one
+   hgeie 0 (eidelivery 0 also in the M and S files of the IDC harts: the ratified IMSIC chapter
+   makes 0x40000000 an optional value and, as read here, requires no file to start in it, so a
+   direct-mode domain reaches a hart only after software writes 0x40000000 into that hart's M
+   or S file; the integration guide, section "Direct-mode hand-off", names the step); domaincfg 0x8000_0000 in a domain that can run in direct mode and 0x8000_0004 in one
    that cannot (DM read-only 1).
 #. (added) Burst type and holes. Decoding comes first: a hole of the aperture or an address
    outside every configured APLIC domain and the control and status page answers DECERR

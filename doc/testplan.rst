@@ -339,8 +339,12 @@ test               stimulus
                    domaincfg write (the window applied to the model in the order the race
                    monitor saw); drained through claimi and topei; every interrupt claimed
                    exactly once
-``direct_driver``  the ``sw/`` driver's direct-mode sequence: hwcfg read, esk_aplic_direct_init,
-                   direct-mode source configuration and enables, random edges serviced by
+``direct_driver``  the ``sw/`` driver's direct-mode sequence: hwcfg read, esk_aplic_direct_init
+                   with the hand-off of each IDC hart (eidelivery 0x40000000 written and read
+                   back by the driver; no write of the testbench: without the driver's hand-off
+                   no line rises and the test fails), esk_imsic_direct_handoff refused on a hart
+                   without an IDC, direct-mode source configuration and enables, random edges
+                   serviced by
                    esk_idc_claim_loop on the lines at the hart port; each edge claimed exactly
                    once by its source number; the driver's cluster sleep and wake
 ``direct_random``  random direct-mode domains beside MSI-mode ones, random source modes, targets

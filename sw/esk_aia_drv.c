@@ -140,9 +140,33 @@ int esk_aplic_domain_init(esk_aia_t *d, unsigned dom, bool msi_mode, bool enable
   return ESK_OK;
 }
 
+/* The file whose eidelivery hands a hart's line to domain dom's IDC: M for a machine-level
+ * domain (the root always), S otherwise. */
+static unsigned direct_file(const esk_aia_t *d, unsigned dom) {
+  if (dom == 0u || ((d->cfg.machine_domains >> dom) & 1u) != 0u) return ESK_FILE_M;
+  return ESK_FILE_S;
+}
+
+int esk_imsic_direct_handoff(esk_aia_t *d, unsigned dom, unsigned hart) {
+  unsigned file;
+  uint64_t v = 0;
+  int rc;
+  if (dom >= d->cfg.num_domains || hart >= d->cfg.num_idc_harts || hart >= d->cfg.num_harts) {
+    return ESK_ERR_ARG;
+  }
+  file = direct_file(d, dom);
+  rc = csr(d, hart, file, ESK_CSR_OP_WRITE, ESK_CSR_IREG, ESK_ISEL_EIDELIVERY,
+           ESK_EIDELIVERY_APLIC, NULL);
+  if (rc != ESK_OK) return rc;
+  rc = csr(d, hart, file, ESK_CSR_OP_READ, ESK_CSR_IREG, ESK_ISEL_EIDELIVERY, 0u, &v);
+  if (rc != ESK_OK) return rc;
+  return (v == ESK_EIDELIVERY_APLIC) ? ESK_OK : ESK_ERR_HW;
+}
+
 int esk_aplic_direct_init(esk_aia_t *d, unsigned dom, uint32_t idc_mask, unsigned threshold) {
   unsigned h;
   uint64_t idc;
+  int rc;
   if (dom >= d->cfg.num_domains) return ESK_ERR_ARG;
   if (d->cfg.num_idc_harts < 32u && (idc_mask >> d->cfg.num_idc_harts) != 0u) return ESK_ERR_ARG;
   /* DM = 0 before the IDCs open, IE last: no interrupt is signalled half-configured. */
@@ -156,6 +180,9 @@ int esk_aplic_direct_init(esk_aia_t *d, unsigned dom, uint32_t idc_mask, unsigne
     wr32(d, idc + ESK_APLIC_IDC_IFORCE, 0u);
     wr32(d, idc + ESK_APLIC_IDC_ITHRESHOLD, threshold & ESK_APLIC_TOPI_PRIO_MASK);
     wr32(d, idc + ESK_APLIC_IDC_IDELIVERY, 1u);
+    /* The hart's line follows the IDC only once its file hands it over. */
+    rc = esk_imsic_direct_handoff(d, dom, h);
+    if (rc != ESK_OK) return rc;
   }
   wr32(d, esk_aplic_reg(d, dom, ESK_APLIC_DOMAINCFG), ESK_APLIC_DOMAINCFG_IE);
   return ESK_OK;

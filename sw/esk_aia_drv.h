@@ -85,6 +85,8 @@ typedef struct {
   unsigned hhxw;        /* GroupBits */
   unsigned hhxs;        /* GroupShift */
   unsigned s_lhxs;      /* supervisor-region page bits per hart: bits for 0..NumGuests */
+  uint32_t machine_domains; /* bit d: domain d is machine-level (DomainIsMachine); the root,
+                               domain 0, is machine-level whatever bit 0 says */
   uint32_t poll_limit;  /* reads a bounded poll makes before ESK_ERR_TIMEOUT */
 } esk_aia_cfg_t;
 
@@ -112,9 +114,22 @@ int esk_aplic_msi_own(esk_aia_t *d, bool lock);
 /* domaincfg of domain dom: IE = enable, DM = msi_mode. */
 int esk_aplic_domain_init(esk_aia_t *d, unsigned dom, bool msi_mode, bool enable);
 
-/* APLIC, direct delivery mode: domaincfg DM = 0 and IE = 1, then for each IDC hart h in
- * idc_mask (bit h, h below NumIdcHarts) idelivery = 1 and ithreshold = threshold. */
+/* APLIC, direct delivery mode: domaincfg DM = 0; for each IDC hart h in idc_mask (bit h, h
+ * below NumIdcHarts) iforce = 0, ithreshold = threshold and idelivery = 1, and the hand-off of
+ * esk_imsic_direct_handoff on hart h (the M file for a machine-level domain, the S file for a
+ * supervisor-level one); IE = 1 last. The hand-off is a CSR access on hart h through the
+ * accessor: firmware whose accessor reaches only the hart it runs on calls
+ * esk_imsic_direct_handoff on each hart instead and passes only its own hart here (see the
+ * integration guide, section on direct mode). Returns ESK_ERR_HW when DM or a hand-off does
+ * not read back. */
 int esk_aplic_direct_init(esk_aia_t *d, unsigned dom, uint32_t idc_mask, unsigned threshold);
+
+/* The direct-mode hand-off of hart `hart` for domain dom: eidelivery = ESK_EIDELIVERY_APLIC in
+ * the hart's M file (dom machine-level) or S file (dom supervisor-level), read back. Without
+ * it the hart's meip or seip follows the file, not the domain's IDC, and the direct-mode
+ * domain never interrupts the hart. ESK_ERR_ARG when hart is not an IDC hart; ESK_ERR_HW when
+ * the value does not read back. Run on hart `hart` (a CSR access, M-mode for either file). */
+int esk_imsic_direct_handoff(esk_aia_t *d, unsigned dom, unsigned hart);
 
 /* Sources. sm is an ESK_APLIC_SM_* value; target a value of ESK_APLIC_TARGET_MSI or
  * ESK_APLIC_TARGET_DIRECT (the domain's DM decides which format is stored). */

@@ -44,7 +44,8 @@ enum {
   JOB_IDC_CLAIM = 14,     /* a0: domain, a1: IDC hart, a2: max; handler (hart, domain, source) */
   JOB_HWCFG = 15,         /* the hwcfg counts against the configuration: 0 or a field mask */
   JOB_CLUSTER_SLEEP = 16, /* a0: cluster */
-  JOB_CLUSTER_WAKE = 17   /* a0: cluster */
+  JOB_CLUSTER_WAKE = 17,  /* a0: cluster */
+  JOB_DIRECT_HANDOFF = 18 /* a0: domain, a1: hart */
 };
 
 /* The posted access and its result */
@@ -182,6 +183,8 @@ static int run_job(void) {
       return esk_cluster_sleep(&drv, (unsigned)a[0]);
     case JOB_CLUSTER_WAKE:
       return esk_cluster_wake(&drv, (unsigned)a[0]);
+    case JOB_DIRECT_HANDOFF:
+      return esk_imsic_direct_handoff(&drv, (unsigned)a[0], (unsigned)a[1]);
     default:
       return ESK_ERR_ARG;
   }
@@ -199,7 +202,8 @@ static void job_entry(void) {
 int esk_dpi_set_cfg(long long aplic_base, long long imsic_m_base, long long imsic_s_base,
                     int num_harts, int num_guests, int num_ids, int num_sources, int num_domains,
                     int num_idc_harts, int num_clusters, int harts_per_cluster, int hart_xlen,
-                    int lhxw, int hhxw, int hhxs, int s_lhxs, int poll_limit) {
+                    int lhxw, int hhxw, int hhxs, int s_lhxs, int machine_domains,
+                    int poll_limit) {
   esk_aia_cfg_t c;
   c.aplic_base = (uint64_t)aplic_base;
   c.imsic_m_base = (uint64_t)imsic_m_base;
@@ -217,6 +221,7 @@ int esk_dpi_set_cfg(long long aplic_base, long long imsic_m_base, long long imsi
   c.hhxw = (unsigned)hhxw;
   c.hhxs = (unsigned)hhxs;
   c.s_lhxs = (unsigned)s_lhxs;
+  c.machine_domains = (uint32_t)(unsigned)machine_domains;
   c.poll_limit = (uint32_t)poll_limit;
   return esk_aia_init(&drv, &dpi_ops, NULL, &c);
 }

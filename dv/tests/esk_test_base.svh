@@ -108,6 +108,14 @@ class esk_test_base;
     return k;
   endfunction
 
+  // The driver's machine_domains mask (sw/esk_aia_drv.h): bit d for a machine-level domain.
+  function int unsigned machine_domains();
+    machine_domains = 0;
+    for (int unsigned d = 0; d < cfg.NumDomains; d++) begin
+      if (cfg.DomainIsMachine[d]) machine_domains |= 32'd1 << d;
+    end
+  endfunction
+
   // The first hart of domain d's hart set.
   function int unsigned first_hart(int unsigned d);
     for (int unsigned h = 0; h < cfg.NumHarts; h++) begin

@@ -7,8 +7,10 @@
 // hart's CSR agent, so the scoreboard compares every response with the reference model.
 // Sequence: the driver's hwcfg read (blkid, hwcfg0..2) against the configuration; per domain
 // that can run in direct mode, esk_aplic_direct_init (DM 0, each IDC's iforce, ithreshold 0 and
-// idelivery, IE last); the M or S file of each IDC hart at eidelivery 0x40000000 (the hand-off,
-// a CSR write of the test); sources owned by those domains (delegated by the driver), Edge1 or
+// idelivery, the hand-off of each IDC hart: eidelivery 0x40000000 in its M file for the root, S
+// file for a supervisor-level domain, written and read back by the driver through the hart's CSR
+// port, IE last); esk_imsic_direct_handoff on a hart that has no IDC returns ESK_ERR_ARG and makes
+// no access; sources owned by those domains (delegated by the driver), Edge1 or
 // Edge0, each aimed by esk_aplic_source_config at a random IDC hart with a random IPRIO, and
 // enabled by the driver. Then random edges on the wires, each on a source whose previous
 // interrupt has been claimed, while a service process runs esk_idc_claim_loop (claimi until it
@@ -35,6 +37,7 @@ class esk_test_direct_driver extends esk_test_idc_base;
   localparam int JobHwcfg = 15;
   localparam int JobClusterSleep = 16;
   localparam int JobClusterWake = 17;
+  localparam int JobDirectHandoff = 18;
   localparam int ClaimMax = 64;
 
   int unsigned num_edges;
@@ -226,6 +229,7 @@ class esk_test_direct_driver extends esk_test_idc_base;
         int'(esk_pkg::guest_sel_w(
             cfg
         )),
+        int'(machine_domains()),
         1000
     );
     if (rc != 0) note_error($sformatf("esk_dpi_set_cfg returned %0d", rc));
@@ -240,9 +244,20 @@ class esk_test_direct_driver extends esk_test_idc_base;
         idc_edging[d*64+h]   = 1'b0;
         idc_claiming[d*64+h] = 1'b0;
         idc_quiet_at[d*64+h] = 0;
-        eidelivery(h, is_machine(d), EidelivAplic);
       end
       drv_ok("direct init", JobDirectInit, int'(d), int'(mask), 0);
+      // A hart beyond the IDC harts has no hand-off: refused before any access.
+      if (cfg.NumIdcHarts < cfg.NumHarts) begin
+        drv(JobDirectHandoff, rc, int'(d), int'(cfg.NumIdcHarts));
+        checks_done++;
+        if (rc != -1) begin
+          note_error($sformatf(
+                     "hand-off of hart %0d (no IDC) returned %0d, expected ESK_ERR_ARG",
+                     cfg.NumIdcHarts,
+                     rc
+                     ));
+        end
+      end
     end
     configure_sources();
     quiet_ps   = (80 + 4 * longint'(srcs.size())) * env.fabric_ps + 8 * env.hart_ps;

@@ -42,6 +42,7 @@ import "DPI-C" function int esk_dpi_set_cfg(
   input int     hhxw,
   input int     hhxs,
   input int     s_lhxs,
+  input int     machine_domains,
   input int     poll_limit
 );
 import "DPI-C" function int esk_dpi_start(
@@ -512,6 +513,7 @@ class esk_test_driver extends esk_test_base;
         int'(esk_pkg::guest_sel_w(
             cfg
         )),
+        int'(machine_domains()),
         64
     );
     if (rc != 0) note_error($sformatf("driver init returned %0d", rc));

@@ -155,6 +155,12 @@
 #define ESK_ISEL_EIE(k) (0xC0u + (unsigned)(k)) /* k = 0..63 */
 #define ESK_EIDELIVERY_OFF 0u
 #define ESK_EIDELIVERY_ON 1u
+/* eidelivery of the M or S file of an IDC hart (harts 0..NumIdcHarts-1): the hart's meip or
+ * seip comes from the APLIC's direct-mode domains of that level (the IDC lines) instead of the
+ * file. Any other file stores bit 0 of the value written, so it reads back 0 there. The reset
+ * value is 0 (ESK_EIDELIVERY_OFF): a direct-mode domain reaches a hart only after this value
+ * is written to its file. */
+#define ESK_EIDELIVERY_APLIC 0x40000000u
 /* eip/eie register of identity id at XLEN 32 and 64 (at XLEN 64 only even k exist) */
 #define ESK_ISEL_REG32(id) ((unsigned)(id) >> 5)
 #define ESK_ISEL_BIT32(id) (1ull << ((unsigned)(id) & 31u))

@@ -42,6 +42,21 @@ Bring-up order in MSI mode (the order the top-level test `driver` runs on the RT
    `esk_imsic_hgeie_write` for the guest files.
 5. On meip, seip or a guest line: `esk_imsic_claim_loop` with a handler.
 
+Bring-up of a domain in direct mode (the order the top-level test `direct_driver` runs):
+
+1. `esk_aplic_direct_init(dom, idc_mask, threshold)`: DM 0, each IDC of `idc_mask` (iforce 0,
+   ithreshold, idelivery 1), the hand-off of each of those harts, IE 1. The hand-off,
+   `esk_imsic_direct_handoff(dom, hart)`, writes eidelivery = `ESK_EIDELIVERY_APLIC`
+   (0x40000000) into the hart's M file (machine-level domain) or S file (supervisor-level
+   domain) and reads it back: eidelivery resets to 0, and without the hand-off the domain never
+   interrupts the hart. It is a CSR access on that hart; firmware whose accessor reaches only
+   its own hart calls `esk_imsic_direct_handoff` on each hart (integration guide, section
+   "Direct-mode hand-off", also for a domain run by an operating system's own APLIC driver).
+   `cfg.machine_domains` names the machine-level domains (the root always is).
+2. Per source: `esk_aplic_delegate`, `esk_aplic_source_config` with
+   `ESK_APLIC_TARGET_DIRECT(hart, iprio)`, `esk_aplic_source_enable`.
+3. On meip or seip: `esk_idc_claim_loop`.
+
 Also: `esk_aplic_genmsi` (waits for Busy to clear before and after), `esk_imsic_send` (an MSI
 through the aperture, for example an inter-processor interrupt), `esk_aplic_set_pending`.
 
@@ -49,7 +64,8 @@ through the aperture, for example an inter-processor interrupt), `esk_aplic_set_
 
 The test `driver` (`dv/tests/esk_test_driver.svh`) runs the MSI-mode functions above on the
 block. The test `direct_driver` (`dv/tests/esk_test_direct_driver.svh`) runs
-`esk_aia_read_hwcfg` (its counts compared with the configuration), `esk_aplic_direct_init`,
+`esk_aia_read_hwcfg` (its counts compared with the configuration), `esk_aplic_direct_init`
+(with the hand-off), `esk_imsic_direct_handoff` on a hart without an IDC (refused),
 `esk_aplic_source_config` with `ESK_APLIC_TARGET_DIRECT(hart, iprio)`, `esk_aplic_delegate`,
 `esk_aplic_source_enable`, `esk_idc_claim_loop` on the hart lines, and `esk_cluster_sleep` and
 `esk_cluster_wake` (README, known issues, for its tensor-array seed 2).
