@@ -259,8 +259,8 @@ test               stimulus
                    the lines, genmsi and aperture MSIs; each interrupt claimed exactly once with
                    its identity, nothing pending at the end
 ``route``          targets that do not fit the block's files, judged at the ports (scoreboard held):
-                   guest indices NumGuests+1..63 masked or refused, never on another hart or the
-                   MSI manager port; hart indices that do not fit LHXW/HHXW refused from both
+                   guest indices NumGuests+1..63 refused (no file of the block is the target's
+                   own), never on another file or the MSI manager port; hart indices that do not fit LHXW/HHXW refused from both
                    domains; an in-aperture address naming no file (tensor-array) refused; every
                    refusal counted in routeerrcount and routeerrlast; external targets beyond the
                    block's files sent to the address of the MSI address formula; more refused
@@ -279,7 +279,8 @@ test               stimulus
                    appears exactly once (scoreboard held, port oracle)
 ``msi_error``      SLVERR, DECERR (twice: OVF), a B timeout and a genmsi error at the MSI manager
                    port: the control and status page's msierrstatus, address, count and timeout
-                   registers, the source pending again, no retry storm, the recovery by V = 1 and
+                   registers, the source pending again (after the time-out too, whose late B
+                   records and re-pends nothing), no retry storm, the recovery by V = 1 and
                    a target rewrite, every file empty at the end (model, and a port oracle beside
                    it); msiaxattr written first, so every external write's AWPROT, AWCACHE and
                    AWQOS are judged against a value other than the reset one
@@ -300,6 +301,36 @@ test               stimulus
                    holds B, answers out of order with long stalls, or is slow: each matched once
 ``dropped_msgs``   more route-refused genmsi and masked sources than messages in flight, then good
                    messages, which must still be delivered (model)
+``repend_stale``   an external MSI answered SLVERR (the target late by 800 cycles, the MSI
+                   responder's per-target mode) after its source was re-delegated to the first
+                   child domain and set up there, after the child domain switched to direct mode,
+                   after a target rewrite, after an SM change (Edge1 to Edge0), and with nothing
+                   written meanwhile: only the last re-pends and holds its source; in the others
+                   setip stays 0 (the IDC's topi too) and the next wire edge is delivered once to
+                   the source's current target; the error record read and cleared after each
+                   case (model: the stale rule of esk_aplic_model::msi_failed; port counts of the
+                   writes per target)
+``genmsi_stall``   every external entry held by a target that never answers: the external
+                   domain's genmsi stays Busy and writes nothing, while every other domain's
+                   genmsi to its own files clears Busy and is delivered (line, claim); then the
+                   target answers and the waiting genmsi completes; once with the root external
+                   and the child domains internal, once the other way round (Busy at the port,
+                   the rest against the model)
+``ext_timeout``    msitimeout 300: waves of AxiMstOutstanding messages to a target that never
+                   answers (three times the entries), each wave timed out (error record, the
+                   sources re-pended and held), then a message to a healthy target must leave
+                   within 200 cycles; a target answering SLVERR 700 cycles after its write, its
+                   entry taken by a healthy message before the late B, which records and
+                   re-pends nothing; the silent targets released at last (late B, in ID order);
+                   no AWID used again while a write of it owes its B (responder's id_reuse)
+``route_sweep``    from the ports, sLHXS 0..7 times hart index 0..15 times guest index 0..7 of a
+                   source of the first child domain (1,024 settings) and mLHXS 0..7 times hart
+                   index 0..15 of a root source (128), the other msiaddrcfg fields of the
+                   block's own layout, every file of every hart delivering the identity: each
+                   message delivered only to the file its target names, else refused
+                   (routeerrcount and routeerrlast read after each setting) or sent out when
+                   its address leaves the aperture, all against the model; the test prints the
+                   settings whose refusal count at the port differs from the model's
 ``idc_regs``       every IDC register and rule from the register specification: DM writable only
                    in domains with IDC harts, IDC structures of other harts and reserved words
                    read zero, idelivery/iforce/ithreshold WARL (topi under the maximum

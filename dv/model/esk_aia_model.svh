@@ -17,7 +17,8 @@
 // direct-mode domains, ORed, while the machine (supervisor) file's eidelivery is 0x40000000, and
 // from the file's own line otherwise (architecture specification, "IDC interfaces").
 // External MSIs: ext_msi_done() takes the response (or timeout) of each external write, records
-// errors in the control and status page and re-pends the failing source.
+// errors and timeouts in the control and status page and re-pends the failing source when the
+// message is fresh (esk_aplic_model::msi_failed).
 // Power: clctrl SLEEP per cluster; a cluster is pending when one of its harts has meip, seip or
 // sgeip; wake_expected(c) is SLEEP and pending (register specification, "Control and status
 // page", cluster sleep); clstatus WAKE is that until the sleep period's wake handshake ended.
@@ -519,16 +520,19 @@ class esk_aia_model;
   // ---------------------------------------------------------------------------------------------
   // External MSI completion and claim rollback
   // ---------------------------------------------------------------------------------------------
-  // The external MSI msg was answered resp (its B), or timed out (timeout = 1, resp unused, the
-  // write still outstanding). SLVERR and DECERR are recorded and re-pend the source; a timeout is
-  // recorded only. A B after a recorded timeout is examined like any other.
+  // The external MSI msg was answered resp (its B), or timed out (timeout = 1, resp unused).
+  // SLVERR, DECERR and a timeout are recorded and re-pend the source by the rule of
+  // esk_aplic_model::msi_failed (a fresh message of a source still in its domain). A timeout
+  // retires the write: its late B, if one comes, completes nothing, and the caller does not
+  // pass it here (architecture specification, "AXI master to notifier").
   function void ext_msi_done(esk_model_msg_t msg, logic [1:0] resp, bit timeout);
     if (timeout) begin
       csp.record_msi_err(msg.src, msg.dom, msg.genmsi, 1'b1, 2'b00, msg.addr);
+    end else if (resp != MRespSlverr && resp != MRespDecerr) begin
       return;
+    end else begin
+      csp.record_msi_err(msg.src, msg.dom, msg.genmsi, 1'b0, resp, msg.addr);
     end
-    if (resp != MRespSlverr && resp != MRespDecerr) return;
-    csp.record_msi_err(msg.src, msg.dom, msg.genmsi, 1'b0, resp, msg.addr);
     aplic.msi_failed(msg);
     aplic.deliver();
     drain();

@@ -36,16 +36,23 @@
 //     current DM (register specification, section "target[i]"). ithreshold holds IprioBits
 //     bits. The IDC of a domain in MSI mode (DM = 1) has topi 0 and adds nothing to the hart's
 //     line; its registers still read and write.
-//   * An external MSI that fails re-pends its source by the setipnum rule of the source's owner
-//     domain at the time of the error (register specification, "Interpretations", re-pend); a
-//     timeout alone does not re-pend (the write may still complete); a genmsi message that fails
-//     is only recorded.
+//   * An external MSI that fails (an error B, or a B timeout, which retires the write) re-pends
+//     its source by the setipnum rule of the sending domain and holds it, only while the message
+//     is fresh and the source still belongs to that domain in MSI mode (architecture
+//     specification, "Notifier to APLIC: re-pend"): a sourcecfg or target write of the source,
+//     or a domaincfg or msiaddrcfg write of the sending domain (msiaddrcfg counts for every
+//     domain), taken between the message's formation and its failure makes it stale, and a
+//     stale failure is only recorded. Each such write advances cfg_gen_src or cfg_gen_dom; a
+//     message carries the generations of its formation. A genmsi message that fails is only
+//     recorded.
 //   * In a domain with no children a sourcecfg write with D = 1 is taken as a write of 0 (the
 //     source becomes Inactive, clearing its pending bit, enable and target).
 //   * The route check judges the formed address: with msiaddrcfg values other than the block's
-//     own layout, a message goes to whichever file its address names (refused if that file is
-//     not reachable by the domain), or out of the external master when the address is outside
-//     both IMSIC regions. A source held after a failed external write is released by its
+//     own layout, a message whose address names a file of the block goes there only if that
+//     file is the one the target names (the hart of its Hart Index, and for a supervisor-level
+//     domain the supervisor file for Guest Index 0 or guest file g for Guest Index g) and the
+//     domain may reach it; otherwise it is refused. An address outside both IMSIC regions leaves
+//     through the external master whatever it names. A source held after a failed external write is released by its
 //     sourcecfg or target, or the domaincfg or msiaddrcfg of any domain (register
 //     specification, "Interpretations", external MSI write errors); one held after a refusal
 //     by its sourcecfg or target, its domain's domaincfg, or msiaddrcfg.
@@ -79,6 +86,8 @@ class esk_aplic_model;
   bit                       en          [];
   bit                       masked      [];
   bit                       err_held    [];  // masked by a failed external write
+  int unsigned              cfg_gen_src [];  // taken sourcecfg and target writes of the source
+  int unsigned              cfg_gen_dom [];  // taken domaincfg and msiaddrcfg writes per domain
   bit                       wire_in     [];  // the input after synchronization
   bit                       prev_rect   [];  // edge detector: last rectified value
   logic              [31:0] target      [];
@@ -93,7 +102,7 @@ class esk_aplic_model;
   esk_model_acfg_t          acfg;
   bit                       locked;
 
-  esk_model_msg_t           outbox      [$                                            ];
+  esk_model_msg_t           outbox      [$                                                      ];
 
   // Counterfactual evaluation (cf_begin, cf_end): the state saved while a write is applied to
   // a copy in which some sources are pending; deliver() sends nothing meanwhile.
@@ -104,6 +113,8 @@ class esk_aplic_model;
   bit                       cf_en       [];
   bit                       cf_masked   [];
   bit                       cf_err_held [];
+  int unsigned              cf_gen_src  [];
+  int unsigned              cf_gen_dom  [];
   bit                       cf_prev_rect[];
   logic              [31:0] cf_target   [];
   bit                       cf_ie       [];
@@ -151,15 +162,17 @@ class esk_aplic_model;
       children[p*num_dom+num_children[p]] = d;
       num_children[p]++;
     end
-    owner     = new[num_src + 1];
-    sm        = new[num_src + 1];
-    pend      = new[num_src + 1];
-    en        = new[num_src + 1];
-    masked    = new[num_src + 1];
-    err_held  = new[num_src + 1];
-    wire_in   = new[num_src + 1];
-    prev_rect = new[num_src + 1];
-    target    = new[num_src + 1];
+    owner       = new[num_src + 1];
+    sm          = new[num_src + 1];
+    pend        = new[num_src + 1];
+    en          = new[num_src + 1];
+    masked      = new[num_src + 1];
+    err_held    = new[num_src + 1];
+    cfg_gen_src = new[num_src + 1];
+    cfg_gen_dom = new[num_dom];
+    wire_in     = new[num_src + 1];
+    prev_rect   = new[num_src + 1];
+    target      = new[num_src + 1];
     foreach (wire_in[i]) wire_in[i] = 1'b0;
     reset();
   endfunction
@@ -171,16 +184,18 @@ class esk_aplic_model;
       dm[d]          = !has_idc(d);  // DM read-only 1 without IDC harts
       genmsi_hart[d] = '0;
       genmsi_eiid[d] = '0;
+      cfg_gen_dom[d] = 0;
     end
     for (int unsigned i = 0; i <= num_src; i++) begin
-      owner[i]     = 0;
-      sm[i]        = MSmInactive;
-      pend[i]      = 1'b0;
-      en[i]        = 1'b0;
-      masked[i]    = 1'b0;
-      err_held[i]  = 1'b0;
-      prev_rect[i] = 1'b0;
-      target[i]    = '0;
+      cfg_gen_src[i] = 0;
+      owner[i]       = 0;
+      sm[i]          = MSmInactive;
+      pend[i]        = 1'b0;
+      en[i]          = 1'b0;
+      masked[i]      = 1'b0;
+      err_held[i]    = 1'b0;
+      prev_rect[i]   = 1'b0;
+      target[i]      = '0;
     end
     foreach (idelivery[k]) begin
       idelivery[k]  = 1'b0;
@@ -202,6 +217,8 @@ class esk_aplic_model;
     cf_en        = en;
     cf_masked    = masked;
     cf_err_held  = err_held;
+    cf_gen_src   = cfg_gen_src;
+    cf_gen_dom   = cfg_gen_dom;
     cf_prev_rect = prev_rect;
     cf_target    = target;
     cf_ie        = ie;
@@ -233,6 +250,8 @@ class esk_aplic_model;
     en          = cf_en;
     masked      = cf_masked;
     err_held    = cf_err_held;
+    cfg_gen_src = cf_gen_src;
+    cfg_gen_dom = cf_gen_dom;
     prev_rect   = cf_prev_rect;
     target      = cf_target;
     ie          = cf_ie;
@@ -390,6 +409,7 @@ class esk_aplic_model;
     if (num_children[d] > 0 && w[MSrcCfgD]) begin
       c = int'(w[9:0]);
       if (c >= num_children[d]) return;  // names no child
+      cfg_gen_src[i]++;
       masked[i] = 1'b0;
       new_owner = children[d*num_dom+c];
       if (d != o && next_on_path(d, o) == new_owner) return;  // already delegated there
@@ -400,6 +420,7 @@ class esk_aplic_model;
     if (new_sm == MSmReserved2 || new_sm == MSmReserved3) begin
       new_sm = MSmInactive;
     end
+    cfg_gen_src[i]++;
     masked[i] = 1'b0;
     if (d != o) begin
       move_source(i, d, new_sm);  // taken back with D = 0: the SM written
@@ -436,6 +457,7 @@ class esk_aplic_model;
       // (IprioBits implemented bits) applies when the value is read or used in direct mode.
       target[i] = {w[31:18], 10'd0, (w[7:0] == 8'd0) ? 8'd1 : w[7:0]};
     end
+    cfg_gen_src[i]++;
     masked[i] = 1'b0;
   endfunction
 
@@ -455,10 +477,12 @@ class esk_aplic_model;
   function bit form_msi(int unsigned d, int unsigned src, bit genmsi, logic [13:0] hi,
                         logic [5:0] g, logic [10:0] eiid, output esk_model_msg_t msg);
     bit ok;
-    ok         = route_msi(d, hi, g, eiid, msg);
-    msg.src    = src;
-    msg.dom    = d;
-    msg.genmsi = genmsi;
+    ok          = route_msi(d, hi, g, eiid, msg);
+    msg.src     = src;
+    msg.dom     = d;
+    msg.genmsi  = genmsi;
+    msg.gen_src = valid_src(src) ? cfg_gen_src[src] : 0;
+    msg.gen_dom = cfg_gen_dom[d];
     if (!ok) csp.record_route_err(src, d, genmsi);
     return ok;
   endfunction
@@ -484,6 +508,10 @@ class esk_aplic_model;
     if (kind == ApHole) return 1'b0;
     if (!dom_harts[d][hart]) return 1'b0;
     if (supervisor == (file == MFileM)) return 1'b0;
+    // The file the address names must be the one the target names: its hart index and, at the
+    // supervisor level, the guest index (0 the supervisor file).
+    if (hart != 32'(hi)) return 1'b0;
+    if (supervisor && file != MFileS + 32'(g)) return 1'b0;
     if (eiid == 11'd0 || 32'(eiid) > num_ids) return 1'b0;
     return 1'b1;
   endfunction
@@ -545,6 +573,7 @@ class esk_aplic_model;
         acfg.s_ppn[43:32] = w[11:0];
       end
     endcase
+    for (int unsigned dd = 0; dd < num_dom; dd++) cfg_gen_dom[dd]++;
     for (int unsigned i = 1; i <= num_src; i++) masked[i] = 1'b0;
   endfunction
 
@@ -592,6 +621,7 @@ class esk_aplic_model;
     if (off == MOffDomaincfg) begin
       ie[d] = w[MDomaincfgIe];
       dm[d] = has_idc(d) ? w[MDomaincfgDm] : 1'b1;
+      cfg_gen_dom[d]++;
       unmask_domain(d);
     end else if (in_range(off, MOffSourcecfg1, MOffSourcecfgEnd)) begin
       if (valid_src(i)) write_sourcecfg(d, i, w);
@@ -670,13 +700,21 @@ class esk_aplic_model;
   // ---------------------------------------------------------------------------------------------
   // External MSI failure
   // ---------------------------------------------------------------------------------------------
-  // The external message msg was answered SLVERR or DECERR: its source is pending again by the
-  // rule of a setipnum write of the sending domain and held (masked) until a write lifts it.
-  // The re-pend names only the source: it acts in the source's owner domain at the time of the
-  // error (an inactive source is not changed, and the hold ends with its next sourcecfg write).
+  // The external message msg failed (answered SLVERR or DECERR, or its B timed out): if it is
+  // fresh (no sourcecfg or target write of its source and no domaincfg or msiaddrcfg write of
+  // its domain since it was formed) and its source is still active in the sending domain, which
+  // is still in MSI mode, the source is pending again by the rule of a setipnum write of that
+  // domain and held (masked) until a write lifts it. Otherwise nothing changes: a re-pend never
+  // reaches a source that another domain owns or that was reconfigured meanwhile.
+  function bit msg_fresh(esk_model_msg_t msg);
+    return msg.gen_src == cfg_gen_src[msg.src] && msg.gen_dom == cfg_gen_dom[msg.dom];
+  endfunction
+
   function void msi_failed(esk_model_msg_t msg);
-    if (msg.genmsi || !valid_src(msg.src)) return;
-    set_req(owner[msg.src], msg.src);
+    if (msg.genmsi || !valid_src(msg.src) || msg.dom >= num_dom) return;
+    if (!msg_fresh(msg)) return;
+    if (!owned_active(msg.dom, msg.src) || !dm[msg.dom]) return;
+    set_req(msg.dom, msg.src);
     masked[msg.src]   = 1'b1;
     err_held[msg.src] = 1'b1;
   endfunction

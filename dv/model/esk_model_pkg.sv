@@ -35,6 +35,10 @@ package esk_model_pkg;
     int unsigned src;
     int unsigned dom;
     bit          genmsi;
+    // The configuration generations of the source and of the domain when the message was
+    // formed (esk_aplic_model::cfg_gen_src, cfg_gen_dom): a write in between makes it stale.
+    int unsigned gen_src;
+    int unsigned gen_dom;
   } esk_model_msg_t;
 
   // A source message the model sent, as logged for the scoreboard: the message and, for an

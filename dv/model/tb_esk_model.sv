@@ -1158,6 +1158,26 @@ module tb_esk_model;
     aw(0, 'h3000, 32'h0080_0003);  // hart index 32
     cr('h040, 32'd8);
     cr('h044, 32'h0000_0009);
+    // sLHXS 2 against the block's 3 guest bits: hart 1 guest 0 forms page 4 of the supervisor
+    // region, which is hart 0's guest 4 file: the file the address names is not the target's,
+    // refused (not delivered there). Hart 2 guest 0 forms page 8, hart 1's S file: refused.
+    // Hart 0 guest 1 forms page 1, hart 0's guest 1 file, its own: delivered. (Each msiaddrcfg
+    // write first releases sources 13 and 14, refused again: two more refusals.)
+    aw(0, 'h1BC8, 32'h0002_4000);
+    aw(0, 'h1BCC, 32'h0020_0000);
+    cr('h040, 32'd12);
+    cr('h044, 32'h000E_0101);
+    aw(1, 'h3038, 32'h0004_0006);  // source 14: hart index 1, guest 0, EIID 6
+    ireg(0, PrivVs, 4, 12'h080, 64'h0);
+    cr('h040, 32'd13);
+    cr('h044, 32'h000E_0101);
+    aw(1, 'h3038, 32'h0008_0006);  // hart index 2, guest 0
+    ireg(1, PrivS, 0, 12'h080, 64'h0);
+    cr('h040, 32'd14);
+    aw(1, 'h3038, 32'h0000_1006);  // hart index 0, guest 1
+    ar(1, 'h1C00, 32'h0);
+    ireg(0, PrivVs, 1, 12'h080, 64'h40);
+    cr('h040, 32'd14);
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -1206,20 +1226,22 @@ module tb_esk_model;
     cr('h024, 32'h0);
     cr('h028, 32'h0);
     cr('h02C, 32'd2);
-    // A timeout: TO set, RESP 0; the source is not re-pended by it.
+    // A timeout: TO set, RESP 0; it retires the write and, the message being fresh (no
+    // sourcecfg, target or domaincfg write since it was formed; clripnum is none), re-pends
+    // source 3 and holds it.
     aw(0, 'h1DDC, 32'd3);
     m.ext_msi_done(m.ext_msis[1], Okay, 1'b1);
     cr('h020, 32'h0003_0005);
     cr('h024, 32'h0000_2000);
     cr('h02C, 32'd3);
-    ar(0, 'h1C00, 32'h4);
+    ar(0, 'h1C00, 32'hC);
     // An OKAY B records nothing.
     m.ext_msi_done(m.ext_msis[1], Okay, 1'b0);
     cr('h02C, 32'd3);
-    // A configuration write lifts the hold: source 2 is sent again.
+    // A configuration write lifts the hold: source 2 is sent again (source 3 stays held).
     aw(0, 'h3008, 32'h0004_0009);
     ext_chk("source 2 again", 2, 64'h0000_0001_0000_1000, 32'd9);
-    ar(0, 'h1C00, 32'h0);
+    ar(0, 'h1C00, 32'h8);
     // A genmsi message that fails: GENMSI set, SRC 0, nothing re-pended.
     cw('h020, 32'h1);
     aw(0, 'h3000, 32'h0004_000C);
@@ -1235,9 +1257,29 @@ module tb_esk_model;
     ext_chk("source 4", 4, 64'h0000_0001_0000_1000, 32'd11);
     m.wire_set(4, 1'b0);
     m.ext_msi_done(m.ext_msis[4], Decerr, 1'b0);
-    ar(0, 'h1C00, 32'h0);
+    ar(0, 'h1C00, 32'h8);
     cr('h020, 32'h0000_002B);
     cr('h02C, 32'd5);
+    // Stale messages: a target write of the source, or a domaincfg write of its domain, between
+    // the message and its failure: recorded, not re-pended, not held.
+    cw('h020, 32'h1);
+    aw(0, 'h14, 32'h1);  // source 5 Detached to hart 1, EIID 13
+    aw(0, 'h3014, 32'h0004_000D);
+    aw(0, 'h1EDC, 32'd5);
+    aw(0, 'h1CDC, 32'd5);
+    ext_chk("source 5", 5, 64'h0000_0001_0000_1000, 32'd13);
+    aw(0, 'h3014, 32'h0008_000D);  // target rewritten: hart 2
+    m.ext_msi_done(m.ext_msis[5], Slverr, 1'b0);
+    cr('h020, 32'h0005_0021);
+    cr('h02C, 32'd6);
+    ar(0, 'h1C00, 32'h8);
+    aw(0, 'h1CDC, 32'd5);
+    ext_chk("source 5 not held", 6, 64'h0000_0001_0000_2000, 32'd13);
+    aw(0, 'h0, 32'h104);  // domaincfg of the sending domain, the same value
+    m.ext_msi_done(m.ext_msis[6], Decerr, 1'b1);  // a timeout of a stale message
+    ar(0, 'h1C00, 32'h0);  // source 3 released by the domaincfg write and sent (below); 5 not
+    ext_chk("source 3 released", 7, 64'h0000_0001_0000_2000, 32'd10);
+    cr('h02C, 32'd7);
   endtask
 
   // ---------------------------------------------------------------------------------------------

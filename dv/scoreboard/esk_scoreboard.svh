@@ -97,7 +97,11 @@
 // External MSIs: every write of the MSI manager port is also checked for the AWPROT, AWCACHE
 // and AWQOS of msiaxattr (msi_attr_check); its B (SLVERR, DECERR) and a B later than msitimeout
 // fabric cycles after its AW handshake are given to the model, which records them and re-pends
-// the source.
+// the source (a fresh message only, esk_aplic_model::msi_failed); a B that comes after the
+// write's timeout was applied completes nothing and is counted in late_b. A B that comes within
+// TimeoutSlack cycles of msitimeout may have been retired by the block or not: the record and
+// count are then not compared, and tests keep such B away from sources whose pending bit they
+// read.
 // hold_reads[port]
 // and hold_msi_out do the same for reads and for the MSI manager port's writes (recorded in
 // held_msi_writes) for tests that judge those at the ports with their own oracles; log_msi_out
@@ -325,6 +329,7 @@ class esk_scoreboard extends esk_dv_subscriber;
   bit stable_lines;
   bit msi_attr_check;
   bit msierr_uncertain;
+  int unsigned late_b;  // B of external writes after their timeout
   ext_out_t ext_out[$];
   // Clear window
   bit clear_window;
@@ -417,6 +422,7 @@ class esk_scoreboard extends esk_dv_subscriber;
     stable_lines      = $test$plusargs("sb_stable_lines");
     msi_attr_check    = 1'b1;
     msierr_uncertain  = 1'b0;
+    late_b            = 0;
     oracle_on         = 1'b0;
     o_claim_out       = 1'b0;
     o_read_out        = 1'b0;
@@ -854,6 +860,8 @@ class esk_scoreboard extends esk_dv_subscriber;
       if (n == 0) held_b[port].push_back(aw.id);
       return;
     end
+    // A timeout due by now re-pends its source before the write is applied.
+    if (port == PortAplic) msi_timeout_poll();
     a = esk_model_pkg::beat_addr(aw.addr, aw.burst, 32'(aw.len), 32'(aw.size), n);
     dq.push_back(w.data);
     sq.push_back(w.strb);
@@ -1483,6 +1491,13 @@ class esk_scoreboard extends esk_dv_subscriber;
     end
     if (idx < 0) return;  // a write the model did not send was reported at its AW
     msi_timeout_poll();
+    if (ext_out[idx].timed_out) begin
+      // A timeout retired the write: its late B completes nothing (architecture specification,
+      // "AXI master to notifier").
+      late_b++;
+      ext_out.delete(idx);
+      return;
+    end
     if (!ext_out[idx].timed_out && model.csp.msi_timeout != '0 && age_cycles(
             ext_out[idx].t_aw
         ) + 64'(TimeoutSlack) >= 64'(model.csp.msi_timeout)) begin

@@ -276,6 +276,10 @@ module tb_esk_scoreboard;
     chk("external: timeout record", 64'(sb.model.csp_read(12'h020)), 64'h0002_0005);
     chk("external: count", 64'(sb.model.csp_read(12'h02C)), 2);
     chk("external: not uncertain", 64'(sb.msierr_uncertain), 0);
+    // The time-out retired the write: the source is pending again (nothing of it was written
+    // since the message), and its late B completed nothing.
+    chk("external: re-pended by the timeout", 64'(sb.model.aplic.pend[2]), 1);
+    chk("external: the late B completes nothing", 64'(sb.late_b), 1);
     expect_new("external: timeout", 0);
     // An abandoned claim is rolled back in the model.
     void'(sb.model.imsic_write1(64'h2000_1000, 64'd5, 8'h0F));

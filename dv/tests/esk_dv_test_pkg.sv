@@ -11,7 +11,8 @@
 // isolation, no_hol, msi_error; the tests of access shapes and stalls: aperture_lanes,
 // aplic_access, aplic_bursts, ext_backpressure, dropped_msgs; direct delivery: idc_regs,
 // idc_handoff, idc_perf, direct_switch, direct_random, direct_driver, idc_race and
-// idc_read_toggle (see each file's header).
+// idc_read_toggle; the external delivery error paths and the route rule: repend_stale,
+// genmsi_stall, ext_timeout and route_sweep (see each file's header).
 // Timing: each test runs in the testbench's main process until its verdict.
 package esk_dv_test_pkg;
 
@@ -54,6 +55,11 @@ package esk_dv_test_pkg;
   `include "esk_test_aplic_bursts.svh"
   `include "esk_test_ext_backpressure.svh"
   `include "esk_test_dropped_msgs.svh"
+  `include "esk_test_ext_base.svh"
+  `include "esk_test_repend_stale.svh"
+  `include "esk_test_genmsi_stall.svh"
+  `include "esk_test_ext_timeout.svh"
+  `include "esk_test_route_sweep.svh"
 
   `include "esk_test_idc_base.svh"
   `include "esk_test_idc_regs.svh"
@@ -101,6 +107,10 @@ package esk_dv_test_pkg;
     esk_test_aplic_bursts     t_aplic_bursts;
     esk_test_ext_backpressure t_ext_backpressure;
     esk_test_dropped_msgs     t_dropped_msgs;
+    esk_test_repend_stale     t_repend_stale;
+    esk_test_genmsi_stall     t_genmsi_stall;
+    esk_test_ext_timeout      t_ext_timeout;
+    esk_test_route_sweep      t_route_sweep;
     esk_test_idc_regs         t_idc_regs;
     esk_test_idc_handoff      t_idc_handoff;
     esk_test_idc_perf         t_idc_perf;
@@ -249,6 +259,22 @@ package esk_dv_test_pkg;
       "dropped_msgs": begin
         t_dropped_msgs = new(env);
         return t_dropped_msgs;
+      end
+      "repend_stale": begin
+        t_repend_stale = new(env);
+        return t_repend_stale;
+      end
+      "genmsi_stall": begin
+        t_genmsi_stall = new(env);
+        return t_genmsi_stall;
+      end
+      "ext_timeout": begin
+        t_ext_timeout = new(env);
+        return t_ext_timeout;
+      end
+      "route_sweep": begin
+        t_route_sweep = new(env);
+        return t_route_sweep;
       end
       "idc_regs": begin
         t_idc_regs = new(env);

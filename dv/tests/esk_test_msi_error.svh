@@ -17,7 +17,9 @@
 //   2. DECERR on two messages in a row: RESP 3, OVF set by the second, the count two higher,
 //      both sources pending.
 //   3. Timeout: msitimeout 64, the B held: V, TO, RESP 0 after the timeout while the write is
-//      still outstanding; the B then completes it normally, with no new record and no resend.
+//      still outstanding at the port; the time-out retired it, so the source is pending again
+//      (nothing of it was reconfigured meanwhile); the late B then completes nothing: no new
+//      record, no resend, the source still pending.
 //   4. genmsi answered SLVERR: V, GENMSI, RESP 2, DOM 1; Busy clears.
 // Before step 1, msiaxattr is written (AWPROT 0b011, AWCACHE 0b0011, AWQOS 4) and read back;
 // every external write carries those attributes.
@@ -218,6 +220,7 @@ class esk_test_msi_error extends esk_test_port_base;
     end
     expect_reg(CspMsiErrStatus, '1, status(0, 1, 0, 2'd0, 1, s4), "timeout");
     expect_reg(CspMsiErrCount, '1, count0 + 4, "timeout");
+    expect_pending(1, s4, 1'b1, "timeout (re-pended)");
     env.msi.drv.hold_b = 1'b0;
     env.wait_fabric(300);
     if (env.msi.drv.b_q.size() != 0)
@@ -227,6 +230,8 @@ class esk_test_msi_error extends esk_test_port_base;
           $sformatf("msi_error timeout: %0d writes of the message, expected 1", writes_of(e4, a)));
     end
     expect_reg(CspMsiErrCount, '1, count0 + 4, "timeout after the B");
+    expect_reg(CspMsiErrStatus, '1, status(0, 1, 0, 2'd0, 1, s4), "timeout after the B");
+    expect_pending(1, s4, 1'b1, "timeout after the B (held)");
     page_wr(CspMsiErrStatus, 32'd1);
     page_wr(CspMsiTimeout, 32'd0);
     reg_wr(1, OffClripnum, 32'(s4));

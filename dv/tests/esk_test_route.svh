@@ -10,12 +10,14 @@
 // control and status page's routeerrcount and routeerrlast:
 //   * refused: no file changed, no external write, routeerrcount one higher, routeerrlast V with
 //     the source and domain;
-//   * masked or refused: at most the one file the masked guest index names changed (else
-//     refused as above), never a file of another hart, no external write;
+//   * masked or refused (kept for cases the register specification leaves open; none here):
+//     at most the one file the masked guest index names changed (else refused as above), never
+//     a file of another hart, no external write;
 //   * delivered: exactly the expected file, or exactly one external write of the expected
 //     address and data (the MSI address formula typed here), routeerrcount unchanged.
-// Cases: guest indices NumGuests+1 .. 63 of hart 0 (at bring-up guests 2 and 3 would land on
-// hart 1, 4..7 leave the aperture); hart indices whose bits do not fit LHXW/HHXW (bring-up 2
+// Cases: guest indices NumGuests+1 .. 63 of hart 0, refused (a guest index must name the
+// target's own guest file; at bring-up guests 2 and 3 would land on hart 1, 4..7 leave the
+// aperture); hart indices whose bits do not fit LHXW/HHXW (bring-up 2
 // and 3) from both domains; at tensor-array an in-aperture address naming no file (a machine
 // base inside the region's hole; bring-up has no hole inside its regions); an external base with
 // a hart index and a guest index beyond the block's own files (legal, sent); more refused
@@ -140,7 +142,6 @@ class esk_test_route extends esk_test_port_base;
   virtual task body();
     int unsigned        bad_hart;
     int unsigned        fit;
-    int                 k;
     logic        [31:0] count0;
     logic        [31:0] v;
     int unsigned        eiid;
@@ -159,7 +160,7 @@ class esk_test_route extends esk_test_port_base;
                 ExpFile, last_hart(1) * files_per_hart() + esk_pkg::FileS, 0);
     source_case("last guest file of hart 0", 1, 0, cfg.NumGuests, ExpFile,
                 esk_pkg::FileS + cfg.NumGuests, 0);
-    // Guest indices beyond the hart's guest files: masked to the guest field or refused.
+    // Guest indices beyond the hart's guest files: refused (never masked onto another file).
     for (int unsigned g = cfg.NumGuests + 1; g < 64; g++) begin
       if (g > cfg.NumGuests + 4 && g != 63 && g != (1 << esk_pkg::guest_sel_w(
               cfg
@@ -168,9 +169,9 @@ class esk_test_route extends esk_test_port_base;
           )) + 1) begin
         continue;
       end
-      k = int'(g & ((1 << esk_pkg::guest_sel_w(cfg)) - 1));
-      k = (k <= int'(cfg.NumGuests)) ? int'(esk_pkg::FileS) + k : -1;
-      source_case($sformatf("guest %0d of hart 0", g), 1, 0, g, ExpMaskOrRefuse, k, 0);
+      // The file an address names must be the target's own (its hart and guest): no file of
+      // the block is guest g's here, so whatever the address names, the message is refused.
+      source_case($sformatf("guest %0d of hart 0", g), 1, 0, g, ExpRefused, 0, 0);
     end
     // Hart indices whose bits do not fit LHXW and HHXW: refused, from both domains.
     fit = 1 << (cfg.HartIdxBits + cfg.GroupBits);

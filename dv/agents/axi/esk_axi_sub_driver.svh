@@ -14,6 +14,16 @@
 // stall_max (chance per B of a long stall of up to stall_max cycles before it), hold_aw (AW and
 // W ready held low: the target takes nothing) and hold_b (no B leaves: every write stays
 // outstanding) while set. Every B sent is recorded with its write (b_sent, b_sent_resp).
+// Targets (per_target, off unless a test sets it): each write's B is scheduled by the 4 KiB
+// page of its AW address: target_delay[page] -1 (the target never answers: the write stays
+// owed until release_target(page)) or N (the B is due N cycles after the write completed),
+// pages not in the map as above (0..b_max_delay); target_resp[page] the response of that
+// target's B (else resp_q and the percentages). Every cycle the oldest owed write that is due and
+// has no older owed write of its ID gets its B, so B stays in order within an ID (AMBA AXI and
+// ACE Protocol Specification, chapter "Transaction Identifiers") and a late or never answering
+// target holds back only later writes of the same ID. id_reuse counts AWs whose ID already had a
+// write without its B (reuse_log their addresses); idle() ignores writes to targets that never
+// answer (owed_never() counts them).
 // Timing: drives on the rising clock edge with nonblocking assignments.
 class esk_axi_sub_driver;
 
@@ -36,6 +46,20 @@ class esk_axi_sub_driver;
   logic [1:0] b_sent_resp[$];
   esk_pkg::axi_ax_chan_t writes[$];  // every completed write, for tests
   esk_pkg::axi_ax_chan_t ar_q[$];
+  // Targets by page (per_target)
+  bit per_target;
+  int target_delay[longint unsigned];
+  logic [1:0] target_resp[longint unsigned];
+  typedef struct {
+    esk_pkg::axi_ax_chan_t aw;
+    longint unsigned       due;    // cycle from which the B may go
+    bit                    never;  // the target does not answer until released
+  } owed_t;
+  owed_t owed[$];  // writes complete, B not sent (per_target), in completion order
+  longint unsigned cycle;
+  int unsigned id_open[int unsigned];  // per ID: AWs handshaken whose B has not been sent
+  int unsigned id_reuse;
+  esk_pkg::axi_addr_t reuse_log[$];
 
   function new(virtual esk_axi_if vif_in);
     vif         = vif_in;
@@ -50,10 +74,47 @@ class esk_axi_sub_driver;
     hold_aw     = 1'b0;
     hold_b      = 1'b0;
     w_orphans   = 0;
+    per_target  = 1'b0;
+    cycle       = 0;
+    id_reuse    = 0;
+  endfunction
+
+  function int unsigned owed_never();
+    owed_never = 0;
+    foreach (owed[k]) if (owed[k].never) owed_never++;
   endfunction
 
   function bit idle();
-    return aw_q.size() == 0 && b_q.size() == 0 && w_orphans == 0 && ar_q.size() == 0;
+    return aw_q.size() == 0 && b_q.size() == 0 && w_orphans == 0 && ar_q.size() == 0 &&
+        owed.size() == owed_never();
+  endfunction
+
+  static function longint unsigned page_of(esk_pkg::axi_addr_t a);
+    return longint'(a >> 12);
+  endfunction
+
+  // The target at page answers from now on after delay cycles (-1: never).
+  function void set_target(esk_pkg::axi_addr_t a, int delay);
+    target_delay[page_of(a)] = delay;
+  endfunction
+
+  // Writes owed by the target at page a's address are due now, and it answers from now on.
+  function void release_target(esk_pkg::axi_addr_t a);
+    target_delay.delete(page_of(a));
+    foreach (owed[k]) begin
+      if (page_of(owed[k].aw.addr) == page_of(a) && owed[k].never) begin
+        owed[k].never = 1'b0;
+        owed[k].due   = cycle;
+      end
+    end
+  endfunction
+
+  // Writes to the target at a's page that have no B yet.
+  function int unsigned owed_to(esk_pkg::axi_addr_t a);
+    owed_to = 0;
+    foreach (owed[k]) if (page_of(owed[k].aw.addr) == page_of(a)) owed_to++;
+    foreach (b_q[k]) if (page_of(b_q[k].addr) == page_of(a)) owed_to++;
+    foreach (aw_q[k]) if (page_of(aw_q[k].addr) == page_of(a)) owed_to++;
   endfunction
 
   task start();
@@ -81,13 +142,24 @@ class esk_axi_sub_driver;
       vif.rsp.w_ready  <= !hold_aw && ($urandom_range(99) < wready_pct);
       vif.rsp.ar_ready <= 1'b1;
       @(posedge vif.clk_i);
+      cycle++;
       if (vif.rst_ni !== 1'b1) begin
         aw_q.delete();
         b_q.delete();
         ar_q.delete();
+        owed.delete();
+        id_open.delete();
         w_orphans = 0;
       end else begin
-        if (vif.req.aw_valid === 1'b1 && vif.rsp.aw_ready === 1'b1) aw_q.push_back(vif.req.aw);
+        if (vif.req.aw_valid === 1'b1 && vif.rsp.aw_ready === 1'b1) begin
+          aw_q.push_back(vif.req.aw);
+          if (id_open.exists(32'(vif.req.aw.id)) && id_open[32'(vif.req.aw.id)] != 0) begin
+            id_reuse++;
+            reuse_log.push_back(vif.req.aw.addr);
+          end
+          if (!id_open.exists(32'(vif.req.aw.id))) id_open[32'(vif.req.aw.id)] = 0;
+          id_open[32'(vif.req.aw.id)]++;
+        end
         complete_writes();
         if (vif.req.w_valid === 1'b1 && vif.rsp.w_ready === 1'b1 && vif.req.w.last === 1'b1) begin
           if (aw_q.size() > w_orphans) begin
@@ -126,13 +198,62 @@ class esk_axi_sub_driver;
     return esk_pkg::AxiRespOkay;
   endfunction
 
+  // per_target: the completed writes enter owed with their due cycle.
+  function void schedule_owed();
+    owed_t o;
+    int    d;
+    while (b_q.size() != 0) begin
+      o.aw = b_q.pop_front();
+      d = target_delay.exists(page_of(o.aw.addr)) ? target_delay[page_of(o.aw.addr)] :
+          int'($urandom_range(b_max_delay));
+      o.never = (d < 0);
+      o.due = cycle + ((d < 0) ? 0 : longint'(d));
+      owed.push_back(o);
+    end
+  endfunction
+
+  // per_target: the oldest owed write that is due and has no older owed write of its ID, or -1.
+  function int pick_owed();
+    bit older;
+    foreach (owed[k]) begin
+      older = 1'b0;
+      for (int j = 0; j < k; j++) if (owed[j].aw.id == owed[k].aw.id) older = 1'b1;
+      if (!older && !owed[k].never && owed[k].due <= cycle) return k;
+    end
+    return -1;
+  endfunction
+
+  task b_send(esk_pkg::axi_ax_chan_t aw, logic [1:0] resp);
+    vif.rsp.b.id    <= aw.id;
+    vif.rsp.b.resp  <= resp;
+    vif.rsp.b_valid <= 1'b1;
+    do @(posedge vif.clk_i); while (vif.req.b_ready !== 1'b1 && vif.rst_ni === 1'b1);
+    if (vif.rst_ni === 1'b1) begin
+      b_sent.push_back(aw);
+      b_sent_resp.push_back(resp);
+      if (id_open.exists(32'(aw.id)) && id_open[32'(aw.id)] != 0) id_open[32'(aw.id)]--;
+    end
+  endtask
+
   task b_loop();
     esk_pkg::axi_ax_chan_t       aw;
     int unsigned                 k;
+    int                          ko;
     logic                  [1:0] resp;
     forever begin
       vif.rsp.b_valid <= 1'b0;
       @(posedge vif.clk_i);
+      if (per_target && vif.rst_ni === 1'b1) begin
+        schedule_owed();
+        ko = hold_b ? -1 : pick_owed();
+        if (ko >= 0) begin
+          aw = owed[ko].aw;
+          owed.delete(ko);
+          resp = target_resp.exists(page_of(aw.addr)) ? target_resp[page_of(aw.addr)] : pick_resp();
+          b_send(aw, resp);
+        end
+        continue;
+      end
       if (b_q.size() != 0 && vif.rst_ni === 1'b1 && !hold_b) begin
         repeat ($urandom_range(b_max_delay)) @(posedge vif.clk_i);
         if (stall_max != 0 && $urandom_range(99) < stall_pct) begin
@@ -144,14 +265,7 @@ class esk_axi_sub_driver;
         aw = b_q[k];
         b_q.delete(k);
         resp = pick_resp();
-        vif.rsp.b.id    <= aw.id;
-        vif.rsp.b.resp  <= resp;
-        vif.rsp.b_valid <= 1'b1;
-        do @(posedge vif.clk_i); while (vif.req.b_ready !== 1'b1 && vif.rst_ni === 1'b1);
-        if (vif.rst_ni === 1'b1) begin
-          b_sent.push_back(aw);
-          b_sent_resp.push_back(resp);
-        end
+        b_send(aw, resp);
       end
     end
   endtask
