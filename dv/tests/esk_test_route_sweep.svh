@@ -45,6 +45,7 @@ class esk_test_route_sweep extends esk_test_ext_base;
     int unsigned                               ext0;
     int unsigned                               id;
     logic                               [31:0] v;
+    logic                               [31:0] last;  // routeerrlast (compared by the scoreboard)
     bit                                        hit;
     esk_model_pkg::esk_imsic_file_model        fm;
     count0 = env.sb.model.csp.route_count;
@@ -52,8 +53,8 @@ class esk_test_route_sweep extends esk_test_ext_base;
     env.aplic_write(d, OffTarget + 4 * (src - 1), msi_target(hart_index, guest, Eiid));
     env.aplic_write(d, OffSetipnum, 32'(src));
     env.wait_quiet(16);
+    env.aplic_read(0, 32'(CspPage) + CspRouteErrLast, last);
     env.aplic_read(0, 32'(CspPage) + CspRouteErrCount, v);
-    env.aplic_read(0, 32'(CspPage) + CspRouteErrLast, v);
     settings++;
     hit = 1'b0;
     // The settings whose refusal count at the port moved otherwise than the model's.
