@@ -372,8 +372,10 @@ test               stimulus
                    exactly once
 ``direct_driver``  the ``sw/`` driver's direct-mode sequence: hwcfg read, esk_aplic_direct_init
                    with the hand-off of each IDC hart (eidelivery 0x40000000 written and read
-                   back by the driver; no write of the testbench: without the driver's hand-off
-                   no line rises and the test fails), esk_imsic_direct_handoff refused on a hart
+                   back by the driver; no write of the testbench: a copy of the repository
+                   whose driver skips the hand-off, a deliberate test bug, fails at bring-up,
+                   seeds 1 to 3: no line rises, "edges left unclaimed", then the cycle
+                   watchdog), esk_imsic_direct_handoff refused on a hart
                    without an IDC, direct-mode source configuration and enables, random edges
                    serviced by
                    esk_idc_claim_loop on the lines at the hart port; each edge claimed exactly

@@ -315,8 +315,12 @@ module tb_esk_msi_notifier #(
     r.hart = hart;
     r.file = in_m ? esk_pkg::FileM : esk_pkg::FileS + k;
     r.id = 32'(eiid);
+    // The file the address names must be the one the target names in the block's own layout:
+    // the hart of the Hart Index, and the machine file, or the file of the Guest Index
+    // (register specification, "Interpretations", route check).
     r.good = !hole && (in_m == !sup) && (hart < NumHarts) && Cfg.DomainHarts[d][hart % 32]
-        && (eiid >= 1) && (int'(eiid) <= NumIds);
+        && (eiid >= 1) && (int'(eiid) <= NumIds) && (hart == 32'(hi))
+        && (r.file == (sup ? esk_pkg::FileS + 32'(gi) : esk_pkg::FileM));
     return r;
   endfunction
 
