@@ -257,11 +257,17 @@ The FIFOs carry their own assertions (see the common cells' unit page).
 Verification status
 ===================
 
-The unit has no testbench in ``dv/`` yet, and no test in ``dv/tests.list`` runs it. The
-requirements ask for an AXI master agent in the class-based environment, and that agent does not
-exist yet. The top-level tests send external MSIs through it, answered OKAY; no test in
-``dv/tests.list`` answers SLVERR or DECERR, holds a B past a timeout or changes the write
-attributes, so those paths are checked only by the assertions above. The top-level test
-msi_error holds one B past the timeout, so it runs a retirement and a late B. The latency figures above
+The unit has no testbench of its own in ``dv/``; the top-level tests run it through the block's
+MSI manager port, answered by the subordinate responder of ``dv/agents/axi``
+(``esk_axi_sub_driver``: random ready, B delay and out-of-order B, forced or random SLVERR and
+DECERR, and per target page a late B, or no B until the test releases it, always in order within
+an ID). ``msi_error`` answers SLVERR and DECERR, holds one B past the timeout (a retirement and a
+late B) and writes msiaxattr; ``repend_stale`` answers SLVERR 800 cycles late; ``genmsi_stall``
+holds every slot with a target that never answers; ``ext_timeout`` retires two waves of
+AxiMstOutstanding writes to a target that never answers (the second wave blocks every slot:
+no write may leave until a late B), a late SLVERR after the slot was reused, and checks at the
+port that no AWID is issued while a write of that ID owes its B; ``random`` answers SLVERR and
+DECERR at random and stalls B, and ``ext_backpressure`` holds AW, W and B and answers out of
+order. The expected records and re-pends come from the reference model. The latency figures above
 follow from the structure and are not measured by any make target. Verilator ``-Wall`` and slang, run over the whole design with the flags of
 ``make lint`` in both shipped configurations, report nothing in this unit's file.
