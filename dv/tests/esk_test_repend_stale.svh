@@ -23,11 +23,16 @@
 //   4. mode changed: the source's sourcecfg is written Edge0 meanwhile; no re-pend, and its
 //      next (falling) edge is delivered;
 //   5. fresh (the rule's other side): nothing is written meanwhile; the source is pending again
-//      and held, its next edge sends nothing, and a target write releases it, sent once.
+//      and held, its next edge sends nothing, and a target write releases it, sent once;
+//   6. timed out after a target rewrite: msitimeout TimeoutF, the target never answers; the
+//      source's target is rewritten before the time-out, which then records (TO) and re-pends
+//      nothing; the target answers at last (a late B, which completes nothing), and the next
+//      edge goes to the new target.
 // After each case the error record (msierrstatus, address, msierrcount) is read and cleared.
 class esk_test_repend_stale extends esk_test_ext_base;
 
   localparam int unsigned LateCycles = 800;
+  localparam int unsigned TimeoutF = 300;
 
   function new(esk_env env_in);
     super.new(env_in, "repend_stale");
@@ -37,7 +42,7 @@ class esk_test_repend_stale extends esk_test_ext_base;
     watchdog_cycles = 2000000;
   endfunction
 
-  // One case: source src of domain d0 fails at the target (hart index 0) after change (0..4).
+  // One case: source src of domain d0 fails at the target (hart index 0) after change (0..5).
   task run_case(int unsigned c);
     int unsigned            src;
     int unsigned            d0;
@@ -45,6 +50,7 @@ class esk_test_repend_stale extends esk_test_ext_base;
     longint unsigned        a_ok;
     longint unsigned        a_new;
     int unsigned            w_new;
+    int unsigned            b0;
     string                  what;
     logic            [31:0] v;
     src    = take_src();
@@ -52,12 +58,18 @@ class esk_test_repend_stale extends esk_test_ext_base;
     a_fail = addr_of(d0, 0, 0);
     a_ok   = addr_of(d0, 1, 0);
     what   = $sformatf("case %0d (source %0d)", c, src);
-    target(a_fail, LateCycles, esk_pkg::AxiRespSlverr);
+    if (c == 5) begin
+      env.aplic_write(0, 32'(CspPage) + CspMsiTimeout, 32'(TimeoutF));
+      target(a_fail, -1);
+    end else begin
+      target(a_fail, LateCycles, esk_pkg::AxiRespSlverr);
+    end
     target(a_ok, 0);
     ext_source(d0, src, esk_pkg::SmEdge1, 0, 0, take_eiid());
     env.wire_set(src, 1'b0);
     env.wait_fabric(20);
     env.wire_set(src, 1'b1);
+    b0 = bs_to(a_fail);
     wait_writes(a_fail, writes_to(a_fail) + 1, 200, {what, " first message"});
     a_new = a_ok;
     case (c)
@@ -72,7 +84,7 @@ class esk_test_repend_stale extends esk_test_ext_base;
         // The first child domain switches to direct mode.
         domaincfg(1, 1'b1, 1'b0);
       end
-      2: begin
+      2, 5: begin
         env.aplic_write(d0, OffTarget + 4 * (src - 1), msi_target(1, 0, take_eiid()));
       end
       3: begin
@@ -81,7 +93,15 @@ class esk_test_repend_stale extends esk_test_ext_base;
       end
       default: ;
     endcase
-    wait_bs(a_fail, bs_to(a_fail) + 1, 2 * LateCycles, {what, " failing B"});
+    if (c == 5) begin
+      // The time-out, then the silent target's late B.
+      env.wait_fabric(TimeoutF + 4 * esk_scoreboard::TimeoutSlack + 40);
+      read_err_record();
+      read_pending(d0, src);
+      env.msi.drv.release_target(esk_pkg::axi_addr_t'(a_fail));
+      env.aplic_write(0, 32'(CspPage) + CspMsiTimeout, 32'd0);
+    end
+    wait_bs(a_fail, b0 + 1, 2 * LateCycles, {what, " failing B"});
     target(a_fail, 0);  // healthy from now on
     env.wait_fabric(60);
     read_err_record();
@@ -111,12 +131,12 @@ class esk_test_repend_stale extends esk_test_ext_base;
         env.wait_quiet();
         read_pending(1, src);
       end
-      2, 3: begin
+      2, 3, 5: begin
         read_pending(d0, src);
         w_new = writes_to(a_new);
         // Edge1: a rising edge; Edge0 (case 4 of the header): the input falls from 1.
         env.wire_set(src, 1'b0);
-        if (c == 2) begin
+        if (c != 3) begin
           env.wait_fabric(20);
           env.wire_set(src, 1'b1);
         end
@@ -166,8 +186,9 @@ class esk_test_repend_stale extends esk_test_ext_base;
     domaincfg(1, 1'b1, 1'b1);
     msiaddr_mix(1'b1, 1'b1);
     targets_on();
-    for (int unsigned c = 0; c < 5; c++) run_case(c);
-    $display("TEST repend_stale: 5 cases, %0d writes at the MSI manager port",
+    for (int unsigned c = 0; c < 6; c++) run_case(c);
+    if (env.sb.late_b == 0) env.sb.mismatch({name, ": the late B of case 6 did not come"});
+    $display("TEST repend_stale: 6 cases, %0d writes at the MSI manager port",
              env.msi.drv.writes.size());
   endtask
 
