@@ -305,14 +305,13 @@ test               stimulus
                    responder's per-target mode) after its source was re-delegated to the first
                    child domain and set up there, after the child domain switched to direct mode,
                    after a target rewrite, after an SM change (Edge1 to Edge0), and with nothing
-                   written meanwhile: only the last re-pends and holds its source; a B time-out
-                   (msitimeout 300, a target that never answers until released) after a target
-                   rewrite records and re-pends nothing, and its late B completes nothing; in the
-                   others
-                   setip stays 0 (the IDC's topi too) and the next wire edge is delivered once to
-                   the source's current target; the error record read and cleared after each
-                   case (model: the stale rule of esk_aplic_model::msi_failed; port counts of the
-                   writes per target)
+                   written meanwhile; and a B time-out (msitimeout 300, a target that never
+                   answers until released) after a target rewrite: only the SLVERR with nothing
+                   written meanwhile re-pends and holds its source; in the other cases setip
+                   stays 0 (the IDC's topi too), the late B of the time-out completes nothing,
+                   and the next wire edge is delivered once to the source's current target; the
+                   error record read and cleared after each case (model: the stale rule of
+                   esk_aplic_model::msi_failed; port counts of the writes per target)
 ``genmsi_stall``   every external entry held by a target that never answers: the external
                    domain's genmsi stays Busy and writes nothing, while every other domain's
                    genmsi to its own files clears Busy and is delivered (line, claim); then the
