@@ -19,9 +19,15 @@
 // bounds, reads the page's route records, claims the identity in the file the model delivered
 // it to (compared), and clears the source's pending bit (a refused source is held pending).
 // Addresses that leave the aperture are external writes, answered OKAY and matched.
+// Plusargs (to split the sweep over runs): +sweep_lhxs_lo=<l> and +sweep_lhxs_hi=<h> (default
+// 0 and 7) bound the LHXS values of both sweeps; +sweep_s=0 or +sweep_m=0 leaves out a sweep.
 class esk_test_route_sweep extends esk_test_ext_base;
 
   localparam int unsigned Eiid = 5;
+  int unsigned lhxs_lo;
+  int unsigned lhxs_hi;
+  int unsigned do_s;
+  int unsigned do_m;
   int unsigned settings;
   int unsigned refused;
   int unsigned delivered;
@@ -37,6 +43,14 @@ class esk_test_route_sweep extends esk_test_ext_base;
     claim(ChkLine);
     claim(ChkMsiOut);
     watchdog_cycles = 8000000;
+    lhxs_lo         = 0;
+    lhxs_hi         = 7;
+    do_s            = 1;
+    do_m            = 1;
+    void'($value$plusargs("sweep_lhxs_lo=%d", lhxs_lo));
+    void'($value$plusargs("sweep_lhxs_hi=%d", lhxs_hi));
+    void'($value$plusargs("sweep_s=%d", do_s));
+    void'($value$plusargs("sweep_m=%d", do_m));
   endfunction
 
   // One setting of source src of domain d: its target (hart index, guest) and a message.
@@ -102,14 +116,14 @@ class esk_test_route_sweep extends esk_test_ext_base;
     m_src = take_src();
     ext_source(1, s_src, esk_pkg::SmDetached, 0, 0, Eiid);
     ext_source(0, m_src, esk_pkg::SmDetached, 0, 0, Eiid);
-    for (int unsigned l = 0; l < 8; l++) begin
+    for (int unsigned l = lhxs_lo; l <= lhxs_hi && do_s != 0; l++) begin
       msiaddr(cfg.ImsicMBase >> 12, cfg.ImsicSBase >> 12, cfg.HartIdxBits, cfg.GroupBits,
               cfg.GroupShift, 0, l);
       for (int unsigned h = 0; h < 16; h++) begin
         for (int unsigned g = 0; g < 8; g++) setting(1, s_src, h, g);
       end
     end
-    for (int unsigned l = 0; l < 8; l++) begin
+    for (int unsigned l = lhxs_lo; l <= lhxs_hi && do_m != 0; l++) begin
       msiaddr(cfg.ImsicMBase >> 12, cfg.ImsicSBase >> 12, cfg.HartIdxBits, cfg.GroupBits,
               cfg.GroupShift, l, esk_pkg::guest_sel_w(cfg));
       for (int unsigned h = 0; h < 16; h++) setting(0, m_src, h, 0);
