@@ -41,7 +41,8 @@ class esk_test_route_sweep extends esk_test_ext_base;
     claim(ChkAxiR);
     claim(ChkCsr);
     claim(ChkLine);
-    claim(ChkMsiOut);
+    // No external claim: at tensor-array every address of the sweep stays in the aperture (the
+    // scoreboard still matches every external write that comes).
     watchdog_cycles = 8000000;
     lhxs_lo         = 0;
     lhxs_hi         = 7;
