@@ -10,9 +10,10 @@
 // the root's messages external and the child domains' internal, then the other way round
 // (msiaddrcfg bases). In each, AxiMstOutstanding messages of the external domain's sources go
 // to a target that does not answer, so every external entry is in use; the external domain's
-// genmsi to that target must stay Busy, with no further write at the port; then every other
-// domain's genmsi to its own first hart's file must clear Busy within the test's poll limit
-// and be delivered (line and claim), while the stall lasts. Last the target answers: the
+// genmsi to that target must stay Busy, with no further write at the port; then the genmsi of
+// every domain of the other privilege level (internal in that phase) to its own first hart's
+// file must clear Busy within the test's poll limit and be delivered (line and claim), while
+// the stall lasts. Last the target answers: the
 // outstanding writes and the waiting genmsi complete and its Busy clears.
 class esk_test_genmsi_stall extends esk_test_ext_base;
 
@@ -76,9 +77,11 @@ class esk_test_genmsi_stall extends esk_test_ext_base;
                       cfg.AxiMstOutstanding
                       ));
     end
-    // Every other domain's genmsi to its own files, while the stall lasts.
+    // Every domain of the other level (internal in this phase: its base is the block's own)
+    // sends a genmsi to its own files, while the stall lasts. Domains of the external domain's
+    // level are external too here and may wait for room.
     for (int unsigned d = 0; d < cfg.NumDomains; d++) begin
-      if (d == de) continue;
+      if (cfg.DomainIsMachine[d] == cfg.DomainIsMachine[de]) continue;
       hart = first_hart(d);
       file = cfg.DomainIsMachine[d] ? esk_pkg::FileM : esk_pkg::FileS;
       eiid = take_eiid();
