@@ -313,8 +313,9 @@ test               stimulus
                    error record read and cleared after each case (model: the stale rule of
                    esk_aplic_model::msi_failed; port counts of the writes per target)
 ``genmsi_stall``   every external entry held by a target that never answers: the external
-                   domain's genmsi stays Busy and writes nothing, while every other domain's
-                   genmsi to its own files clears Busy and is delivered (line, claim); then the
+                   domain's genmsi stays Busy and writes nothing, while the genmsi of every
+                   domain of the other privilege level (internal then) to its own files clears
+                   Busy and is delivered (line, claim); then the
                    target answers and the waiting genmsi completes; once with the root external
                    and the child domains internal, once the other way round (Busy at the port,
                    the rest against the model)
