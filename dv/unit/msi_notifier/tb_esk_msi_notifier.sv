@@ -315,12 +315,12 @@ module tb_esk_msi_notifier #(
     r.hart = hart;
     r.file = in_m ? esk_pkg::FileM : esk_pkg::FileS + k;
     r.id = 32'(eiid);
-    // The file the address names must be the one the target names in the block's own layout
-    // (register specification, route check): the hart numbered by the Hart Index, and in a
-    // supervisor-level domain the file of the Guest Index (0 the supervisor file).
+    // The file the address names must be the one the target names in the block's own layout:
+    // the hart of the Hart Index, and the machine file, or the file of the Guest Index
+    // (register specification, "Interpretations", route check).
     r.good = !hole && (in_m == !sup) && (hart < NumHarts) && Cfg.DomainHarts[d][hart % 32]
-        && (eiid >= 1) && (int'(eiid) <= NumIds) && (64'(hart) == 64'(hi))
-        && (in_m || k == int'(gi));
+        && (eiid >= 1) && (int'(eiid) <= NumIds) && (hart == 32'(hi))
+        && (r.file == (sup ? esk_pkg::FileS + 32'(gi) : esk_pkg::FileM));
     return r;
   endfunction
 
