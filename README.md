@@ -61,9 +61,12 @@ What is built and runs at the top level, each part checked by the tests that `ma
   registers behind miselect/siselect/vsiselect (eidelivery, eithreshold, eip, eie at XLEN 32 and
   64), mtopei/stopei/vstopei reads and claims, hgeip and hgeie, the error answer for every
   illegal or unimplemented select; meip, seip, the guest vector and SGEIP through synchronizers
-  in the hart's clock; per-cluster quiesce (drain, closing of the hart ports, rollback of exactly
-  the claims whose answer the hart did not take, reset of both halves of the crossings) for
-  cluster power-down.
+  in the hart's clock; per-cluster quiesce (drain, closing of the hart ports between answers,
+  rollback of exactly the claims whose answer the hart did not take, reset of both halves of the
+  crossings) for cluster power-down; a cluster reset reaches the fabric halves only as a reset
+  asserted and released on fabric clock edges (`esk_rst_req_sync`), the cluster clock request
+  and idle are fabric flops, and a per-hart request-active flop tells the power controller of
+  requests at open ports only.
 - Wired sources (`gateway`): every source through two-flop synchronizers, the AIA source modes
   (inactive, detached, Edge1, Edge0, Level1, Level0), rectified inputs and edges, and the
   always-on slice with saturating transition counters and the hand-over protocol across a
@@ -82,13 +85,18 @@ What is built and runs at the top level, each part checked by the tests that `ma
 - MSI notifier (`msi_notifier`): a per-domain round-robin scan over a 64-bit word summary,
   address formation, a route check that refuses (masks) a bad configuration instead of misrouting
   it (hart or guest indices that do not fit the address formula, aperture addresses that name no
-  reachable file), MsiInFlight tags for the pipeline and internal messages and separate external
-  entries for external ones, the commit point and cancel rules of the architecture
-  specification; error and timeout records, re-pend and hold of a source whose external write
-  failed; a clock request.
+  reachable file or another file than the target's hart and guest), MsiInFlight tags for the
+  pipeline and internal messages and separate external entries for external ones, the commit
+  point and cancel rules of the architecture specification; one genmsi register per domain;
+  error and timeout records; re-pend and hold, in the sending domain only, of a source whose
+  external write failed or timed out while its owner and configuration stayed unchanged (a stale
+  flag per external entry); deferred sources released one per freed entry, round robin; a clock
+  request.
 - Delivery router and AXI MSI master (`delivery_router`, `axi_master`): internal messages over the
-  credited direct channel into the file bank, external ones as AXI4 writes with up to 8 IDs
-  outstanding, AWPROT, AWCACHE and AWQOS from the control and status page, B timeouts.
+  credited direct channel into the file bank, external ones as AXI4 writes from 8 write slots
+  (AxiMstOutstanding) with two AXI IDs each, AWPROT, AWCACHE and AWQOS from the control and
+  status page; a B time-out retires the write and keeps its ID out of use until its late B, so
+  external delivery recovers from targets that never answer.
 - AXI4 register slices (`esk_axi_slice` in `rtl/common`) at the boundary of the three AXI ports:
   every AXI output from a flop, no path from a port input to a port output, one transfer per
   cycle per channel; a hold input and a request-pending flag at the two subordinate ports for
@@ -97,14 +105,19 @@ What is built and runs at the top level, each part checked by the tests that `ma
   clock, QACTIVE from a flop within 3 always-on cycles of a wired edge in deep idle, a race-free
   quiesce handshake with the fabric (ports held, every unit idle, deny causes recorded) that
   completes across a fabric reset alone at any point, light idle (clock gates of the file bank,
-  the notifier and each cluster's engines on their clock requests), deep idle (Q_STOPPED),
-  cluster sleep with the four-phase wake pair per cluster.
+  the notifier and each cluster's engines on their clock requests, enables from fabric flops,
+  the ASAP7 integrated clock-gate cell in the layout flow), deep idle (Q_STOPPED), cluster sleep
+  with the four-phase wake pair per cluster: the sleep and wake state in the always-on domain
+  (kept across a fabric reset), a new wake after each acknowledge while an interrupt is
+  deliverable, also through the release phase with the hart clock stopped; a Q-channel accept
+  only with every cluster handshake at rest; a sleeping cluster's port activity masked.
 - Control and status page (`csp`, at AplicBase + 0x2_0000): identification and configuration,
   power status and light-idle enable, the MSI master's error record and timeout, the MSI write
   attributes, the route-refusal record, cluster sleep control and status.
 - Software (`sw/`): a C register header and a bare-metal driver (APLIC init in MSI and direct
-  mode, source and file setup, claim loops, genmsi, cluster sleep), compiled under -Wall -Wextra
-  -Werror by `make lint` and run on the RTL by the test `driver` through DPI-C.
+  mode with the eidelivery 0x40000000 hand-off, source and file setup, claim loops, genmsi,
+  cluster sleep), compiled under -Wall -Wextra -Werror by `make lint` and run on the RTL by the
+  tests `driver` and `direct_driver` through DPI-C.
 
 The specification is in `doc/`: `architecture.rst` (units, interfaces, throughput argument,
 latency budgets), `registers.rst` (every register and its interpretations), `units/` (one page
