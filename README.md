@@ -308,9 +308,13 @@ fail on it.
 - Mutant table (`make mutants`): rows m01 (the APLIC's access ready with its two arms swapped)
   and m13 (the notifier's previous-source-write mark reset to 1) survive their tests and are
   the two waivers the requirements allow, each with its reason in `dv/mutants/mutants.tsv`:
-  equivalent by reasoning, not proved (m01 needs an invariant over the APLIC slave's and
-  register block's state machines together; m13 only lengthens the clock request after reset
-  by one cycle, which no test judges).
+  m01 equivalent by reasoning, not proved (it needs an invariant over the APLIC slave's and
+  register block's state machines together); m13 not equivalent: it keeps the notifier's clock
+  request high one cycle longer after reset, which no test judges. The draw's random source was
+  a repeating byte stream (`yes 7041`), not a random one, and it fell unevenly: 11 of the 30
+  lines are in the APLIC (seven in its AXI slave) and none in the delivery router, the AXI
+  master or the top level; two earlier draws were discarded before any fault was written. The
+  table is kept as drawn.
 - CI (`bash .ci/run` in a fresh clone, 8 cores, on a machine shared with other work) took
   2,355 s (39 minutes) with all six stages, against the requirements' aim of half an hour:
   `make test` 1,596 s (355 runs; the builds 4,768 s and the runs 5,469 s of CPU time in all,
@@ -352,7 +356,7 @@ fail on it.
 - The notifier's commit round trip (the APLIC's `msi_pend` registers through the issue-stage
   re-check and `msi_sent` into the APLIC's pending registers) is still one cycle by the
   commit-point rule (MSI notifier unit page, section "Timing"); the notifier offers one candidate
-  per domain every two cycles; each external completion releases every deferred source.
+  per domain every two cycles.
 - Power: the gateway's hand-over across a fabric clock stop and the pwrstatus crossing assume the
   fabric clock runs more than about twice the always-on clock.
 - Clears racing messages that the notifier still holds are judged in clear_race only (the root
@@ -366,26 +370,49 @@ fail on it.
   clear-window record is exact only while nothing but APLIC register writes touches its source
   until it is resolved (clear_race uses Detached sources only: no wire edge or level change
   meets a record).
-- Cluster sleep with a claim crossing, at the top level (pwr_claim_sleep): the hart clock runs
-  through the quiesce, so the stop's time-out path with the hart clock stopped while an answer
-  waits is tested by tb_esk_csr_channel only, and a claim's answer always reaches the port
-  before it closes (the rollback is exercised for answers withdrawn at the port; the port
-  cannot tell a request dropped in the crossing from one executed and rolled back); only
-  reads, claims and sets of bits already set cross a sleep (no eip/eie clear, eidelivery or
-  eithreshold write); one hart per cluster at a time, no MSI to the claimed identity racing the
-  quiesce, and the wake acknowledge is held until the test releases it.
-- coverage cg_threshold.x_value_kind: bin top_x_machine (an eithreshold write of NumIds to a
-  machine file) missed in the CI run's `make coverage`: no directed test writes that value and
-  the random tests reach it only by chance.
+- Cluster sleep with a claim crossing, at the top level: pwr_claim_sleep runs the hart clock
+  through the quiesce (only reads, claims and sets of bits already set cross a sleep, one hart
+  per cluster at a time); pwr_claim_stop stops the hart clock through the quiesce with an MSI
+  re-setting the claimed identity, but never reached the order where the MSI's B comes before
+  the claim's request, so its "consumed by the claim" branch is not exercised there (claim_race
+  covers that order with the clock running). The port cannot tell a request dropped in the
+  crossing from one executed and rolled back.
+- Cluster reset splitting the CSR engine's state: the two-state simulator cannot show the split
+  that the asynchronous cluster reset caused before the reset-domain change; pwr_rst_sweep
+  (a cluster reset at 16 fabric edges and 8 phases in each access kind) shows it only through a
+  deliberate test bug on a copy (test plan), and the reset's asynchronous edge is not given X
+  or random values.
+- Hart port: a cluster quiesce with the hart clock running and an offered answer not taken
+  within 128 fabric cycles withdraws it by the crossing reset (a port rule of the integration
+  guide, section "Reset-domain crossings"); a fabric reset alone with a CSR request valid or an
+  access outstanding at a hart port lets the port's ready and valid fall between two hart
+  clock edges; the reset-domain check does not cover an always-on reset without the fabric
+  reset.
+- Cluster sleep: a powered cluster still marked asleep with an interrupt pending sees
+  back-to-back wake requests and keeps QACTIVE high until SLEEP = 0 (power controller unit
+  page); the scoreboard's wake rule runs in its self-test only, and at the top level the power
+  tests judge the wake pairs themselves; after a fabric reset no interrupt can be deliverable
+  to a sleeping cluster (eidelivery and the enables are reset and only its own harts set them),
+  so pwr_sleep_reset judges the first wake after power-up and re-initialisation.
+- AXI MSI master: a fabric reset alone with MSI writes outstanding forgets their IDs, so a B
+  that comes after the reset for an ID used again since completes the new write; with
+  2 x AxiMstOutstanding retired writes whose B never comes no external MSI is sent until a late
+  B arrives, and no status bit names that state (only the time-out records show it).
+- Delivery error paths: the untimed model orders a configuration write by its W beat and an
+  external write's end by its B or time-out; repend_stale and ext_timeout keep the two hundreds
+  of cycles apart, and random, which answers SLVERR and DECERR while it reconfigures sources,
+  could meet a write a few cycles from its B where the model and the block may disagree (not
+  seen in the seeds run); a B within 8 cycles of msitimeout leaves the error record uncompared.
+  route_sweep covers the root and the first child domain only, with the block's own LHXW, HHXW
+  and HHXS; genmsi_stall stalls one domain's external genmsi at a time; the one-per-entry
+  release of deferred sources has no directed test.
 - Code that no test reaches (`make coverage` on both configurations' runs, test plan, section
   "Coverage"): the gateway's always-on slice frozen while it waits for the fabric detector to
   hold (state StWait, two points) and the APLIC register engine waiting for an IDC answer; at
   bring-up alone also the top-identity engine's rescan issue, the read-modify-write pipeline
   on a row other than the first, the notifier's word select (one row and one word there) and
   an APLIC register access of the target RAM held behind a notifier grant.
-- Coverage measurement (`make coverage`): Verilator 5.052 does not count the taken arm of
-  `if (c) return v;` in a function, so those lines (42 points) are excluded as not measured; a
-  continuous assign has no point; toggle, expression and FSM coverage are not collected;
+- Coverage measurement (`make coverage`): a continuous assign has no point; toggle, expression and FSM coverage are not collected;
   tensor-array coverage was read from the top-level tests only (its unit testbench runs and a
   whole `make test` of both configurations with `make coverage` have not been run); the perf
   build is not instrumented.
