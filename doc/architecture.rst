@@ -462,10 +462,15 @@ Banking
 -------
 
 The rows of all files are spread over NumBanks banks (8 at tensor-array) by the row key
-``{hart, file, row}``: bank = key[2:0] XOR key[5:3], address = key >> 3 (``esk_pkg::row_bank`` and
-``row_addr``). The eight rows of one file fall in eight different banks, and so does one row of
-eight neighbouring files. Each bank has an eip RAM and an eie RAM of the same depth (256 x 64 at
-tensor-array), read together, written separately.
+``{hart, file, row}``: the bank is the XOR of all 3-bit fields of the key, bank = key[2:0] XOR
+key[5:3] XOR key[8:6] XOR key[10:9], and the address is key >> 3 (``esk_pkg::row_bank`` and
+``row_addr``); for a fixed address key[2:0] takes each value once, so the mapping is a
+bijection. At tensor-array this is row XOR file XOR hart[2:0] XOR hart[4:3]: every key field
+reaches the bank. The eight rows of one file fall in eight different banks, and so does one row
+of the files of one hart; the same row of the same file kind falls in eight different banks on
+harts 0 to 7 and in each bank on four of the 32 harts; row 0 of some file lies in every bank.
+Each bank has an eip RAM and an eie RAM of the same depth (256 x 64 at tensor-array), read
+together, written separately.
 
 Pipeline and bank slots
 -----------------------

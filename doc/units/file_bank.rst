@@ -139,12 +139,26 @@ Banking
 
 The row key of identity i of file f of hart h is ``{h, f, i >> 6}``. The file field is
 ``file_w`` bits (M is file 0, S is file 1, guest g is file 1 + g). The row field is padded to a
-power of two. A file of one row, as in bring-up, has no row field. The bank is the XOR of the
-key's lowest ``log2(NumBanks)`` bits with the next ``log2(NumBanks)`` bits
-(``esk_pkg::row_bank``). The address within the bank is the key without its lowest
-``log2(NumBanks)`` bits (``esk_pkg::row_addr``). For a fixed address the low key bits take every
-value once, so the mapping is a bijection. The eight rows of one file fall in eight banks at
-tensor-array, and so does the same row of eight consecutive file keys.
+power of two. A file of one row, as in bring-up, has no row field. The bank is the XOR of all
+``log2(NumBanks)``-bit fields of the key, from the lowest to the top one (narrower when the
+width does not divide the key) (``esk_pkg::row_bank``). The address within the bank is the key
+without its lowest ``log2(NumBanks)`` bits (``esk_pkg::row_addr``). For a fixed address the low
+key bits take every value once and the other fields are fixed, so the mapping is a bijection.
+
+At tensor-array the key is 11 bits, ``{hart[4:0], file[2:0], row[2:0]}``, and the bank is
+``row XOR file XOR hart[2:0] XOR {0, hart[4:3]}``:
+
+* the eight rows of one file fall in eight banks, and so does the same row of the eight files
+  of one hart (only six exist);
+* the same row of the same file kind on harts h and h' is in one bank only when
+  ``hart[2:0] XOR {0, hart[4:3]}`` is equal for both: each bank holds that row of four of the
+  32 harts, and harts 0 to 7 put it in eight different banks;
+* row 0 of a file lies in every bank over the harts and files, so no bank is left without the
+  rows that the lowest identities use.
+
+At bring-up the key is 3 bits, ``{hart, file[1:0]}``, and the bank is the XOR of all three. The
+bank is one XOR tree of four inputs per bank bit at tensor-array (three at bring-up) from the
+request's registers, in front of the bank multiplexer of the readies.
 
 Each bank has one eip RAM and one eie RAM (``esk_ram_sp``, single port, no write mask) of
 ``bank_depth`` 64-bit rows. Both are read together for every operation. Only the addressed

@@ -86,7 +86,7 @@ module esk_file_bank #(
   localparam int unsigned RowPadW = esk_pkg::row_pad_w(Cfg);
   localparam int unsigned BitW = $clog2(esk_pkg::RowBits);
 
-  // Bank of a row: the XOR of the row key's lowest BankW bits with the next BankW bits.
+  // Bank of a row: the XOR of all BankW-bit fields of the row key (esk_pkg::row_bank).
   function automatic logic [BankW-1:0] bank_of(logic [HartW-1:0] hart, logic [FileW-1:0] file,
                                                logic [RowW-1:0] row);
     int unsigned key;

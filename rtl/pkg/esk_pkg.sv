@@ -205,11 +205,14 @@ package esk_pkg;
   endfunction
 
   // Interrupt-file rows live in NumBanks single-port banks. The row key is
-  // {hart, file, row} with the row field padded to a power of two; the bank is the XOR of the
-  // key's lowest BankW bits with the next BankW bits, and the address within the bank is the key
-  // without its lowest BankW bits. For a fixed address the lowest key bits take every value once,
-  // so the mapping is a bijection, and consecutive rows of one file, like the same row of
-  // neighbouring files, fall in different banks.
+  // {hart, file, row} with the row field padded to a power of two; the bank is the XOR of all
+  // BankW-bit fields of the key (the lowest, the next, and so on to the top, the last one
+  // narrower when BankW does not divide the key width), and the address within the bank is the
+  // key without its lowest BankW bits. For a fixed address the lowest key bits take every value
+  // once and the other fields are fixed, so the mapping is a bijection. Every key bit, hart
+  // bits included, reaches the bank: consecutive rows of one file, the same row of
+  // neighbouring files and the same row of one file kind on neighbouring harts fall in
+  // different banks.
   function automatic int unsigned row_pad_w(esk_cfg_t cfg);  // 0 when a file has one row
     return (rows_per_file(cfg) <= 1) ? 0 : $clog2(rows_per_file(cfg));
   endfunction
@@ -224,7 +227,15 @@ package esk_pkg;
     return (((hart << file_w(cfg)) | file) << row_pad_w(cfg)) | row;
   endfunction
   function automatic int unsigned row_bank(esk_cfg_t cfg, int unsigned key);
-    return (key ^ (key >> $clog2(cfg.NumBanks))) & (cfg.NumBanks - 1);
+    int unsigned bank_bits;
+    int unsigned bank;
+    bank_bits = $clog2(cfg.NumBanks);
+    bank      = 0;
+    // A constant trip count: the fields of a row_key_w-bit key (one XOR tree per bank bit).
+    for (int unsigned lsb = 0; lsb < row_key_w(cfg); lsb += bank_bits) begin
+      bank = bank ^ ((key >> lsb) & (cfg.NumBanks - 1));
+    end
+    return bank;
   endfunction
   function automatic int unsigned row_addr(esk_cfg_t cfg, int unsigned key);
     return key >> $clog2(cfg.NumBanks);
