@@ -123,8 +123,9 @@ Set ports (ingress and direct channel to file bank)
 ``esk_set_req_t {hart, file, id, tag}``. Port 0 carries aperture writes, port 1 the direct channel.
 The identity is always 1..NumIds: the sender drops identity 0 and identities above NumIds itself.
 
-* Port 0 is valid/ready. ``set_ready`` may depend on the request's bank (the bank's port-0 queue
-  has room); the ingress registers its request so this is one mux level.
+* Port 0 is valid/ready, one port per bank: the ingress's per-bank set queues offer their heads
+  on ``set0[b]``, which carries rows of bank b only; ``set0_ready[b]`` (the bank's port-0 queue
+  has room) comes from registers.
 * Port 1 is credited: the router sends only while it holds a credit (``esk_credit_cnt`` with
   DirectDepth credits); the file bank returns one credit per entry leaving its direct FIFO.
 * Completion: per port, a mask ``set_done[set_tags-1:0]`` with bit t high for one cycle when the

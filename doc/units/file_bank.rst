@@ -87,10 +87,11 @@ Ports
 port                    dir    meaning
 ======================  =====  ==============================================================
 ``clk_i``, ``rst_ni``   in     fabric clock; fabric reset, active low, asynchronous assertion
-``set0_req_i``          in     port 0 set request ``{hart, file, id, tag}``, identity 1..NumIds
-``set0_valid_i``        in     port 0 valid; held with a stable payload until ready
-``set0_ready_o``        out    port 0 ready: the target bank's port-0 queue is not full, and
-                               the sweep is over; depends on ``set0_req_i`` (its bank)
+``set0_req_i[b]``       in     port 0 set request ``{hart, file, id, tag}`` of a row of bank b,
+                               identity 1..NumIds (the MSI ingress's per-bank queue heads)
+``set0_valid_i[b]``     in     bank b's port 0 valid; held with a stable payload until ready
+``set0_ready_o[b]``     out    bank b's port-0 queue is not full and the sweep is over
+                               (registers)
 ``set0_done_o``         out    ``[set_tags-1:0]``: bit t high for one cycle in the S3 cycle of
                                the port-0 request tagged t
 ``set1_req_i``          in     port 1 set request, same format
@@ -130,9 +131,9 @@ port                    dir    meaning
 "Clock requests"): the light-idle gate of the file bank, whose enable is ``clk_req_o`` while
 light idle is enabled.
 
-Every ready comes from registers: for set port 0 and the rescan port through the bank
-multiplexer (the request's bank is an XOR of key bits of the request, no adder); the claim and
-CSR readies are per bank. No ready depends on a valid.
+Every ready comes from registers: for the rescan port through the bank multiplexer (the
+request's bank is an XOR of key bits of the request, no adder); the set port-0, claim and CSR
+readies are per bank. No ready depends on a valid.
 
 Banking
 =======
@@ -180,7 +181,7 @@ Pipeline
 
 ::
 
-   port 0 ---------------------------------------> per-bank port-0 queue (2, fall-through) --+
+   port 0[b] ------------------------------------> bank b's port-0 queue (2, fall-through) --+
    port 1 --> direct FIFO (DirectDepth, registered) --> per-bank port-1 queue (2, fall-thr.) -+
                   |  credit pulse per entry leaving                                          |
    claim  ---------------------------------------> per-bank claim holding register ----------+
@@ -206,7 +207,8 @@ Pipeline
 
 Stage by stage:
 
-* Input (before S1). A port-0 request is pushed into its bank's port-0 queue. The queue is
+* Input (before S1). A port-0 request comes on its bank's port (the MSI ingress has routed it
+  through its per-bank set queues) and is pushed into that bank's port-0 queue. The queue is
   fall-through, so a request reaching an empty queue is its head in the same cycle and can
   issue then. A port-1 request goes into the direct FIFO. The FIFO has registered outputs, so
   its head appears one cycle later and moves into its bank's port-1 queue (also fall-through)
@@ -354,7 +356,9 @@ term                                   why it is there, and where it comes from
                                        ``busy_d`` = any input valid (the five ports, the claim
                                        included) or ``idle_o`` low. Set by reset, so the sweep
                                        is clocked
-``set0_valid_i``                       the MSI ingress's set register (an AND of its flops)
+``|set0_valid_i``                      the MSI ingress's per-bank set queues: per bank a count
+                                       register, or the set stage's register and its bank
+                                       decode (fall-through), ORed over the banks
 ``set1_valid_i``                       the delivery router's set register (a flop)
 ``csr_valid_i[b]``                     the CSR channel's bank port registers (flops)
 ``rescan_valid_i``                     the top-identity engine's rescan register (a flop)
@@ -428,11 +432,9 @@ the throughput argument" and "Latency budgets". These are the places where they 
 where the text is ambiguous:
 
 * Per-bank queues. The specification says that the ingress decodes each beat into a per-bank
-  queue. In the RTL the per-bank, per-port queues are in the file bank (``esk_file_bank_bank``).
-  The ingress presents one request at a time on port 0, and a request whose bank queue is full
-  holds the port, so the requests behind it wait even if their banks have room. The
-  specification's statement that a busy bank stalls the aperture only when its own queue is
-  full holds in that sense.
+  queue. The ingress has them (``esk_msi_ingress_bank_q``, BankQueueDepth entries per bank) and
+  each bank of the file bank keeps its own port-0 queue behind its port, so a bank holds
+  2 x BankQueueDepth aperture requests before it stalls the aperture.
 * Direct channel. The direct FIFO is one FIFO in front of all banks. Its head waits for room in
   its own bank's port-1 queue, and a full port-1 queue in one bank holds the direct messages to
   every other bank behind it. The specification speaks of the direct channel's own queues and

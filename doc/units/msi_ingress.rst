@@ -3,8 +3,8 @@ MSI ingress
 ===========
 
 The MSI ingress is the AXI4 subordinate of the IMSIC aperture. It decodes every write beat to
-hart, interrupt file and identity, sends one set request per register written to port 0 of the
-interrupt file bank, holds each write in a write-buffer entry until every set request of that
+hart, interrupt file and identity, puts one set request per register written into the queue of
+its row's bank, from which it goes to that bank's port 0 of the interrupt file bank, holds each write in a write-buffer entry until every set request of that
 write has committed, and then answers B, in AW order per AXI ID. Reads return zero. The address
 map and the register rules are those of the architecture specification (section "Address map")
 and the register specification (section "IMSIC aperture"); this page describes how the unit
@@ -26,6 +26,10 @@ module                          function
 ``esk_msi_ingress_wbuf``        write buffer: entries, per-ID dependency masks, set-request tag
                                 pool, B arbitration and the B register
 ``esk_msi_ingress_rd``          read channel: one AR at a time, one R beat per cycle
+``esk_msi_ingress_bank_q``      per-bank set queues between the set stage and the file bank's
+                                per-bank port 0; instantiated beside ``esk_msi_ingress`` at the
+                                top level (``esk_aia_top``), which connects the set stage's
+                                port to its push side
 ==============================  ==============================================================
 
 File list: ``rtl/msi_ingress/msi_ingress.f``. It needs ``rtl/pkg`` and the common cells
@@ -55,7 +59,11 @@ value                           tensor-array    bring-up
 write-buffer entries            16              2
 set-request tags (set_tags)     16              2
 AW queue, W queue               2, 2            2, 2
+set queues (BankQueueDepth)     8 x 2           2 x 2
 ==============================  ==============  ==============
+
+The set queues use ``NumBanks`` and ``BankQueueDepth`` and the banking functions
+``esk_pkg::row_key`` and ``esk_pkg::row_bank`` (file bank unit page, section "Banking").
 
 Ports
 =====
@@ -67,16 +75,34 @@ port             dir    meaning
 ``rst_ni``       in     fabric reset, active low, asynchronous assertion
 ``axi_req_i``    in     AXI4 manager side of the aperture: AW, W, B ready, AR, R ready
 ``axi_rsp_o``    out    AXI4 subordinate side: AW and W ready, B, AR ready, R
-``set_req_o``    out    set request ``{hart, file, id, tag}`` to file-bank port 0, from a
+``set_req_o``    out    set request ``{hart, file, id, tag}`` to the set queues, from a
                         register
 ``set_valid_o``  out    set request valid, from registers (never depends on ``set_ready_i``)
-``set_ready_i``  in     the file bank takes the request; may depend on ``set_req_o`` (its
-                        bank)
+``set_ready_i``  in     the set queue of the request's bank takes the request; depends on
+                        ``set_req_o`` (its bank)
 ``set_done_i``   in     ``[set_tags-1:0]``: bit t high for one cycle when the request tagged
                         t has committed; several bits may be high in one cycle
 ``idle_o``       out    no write accepted and unanswered (AW or W beat taken, B not yet
                         taken) and no read in progress
 ===============  =====  ===================================================================
+
+``esk_msi_ingress_bank_q`` (parameters ``Cfg``, ``set_req_t``):
+
+==================  =====  ================================================================
+port                dir    meaning
+==================  =====  ================================================================
+``push_req_i``      in     the set stage's request (``set_req_o``)
+``push_valid_i``    in     its valid (``set_valid_o``)
+``push_ready_o``    out    the queue of the request's bank has room (``set_ready_i``): a
+                           multiplexer of the queues' count registers, selected by the
+                           request's bank (XORs of request bits)
+``bank_req_o[b]``   out    head of bank b's queue, to the file bank's ``set0_req_i[b]``
+``bank_valid_o``    out    ``[NumBanks]``: bank b's head valid, held with a stable payload
+                           until ``bank_ready_i[b]``
+``bank_ready_i``    in     ``[NumBanks]``: the file bank's ``set0_ready_o`` (its port-0 queue
+                           of bank b has room; registers)
+``empty_o``         out    every queue empty (registers)
+==================  =====  ================================================================
 
 ``aw_ready``, ``w_ready`` and ``ar_ready`` come from registers (queue room, a free write-buffer
 entry, the read channel idle); they do not depend on any valid input.
@@ -101,8 +127,11 @@ Pipeline
                                                       v
                                             decode register: entry, last, resp, hart,
                                             file, identity (and the second identity),
-                                            tag  ------------------------------> set_req_o,
-                                                      |                          set_valid_o
+                                            tag  ----> set_req_o, set_valid_o
+                                                      |        |
+                                                      |        v  bank = row_bank(request)
+                                                      |   per-bank set queues (BankQueueDepth,
+                                                      |   fall-through) --> file bank port 0[b]
                                                       | beat retires (resp, last) when its
                                                       v last request is taken
    set_done_i --------------------------->  write buffer: owned tags, last-beat flag, merged
@@ -126,6 +155,11 @@ Stage by stage:
   request is taken, or in its first cycle when it has no request; retiring passes its response
   and last-beat flag to the write buffer. A new beat loads in the cycle the previous one
   retires, so beats without requests cost no cycle.
+* Set queues (``esk_msi_ingress_bank_q``, same cycle as the set stage's handshake). The request
+  goes into the queue of its row's bank. The queues are fall-through: a request reaching an
+  empty queue is offered to its bank's port 0 in the same cycle, so the queue adds no cycle to
+  the MSI path. A queue whose bank is not ready keeps its requests while the other queues
+  offer theirs, so one busy bank holds up only the requests to it, until its queue is full.
 * Write buffer. Described in "B ordering" below.
 
 Address decode and timing
@@ -185,16 +219,21 @@ Ordering and stalls
 ===================
 
 * The beat stage and the set stage are in order: set requests leave in AW order, beat order
-  within a write, seteipnum_le before seteipnum_be within a beat. The file bank applies
-  requests of one port to one bank in order.
+  within a write, seteipnum_le before seteipnum_be within a beat. Each bank's queue is in order
+  and the file bank applies the requests of one port to one bank in order; requests to
+  different banks pass each other in the queues. B order per ID does not depend on it: the
+  write buffer answers B only after every request of the write has committed, in AW order per
+  ID.
 * Throughput: one beat per cycle into the set stage and one set request per cycle. A
   single-beat write with one register written therefore takes one cycle; a beat writing both
   registers takes two cycles at the set port.
-* The unit stalls only on: ``set_ready_i`` low for the head request (the payload is held, as the
-  handshake rule requires, so a request to a busy bank blocks the ones behind it); a full write
-  buffer (``aw_ready`` low); an empty tag pool (the head request waits); a full AW or W queue
-  (its ready low). Nothing in the unit depends on CSR traffic: the file bank's scheduler
-  decides when port 0 is ready.
+* The unit stalls only on: a full set queue of the head request's bank (``set_ready_i`` low;
+  the payload is held, as the handshake rule requires); a full write buffer (``aw_ready`` low);
+  an empty tag pool (the head request waits); a full AW or W queue (its ready low). A busy bank
+  therefore stalls the aperture only when its own set queue (BankQueueDepth entries) and its
+  port-0 queue in the file bank (BankQueueDepth entries) are both full; requests to other banks
+  leave their queues meanwhile. Nothing in the unit depends on CSR traffic: the file bank's
+  scheduler decides when each bank's port 0 is ready.
 * AW and W are accepted independently. W beats may arrive before their AW and wait in the W
   queue; when it is full, ``w_ready`` stays low until the AW arrives, which the AXI rules allow.
 * Reads and writes are independent: the read channel shares no state, queue or arbiter with the
@@ -335,6 +374,13 @@ At the end of each module, under ``default disable iff (!rst_ni)``:
 ``esk_msi_ingress_rd``
   R stable while valid and not ready; R data zero; no AR while a burst is answered; beat count
   within AxLEN; outputs known after reset.
+
+``esk_msi_ingress_bank_q``
+  push payload stable while not ready; one-hot routing of a push to its bank's queue; each
+  bank's head held with a stable payload while its bank is not ready; each head a row of its
+  bank; queue counts within BankQueueDepth (the queues check their own pointers); outputs
+  known after reset. At the top level, ``a_ingress_queues_idle``: the queues are empty while
+  the ingress is idle.
 
 ``esk_msi_ingress_addr_dec``
   (deferred immediate assertions) the regions never both match; the hart and file of a

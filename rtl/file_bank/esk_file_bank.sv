@@ -3,8 +3,9 @@
 // single-port SRAM banks, each with its own read-modify-write pipeline (esk_file_bank_bank).
 // Function: after reset a sweep writes zero to every row of both arrays of all banks in
 // parallel (bank_depth cycles); then init_done_o rises and the ports become ready. Each request
-// goes to the bank of its row (esk_pkg::row_bank of esk_pkg::row_key). Port 0 pushes into the
-// bank's port-0 queue; port 1 is credited and goes through the direct FIFO
+// goes to the bank of its row (esk_pkg::row_bank of esk_pkg::row_key). Port 0 comes as one
+// port per bank (the MSI ingress's per-bank queues) and pushes into that bank's port-0 queue;
+// port 1 is credited and goes through the direct FIFO
 // (esk_file_bank_direct) into the bank's port-1 queue. A claim (one per cycle) and a rescan are
 // captured in their bank's holding register; CSR row operations come on one port per bank. CSR
 // responses of several banks are arbitrated round-robin.
@@ -12,8 +13,8 @@
 // t + 1, event and done in t + 3, credit in t + 1. Claim captured in t: S1 in t + 1, event and
 // claim done in t + 3. Rescan offered in t: S1 in t, event in t + 2. CSR accepted in t: S1 in
 // t + 1, event and CSR response in t + 3.
-// Handshakes: set0 and rescan valid/ready, ready of the request's bank (registers through the
-// bank multiplexer), low until init_done_o. A claim is sent only while claim_ready_o of its bank
+// Handshakes: set0[b] valid/ready per bank, ready from registers; rescan valid/ready, ready of the
+// request's bank (registers through the bank multiplexer); both low until init_done_o. A claim is sent only while claim_ready_o of its bank
 // is high (registers), so it is captured in its cycle. csr[b] valid/ready per bank. Port 1 is
 // credited: one credit pulse per entry leaving the direct FIFO. Dones, row events and CSR
 // responses are valid-only. clk_req_o from registered terms only: the previous cycle's need,
@@ -36,10 +37,10 @@ module esk_file_bank #(
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // Set port 0 (aperture ingress): valid/ready, ready depends on the request's bank
-    input  set_req_t                            set0_req_i,
-    input  logic                                set0_valid_i,
-    output logic                                set0_ready_o,
+    // Set port 0 (aperture ingress), one port per bank (the request names a row of that bank)
+    input  set_req_t                            set0_req_i     [    NumBanks],
+    input  logic          [       NumBanks-1:0] set0_valid_i,
+    output logic          [       NumBanks-1:0] set0_ready_o,
     output logic          [        NumTags-1:0] set0_done_o,
     // Set port 1 (direct channel): credited, no ready
     input  set_req_t                            set1_req_i,
@@ -125,7 +126,6 @@ module esk_file_bank #(
   // ---------------------------------------------------------------------------------------------
   // Request routing
   // ---------------------------------------------------------------------------------------------
-  logic     [   BankW-1:0] set0_bank;
   logic     [   BankW-1:0] head_bank;
   logic     [   BankW-1:0] claim_bank;
   logic     [   BankW-1:0] rescan_bank;
@@ -144,7 +144,6 @@ module esk_file_bank #(
   logic     [NumBanks-1:0] bank_csr_valid;
   logic     [NumBanks-1:0] bank_rescan_valid;
 
-  assign set0_bank   = bank_of(set0_req_i.hart, set0_req_i.file, set_row(set0_req_i.id));
   assign head_bank   = bank_of(head_req.hart, head_req.file, set_row(head_req.id));
   assign claim_bank  = bank_of(claim_req_i.hart, claim_req_i.file, set_row(claim_req_i.id));
   assign rescan_bank = bank_of(rescan_req_i.hart, rescan_req_i.file, rescan_req_i.row);
@@ -165,7 +164,7 @@ module esk_file_bank #(
   );
 
   // Ready is the target bank's queue or holding register state: a multiplexer of registers.
-  assign set0_ready_o   = init_done_o & bank_set0_ready[set0_bank];
+  assign set0_ready_o   = {NumBanks{init_done_o}} & bank_set0_ready;
   assign head_ready     = init_done_o & bank_set1_ready[head_bank];
   assign rescan_ready_o = init_done_o & bank_rescan_ready[rescan_bank];
   // Per bank, from registers: the sender picks the claims it may send with these.
@@ -174,7 +173,7 @@ module esk_file_bank #(
   // A push is offered to the target bank only; the bank's ready completes the handshake.
   always_comb begin : p_bank_valid
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      bank_set0_valid[b]   = init_done_o & set0_valid_i & (set0_bank == BankW'(b));
+      bank_set0_valid[b]   = init_done_o & set0_valid_i[b];
       bank_set1_valid[b]   = init_done_o & head_valid & (head_bank == BankW'(b));
       bank_claim_valid[b]  = init_done_o & claim_valid_i & (claim_bank == BankW'(b));
       bank_csr_valid[b]    = init_done_o & csr_valid_i[b];
@@ -212,7 +211,7 @@ module esk_file_bank #(
         .init_addr_i      (init_addr_q),
         .set0_valid_i     (bank_set0_valid[b]),
         .set0_ready_o     (bank_set0_ready[b]),
-        .set0_req_i       (set0_req_i),
+        .set0_req_i       (set0_req_i[b]),
         .set1_valid_i     (bank_set1_valid[b]),
         .set1_ready_o     (bank_set1_ready[b]),
         .set1_req_i       (head_req),
@@ -299,7 +298,7 @@ module esk_file_bank #(
   // * busy_q is that need registered: busy_d is the full condition (every input valid, idle_o),
   //   with a whole cycle to settle. Work present in cycle t was present in t - 1 or arrived in
   //   t - 1, so busy_q covers it; the clock runs one cycle longer than the work.
-  // * The valids of set ports 0 and 1, the CSR ports and the rescan port come from registers of
+  // * The valids of set ports 0 (the ingress's per-bank queue heads) and 1, the CSR ports and the rescan port come from registers of
   //   their senders (a flop or an AND of flops) and open the gate in their own cycle, so a
   //   request to a gated bank loses no cycle.
   // * claim_valid_i comes from the claim port's round-robin arbitration over every hart and the
@@ -311,9 +310,10 @@ module esk_file_bank #(
   logic busy_d;
   logic busy_q;
 
-  assign any_valid = set0_valid_i | set1_valid_i | claim_valid_i | (|csr_valid_i) | rescan_valid_i;
+  assign any_valid = (|set0_valid_i) | set1_valid_i | claim_valid_i | (|csr_valid_i) |
+      rescan_valid_i;
   assign busy_d = any_valid | ~idle_o;
-  assign clk_req_o = busy_q | set0_valid_i | set1_valid_i | (|csr_valid_i) | rescan_valid_i |
+  assign clk_req_o = busy_q | (|set0_valid_i) | set1_valid_i | (|csr_valid_i) | rescan_valid_i |
       ~(&cluster_idle_i);
 
   // ---------------------------------------------------------------------------------------------
@@ -335,7 +335,7 @@ module esk_file_bank #(
     if (esk_pkg::cfg_error(Cfg) != "") begin
       $fatal(1, "esk_file_bank %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
     end
-    if ($bits(set0_req_i.id) != IdW || $bits(set0_req_i.tag) != TagW) begin
+    if ($bits(set0_req_i[0].id) != IdW || $bits(set0_req_i[0].tag) != TagW) begin
       $fatal(1, "esk_file_bank %m: set_req_t does not match the configuration");
     end
     if ($bits(claim_req_i.id) != IdW || $bits(claim_req_i.hart) != HartW) begin
@@ -360,8 +360,10 @@ module esk_file_bank #(
   always_comb begin : p_tag_events
     tag_accept = '0;
     tag_done   = {set1_done_o, set0_done_o};
-    if (set0_valid_i && set0_ready_o) begin
-      tag_accept[0][set0_req_i.tag] = 1'b1;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      if (set0_valid_i[b] && set0_ready_o[b]) begin
+        tag_accept[0][set0_req_i[b].tag] = 1'b1;
+      end
     end
     if (set1_valid_i) begin
       tag_accept[1][set1_req_i.tag] = 1'b1;
@@ -419,29 +421,45 @@ module esk_file_bank #(
   default disable iff (!rst_ni);
 
   // Handshakes: valid waits for ready with a stable payload (the senders' rule).
-  a_set0_stable :
-  assert property (set0_valid_i && !set0_ready_o |=> set0_valid_i && $stable(set0_req_i));
   // A claim is sent only to a bank that is ready for it: it is always captured.
   a_claim_to_ready_bank :
   assert property (claim_valid_i |-> claim_ready_o[claim_bank]);
   a_rescan_stable :
   assert property (rescan_valid_i && !rescan_ready_o |=> rescan_valid_i && $stable(rescan_req_i));
   // Requests in range: identities 1..NumIds, rows of a file, tags of the tag space.
-  a_set0_id_nonzero :
-  assert property (set0_valid_i |-> set0_req_i.id != '0);
   a_set1_id_nonzero :
   assert property (set1_valid_i |-> set1_req_i.id != '0);
   if (Cfg.NumIds + 1 < (1 << IdW)) begin : gen_id_range
-    a_set0_id_range :
-    assert property (set0_valid_i |-> 32'(set0_req_i.id) <= Cfg.NumIds);
     a_set1_id_range :
     assert property (set1_valid_i |-> 32'(set1_req_i.id) <= Cfg.NumIds);
   end
   if (NumTags < (1 << TagW)) begin : gen_tag_range
-    a_set0_tag_range :
-    assert property (set0_valid_i |-> 32'(set0_req_i.tag) < NumTags);
     a_set1_tag_range :
     assert property (set1_valid_i |-> 32'(set1_req_i.tag) < NumTags);
+  end
+  for (genvar b = 0; b < NumBanks; b++) begin : gen_set0_check
+    set_req_t set0_req_prev_q;
+    always_ff @(posedge clk_i) begin : p_set0_prev_reg
+      set0_req_prev_q <= set0_req_i[b];
+    end
+    a_set0_stable :
+    assert property (set0_valid_i[b] && !set0_ready_o[b] |=> set0_valid_i[b]
+                     && set0_req_i[b] == set0_req_prev_q);
+    a_set0_id_nonzero :
+    assert property (set0_valid_i[b] |-> set0_req_i[b].id != '0);
+    if (Cfg.NumIds + 1 < (1 << IdW)) begin : gen_id_range
+      a_set0_id_range :
+      assert property (set0_valid_i[b] |-> 32'(set0_req_i[b].id) <= Cfg.NumIds);
+    end
+    if (NumTags < (1 << TagW)) begin : gen_tag_range
+      a_set0_tag_range :
+      assert property (set0_valid_i[b] |-> 32'(set0_req_i[b].tag) < NumTags);
+    end
+    // Each bank's port 0 carries rows of that bank only.
+    a_set0_in_bank :
+    assert property (set0_valid_i[b] |-> bank_of(
+        set0_req_i[b].hart, set0_req_i[b].file, set_row(set0_req_i[b].id)
+    ) == BankW'(b));
   end
   for (genvar b = 0; b < NumBanks; b++) begin : gen_csr_check
     // The previous payload as an explicit register: Verilator 5.052 evaluates $stable wrongly
@@ -468,7 +486,7 @@ module esk_file_bank #(
   assert property (rescan_valid_i |-> 32'(rescan_req_i.row) < esk_pkg::rows_per_file(Cfg));
   // Ports closed during the sweep.
   a_closed_in_sweep :
-  assert property (!init_done_o |-> !set0_ready_o && csr_ready_o == '0 && claim_ready_o == '0
+  assert property (!init_done_o |-> set0_ready_o == '0 && csr_ready_o == '0 && claim_ready_o == '0
                    && !rescan_ready_o && !head_ready && !set1_credit_o);
   // The clock request covers every valid-only output.
   a_clk_req_covers :

@@ -184,12 +184,16 @@ module esk_aia_top #(
   localparam int unsigned NumGuests = Cfg.NumGuests;
   localparam int unsigned MsiInFlight = Cfg.MsiInFlight;
 
-  // MSI ingress to file bank port 0
+  // MSI ingress set stage to its per-bank queues, the queues to file bank port 0 (per bank)
   esk_set_req_t ingress_set_req;
   logic ingress_set_valid;
   logic ingress_set_ready;
   logic [SetTags-1:0] ingress_set_done;
   logic ingress_idle;
+  esk_set_req_t bank_set0_req[NumBanks];
+  logic [NumBanks-1:0] bank_set0_valid;
+  logic [NumBanks-1:0] bank_set0_ready;
+  logic ingress_queues_empty;
 
   // Delivery router to file bank port 1 (direct channel)
   esk_set_req_t direct_set_req;
@@ -342,6 +346,24 @@ module esk_aia_top #(
       .idle_o     (ingress_idle)
   );
 
+  // The ingress's per-bank set queues: a request waits in its bank's queue, so requests to other
+  // banks pass a busy one. Every queued request belongs to a write still in the write buffer, so
+  // ingress_idle covers the queues.
+  esk_msi_ingress_bank_q #(
+      .Cfg      (Cfg),
+      .set_req_t(esk_set_req_t)
+  ) i_msi_ingress_bank_q (
+      .clk_i       (clk_fabric_i),
+      .rst_ni      (rst_fabric_n),
+      .push_req_i  (ingress_set_req),
+      .push_valid_i(ingress_set_valid),
+      .push_ready_o(ingress_set_ready),
+      .bank_req_o  (bank_set0_req),
+      .bank_valid_o(bank_set0_valid),
+      .bank_ready_i(bank_set0_ready),
+      .empty_o     (ingress_queues_empty)
+  );
+
   // ---------------------------------------------------------------------------------------------
   // Interrupt file bank
   // ---------------------------------------------------------------------------------------------
@@ -356,9 +378,9 @@ module esk_aia_top #(
   ) i_file_bank (
       .clk_i          (clk_bank),
       .rst_ni         (rst_fabric_n),
-      .set0_req_i     (ingress_set_req),
-      .set0_valid_i   (ingress_set_valid),
-      .set0_ready_o   (ingress_set_ready),
+      .set0_req_i     (bank_set0_req),
+      .set0_valid_i   (bank_set0_valid),
+      .set0_ready_o   (bank_set0_ready),
       .set0_done_o    (ingress_set_done),
       .set1_req_i     (direct_set_req),
       .set1_valid_i   (direct_set_valid),
@@ -905,7 +927,7 @@ module esk_aia_top #(
     end
     bank_gate_en = bank_clk_req || !light_idle_en || test_en_i;
     notifier_gate_en = notifier_clk_req || !light_idle_en || test_en_i;
-    bank_work = ingress_set_valid || direct_set_valid || bank_claim_valid || (|bank_csr_valid) ||
+    bank_work = (|bank_set0_valid) || direct_set_valid || bank_claim_valid || (|bank_csr_valid) ||
         rescan_valid || !bank_idle;
     notifier_work = any_msi_pend || genmsi_valid || src_cfg_wr_valid || (|dom_cfg_wr) ||
         (|msg_done) || ext_cpl_valid || ext_to_valid || tgt_rd_rsp_valid || !notifier_idle;
@@ -913,6 +935,10 @@ module esk_aia_top #(
 
   a_bank_gate_open :
   assert property (@(posedge clk_fabric_i) disable iff (!rst_fabric_n) bank_work |-> bank_gate_en);
+  // Every request in the ingress's bank queues belongs to a write in its write buffer.
+  a_ingress_queues_idle :
+  assert property (@(posedge clk_fabric_i) disable iff (!rst_fabric_n)
+                   ingress_idle |-> ingress_queues_empty);
   a_notifier_gate_open :
   assert property (@(posedge clk_fabric_i) disable iff (!rst_fabric_n)
                    notifier_work |-> notifier_gate_en);

@@ -109,14 +109,14 @@ module tb_esk_file_bank;
   esk_rescan_req_t                  rs_req;
   logic                             rs_valid;
   logic                             rs_ready;
-  esk_row_evt_t                     row_evt          [NumBanks];
-  logic                             row_evt_valid    [NumBanks];
+  esk_row_evt_t                     row_evt           [NumBanks];
+  logic                             row_evt_valid     [NumBanks];
   logic                             init_done;
   logic                             idle;
   // The design's per-bank CSR ports and its claim port. The testbench drives one CSR stream;
   // the hookup routes it to the port of the request's bank. The claim port is not driven here
   // (claims are CSR Clears of one eip bit in this testbench).
-  esk_bank_csr_req_t                csr_req_bank     [NumBanks];
+  esk_bank_csr_req_t                csr_req_bank      [NumBanks];
   logic              [NumBanks-1:0] csr_valid_bank;
   logic              [NumBanks-1:0] csr_ready_bank;
   esk_claim_req_t                   claim_req;
@@ -124,6 +124,11 @@ module tb_esk_file_bank;
   logic              [NumHarts-1:0] claim_done;
   logic                             clk_req;
   int unsigned                      csr_req_bank_idx;
+  // Port 0 of the file bank is one port per bank; the stream below routes to its bank.
+  esk_set_req_t                     set0_req_bank     [NumBanks];
+  logic              [NumBanks-1:0] set0_valid_bank;
+  logic              [NumBanks-1:0] set0_ready_bank;
+  int unsigned                      set0_req_bank_idx;
 
   assign claim_req = '0;
   always_comb begin : p_csr_route
@@ -139,6 +144,19 @@ module tb_esk_file_bank;
     csr_ready = csr_ready_bank[csr_req_bank_idx];
   end
 
+  always_comb begin : p_set0_route
+    set0_req_bank_idx = esk_pkg::row_bank(
+      Cfg,
+      esk_pkg::row_key(
+        Cfg, 32'(set0_req.hart), 32'(set0_req.file), (RowsPerFile > 1) ? 32'(set0_req.id) / 64 : 0)
+    );
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      set0_req_bank[b]   = set0_req;
+      set0_valid_bank[b] = set0_valid && (set0_req_bank_idx == b);
+    end
+    set0_ready = set0_ready_bank[set0_req_bank_idx];
+  end
+
   esk_file_bank #(
       .Cfg           (Cfg),
       .set_req_t     (esk_set_req_t),
@@ -150,9 +168,9 @@ module tb_esk_file_bank;
   ) i_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
-      .set0_req_i     (set0_req),
-      .set0_valid_i   (set0_valid),
-      .set0_ready_o   (set0_ready),
+      .set0_req_i     (set0_req_bank),
+      .set0_valid_i   (set0_valid_bank),
+      .set0_ready_o   (set0_ready_bank),
       .set0_done_o    (set0_done),
       .set1_req_i     (set1_req),
       .set1_valid_i   (set1_valid),
