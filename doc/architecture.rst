@@ -477,23 +477,32 @@ Pipeline and bank slots
 -----------------------
 
 Each bank runs a three-stage pipeline: S1 reads the eip and eie rows, S2 receives the data,
-applies forwarding and computes the new row, S3 writes it back and emits the row event. A read
-in cycle t reserves the bank's single port for the write in cycle t + 2, so an update costs two
-slots: one bank sustains one update every two cycles, the eight banks four per cycle against a
-demand of at most two (one ingress write and one direct-channel message). Operations that do not
-write (rescan reads, CSR reads, and sets whose bit is already set, which are known only in S2 and
-still use their reserved slot) take one or two slots likewise.
+applies forwarding and computes the new row, S3 emits the row event; the new row of an
+operation that writes is then held in the bank's write-back register (the last stage's row).
+A later operation on the same row takes the row from the register instead of the RAM, and its
+update replaces the register's: successive updates of one row are combined there, and the RAM
+is written only on a row change (the eviction, in the S2 cycle of a writing operation of
+another row, a cycle in which the bank issues nothing) or in a cycle in which nothing issues.
+So one bank sustains one update per cycle for a stream to one row, and one update every two
+cycles for distinct rows (each needs a read and a write on the single port); the eight banks
+sustain at least four per cycle against a demand of at most two (one ingress write and one
+direct-channel message). Operations that do not write (rescan reads, CSR reads) take one slot
+and neither load nor evict the register; sets whose bit is already set, known only in S2,
+count as writes.
 
-Forwarding: the only write that a read in S1 can miss is the one in S3 of the cycle after it (an
-older write has reached the RAM; a younger operation has not yet read). S2 compares its row with
-S3's and takes S3's new value on a match, so back-to-back updates of one row in any mix of sets,
-claims, CSR writes and rescan reads are applied exactly once each, in order.
+Forwarding: the latest value of a row is in S2 (a writing operation), else in the write-back
+register, else in the RAM; a row leaves the register only by a RAM write of it, in a cycle in
+which nothing issues. S1 compares its row with the register's row of the next cycle and S2 takes
+the register's rows on a match, so back-to-back and combined updates of one row in any mix of
+sets, claims, CSR writes and rescan reads are applied exactly once each, in order. Completion
+(the done bits and the B after them) comes in S3, when the update is in the register that the
+next read of the row takes.
 
 Scheduling rule
 ---------------
 
-Each cycle, each bank issues at most one operation into S1, if the slot is not reserved for a
-write, chosen in this order:
+Each cycle, each bank issues at most one operation into S1, unless the port writes back an
+evicted row in that cycle, chosen in this order:
 
 1. a claim, from the cycle after its capture (the claim notice leaves in that cycle and leads the
    claim's row event by two cycles); while a claim is held no set issues in its bank;
@@ -517,16 +526,19 @@ Worst case and why nothing starves
 * Random files: each bank sees one eighth of the writes, 25% of its slots; a two-entry queue is
   rarely full, and the 16-entry write buffer hides the commit latency (about eight cycles), so the
   aperture accepts a write every cycle. CSR operations use the free slots and never delay a set.
-* All writes to one bank (for example one hart's one row): the bank sustains one update every two
-  cycles, so the aperture runs at 50% for that traffic; that is the stated worst case. CSR
+* All writes to one row: combined in the write-back register, one update per cycle, so the
+  aperture runs at full rate. All writes to distinct rows of one bank: the bank sustains one
+  update every two cycles, so the aperture runs at 50% for that traffic; that is the stated
+  worst case. CSR
   operations of that bank then get one slot in 33 by the starvation guard, which is the only case
   in which CSR traffic takes a slot a set could have used.
 * The direct channel and the aperture alternate per bank, so neither starves; rescan reads are
   bounded by the claims that cause them.
-* Claims: one per cycle for the whole block, each two slots of its bank. A claim is held in its
+* Claims: one per cycle for the whole block, each one slot of its bank and an eviction slot when
+  it changes the bank's write-back row. A claim is held in its
   bank for at most four cycles; a stream of claims to one bank yields to set traffic after 8
   cycles of set waiting (guard 3). With random files a claim rarely finds its bank's claim
-  register busy, and sets lose at most the two slots of each claim.
+  register busy, and sets lose at most the two slots of each claim (its own and an eviction).
 
 Top identity
 ============
@@ -889,8 +901,9 @@ fabric cycle later than an answer from the execute cycle. After the answer in X:
 the claim's read in X+1, the claim's row event in X+3, and the next top with ``top_busy`` low in
 X+5 when the row is still nonempty or nothing is left; when the engine must read one row through
 the rescan port (offered in X+5 and read by that row's bank in the same cycle) the next top is
-there in X+9, 8 cycles after the notice. Each reserved write slot that the claim or the rescan
-read meets in its bank adds one cycle; each meets at most two.
+there in X+9, 8 cycles after the notice. Each eviction slot that the claim or the rescan read
+meets in its bank adds one cycle; each meets at most one (an eviction cycle issues nothing, so
+the next cycle is free).
 
 Wired edge to the hart line in direct mode (no requirement figure)
 ------------------------------------------------------------------

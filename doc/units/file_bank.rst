@@ -37,7 +37,8 @@ module                      function
                             pipeline
 ``esk_file_bank_sched``     issue choice of one bank: held claim, the two starvation guards,
                             rescan, set round-robin, CSR
-``esk_file_bank_rmw``       S1 read, S2 forward and modify, S3 write back; the bank's eip and
+``esk_file_bank_rmw``       S1 read, S2 forward and modify, S3 outputs, the write-back register
+                            that combines updates of one row and writes it back; the bank's eip and
                             eie RAMs
 ==========================  ======================================================================
 
@@ -103,7 +104,8 @@ port                    dir    meaning
                                claim's bank is high; captured in that cycle
 ``claim_ready_o[b]``    out    bank b's claim holding register is free and no starvation guard
                                is owed (and the sweep is over); registers only
-``claim_done_o[h]``     out    hart h's claim has written its row (S3 of the claim)
+``claim_done_o[h]``     out    hart h's claim is in its row (S3 of the claim: the row in the
+                               write-back register, which every later read of the row takes)
 ``csr_req_i[b]``        in     CSR row operation ``{hart, file, row, eie, func, data, mask}`` of a
                                row of bank b
 ``csr_valid_i[b]``      in     CSR valid; held with a stable payload until ready
@@ -192,15 +194,19 @@ Pipeline
                                                                    |
    ---------- S1 (cycle t) ----------------------------------------v-----------------------
     grant -> operation's {hart, file, row} -> bank address -> eip and eie RAM read
-    forward flag: S1 address == address of the operation now in S2 (registered into S2)
+    forward flag: S1 address == address of the write-back register in the next cycle (the
+    writing operation now in S2, else the register's row), registered into S2; evict flag:
+    S1 writes, that register will be dirty and holds another row (registered into S2)
    ---------- S2 (t + 1) ------------------------------------------------------------------
-    old rows = forward flag ? S3's new rows : RAM data
+    old rows = forward flag ? write-back register : RAM data
+    evict flag: the RAM port writes the register's dirty row in this cycle (no issue)
     operand: set one bit | claim: clear one bit | CSR Write, Set, Clear under mask |
              Read or rescan: no change
     new rows = (old & ~clear) | set, for the addressed array; bit 0 of row 0 kept clear
     pending-and-enabled = eip_new & eie_new -> esk_first_set (64) -> nonempty, first
    ---------- S3 (t + 2) ------------------------------------------------------------------
-    RAM write of the addressed array (if the operation writes); the port is reserved
+    a writing operation's new rows are in the write-back register from this cycle (RAM write
+    later: on eviction by another row, or in a cycle without an issue)
     row event {hart, file, row, rescan, csr, nonempty, first}
     set: done bit of (port, tag); claim: claim done of its hart;
     CSR: response {hart, row before} (or into the buffer)
@@ -226,18 +232,28 @@ Stage by stage:
   mask are read. S1 also compares its
   address with the address of the operation now in S2 and registers the result as S2's
   forwarding flag.
-* S2. The stage takes the RAM data, or S3's rows when the forwarding flag is set. It turns the
+* S2. The stage takes the RAM data, or the write-back register's rows when the forwarding flag
+  is set. It turns the
   operation into a clear mask and a set mask (a set: one bit; CSR Write: clear the mask, set the
   data under the mask; CSR Set; CSR Clear; Read and rescan: none) and applies them to the
   addressed array. Bit 0 of row 0 is never set, since identity 0 does not exist. The stage then
   finds the lowest set bit of ``eip & eie`` with a 64-bit ``esk_first_set``. This is the
   critical path of the bank: RAM output, forwarding multiplexer, AND-OR, a six-level first-set
-  tree, register.
-* S3. An operation that writes (every set, every CSR function but Read) writes the new row of
-  its addressed array back. The row event leaves in this cycle with the state after the
-  operation. A set raises its done bit. A CSR operation offers its response to the top's
-  arbiter. If another bank's response is taken instead, the response waits in the bank's
-  one-entry buffer.
+  tree, register. An operation that writes (every set and claim, every CSR function but Read)
+  loads its new rows into the write-back register at the end of S2; when the register holds a
+  dirty row of another address, that row is written to the RAM in this cycle (the eviction,
+  known from the evict flag, so nothing issues in this cycle).
+* S3. The row event leaves in this cycle with the state after the operation. A set raises its
+  done bit, a claim its claim done: the update is then in the write-back register, where the
+  next operation on the row takes it (and the RAM has it once the register is written back). A
+  CSR operation offers its response to the top's arbiter. If another bank's response is taken
+  instead, the response waits in the bank's one-entry buffer.
+* Write-back register (``wb``: valid, a dirty bit per array, address, eip and eie rows). A
+  writing operation of the same row replaces the rows without a RAM write: successive updates
+  of one row are combined, and only the last is written. The register's dirty arrays are
+  written to the RAM in every cycle in which nothing issues (an eviction or an idle port), so
+  the row reaches the RAM in the first cycle the port is not needed for a read. Operations
+  that do not write (rescan reads, CSR Reads) neither load nor evict it.
 
 Latency, idle bank:
 
@@ -248,8 +264,8 @@ port-0 set valid in t (empty queue)               S1 in t, row event and done in
 port-1 set valid in t (empty FIFO and queue)      S1 in t + 1, row event and done in t + 3,
                                                   credit pulse in t + 1
 claim captured in t                               S1 in t + 1, row event and claim done in
-                                                  t + 3; two reserved write slots add at most
-                                                  two cycles
+                                                  t + 3; an eviction slot adds at most one
+                                                  cycle
 rescan read offered in t (empty holding reg.)     S1 in t, row event in t + 2
 CSR request accepted in t                         S1 in t + 1, row event in t + 3
 CSR response                                      t + 3, later only while other banks'
@@ -259,13 +275,35 @@ CSR response                                      t + 3, later only while other 
 Bank slots
 ==========
 
-A bank has one RAM port per array. The two arrays share one address and are accessed together.
-An operation that writes owns the port in its S3 cycle: ``slot_free`` is low while the
-operation in S3 writes, and low during the sweep. A read issued in cycle t thus reserves cycle
-t + 2. A stream of updates to one bank runs read, read, write, write, so the bank sustains one
-update every two cycles. Operations that do not write (rescan reads and CSR Reads) leave their
-S3 cycle free. A set whose bit is already set still writes the unchanged row, in the slot it
-reserved.
+A bank has one RAM port per array. The two arrays share one address and are accessed together:
+in a cycle the port reads both rows for the operation issued in S1, or writes the write-back
+register's dirty arrays, or (in the sweep) writes zero. ``slot_free`` is low during the sweep
+and in an eviction cycle, which the evict flag names one cycle ahead from registers. Every
+issue reads the RAM (a forwarded operation ignores the data), and a write-back happens only in
+a cycle without an issue, so the port never does both.
+
+What one bank sustains, with ``esk_file_bank_rmw`` as built (one operation issued per cycle at
+most):
+
+==============================================  ===============================================
+pattern (all in one bank)                        sustained rate
+==============================================  ===============================================
+writing operations to one row (sets, claims,     one per cycle: each forwards the previous row
+CSR writes, in any mix)                          from the write-back register; no RAM write
+                                                 until the row changes or an idle cycle
+writing operations to distinct rows, each row    one per two cycles: one read and one write of
+once (the random-file case)                      every row on the one port
+runs of k writing operations to one row, then    k + 1 cycles per run: the first operation of
+another row                                      a run evicts the previous row in its S2 cycle,
+                                                 in which nothing issues
+operations that do not write (rescan reads,      one per cycle, any rows; no eviction
+CSR Reads)
+==============================================  ===============================================
+
+One per two cycles is the bound for distinct rows with a single-port RAM that has no write
+mask: each row update needs its read and its write. An eviction cycle is never followed by
+another (nothing issued in it), so a held claim waits for at most one. A set whose bit is
+already set still loads the register and makes it dirty.
 
 Scheduling
 ==========
@@ -286,9 +324,9 @@ In each cycle with a free slot, ``esk_file_bank_sched`` grants one operation, in
 No set issues while a claim is held (``a_no_set_while_claim_held``). While either
 guard is owed (``guard_owed``, from the counters only), ``claim_ready_o`` of the bank is low, so
 no new claim is captured until the guarded operation has issued: a guarded operation waits at
-most for the one claim already held (at most three cycles) and two reserved slots. A held claim
+most for the one claim already held (at most three cycles) and two eviction slots. A held claim
 issues within three cycles of its capture (``a_claim_issue_bounded``): the capture cycle and at
-most two reserved write slots, since it goes first.
+most one eviction slot, since it goes first.
 
 The scheduler is work-conserving: a free slot with anything eligible always issues
 (``a_work_conserving``). Set traffic therefore never waits for a CSR operation younger than the
@@ -305,14 +343,16 @@ port 0 beyond one slot in 33.
 Hazards and forwarding
 ======================
 
-* Read after write in one bank: the only write that a read in S1 can miss is the S3 write of
-  the operation issued in the previous cycle. That operation is in S3 while the reading one is
-  in S2, so S2 takes S3's new rows instead of the RAM data. The compare is made in S1 and
-  registered. An operation issued two cycles earlier would write in this operation's S1 cycle,
-  which the slot reservation excludes (``a_no_read_of_row_in_write``, ``a_no_read_and_write``).
-  Older writes are already in the RAM. Forwarding also applies when S3 does not write, since
-  S3's rows are then the RAM's rows. Back-to-back operations on one row, in any mix of sets, CSR
-  operations and rescan reads, are therefore each applied once, in issue order.
+* Read after write in one bank: the latest value of a row is in S2 (a writing operation), else
+  in the write-back register, else in the RAM. A row leaves the register only by a RAM write of
+  it: the eviction in the S2 cycle of a writing operation of another row, in which nothing
+  issues, or a write-back in a cycle without an issue. So an operation issued in cycle t finds
+  its row in the register in t + 1 when it is the register's row then (the writing operation
+  now in S2, else the present row: the forwarding flag, compared in S1 and registered), and
+  otherwise in the RAM as read in t (``a_forward_select``, ``a_no_dirty_row_lost``,
+  ``a_no_read_and_write``). Back-to-back and combined operations on one row, in any mix of
+  sets, claims, CSR operations and rescan reads, are therefore each applied once, in issue
+  order, and each row event reports the row after its own operation.
 * Order: the requests of one port to one bank are applied in arrival order, through one FIFO
   queue. The direct FIFO is also in order. There is no order between the two ports, or between
   banks.
@@ -325,7 +365,9 @@ Hazards and forwarding
   claims only the file's top identity, and only the claiming hart clears eip or eie bits.
 * Rollback of a claim whose answer was lost in a cluster reset: a CSR Set of the bit, one bank
   operation on the bank's CSR port.
-* Completion: a set's done bit rises in its S3 cycle, the cycle its row is written. The masks
+* Completion: a set's done bit rises in its S3 cycle, when its update is in the write-back
+  register, which every later read of the row takes until the RAM has it (B after commit: the
+  ingress answers B only after this, and the next read of the row sees the set). The masks
   ``set0_done_o`` and ``set1_done_o`` are the OR over the banks of each S3 stage's port and tag
   decode. They are combinational from the S3 registers. Tags are unique per port among
   requests in flight, so each bit has at most one source (``a_done_one_source``).
@@ -387,8 +429,10 @@ cycle, so the bank takes it at the same edge as with the clock running: every la
 section "Pipeline" and the architecture's budgets (MSI handshake to meip/seip, wired edge to
 IMSIC pending, claim and next top identity) hold in light idle without an added cycle, and the
 unit's throughput is that of the running clock. After the last operation leaves S3 (or the last
-response leaves the buffer), the gate closes two cycles later: one cycle for ``idle_o`` to rise,
-one for ``busy_q`` to follow.
+response leaves the buffer, or the write-back register is written back, in the first cycle
+without an issue), the gate closes two cycles later: one cycle for ``idle_o`` to rise, one for
+``busy_q`` to follow. A bank with a dirty write-back register is not idle, so no row is held
+only in a register when the clock stops or the unit's domain is reset for deep idle.
 
 Checks: ``a_clk_req_valids`` (every input valid raises the request), ``a_clk_req_busy``
 (``idle_o`` low implies ``busy_q``), ``a_claim_cluster_busy`` and ``a_clk_req_covers`` (no
@@ -420,8 +464,11 @@ Assertions
   operation next, rescan before young set traffic, set before a young CSR operation, an owed
   set is queued, wait counters in range.
 * ``esk_file_bank_rmw``: one RAM access per cycle, no read of the row being written, the
-  reservation kept, the forwarding flag equals "S3 holds the S2 address", a read frees its S3
-  slot, a claim writes eip, the claimed bit pending and enabled before the claim, identity 0
+  forwarding flag equals "the write-back register holds the S2 address", an eviction writes the
+  dirty row of another address in the S2 cycle of a writing operation and no dirty row is
+  replaced unwritten, a dirty register is valid, a write-back writes a changed array, operations
+  that do not write neither evict nor change the register, the register is clean in the sweep,
+  a claim writes eip, the claimed bit pending and enabled before the claim, identity 0
   never set, known RAM control and payloads.
 
 Places where the RTL and the architecture specification differ
@@ -448,10 +495,14 @@ where the text is ambiguous:
   carries the ``csr`` field, which the specification's next sentence does describe. An event
   always reports ``eip & eie`` of the row after the operation.
 * Forwarding compare. The specification has S2 compare its row with S3's. The RTL makes the
-  same compare one stage earlier (S1's address against S2's) and registers it. The result is
-  the same; only the timing differs.
+  compare one stage earlier (S1's address against the write-back register's address of the next
+  cycle) and registers it.
+* Write-back. The specification has S3 write every update back in the slot its read reserved,
+  so one bank sustains one update every two cycles. The RTL combines successive updates of one
+  row in the write-back register and writes it back on a row change or an idle cycle (section
+  "Bank slots"); the completion rule is kept with the register as the committed copy.
 
-No difference was found in the slot reservation, the set round-robin, the latency figures
+No difference was found in the set round-robin, the latency figures
 (port-0 set S1 in the cycle it arrives, port-1 set S1 one cycle after the push, CSR and rescan
 S1 one cycle after capture), the banking functions, the sweep or the completion rule.
 

@@ -10,8 +10,8 @@
 // until its operation leaves S2. A CSR response that the top's arbiter does not take in its S3
 // cycle waits in a one-entry buffer; no CSR operation issues while the buffer is full.
 // Latency: a set pushed into an empty queue is read in the same cycle (S1); its row event and
-// done leave two cycles later (S3). A claim captured in cycle t is read at t + 1 (at most two
-// reserved write slots later); its row event and claim done leave at t + 3. A rescan read
+// done leave two cycles later (S3). A claim captured in cycle t is read at t + 1 (at most one
+// eviction slot later); its row event and claim done leave at t + 3. A rescan read
 // offered in t is read in t at the earliest, its row event at t + 2. A CSR operation captured in
 // t is read at t + 1 at the earliest; its row event, and its CSR response unless another bank's
 // response is taken first, leave at t + 3.
@@ -433,8 +433,8 @@ module esk_file_bank_bank #(
   end
 
   // Claims: captured only when free, not issued in the capture cycle, issued within three cycles
-  // of the capture (at most two reserved write slots: the writes of the operations issued in
-  // the two cycles before), stable while held.
+  // of the capture (the capture cycle and at most one eviction slot: an eviction cycle issues
+  // nothing, so it is never followed by another), stable while held.
   a_claim_capture_free :
   assert property (claim_capture |-> !claim_busy_q);
   a_claim_not_at_capture :
@@ -464,7 +464,7 @@ module esk_file_bank_bank #(
   assert property (csr_busy_q && !csr_release |=> $stable(csr_hold_q));
   // The guard makes the operation urgent after CsrWaitLimit cycles; then it waits at most for
   // the response buffer (the top's round-robin over NumBanks banks), a claim already held (no
-  // new one is captured while the guard is owed) and two reserved slots.
+  // new one is captured while the guard is owed) and eviction slots.
   a_csr_wait_bounded :
   assert property (32'(csr_age_q) <= CsrWaitLimit + Cfg.NumBanks + 6);
   // A rescan grant takes the held read, or else the offered one (bypass); an offered read is

@@ -3,15 +3,18 @@
 // RAMs.
 //
 // Function: S1 (issue_i) reads the eip and eie rows of the operation. S2 takes the read data, or
-// the rows held in S3 when S3 holds the same address (forwarding), applies the operation (a set
-// of one eip bit, a claim that clears one eip bit, a CSR Read, Write, Set or Clear under mask on
-// eip or eie, or a rescan read that changes nothing) and finds the lowest pending-and-enabled
-// bit. S3 writes the changed array back and drives the row event, the set's done, the claim's
-// done and the CSR response. An operation that
-// writes and was read in cycle t owns the port in cycle t + 2; slot_free_o is low then (and
-// during the sweep), and the issuer must not issue. Reads leave their S3 cycle free.
-// Latency: issue in cycle t, S2 in t + 1, S3 outputs in t + 2. No stall: every stage moves each
-// cycle.
+// the row held in the write-back register when it holds the same address (forwarding), applies
+// the operation (a set of one eip bit, a claim that clears one eip bit, a CSR Read, Write, Set or
+// Clear under mask on eip or eie, or a rescan read that changes nothing) and finds the lowest
+// pending-and-enabled bit. S3 drives the row event, the set's done, the claim's done and the CSR
+// response. Every operation that writes leaves its new rows in the write-back register (the
+// last stage's row); successive updates of one row are combined there and the RAM is written
+// only when the register is needed for another row (eviction, in the S2 cycle of a writing
+// operation of another row) or in a cycle in which nothing issues. An eviction owns the port:
+// slot_free_o is low then (and during the sweep), and the issuer must not issue.
+// Latency: issue in cycle t, S2 in t + 1, S3 outputs in t + 2, the update in the write-back
+// register from t + 2, where every later read of the row takes it. No stall: every stage moves
+// each cycle.
 // Handshakes: none; issue_i only while slot_free_o is high. csr_func_i, csr_data_i and
 // csr_mask_i are read in the S2 cycle of a CSR operation (csr_in_s2_o) and must hold until then.
 module esk_file_bank_rmw #(
@@ -97,7 +100,16 @@ module esk_file_bank_rmw #(
   logic     [AddrW-1:0] s1_addr;
   op_kind_e             s1_kind;
   logic                 s3_valid_q;
-  logic                 s3_we_q;
+  // Write-back register: the last row written by an operation (control reset, data with enables)
+  logic                 wb_valid_q;
+  logic                 wb_dirty_eip_q;
+  logic                 wb_dirty_eie_q;
+  logic     [AddrW-1:0] wb_addr_q;
+  logic                 wb_dirty;
+  logic                 s2_loads_wb;
+  logic                 wb_next_valid;
+  logic                 wb_next_dirty;
+  logic     [AddrW-1:0] wb_next_addr;
 
   assign s1_addr = addr_of(issue_hart_i, issue_file_i, issue_row_i);
   always_comb begin : p_s1_kind
@@ -110,8 +122,6 @@ module esk_file_bank_rmw #(
       s1_kind = OpRescan;
     end
   end
-  // The port is free unless the sweep runs or the operation in S3 writes (its reserved slot).
-  assign slot_free_o = ~init_i & ~(s3_valid_q & s3_we_q);
 
   // Control (reset)
   logic                 s2_valid_d;
@@ -122,6 +132,8 @@ module esk_file_bank_rmw #(
   logic                 s2_we_q;
   logic                 s2_fwd_d;
   logic                 s2_fwd_q;
+  logic                 s2_evict_d;
+  logic                 s2_evict_q;
   // Datapath (loaded on issue)
   logic                 s2_tgt_eie_d;
   logic                 s2_tgt_eie_q;
@@ -140,16 +152,31 @@ module esk_file_bank_rmw #(
   logic     [AddrW-1:0] s2_addr_d;
   logic     [AddrW-1:0] s2_addr_q;
 
+  // The write-back register after this cycle: the row of a writing operation now in S2, else
+  // its present row. An issue excludes a write-back in its cycle, so an issuing operation sees
+  // the register dirty after this cycle when it is dirty now or S2 writes into it.
+  assign wb_dirty      = wb_dirty_eip_q | wb_dirty_eie_q;
+  assign s2_loads_wb   = s2_valid_q & s2_we_q;
+  assign wb_next_valid = s2_loads_wb | wb_valid_q;
+  assign wb_next_dirty = s2_loads_wb | wb_dirty;
+  assign wb_next_addr  = s2_loads_wb ? s2_addr_q : wb_addr_q;
+  // The port is free unless the sweep runs or the operation in S2 evicts the register's dirty
+  // row (registered when that operation issued, so the slot is known from flops).
+  assign slot_free_o   = ~init_i & ~s2_evict_q;
+
   always_comb begin : p_s2_ctrl_next
     s2_valid_d = issue_i;
     s2_kind_d  = s2_kind_q;
     s2_we_d    = 1'b0;
     s2_fwd_d   = 1'b0;
+    s2_evict_d = 1'b0;
     if (issue_i) begin
-      s2_kind_d = s1_kind;
-      s2_we_d   = issue_we_i;
-      // The operation now in S2 is in S3 when this one is in S2 (no stage ever stalls).
-      s2_fwd_d  = s2_valid_q & (s1_addr == s2_addr_q);
+      s2_kind_d  = s1_kind;
+      s2_we_d    = issue_we_i;
+      // When this operation is in S2, the write-back register holds wb_next (no stage stalls).
+      s2_fwd_d   = wb_next_valid & (s1_addr == wb_next_addr);
+      // A writing operation of another row than a dirty register evicts it in its S2 cycle.
+      s2_evict_d = issue_we_i & wb_next_dirty & (s1_addr != wb_next_addr);
     end
   end
 
@@ -179,9 +206,8 @@ module esk_file_bank_rmw #(
   // ---------------------------------------------------------------------------------------------
   logic [RowBits-1:0] eip_rdata;
   logic [RowBits-1:0] eie_rdata;
-  logic [RowBits-1:0] s3_eip_q;
-  logic [RowBits-1:0] s3_eie_q;
-  logic [  AddrW-1:0] s3_addr_q;
+  logic [RowBits-1:0] wb_eip_q;
+  logic [RowBits-1:0] wb_eie_q;
   logic               s2_row_first;
   logic [RowBits-1:0] s2_data_masked;
   logic [RowBits-1:0] s2_clr;
@@ -200,13 +226,14 @@ module esk_file_bank_rmw #(
 
   assign csr_in_s2_o    = s2_valid_q & (s2_kind_q == OpCsr);
 
-  // The only write a read in S1 can miss is the S3 write of the operation issued one cycle
-  // earlier: that operation is in S3 while this one is in S2. An operation issued two cycles
-  // earlier would write in this operation's S1 cycle, which the slot reservation excludes; older
-  // writes are in the RAM. S3's rows are forwarded also when S3 does not write: they are then
-  // the RAM's rows (or rows forwarded to S3 itself). The address compare is made in S1 against
-  // the operation then in S2 (s2_fwd_q); the operand decode below uses registers only and
-  // settles while the RAMs are read.
+  // Where the latest value of a row is: in S2 (a writing operation), then in the write-back
+  // register, else in the RAM. A row leaves the register only by a RAM write of it: the
+  // eviction in the S2 cycle of a writing operation of another row (no issue in that cycle)
+  // or a write-back in a cycle without an issue. So an operation issued in cycle t finds its
+  // row in the register in t + 1 when it is the row of wb_next (the compare, made in S1 and
+  // registered as s2_fwd_q), and otherwise in the RAM as read in t, since no row then waits in
+  // the register or in S2 for its write. The register's rows are forwarded clean or dirty; the
+  // operand decode below uses registers only and settles while the RAMs are read.
   assign s2_data_masked = csr_data_i & csr_mask_i;
   // Row 0 of its file (a file of one row has no row field).
   assign s2_row_first   = (RowPadW == 0) || (s2_row_q == '0);
@@ -258,8 +285,8 @@ module esk_file_bank_rmw #(
 
   // The critical path of the stage: RAM data, forwarding multiplexer, AND-OR, the first-set tree.
   always_comb begin : p_s2_modify
-    eip_old = s2_fwd_q ? s3_eip_q : eip_rdata;
-    eie_old = s2_fwd_q ? s3_eie_q : eie_rdata;
+    eip_old = s2_fwd_q ? wb_eip_q : eip_rdata;
+    eie_old = s2_fwd_q ? wb_eie_q : eie_rdata;
     eip_new = (eip_old & ~eip_clr) | eip_set;
     eie_new = (eie_old & ~eie_clr) | eie_set;
     pend_en = eip_new & eie_new;
@@ -283,9 +310,6 @@ module esk_file_bank_rmw #(
   logic                   s3_valid_d;
   op_kind_e               s3_kind_d;
   op_kind_e               s3_kind_q;
-  logic                   s3_we_d;
-  logic                   s3_tgt_eie_d;
-  logic                   s3_tgt_eie_q;
   logic                   s3_port_d;
   logic                   s3_port_q;
   logic     [  HartW-1:0] s3_hart_d;
@@ -296,9 +320,6 @@ module esk_file_bank_rmw #(
   logic     [   RowW-1:0] s3_row_q;
   logic     [   TagW-1:0] s3_tag_d;
   logic     [   TagW-1:0] s3_tag_q;
-  logic     [  AddrW-1:0] s3_addr_d;
-  logic     [RowBits-1:0] s3_eip_d;
-  logic     [RowBits-1:0] s3_eie_d;
   logic     [RowBits-1:0] s3_rdata_d;
   logic     [RowBits-1:0] s3_rdata_q;
   logic                   s3_nonempty_d;
@@ -309,36 +330,26 @@ module esk_file_bank_rmw #(
   always_comb begin : p_s3_ctrl_next
     s3_valid_d = s2_valid_q;
     s3_kind_d  = s3_kind_q;
-    s3_we_d    = 1'b0;
     if (s2_valid_q) begin
       s3_kind_d = s2_kind_q;
-      s3_we_d   = s2_we_q;
     end
   end
 
   always_comb begin : p_s3_data_next
-    s3_tgt_eie_d  = s3_tgt_eie_q;
     s3_port_d     = s3_port_q;
     s3_hart_d     = s3_hart_q;
     s3_file_d     = s3_file_q;
     s3_row_d      = s3_row_q;
     s3_tag_d      = s3_tag_q;
-    s3_addr_d     = s3_addr_q;
-    s3_eip_d      = s3_eip_q;
-    s3_eie_d      = s3_eie_q;
     s3_rdata_d    = s3_rdata_q;
     s3_nonempty_d = s3_nonempty_q;
     s3_first_d    = s3_first_q;
     if (s2_valid_q) begin
-      s3_tgt_eie_d  = s2_tgt_eie_q;
       s3_port_d     = s2_port_q;
       s3_hart_d     = s2_hart_q;
       s3_file_d     = s2_file_q;
       s3_row_d      = s2_row_q;
       s3_tag_d      = s2_tag_q;
-      s3_addr_d     = s2_addr_q;
-      s3_eip_d      = eip_new;
-      s3_eie_d      = eie_new;
       // The row before the operation, of the array the operation addresses.
       s3_rdata_d    = s2_tgt_eie_q ? eie_old : eip_old;
       s3_nonempty_d = pend_any;
@@ -347,8 +358,12 @@ module esk_file_bank_rmw #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // S3: write back and outputs
+  // Write-back register and the RAM port
   // ---------------------------------------------------------------------------------------------
+  logic               wb_valid_d;
+  logic               wb_dirty_eip_d;
+  logic               wb_dirty_eie_d;
+  logic               wb_write;
   logic               eip_req;
   logic               eip_we;
   logic               eie_req;
@@ -357,22 +372,41 @@ module esk_file_bank_rmw #(
   logic [RowBits-1:0] eip_wdata;
   logic [RowBits-1:0] eie_wdata;
 
-  // One access per cycle and RAM: the sweep, else the S3 write of the changed array, else the
-  // S1 read of both rows (issued only when neither of the others uses the port).
+  // The dirty row is written in every cycle without an issue: an eviction (slot_free_o low) or an
+  // idle cycle of the port. Only the arrays that an operation changed since the last write are
+  // written.
+  assign wb_write = ~init_i & ~issue_i & wb_dirty;
+
+  // A writing operation leaving S2 replaces the register (its row, or the same row combined).
+  // When it is another row, that row is written in this cycle (s2_evict_q, no issue).
+  always_comb begin : p_wb_next
+    wb_valid_d     = wb_valid_q;
+    wb_dirty_eip_d = wb_dirty_eip_q & ~wb_write;
+    wb_dirty_eie_d = wb_dirty_eie_q & ~wb_write;
+    if (init_i) begin
+      wb_valid_d     = 1'b0;
+      wb_dirty_eip_d = 1'b0;
+      wb_dirty_eie_d = 1'b0;
+    end else if (s2_loads_wb) begin
+      wb_valid_d     = 1'b1;
+      wb_dirty_eip_d = wb_dirty_eip_d | ~s2_tgt_eie_q;
+      wb_dirty_eie_d = wb_dirty_eie_d | s2_tgt_eie_q;
+    end
+  end
+
+  // One access per cycle and RAM: the sweep, else the S1 read of both rows, else the write-back.
   always_comb begin : p_ram_ctrl
-    eip_we    = init_i | (s3_valid_q & s3_we_q & ~s3_tgt_eie_q);
-    eie_we    = init_i | (s3_valid_q & s3_we_q & s3_tgt_eie_q);
+    eip_we    = init_i | (wb_write & wb_dirty_eip_q);
+    eie_we    = init_i | (wb_write & wb_dirty_eie_q);
     eip_req   = eip_we | issue_i;
     eie_req   = eie_we | issue_i;
-    ram_addr  = s1_addr;
-    eip_wdata = s3_eip_q;
-    eie_wdata = s3_eie_q;
+    ram_addr  = issue_i ? s1_addr : wb_addr_q;
+    eip_wdata = wb_eip_q;
+    eie_wdata = wb_eie_q;
     if (init_i) begin
       ram_addr  = init_addr_i;
       eip_wdata = '0;
       eie_wdata = '0;
-    end else if (s3_valid_q && s3_we_q) begin
-      ram_addr = s3_addr_q;
     end
   end
 
@@ -421,32 +455,47 @@ module esk_file_bank_rmw #(
   assign rsp_valid_o     = s3_valid_q & (s3_kind_q == OpCsr);
   assign rsp_hart_o      = s3_hart_q;
   assign rsp_rdata_o     = s3_rdata_q;
-  assign busy_o          = s2_valid_q | s3_valid_q;
+  assign busy_o          = s2_valid_q | s3_valid_q | wb_dirty;
 
   // ---------------------------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_ctrl_regs
     if (!rst_ni) begin
-      s2_valid_q <= 1'b0;
-      s2_kind_q  <= OpSet;
-      s2_we_q    <= 1'b0;
-      s2_fwd_q   <= 1'b0;
-      s3_valid_q <= 1'b0;
-      s3_kind_q  <= OpSet;
-      s3_we_q    <= 1'b0;
+      s2_valid_q     <= 1'b0;
+      s2_kind_q      <= OpSet;
+      s2_we_q        <= 1'b0;
+      s2_fwd_q       <= 1'b0;
+      s2_evict_q     <= 1'b0;
+      s3_valid_q     <= 1'b0;
+      s3_kind_q      <= OpSet;
+      wb_valid_q     <= 1'b0;
+      wb_dirty_eip_q <= 1'b0;
+      wb_dirty_eie_q <= 1'b0;
     end else begin
-      s2_valid_q <= s2_valid_d;
-      s2_kind_q  <= s2_kind_d;
-      s2_we_q    <= s2_we_d;
-      s2_fwd_q   <= s2_fwd_d;
-      s3_valid_q <= s3_valid_d;
-      s3_kind_q  <= s3_kind_d;
-      s3_we_q    <= s3_we_d;
+      s2_valid_q     <= s2_valid_d;
+      s2_kind_q      <= s2_kind_d;
+      s2_we_q        <= s2_we_d;
+      s2_fwd_q       <= s2_fwd_d;
+      s2_evict_q     <= s2_evict_d;
+      s3_valid_q     <= s3_valid_d;
+      s3_kind_q      <= s3_kind_d;
+      wb_valid_q     <= wb_valid_d;
+      wb_dirty_eip_q <= wb_dirty_eip_d;
+      wb_dirty_eie_q <= wb_dirty_eie_d;
     end
   end
 
   // Datapath registers: no reset; each holds unless its stage loads (see the _d blocks).
+  // The write-back row, loaded by a writing operation leaving S2.
+  always_ff @(posedge clk_i) begin : p_wb_regs
+    if (s2_loads_wb) begin
+      wb_addr_q <= s2_addr_q;
+      wb_eip_q  <= eip_new;
+      wb_eie_q  <= eie_new;
+    end
+  end
+
   always_ff @(posedge clk_i) begin : p_data_regs
     s2_tgt_eie_q  <= s2_tgt_eie_d;
     s2_port_q     <= s2_port_d;
@@ -456,15 +505,11 @@ module esk_file_bank_rmw #(
     s2_bit_q      <= s2_bit_d;
     s2_tag_q      <= s2_tag_d;
     s2_addr_q     <= s2_addr_d;
-    s3_tgt_eie_q  <= s3_tgt_eie_d;
     s3_port_q     <= s3_port_d;
     s3_hart_q     <= s3_hart_d;
     s3_file_q     <= s3_file_d;
     s3_row_q      <= s3_row_d;
     s3_tag_q      <= s3_tag_d;
-    s3_addr_q     <= s3_addr_d;
-    s3_eip_q      <= s3_eip_d;
-    s3_eie_q      <= s3_eie_d;
     s3_rdata_q    <= s3_rdata_d;
     s3_nonempty_q <= s3_nonempty_d;
     s3_first_q    <= s3_first_d;
@@ -484,20 +529,35 @@ module esk_file_bank_rmw #(
   endclocking
   default disable iff (!rst_ni);
 
-  // One access per cycle on the bank port, and the slot reservation holds.
+  // One access per cycle on the bank port: no read while the sweep or an eviction writes.
   a_no_read_and_write :
-  assert property (!(issue_i && (init_i || (s3_valid_q && s3_we_q))));
-  // The case that forwarding does not cover: a read of the row that S3 writes in that cycle.
-  a_no_read_of_row_in_write :
-  assert property (!(issue_i && s3_valid_q && s3_we_q && (s1_addr == s3_addr_q)));
-  a_reservation_kept :
-  assert property (issue_i && issue_we_i |-> ##2 s3_valid_q && s3_we_q && (s3_addr_q == $past(
-      s1_addr, 2
-  )));
+  assert property (!(issue_i && (init_i || eip_we || eie_we)));
+  // An eviction is a write of the dirty row in the S2 cycle of a writing operation of another
+  // row, and such an operation always evicts: a dirty row is never replaced unwritten.
+  a_evict_is_write :
+  assert property (s2_evict_q |-> s2_valid_q && s2_we_q && wb_dirty && (s2_addr_q != wb_addr_q)
+                   && wb_write);
+  a_no_dirty_row_lost :
+  assert property (s2_loads_wb && wb_dirty && (s2_addr_q != wb_addr_q) |-> wb_write);
+  // A dirty row is a valid one; a write-back writes a changed array.
+  a_dirty_valid :
+  assert property (wb_dirty |-> wb_valid_q);
+  a_write_back_changed :
+  assert property (wb_write |-> eip_we || eie_we);
+  // Forwarding: S2 takes the register exactly when the register holds S2's row.
   a_forward_select :
-  assert property (s2_valid_q |-> s2_fwd_q == (s3_valid_q && (s3_addr_q == s2_addr_q)));
+  assert property (s2_valid_q |-> s2_fwd_q == (wb_valid_q && (wb_addr_q == s2_addr_q)));
+  // Operations that do not write never evict and never change the register.
   a_read_frees_slot :
-  assert property (issue_i && !issue_we_i |-> ##2 !s3_we_q);
+  assert property (issue_i && !issue_we_i |=> !s2_evict_q);
+  a_read_keeps_wb :
+  assert property (s2_valid_q && !s2_we_q && !init_i |=> $stable(
+      wb_addr_q
+  ) && $stable(
+      wb_eip_q
+  ) && $stable(
+      wb_eie_q
+  ));
   a_issue_kind_onehot0 :
   assert property (issue_i |-> $onehot0({issue_csr_i, issue_claim_i, issue_rescan_i}));
   a_claim_writes :
@@ -510,11 +570,10 @@ module esk_file_bank_rmw #(
   a_issue_write_kind :
   assert property (issue_i && issue_rescan_i |-> !issue_we_i);
   a_nothing_in_sweep :
-  assert property (init_i |-> !issue_i && !s2_valid_q && !s3_valid_q);
+  assert property (init_i |-> !issue_i && !s2_valid_q && !s3_valid_q && !wb_dirty);
   // Identity 0 is never pending or enabled.
   a_identity0_clear :
-  assert property (s3_valid_q && ((RowPadW == 0) || (s3_row_q == '0)) |-> !s3_eip_q[0]
-                   && !s3_eie_q[0]);
+  assert property (s2_valid_q && s2_row_first |-> !eip_new[0] && !eie_new[0]);
   // Known outputs after reset, known payloads with their valid.
   a_known_after_reset :
   assert property (!$isunknown(

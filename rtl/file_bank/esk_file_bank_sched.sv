@@ -2,7 +2,7 @@
 // esk_file_bank_sched: issue choice of one interrupt-file bank.
 //
 // Function: grants at most one operation per cycle into S1 (the read of the eip and eie rows)
-// while the bank's port is free (slot_free_i: no init sweep and no S3 write in this cycle).
+// while the bank's port is free (slot_free_i: no init sweep and no eviction in this cycle).
 // Order: a held claim; a CSR operation that has waited CsrWaitLimit cycles (its starvation
 // guard); set traffic that has waited SetWaitLimit cycles (the set starvation guard); a rescan
 // read; set traffic, the heads of the port-0 and port-1 queues, round-robin when both wait; a
