@@ -53,9 +53,9 @@ module                 function
 ``esk_csr_arb_port``   round-robin arbitration of the engines onto one registered valid/ready
                        port with a "new request" flag (used for each bank's row port and, with
                        ready tied high, the interrupt-register port)
-``esk_csr_claim_port`` round-robin over the engines' claims, capture by the claim's bank when it
-                       is ready (one per cycle), the registered claim notice; the stated wait
-                       bound as an assertion
+``esk_csr_claim_port`` round-robin over the engines' claims whose bank is ready, capture by the
+                       claim's bank (one per cycle), the registered claim notice; the stated
+                       wait bound as an assertion
 ``esk_csr_quiesce``    one cluster's quiesce sequence: hold, drain, crossing reset, rollbacks,
                        acknowledge, release
 ====================== ===========================================================================
@@ -281,8 +281,8 @@ A + 2       execute: 1-of-FilesPerHart multiplexer of ``top_id_i`` and          
             and topei reads answer; a claim loads the claimed identity          toggle,
                                                                                 ``claim_id_q``,
                                                                                 hgeie
-A + 3       claim port: ``esk_rr_arb`` over the harts, the granted claim's bank  bank's claim
-            ready (8:1 multiplexer of registers, in parallel), one-hot AND-OR    register,
+A + 3       claim port: each claim's bank ready (8:1 multiplexer of registers)  bank's claim
+            qualifies its request, ``esk_rr_arb`` over the harts, one-hot AND-OR register,
             multiplexer; captured by the bank; the answer (from ``claim_id_q``)  crossing's
             is loaded into the crossing in the same cycle                        response
                                                                                 register
@@ -426,8 +426,8 @@ A topei access with op Write, Set or Clear in ``StExec``:
    nothing (no claim, no notice).
 #. With top_id t not 0 it loads t and, from the next cycle, offers the read-and-clear of t to the
    claim port (``StClaimReq``).
-#. The claim port grants one hart per cycle (round robin) and sends its claim when the claim's
-   bank is ready; the bank captures it in that cycle, and the engine releases the answer
+#. The claim port grants one hart per cycle (round robin) among the harts whose claim's bank is
+   ready, and sends its claim; the bank captures it in that cycle, and the engine releases the answer
    ``{t, 5'b0, t}`` (identity in bits 26:16, priority in bits 10:0) into the crossing in the same
    cycle (``a_claim_answer_at_capture``).
 #. In the next cycle the channel raises ``claim_valid_o`` with the claim's hart and file (one per
@@ -453,11 +453,16 @@ top-identity engine shows a row event in top_busy two cycles after it; the regis
 ``StBankDone`` check top_busy exactly then, so a search started by an eip or eie clear finishes
 before the next access.
 
-Isolation bound: a claim waits at the claim port for at most NumHarts - 1 captures of other
-harts' claims and, per capture, at most 10 cycles for its bank to be ready (the held claim
-issues within four cycles; a starvation guard owed in the bank lasts at most that claim, two
-reserved slots and the guarded slot): at most ``(NumHarts - 1) * 11 + 10`` cycles, 351 at
-tensor-array and 21 at bring-up (``a_claim_wait_bounded`` of ``esk_csr_claim_port``). Row
+Isolation bound: a request competes only in cycles in which its bank is ready, so no cycle is
+spent on a hart whose bank is busy: every cycle with a competing request captures a claim
+(``a_capture_when_ready``), and claims to different banks pass each other. A claim waits for
+at most NumHarts - 1 captures of other harts' claims and, per capture, at most 10 cycles for
+its bank to be ready (the held claim issues within four cycles; a starvation guard owed in the
+bank lasts at most that claim, eviction slots and the guarded slot): at most
+``(NumHarts - 1) * 11 + 10`` cycles, 351 at tensor-array and 21 at bring-up
+(``a_claim_wait_bounded`` of ``esk_csr_claim_port``, the same bound as before the
+qualification, kept as the checked limit). With 32 harts claiming at once over banks that are
+ready, the claims leave one per cycle. Row
 operations of other harts never delay a claim, and a busy bank holds only the row operations
 addressed to it.
 
@@ -485,9 +490,11 @@ Arbitration
   multiplexer into the output register; the register is loaded when empty or when its request
   leaves. One operation per cycle and bank; a waiting engine is taken within NumHarts loads of its
   bank's port.
-* Claim port: ``esk_csr_claim_port``, ``esk_rr_arb`` over the harts; the pointer moves only on a
-  capture, so a granted claim whose bank is not ready keeps the grant (no hart is passed over
-  while its bank is busy).
+* Claim port: ``esk_csr_claim_port``, ``esk_rr_arb`` over the harts whose claim's bank is ready
+  (each request ANDed with its bank's ``claim_ready_i``, registers); the pointer moves on every
+  capture, and every grant is captured. A hart whose bank is busy is skipped in that cycle and
+  competes again when the bank is ready; the harts of one bank meet in the same cycles, so the
+  round robin is fair among them.
 * Interrupt-register port: the same module with ready tied high (the port is valid only). Its
   response, one cycle after ``ireg_valid_o``, is registered and routed by its hart field.
 * Bank responses are registered at the input and routed by their hart field; each engine has at
@@ -507,8 +514,9 @@ stage):
   notice is no longer arbitrated in this cycle.
 * Bank and ireg ports: one ``esk_rr_arb`` (two ``esk_first_set`` trees over NumHarts) and one
   AND-OR multiplexer per stage.
-* Claim port (A + 3): one ``esk_rr_arb`` over NumHarts, the OR of grant and bank-ready over the
-  harts, the AND-OR multiplexer of the claim's file and identity, then the bank's routing decode
+* Claim port (A + 3): per hart the NumBanks:1 multiplexer of the registered bank readies and an
+  AND in front of one ``esk_rr_arb`` over NumHarts, the AND-OR multiplexer of the claim's file
+  and identity, then the bank's routing decode
   into its claim register and, for the granted hart, the crossing's response-register enable.
   This is the longest new path of the channel: arbiter, a 32-input OR, fan-out to the response
   register; no synthesis of it has been run.

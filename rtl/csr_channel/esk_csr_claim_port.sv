@@ -2,19 +2,20 @@
 // esk_csr_claim_port: the claim port of the hart CSR channel: round-robin over the harts' claim
 // requests, one capture per cycle, and the registered claim notice.
 //
-// Function: esk_rr_arb grants one requesting hart; its claim is sent to the file bank when the
-// claim's bank is ready (claim_ready_i, from registers in the bank), and is captured there in
-// that cycle: the hart sees req_taken_o and releases the claim's answer. While the granted
-// hart's bank is not ready nothing is sent and the pointer stays, so no hart waits for more than
-// NumHarts - 1 captures of other harts' claims (esk_rr_arb's fairness) plus, per capture, the
-// time the bank's claim holding register takes to become ready again (at most ClaimReadyWait
-// cycles). The notice {valid, hart, file} is registered: it leaves in the cycle after the
-// capture, one per cycle, and the bank issues the claim from the cycle after the capture, so
-// the notice comes at least two cycles before the claim's row event.
-// Latency: a request held in cycle t is captured in t when it is granted and its bank is ready;
-// notice in t + 1.
-// Handshakes: requests held with a stable payload until req_taken_o (one-hot0);
-// claim_valid_o implies the claim's bank is ready; notice valid only.
+// Function: each hart's request takes part in the round robin (esk_rr_arb) only while its
+// claim's bank is ready (claim_ready_i, registers in the bank, selected by the request's bank,
+// an XOR of the engine's registers), so every grant is sent to the file bank and captured there
+// in its cycle: the hart sees req_taken_o and releases the claim's answer. A hart whose bank is
+// busy does not hold up the claims of the other banks; within its bank's claimants the round
+// robin is fair. The claim's identity and bank are the request's in the grant cycle (the engine
+// keeps them current with the file's top identity while it waits). The notice {valid, hart,
+// file} is registered: it leaves in the cycle after the capture, one per cycle, and the bank
+// issues the claim from the cycle after the capture, so the notice comes at least two cycles
+// before the claim's row event.
+// Latency: a request held in cycle t is captured in t when it wins and its bank is ready;
+// notice in t + 1. One capture per cycle while any requesting hart's bank is ready.
+// Handshakes: requests held until req_taken_o (one-hot0), identity and bank may follow the top
+// identity while waiting; claim_valid_o implies the claim's bank is ready; notice valid only.
 module esk_csr_claim_port #(
     parameter  esk_pkg::esk_cfg_t Cfg         = esk_pkg::EskCfgTensorArray,
     parameter  type               claim_req_t = logic,
@@ -56,6 +57,7 @@ module esk_csr_claim_port #(
   logic [   HartW-1:0] gnt_idx;
   logic                gnt_valid;
   logic [NumHarts-1:0] hart_bank_ready;
+  logic [NumHarts-1:0] req_ok;
   logic                capture;
   logic [   FileW-1:0] sel_file;
   logic [     IdW-1:0] sel_id;
@@ -68,21 +70,23 @@ module esk_csr_claim_port #(
   ) i_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (req_valid_i),
+      .req_i      (req_ok),
       .ack_i      (capture),
       .gnt_o      (gnt),
       .gnt_idx_o  (gnt_idx),
       .gnt_valid_o(gnt_valid)
   );
 
-  // Each hart's bank readiness is an 8:1 multiplexer of registers, in parallel with the arbiter.
+  // Each hart's bank readiness is a NumBanks:1 multiplexer of registers in front of the arbiter:
+  // a request competes only when its claim can be captured in this cycle.
   always_comb begin : p_hart_bank_ready
     for (int unsigned h = 0; h < NumHarts; h++) begin
       hart_bank_ready[h] = claim_ready_i[req_bank_i[h]];
+      req_ok[h]          = req_valid_i[h] && hart_bank_ready[h];
     end
   end
 
-  assign capture     = gnt_valid && |(gnt & hart_bank_ready);
+  assign capture     = gnt_valid;
   assign req_taken_o = capture ? gnt : '0;
 
   // One-hot AND-OR multiplexer of the granted claim.
@@ -159,6 +163,12 @@ module esk_csr_claim_port #(
   // A claim is sent only to a bank that is ready for it, so it is captured in the same cycle.
   a_send_to_ready_bank :
   assert property (claim_valid_o |-> claim_ready_i[req_bank_i[gnt_idx]]);
+  // The grant is one-hot and goes to a requesting hart whose bank is ready; no cycle with such
+  // a request passes without a capture.
+  a_gnt_onehot :
+  assert property ($onehot0(gnt) && ((gnt & ~req_ok) == '0));
+  a_capture_when_ready :
+  assert property ((req_ok != '0) |-> capture);
   // The stated bound of a claim's wait at the claim port.
   for (genvar h = 0; h < NumHarts; h++) begin : gen_wait
     a_claim_wait_bounded :
