@@ -425,7 +425,11 @@ A topei access with op Write, Set or Clear in ``StExec``:
 #. It waits while ``top_busy_i`` of the file is high. With top_id 0 it answers 0 and changes
    nothing (no claim, no notice).
 #. With top_id t not 0 it loads t and, from the next cycle, offers the read-and-clear of t to the
-   claim port (``StClaimReq``).
+   claim port (``StClaimReq``). While the claim waits there, ``claim_id_q`` is reloaded from the
+   file's top_id every cycle (the top stays settled and nonzero: only sets reach the file
+   meanwhile), so the identity claimed is the top of the cycle before the capture, and an
+   identity of higher priority that arrived during the wait is the one claimed; the claim's bank
+   follows it. No cycle is added.
 #. The claim port grants one hart per cycle (round robin) among the harts whose claim's bank is
    ready, and sends its claim; the bank captures it in that cycle, and the engine releases the answer
    ``{t, 5'b0, t}`` (identity in bits 26:16, priority in bits 10:0) into the crossing in the same

@@ -5,9 +5,10 @@
 // errors, registers without identities, hgeip, hgeie (a flop here) and topei reads answer in the
 // execute cycle A + 2; eip/eie become one CSR row operation, eidelivery/eithreshold one or two
 // interrupt-register accesses, offered from A + 2. A claim (topei write, top_id != 0) offers the
-// read-and-clear of that identity to the claim port from A + 3; its answer leaves in the cycle
-// the file bank captures it (claim_taken_i) and stays owed until the hart has taken it
-// (rsp_taken_i). A crossing reset first (xing_down_i), or at the capture, makes the rollback due:
+// read-and-clear of the file's top identity to the claim port from A + 3, reloaded from top_id
+// while it waits, so the claim takes the top of the cycle before its capture; its answer leaves
+// in the cycle the file bank captures it (claim_taken_i) and stays owed until the hart has taken
+// it (rsp_taken_i). A crossing reset first (xing_down_i), or at the capture, makes the rollback due:
 // a Set of the claimed eip bit on the bank port, sent before anything else. The next access is
 // taken after the operation or claim has completed in the bank and, after a claim or a write,
 // top_busy of the file is low; hold_i (cluster quiesce) stops new accesses.
@@ -172,6 +173,7 @@ module esk_csr_engine #(
   logic                                top_busy;
   logic                    [  IdW-1:0] top_id;
   logic                                claim_win;  // a claim answers now
+  logic                                claim_follow;  // a waiting claim takes the current top
   logic                                exec_fire;  // the access answers in the execute cycle
   logic                                ireg_rmw;  // Set or Clear: read first, then write
   logic                                ireg_old_load;
@@ -224,6 +226,10 @@ module esk_csr_engine #(
   // rsp_ready_i the crossing was reset since the handshake: nothing is done.
   assign exec_fire = in_exec && rsp_ready_i && !(cls_topei_q && top_busy);
   assign claim_win = exec_fire && cls_topei_q && cls_write_q && (top_id != '0);
+  // While the claim waits for the claim port, only sets reach the file (this hart has nothing
+  // else in flight), so its top stays settled and nonzero, and a lower identity that arrives
+  // meanwhile is the one claimed.
+  assign claim_follow = (state_q == StClaimReq) && !claim_taken_i && !top_busy && (top_id != '0);
 
   assign bank_rsp_fire = (state_q == StBankRsp) && bank_rsp_valid_i && !roll_q;
   // The answer of a claim leaves in the cycle its bank captures it, never before.
@@ -425,7 +431,7 @@ module esk_csr_engine #(
   end
 
   always_ff @(posedge clk_i) begin : p_claim_id_reg
-    if (claim_win) begin
+    if (claim_win || claim_follow) begin
       claim_id_q <= top_id;
     end
   end
@@ -630,11 +636,10 @@ module esk_csr_engine #(
   a_claim_taken_needs_valid :
   assert property (claim_taken_i |-> claim_valid_o);
   a_claim_held :
-  assert property (claim_valid_o && !claim_taken_i |=> claim_valid_o && $stable(
-      claim_id_o
-  ) && $stable(
-      claim_file_o
-  ));
+  assert property (claim_valid_o && !claim_taken_i |=> claim_valid_o && $stable(claim_file_o));
+  // A waiting claim names the file's top identity of the cycle before, never identity 0.
+  a_claim_follows_top :
+  assert property (claim_valid_o && !claim_taken_i |=> claim_id_o != '0);
   // A claim whose answer the hart never took is rolled back: a crossing reset with an owed
   // answer makes the rollback due, and it is sent before any new access.
   a_rollback_after_reset :
