@@ -171,7 +171,9 @@ Rescan port (top-identity engine to file bank)
 ----------------------------------------------
 
 ``esk_rescan_req_t {hart, file, row}`` valid/ready: read one row and produce a row event with
-``rescan`` set. A rescan read has priority over set traffic in its bank (one slot per claim, eie
+``rescan`` set. ``rescan_free[b]`` (per bank, registers) tells the engine which banks' rescan
+holding registers are free; the engine offers a read only to such a bank, so the port never
+waits for a busy bank. A rescan read has priority over set traffic in its bank (one slot per claim, eie
 clear or eip clear).
 
 Claim notice (CSR engine to top-identity engine)

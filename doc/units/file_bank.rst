@@ -116,6 +116,9 @@ port                    dir    meaning
 ``rescan_valid_i``      in     rescan valid; held with a stable payload until ready
 ``rescan_ready_o``      out    the target bank's rescan holding register is free; a read
                                offered then issues in that cycle when granted (bypass)
+``rescan_free_o[b]``    out    bank b's rescan holding register is free (and the sweep is
+                               over); registers: the top-identity engine offers a read only
+                               to a bank whose bit was high when it loaded the read
 ``row_evt_o[b]``        out    row event of bank b ``{hart, file, row, rescan, csr, nonempty,
                                first}``
 ``row_evt_valid_o[b]``  out    row event valid, one per operation in S3; no backpressure

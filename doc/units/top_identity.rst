@@ -20,8 +20,8 @@ file                                  contents
                                       interrupt-register response, idle
 ``esk_top_identity_file.sv``          one file: summary, cached top, search and rescan request,
                                       claim busy, eidelivery, eithreshold, registered outputs
-``esk_top_identity_rescan.sv``        shared rescan issue path: two-level round robin, issue
-                                      register, rescan port
+``esk_top_identity_rescan.sv``        shared rescan issue path: bank qualification, two-level
+                                      round robin, issue register, rescan port
 ===================================== ==========================================================
 
 .. contents::
@@ -47,7 +47,8 @@ Overview
                                                  ┌────────────────────────────────┐
                                                  │ esk_top_identity_rescan        │──> rescan_req_o,
                                                  │  per hart rr, over harts rr,   │    rescan_valid_o
-                                                 │  issue register                │<── rescan_ready_i
+                                                 │  issue register                │<── rescan_ready_i,
+                                                 │                                │    rescan_free_i
                                                  └────────────────────────────────┘
 
 Each file is an instance of ``esk_top_identity_file`` with its own state and update logic. The
@@ -105,6 +106,9 @@ port                         dir   type                                   meanin
                                                                           ``{hart, file, row}``
 ``rescan_valid_o``           out   ``logic``                              valid/ready
 ``rescan_ready_i``           in    ``logic``
+``rescan_free_i``      in    ``logic [NumBanks-1:0]``               bank b's rescan holding
+                                                                          register is free (the
+                                                                          file bank's registers)
 ``idc_meip_i``               in    ``logic [NumIdcHarts-1:0]``            line of the machine-level
                                                                           direct-mode domains
 ``idc_seip_i``               in    ``logic [NumIdcHarts-1:0]``            supervisor-level, both
@@ -278,10 +282,16 @@ Rescan sequence
    if not, the file's top is 0 and nothing is read.
 2. Cycle E+1: ``req_q`` is high; the issue stage grants it (at most one file per cycle) and
    loads ``{hart, file, row}`` with the row = lowest set bit of ``sum_q``; ``rescan_out_d`` is
-   set, ``req_d`` cleared. While the issue register is full and not taken, no new request is
-   loaded.
+   set, ``req_d`` cleared. A request competes only while its row's bank can take it: the file
+   bank's rescan holding register of that bank is free (``rescan_free_i``, registers) and
+   the issue register does not hold a read for that bank (which the bank takes in this cycle
+   and may capture). The bank of a file's request is an XOR of its registered row and
+   constants. While the issue register is full and not taken, no new request is loaded.
 3. Cycle E+2: ``rescan_valid_o`` high; the bank takes it when ``rescan_ready_i`` is high. Valid
-   and payload hold until then.
+   and payload hold until then. Since the loaded read's bank was free and no other read can
+   fill its holding register meanwhile, the bank takes it in this cycle (checked at the top
+   level, ``a_rescan_taken``): a read never waits in the issue register for a busy bank, and
+   the reads of other banks pass it.
 4. The answer is the file's next row event with ``rescan`` set. It is processed like any event:
    its ``first`` becomes the top if the row is at or below the cache's row or the cache is empty.
    ``rescan_out`` clears after that cycle.
@@ -349,9 +359,11 @@ cache               --                            C+7
 =================== ============================= ==================================
 
 The claim of the last pending identity ends like the first column, with ``top_id_o = 0``. Each
-reserved write slot that the claim or the rescan read meets in its bank adds one cycle; each
-waits for at most two, so the rescan case ends by C+12 with no starvation guard owed in either
-bank. The requirement is 12 fabric cycles.
+eviction slot of the file bank's write-back register that the claim or the rescan read meets in
+its bank adds one cycle; each meets at most one (an eviction cycle issues nothing, so the next
+is free), so the rescan case ends by C+10 with no starvation guard owed in either bank. A
+rescan read also waits while its bank's rescan holding register is busy, without holding up
+the reads of other banks. The requirement is 12 fabric cycles.
 
 
 Threshold, delivery and the stable line
@@ -438,7 +450,9 @@ line fall after the last deliverable identity   at most until ``top_busy_o`` fal
 interrupt-register request to response          1
 =============================================== ==========================================
 
-Throughput: a row event per bank per cycle, always accepted; one rescan read issued per cycle;
+Throughput: a row event per bank per cycle, always accepted; one rescan read issued per cycle
+over all banks, two cycles apart for one bank (its holding register counts as busy while the
+issue register offers it a read); a busy bank holds up only the reads of its own rows;
 one interrupt-register access per cycle; one claim notice per cycle.
 
 ``idle_o`` is registered. It is low in the cycle after any row event with ``nonempty`` clear (the
@@ -476,6 +490,8 @@ SYNTHESIS``.
 
 ``esk_top_identity_rescan``
    ``a_rescan_stable``, ``a_issue_onehot0``, ``a_issue_to_requester``, ``a_issue_is_load``,
+   ``a_load_bank_free`` (a loaded read's bank was free), ``a_issue_bank`` (the registered bank is
+   the request's), ``a_req_ok_requested`` (the qualified requests are requests),
    ``a_known_after_reset``, ``a_request_known``; the two ``esk_rr_arb`` levels carry their own
    one-hot and starvation assertions.
 

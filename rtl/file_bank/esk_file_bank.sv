@@ -62,6 +62,9 @@ module esk_file_bank #(
     input  rescan_req_t                         rescan_req_i,
     input  logic                                rescan_valid_i,
     output logic                                rescan_ready_o,
+    // Per bank: the bank's rescan holding register is free (registers), so the sender offers a
+    // read only to a bank that takes it
+    output logic          [       NumBanks-1:0] rescan_free_o,
     // Row events, one per bank
     output row_evt_t                            row_evt_o      [Cfg.NumBanks],
     output logic                                row_evt_valid_o[Cfg.NumBanks],
@@ -167,6 +170,7 @@ module esk_file_bank #(
   assign set0_ready_o   = {NumBanks{init_done_o}} & bank_set0_ready;
   assign head_ready     = init_done_o & bank_set1_ready[head_bank];
   assign rescan_ready_o = init_done_o & bank_rescan_ready[rescan_bank];
+  assign rescan_free_o  = {NumBanks{init_done_o}} & bank_rescan_ready;
   // Per bank, from registers: the sender picks the claims it may send with these.
   assign claim_ready_o  = {NumBanks{init_done_o}} & bank_claim_ready;
 
@@ -487,7 +491,8 @@ module esk_file_bank #(
   // Ports closed during the sweep.
   a_closed_in_sweep :
   assert property (!init_done_o |-> set0_ready_o == '0 && csr_ready_o == '0 && claim_ready_o == '0
-                   && !rescan_ready_o && !head_ready && !set1_credit_o);
+                   && !rescan_ready_o && rescan_free_o == '0 && !head_ready
+                   && !set1_credit_o);
   // The clock request covers every valid-only output.
   a_clk_req_covers :
   assert property (!clk_req_o |-> !csr_rsp_valid_o && set0_done_o == '0 && set1_done_o == '0
@@ -542,6 +547,7 @@ module esk_file_bank #(
         claim_ready_o,
         claim_done_o,
         rescan_ready_o,
+        rescan_free_o,
         init_done_o,
         idle_o,
         clk_req_o

@@ -242,6 +242,7 @@ module esk_aia_top #(
   esk_rescan_req_t rescan_req;
   logic rescan_valid;
   logic rescan_ready;
+  logic [NumBanks-1:0] rescan_free;
   logic bank_init_done;
   logic bank_idle;
   logic [NumHarts-1:0][FilesPerHart-1:0][IdW-1:0] top_id;
@@ -398,6 +399,7 @@ module esk_aia_top #(
       .rescan_req_i   (rescan_req),
       .rescan_valid_i (rescan_valid),
       .rescan_ready_o (rescan_ready),
+      .rescan_free_o  (rescan_free),
       .row_evt_o      (row_evt),
       .row_evt_valid_o(row_evt_valid),
       .cluster_idle_i (cluster_idle),
@@ -428,6 +430,7 @@ module esk_aia_top #(
       .rescan_req_o    (rescan_req),
       .rescan_valid_o  (rescan_valid),
       .rescan_ready_i  (rescan_ready),
+      .rescan_free_i   (rescan_free),
       .claim_valid_i   (claim_valid),
       .claim_hart_i    (claim_hart),
       .claim_file_i    (claim_file),
@@ -935,6 +938,11 @@ module esk_aia_top #(
 
   a_bank_gate_open :
   assert property (@(posedge clk_fabric_i) disable iff (!rst_fabric_n) bank_work |-> bank_gate_en);
+  // The rescan issue register is loaded only for a bank whose holding register is free, so the
+  // file bank takes every read in the cycle it is offered: no read waits for a busy bank.
+  a_rescan_taken :
+  assert property (@(posedge clk_fabric_i) disable iff (!rst_fabric_n)
+                   rescan_valid |-> rescan_ready);
   // Every request in the ingress's bank queues belongs to a write in its write buffer.
   a_ingress_queues_idle :
   assert property (@(posedge clk_fabric_i) disable iff (!rst_fabric_n)

@@ -45,6 +45,8 @@ module esk_top_identity #(
     output rescan_req_t                                              rescan_req_o,
     output logic                                                     rescan_valid_o,
     input  logic                                                     rescan_ready_i,
+    // Per bank: the file bank's rescan holding register is free (registers there)
+    input  logic        [   NumBanks-1:0]                            rescan_free_i,
     // Claim notice from the CSR engine: the claim's Clear is on the CSR row port this cycle
     input  logic                                                     claim_valid_i,
     input  logic        [      HartW-1:0]                            claim_hart_i,
@@ -221,7 +223,8 @@ module esk_top_identity #(
       .issue_o       (file_rescan_issue),
       .rescan_req_o  (rescan_req_o),
       .rescan_valid_o(rescan_valid_o),
-      .rescan_ready_i(rescan_ready_i)
+      .rescan_ready_i(rescan_ready_i),
+      .bank_ready_i  (rescan_free_i)
   );
 
   // ---------------------------------------------------------------------------------------------

@@ -3,14 +3,20 @@
 //
 // Function: two-level round-robin arbitration over the files' registered rescan requests: per
 // hart an esk_rr_arb over its files (and a select of the granted file's row), then one esk_rr_arb
-// over the harts. The winner is loaded into the issue register, which drives the rescan port.
-// A file is told in the cycle its request is loaded (issue_o); it then requests nothing until
-// its read has been answered, so each file has at most one rescan read outstanding.
-// Latency: request to rescan_valid_o 1 cycle when the issue register is free or being emptied;
-// one read issued per cycle. A request held high is loaded within NumHarts * FilesPerHart loads.
+// over the harts. A request takes part only while the file bank's rescan holding register of
+// its row's bank is free (bank_ready_i, registers of the file bank) and the issue register does
+// not hold a read for that bank; so the issue register only ever holds a read that its bank
+// takes in the next cycle, and a busy bank holds up only the rescans of its own rows. The
+// winner is loaded into the issue register, which drives the rescan port. A file is told in
+// the cycle its request is loaded (issue_o); it then requests nothing until its read has been
+// answered, so each file has at most one rescan read outstanding.
+// Latency: request to rescan_valid_o 1 cycle when the issue register is free or being emptied
+// and the row's bank is free; one read issued per cycle, two cycles apart for one bank. A
+// request held high is loaded within NumHarts * FilesPerHart loads once its bank is free.
 // Handshakes: rescan_valid_o / rescan_ready_i valid/ready; rescan_valid_o never waits for
 // rescan_ready_i, and while rescan_valid_o is high and rescan_ready_i low, rescan_valid_o and
-// rescan_req_o hold. The issue register reloads in the cycle it is emptied.
+// rescan_req_o hold (with the file bank's readies this does not happen; the port still follows
+// the rule). The issue register reloads in the cycle it is emptied.
 module esk_top_identity_rescan #(
     parameter  esk_pkg::esk_cfg_t Cfg          = esk_pkg::EskCfgTensorArray,
     parameter  type               rescan_req_t = logic,
@@ -19,7 +25,8 @@ module esk_top_identity_rescan #(
     localparam int unsigned       FilesPerHart = esk_pkg::files_per_hart(Cfg),
     localparam int unsigned       HartW        = esk_pkg::hart_w(Cfg),
     localparam int unsigned       FileW        = esk_pkg::file_w(Cfg),
-    localparam int unsigned       RowW         = esk_pkg::row_w(Cfg)
+    localparam int unsigned       RowW         = esk_pkg::row_w(Cfg),
+    localparam int unsigned       NumBanks     = Cfg.NumBanks
 ) (
     input  logic                                                   clk_i,
     // Also read by the assertions' disable iff, which Verilator counts as a synchronous use.
@@ -34,8 +41,49 @@ module esk_top_identity_rescan #(
     // Rescan reads to the file bank
     output rescan_req_t                                            rescan_req_o,
     output logic                                                   rescan_valid_o,
-    input  logic                                                   rescan_ready_i
+    input  logic                                                   rescan_ready_i,
+    // Per bank: the file bank's rescan holding register is free (registers)
+    input  logic        [NumBanks-1:0]                             bank_ready_i
 );
+
+  localparam int unsigned BankW = $clog2(NumBanks);
+  localparam int unsigned KeyW = esk_pkg::row_key_w(Cfg);
+  localparam int unsigned RowPadW = esk_pkg::row_pad_w(Cfg);
+
+  // Bank of row r of file f of hart h (esk_pkg::row_bank): XORs of the row bits and constants.
+  function automatic logic [BankW-1:0] bank_of(int unsigned hart, int unsigned file,
+                                               logic [RowW-1:0] row);
+    int unsigned key;
+    // A file of one row has no row field in the key (its row is always 0).
+    key = esk_pkg::row_key(Cfg, hart, file, (RowPadW == 0) ? 32'd0 : 32'(row));
+    return BankW'(esk_pkg::row_bank(Cfg, key & ((32'd1 << KeyW) - 32'd1)));
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Bank qualification: a request competes only when its bank can take a read next cycle
+  // ---------------------------------------------------------------------------------------------
+  logic [NumHarts-1:0][FilesPerHart-1:0][BankW-1:0] req_bank;
+  logic [NumHarts-1:0][FilesPerHart-1:0]            req_ok;
+  logic [NumBanks-1:0]                              bank_free;
+  logic                                             valid_q;
+  logic [   BankW-1:0]                              bank_q;
+
+  // The issue register's read for a bank is taken in its cycle (the bank was free when it was
+  // loaded) and may fill that bank's holding register, so the bank counts as busy meanwhile.
+  always_comb begin : p_bank_free
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      bank_free[b] = bank_ready_i[b] && !(valid_q && (bank_q == BankW'(b)));
+    end
+  end
+
+  always_comb begin : p_req_ok
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      for (int unsigned f = 0; f < FilesPerHart; f++) begin
+        req_bank[h][f] = bank_of(h, f, row_i[h][f]);
+        req_ok[h][f]   = req_i[h][f] && bank_free[req_bank[h][f]];
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Per hart: round robin over its files, the granted file's index and row
@@ -56,7 +104,7 @@ module esk_top_identity_rescan #(
     ) i_file_arb (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .req_i      (req_i[h]),
+        .req_i      (req_ok[h]),
         .ack_i      (load && hart_gnt[h]),
         .gnt_o      (local_gnt[h]),
         .gnt_idx_o  (local_file[h]),
@@ -86,15 +134,28 @@ module esk_top_identity_rescan #(
       .gnt_valid_o(hart_valid)
   );
 
-  logic [FileW-1:0] sel_file;
-  logic [ RowW-1:0] sel_row;
+  logic [   FileW-1:0]            sel_file;
+  logic [    RowW-1:0]            sel_row;
+  logic [   BankW-1:0]            sel_bank;
+  logic [NumHarts-1:0][BankW-1:0] local_bank;
+
+  always_comb begin : p_local_bank
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      local_bank[h] = '0;
+      for (int unsigned f = 0; f < FilesPerHart; f++) begin
+        local_bank[h] = local_bank[h] | (req_bank[h][f] & {BankW{local_gnt[h][f]}});
+      end
+    end
+  end
 
   always_comb begin : p_select
     sel_file = '0;
     sel_row  = '0;
+    sel_bank = '0;
     for (int unsigned h = 0; h < NumHarts; h++) begin
       sel_file = sel_file | (local_file[h] & {FileW{hart_gnt[h]}});
       sel_row  = sel_row | (local_row[h] & {RowW{hart_gnt[h]}});
+      sel_bank = sel_bank | (local_bank[h] & {BankW{hart_gnt[h]}});
     end
   end
 
@@ -107,9 +168,8 @@ module esk_top_identity_rescan #(
   // ---------------------------------------------------------------------------------------------
   // Issue register
   // ---------------------------------------------------------------------------------------------
-  // Control: valid, reset. Datapath: the request, no reset, loaded only with load.
+  // Control: valid, reset. Datapath: the request and its bank, no reset, loaded only with load.
   logic        valid_d;
-  logic        valid_q;
   rescan_req_t req_d;
   rescan_req_t req_q;
 
@@ -136,7 +196,8 @@ module esk_top_identity_rescan #(
 
   always_ff @(posedge clk_i) begin : p_req_reg
     if (load) begin
-      req_q <= req_d;
+      req_q  <= req_d;
+      bank_q <= sel_bank;
     end
   end
 
@@ -163,6 +224,13 @@ module esk_top_identity_rescan #(
   assert property ((issue_o & ~req_i) == '0);
   a_issue_is_load :
   assert property ((issue_o != '0) == load);
+  // Bank qualification: the loaded read's bank was free, and the register names its bank.
+  a_load_bank_free :
+  assert property (load |-> bank_free[sel_bank]);
+  a_issue_bank :
+  assert property (valid_q |-> bank_q == bank_of(32'(req_q.hart), 32'(req_q.file), req_q.row));
+  a_req_ok_requested :
+  assert property ((req_ok & ~req_i) == '0);
   a_known_after_reset :
   assert property (!$isunknown({rescan_valid_o, issue_o}));
   a_request_known :

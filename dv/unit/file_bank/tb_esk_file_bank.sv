@@ -109,6 +109,7 @@ module tb_esk_file_bank;
   esk_rescan_req_t                  rs_req;
   logic                             rs_valid;
   logic                             rs_ready;
+  logic              [NumBanks-1:0] rs_free;
   esk_row_evt_t                     row_evt           [NumBanks];
   logic                             row_evt_valid     [NumBanks];
   logic                             init_done;
@@ -188,6 +189,7 @@ module tb_esk_file_bank;
       .rescan_req_i   (rs_req),
       .rescan_valid_i (rs_valid),
       .rescan_ready_o (rs_ready),
+      .rescan_free_o  (rs_free),
       .row_evt_o      (row_evt),
       .row_evt_valid_o(row_evt_valid),
       // No claims here: every cluster idle.
@@ -955,6 +957,14 @@ module tb_esk_file_bank;
         in_init = 1'b0;
         init_count++;
       end
+    end
+    // The per-bank rescan readies: the offered read's bank shows the port's ready.
+    if (rs_valid && rs_free[esk_pkg::row_bank(
+            Cfg,
+            esk_pkg::row_key(
+                Cfg, 32'(rs_req.hart), 32'(rs_req.file), (RowsPerFile>1)?32'(rs_req.row) : 0)
+        )] != rs_ready) begin
+      fail("rescan_free_o of the offered read's bank differs from rescan_ready_o");
     end
     // Row events, then the done masks (a done may come with its event), then the response.
     for (int unsigned k = 0; k < NumBanks; k++) begin

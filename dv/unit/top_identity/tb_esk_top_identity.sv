@@ -70,6 +70,7 @@ module tb_esk_top_identity;
   esk_rescan_req_t                                           rescan_req;
   logic                                                      rescan_valid;
   logic                                                      rescan_ready;
+  logic            [   NumBanks-1:0]                         rescan_free;
   logic                                                      claim_valid;
   logic            [      HartW-1:0]                         claim_hart;
   logic            [      FileW-1:0]                         claim_file;
@@ -100,6 +101,7 @@ module tb_esk_top_identity;
       .rescan_req_o    (rescan_req),
       .rescan_valid_o  (rescan_valid),
       .rescan_ready_i  (rescan_ready),
+      .rescan_free_i   (rescan_free),
       .claim_valid_i   (claim_valid),
       .claim_hart_i    (claim_hart),
       .claim_file_i    (claim_file),
@@ -1028,6 +1030,8 @@ module tb_esk_top_identity;
     ireg_req      <= ireg_d;
     ireg_valid    <= ireg_v_d;
     rescan_ready  <= ready_drv;
+    // The bank readies follow the port's ready: the engine offers reads only in such cycles.
+    rescan_free   <= {NumBanks{ready_drv}};
   endfunction
 
   function automatic void snapshot();
@@ -1055,6 +1059,7 @@ module tb_esk_top_identity;
       claim_valid   <= 1'b0;
       ireg_valid    <= 1'b0;
       rescan_ready  <= 1'b0;
+      rescan_free   <= '0;
       ready_drv = 1'b0;
       idc_meip <= idc_m_drv;
       idc_seip <= idc_s_drv;
@@ -1639,6 +1644,7 @@ module tb_esk_top_identity;
     ireg_req      = '0;
     ireg_valid    = 1'b0;
     rescan_ready  = 1'b0;
+    rescan_free   = '0;
     idc_meip      = '0;
     idc_seip      = '0;
     in_reset      = 1'b1;
