@@ -5,10 +5,9 @@
 // errors, registers without identities, hgeip, hgeie (a flop here) and topei reads answer in the
 // execute cycle A + 2; eip/eie become one CSR row operation, eidelivery/eithreshold one or two
 // interrupt-register accesses, offered from A + 2. A claim (topei write, top_id != 0) offers the
-// read-and-clear of the file's top identity to the claim port from A + 3, reloaded from top_id
-// while it waits, so the claim takes the top of the cycle before its capture; its answer leaves
-// in the cycle the file bank captures it (claim_taken_i) and stays owed until the hart has taken
-// it (rsp_taken_i). A crossing reset first (xing_down_i), or at the capture, makes the rollback due:
+// read-and-clear of that identity to the claim port from A + 3; its answer leaves in the cycle
+// the file bank captures it (claim_taken_i) and stays owed until the hart has taken it
+// (rsp_taken_i). A crossing reset first (xing_down_i), or at the capture, makes the rollback due:
 // a Set of the claimed eip bit on the bank port, sent before anything else. The next access is
 // taken after the operation or claim has completed in the bank and, after a claim or a write,
 // top_busy of the file is low; hold_i (cluster quiesce) stops new accesses.
@@ -443,7 +442,8 @@ module esk_csr_engine #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Claim request: the identity read from top_id in the execute cycle, and its file
+  // Claim request: the identity read from top_id in the execute cycle and in every cycle the
+  // claim waits, and its file
   // ---------------------------------------------------------------------------------------------
   assign claim_valid_o = state_q == StClaimReq;
   assign claim_id_o    = claim_id_q;
