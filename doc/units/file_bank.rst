@@ -450,7 +450,8 @@ Assertions
   ready bank; each CSR port carries rows of its bank; identities 1..NumIds and tags in range on
   both set ports; CSR and rescan rows in range; one source per claim done bit; the clock request
   covers every valid-only output; ports closed during the sweep,
-  ``init_done_o`` stays; one-hot bank routing of every port; one-hot response grant; per port and
+  ``init_done_o`` stays; one-hot bank routing of set port 1, claims and rescans (port 0 is per
+  bank); one-hot response grant; per port and
   tag: no reuse before done, done only in flight, done within 256 cycles after the sweep, one
   source per done bit; the clock request's terms (section "Clock request"); known outputs.
 * ``esk_file_bank_direct``: send only with a credit, no overflow, credits within DirectDepth,

@@ -508,11 +508,9 @@ module esk_file_bank #(
   assert property (claim_valid_i |-> !(&cluster_idle_i));
   a_init_done_stays :
   assert property (init_done_o |=> init_done_o);
-  // One-hot routing.
+  // One-hot routing of the shared ports (port 0 is one port per bank: several may be valid).
   a_route_onehot :
   assert property ($onehot0(
-      bank_set0_valid
-  ) && $onehot0(
       bank_set1_valid
   ) && $onehot0(
       bank_claim_valid
