@@ -188,12 +188,16 @@ module esk_aia_top #(
   localparam int unsigned NumGuests = Cfg.NumGuests;
   localparam int unsigned MsiInFlight = Cfg.MsiInFlight;
 
-  // MSI ingress to file bank port 0
+  // MSI ingress set stage to its per-bank queues, the queues to file bank port 0 (per bank)
   esk_set_req_t ingress_set_req;
   logic ingress_set_valid;
   logic ingress_set_ready;
   logic [SetTags-1:0] ingress_set_done;
   logic ingress_idle;
+  esk_set_req_t bank_set0_req[NumBanks];
+  logic [NumBanks-1:0] bank_set0_valid;
+  logic [NumBanks-1:0] bank_set0_ready;
+  logic ingress_queues_empty;
 
   // Delivery router to file bank port 1 (direct channel)
   esk_set_req_t direct_set_req;
@@ -243,6 +247,7 @@ module esk_aia_top #(
   esk_rescan_req_t rescan_req;
   logic rescan_valid;
   logic rescan_ready;
+  logic [NumBanks-1:0] rescan_free;
   logic bank_init_done;
   logic bank_idle;
   logic [NumHarts-1:0][FilesPerHart-1:0][IdW-1:0] top_id;
@@ -350,6 +355,24 @@ module esk_aia_top #(
       .idle_o     (ingress_idle)
   );
 
+  // The ingress's per-bank set queues: a request waits in its bank's queue, so requests to other
+  // banks pass a busy one. Every queued request belongs to a write still in the write buffer, so
+  // ingress_idle covers the queues.
+  esk_msi_ingress_bank_q #(
+      .Cfg      (Cfg),
+      .set_req_t(esk_set_req_t)
+  ) i_msi_ingress_bank_q (
+      .clk_i       (clk_fabric_i),
+      .rst_ni      (rst_fabric_n),
+      .push_req_i  (ingress_set_req),
+      .push_valid_i(ingress_set_valid),
+      .push_ready_o(ingress_set_ready),
+      .bank_req_o  (bank_set0_req),
+      .bank_valid_o(bank_set0_valid),
+      .bank_ready_i(bank_set0_ready),
+      .empty_o     (ingress_queues_empty)
+  );
+
   // ---------------------------------------------------------------------------------------------
   // Interrupt file bank
   // ---------------------------------------------------------------------------------------------
@@ -364,9 +387,9 @@ module esk_aia_top #(
   ) i_file_bank (
       .clk_i          (clk_bank),
       .rst_ni         (rst_fabric_n),
-      .set0_req_i     (ingress_set_req),
-      .set0_valid_i   (ingress_set_valid),
-      .set0_ready_o   (ingress_set_ready),
+      .set0_req_i     (bank_set0_req),
+      .set0_valid_i   (bank_set0_valid),
+      .set0_ready_o   (bank_set0_ready),
       .set0_done_o    (ingress_set_done),
       .set1_req_i     (direct_set_req),
       .set1_valid_i   (direct_set_valid),
@@ -384,6 +407,7 @@ module esk_aia_top #(
       .rescan_req_i   (rescan_req),
       .rescan_valid_i (rescan_valid),
       .rescan_ready_o (rescan_ready),
+      .rescan_free_o  (rescan_free),
       .row_evt_o      (row_evt),
       .row_evt_valid_o(row_evt_valid),
       .cluster_idle_i (cluster_idle),
@@ -414,6 +438,7 @@ module esk_aia_top #(
       .rescan_req_o    (rescan_req),
       .rescan_valid_o  (rescan_valid),
       .rescan_ready_i  (rescan_ready),
+      .rescan_free_i   (rescan_free),
       .claim_valid_i   (claim_valid),
       .claim_hart_i    (claim_hart),
       .claim_file_i    (claim_file),
@@ -924,7 +949,7 @@ module esk_aia_top #(
     end
     bank_gate_en = bank_clk_req || !light_idle_en || test_en_i;
     notifier_gate_en = notifier_clk_req || !light_idle_en || test_en_i;
-    bank_work = ingress_set_valid || direct_set_valid || bank_claim_valid || (|bank_csr_valid) ||
+    bank_work = (|bank_set0_valid) || direct_set_valid || bank_claim_valid || (|bank_csr_valid) ||
         rescan_valid || !bank_idle;
     notifier_work = any_msi_pend || genmsi_valid || src_cfg_wr_valid || (|dom_cfg_wr) ||
         (|msg_done) || ext_cpl_valid || ext_to_valid || tgt_rd_rsp_valid || !notifier_idle;
@@ -932,6 +957,15 @@ module esk_aia_top #(
 
   a_bank_gate_open :
   assert property (@(posedge clk_fabric_i) disable iff (!rst_fabric_n) bank_work |-> bank_gate_en);
+  // The rescan issue register is loaded only for a bank whose holding register is free, so the
+  // file bank takes every read in the cycle it is offered: no read waits for a busy bank.
+  a_rescan_taken :
+  assert property (@(posedge clk_fabric_i) disable iff (!rst_fabric_n)
+                   rescan_valid |-> rescan_ready);
+  // Every request in the ingress's bank queues belongs to a write in its write buffer.
+  a_ingress_queues_idle :
+  assert property (@(posedge clk_fabric_i) disable iff (!rst_fabric_n)
+                   ingress_idle |-> ingress_queues_empty);
   a_notifier_gate_open :
   assert property (@(posedge clk_fabric_i) disable iff (!rst_fabric_n)
                    notifier_work |-> notifier_gate_en);
