@@ -465,6 +465,52 @@ Figures: aperture utilization over 10,000 single-beat writes from 8 IDs to rando
 without CSR traffic on every hart; MSI handshake to meip/seip (fabric and hart parts); wired edge
 to IMSIC pending; claim response; next top identity after a claim.
 
+Traffic patterns and stalls, on the same build, each selected by a plusarg and taken at the
+ports only (AXI handshakes, the hart CSR ports and lines; a probe, claim or answer that does not
+come, or a cycle watchdog, fails the run):
+
+=====================  ============================================================================
+test                   figures (PERF names) and bounds
+=====================  ============================================================================
+``perf_patterns``      10,000 writes from 8 AXI IDs, B ready high, every B checked, for each of:
+                       one identity of the supervisor file of every hart in turn
+                       (``same_id_all_harts``), one file with random identities (``one_file``),
+                       one identity repeated (``one_id``), one row of identities in random files
+                       of one hart (``one_row_all_files``), and random files with INCR bursts of
+                       2 to 16 32-bit beats (seteipnum_le, seteipnum_be, then words that ignore
+                       writes; bursts until 10,000 beats, ``bursts``). ``util_<pattern>``: W beats
+                       per fabric cycle, first AW valid to last W handshake, at least 95%, and the
+                       steady state on W (and AW for single beats) at least 95%. Eight probe
+                       writes to files the pattern never writes, spread over the stream:
+                       ``msi_to_meip_<pattern>``, the probe's AW/W handshake edge to meip/seip at
+                       the hart port, at most 6 F + 3 H; then the probe hart claims while the
+                       stream runs: ``claim_response_<pattern>``, at most 8 H. Every eip and eie
+                       register read back against the testbench's own record at the end
+``perf_claim_all``     every hart's machine file holds identities a < b (the same row, or b in a
+                       higher row, alternating), a broadcast to every hart; with the aperture
+                       loaded by random writes to the other files and every cluster's clock at one
+                       phase, every hart claims in the same hart cycle (checked at the ports) and
+                       reads topei in the next: ``claim_response_all_harts``, the worst hart's
+                       claim response, at most 8 H; ``next_top_at_port_all_harts``, the worst
+                       hart's claim answer to its topei answer naming b, at most 8 H + 12 F (the
+                       claim-response and next-top targets together: the read is answered once
+                       the next top identity is valid); ``util_claim_all``, the load's
+                       utilization, at least 95%; four rounds
+``perf_ext_stall``     an Edge1 source of the root domain aimed at a hart's machine file, input
+                       change to meip at the hart port, while the first child domain's messages go
+                       to an external target that stalls: idle (``wired_to_meip_idle``), the target
+                       taking every write and returning no B with more external messages pending
+                       than external entries and every entry's write unanswered at the port
+                       (``wired_to_meip_ext_b_stalled``), and the target taking no AW with a write
+                       waiting at the port (``wired_to_meip_ext_aw_stalled``); each at most
+                       16 F + 3 H: the requirements' 14 F to IMSIC pending plus the top-identity
+                       cache and line stages (2 F) and the hart synchronizer (3 H) of the
+                       architecture specification's latency budgets. At the end every external
+                       message appears once at the MSI master port, at the formula's address
+=====================  ============================================================================
+
+At tensor-array a missed bound fails the run; at bring-up the figures are printed only.
+
 Cover points
 ============
 
@@ -513,7 +559,8 @@ only ``rtl/`` gets points. The top-level builds of both configurations have ``--
 for the covergroups of ``dv/coverage``; the tensor-array top-level build has no line coverage
 (``bringup:--coverage-line`` in ``dv/tests.list``), since it made that build take over 30
 minutes on an 8-core machine shared with other work; the points only tensor-array elaborates are reached by the
-tensor-array unit testbenches. Not collected: ``perf`` and ``perf_loaded`` (the ``tb_aia_perf`` build),
+tensor-array unit testbenches. Not collected: ``perf``, ``perf_loaded``, ``perf_patterns``, ``perf_claim_all`` and
+``perf_ext_stall`` (the ``tb_aia_perf`` build),
 the formal forms (``+define+ESK_FORMAL``), the model and scoreboard self-tests (no design), and
 toggle, expression and FSM coverage.
 

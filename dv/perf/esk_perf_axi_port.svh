@@ -6,7 +6,8 @@
 // of single-beat writes back to back on AW and on W, each channel independently (a channel moves
 // to the next write in the cycle after its handshake), takes every B with ready held high,
 // checks each B against the writes outstanding on its ID, and records the time of every AW and
-// W handshake edge and of the first edge with AW valid.
+// W handshake edge and of the first edge with AW valid. stream_bursts() does the same for INCR
+// bursts of any length, one AW per burst and its beats in order on W.
 // Timing: drives at the falling edge of the fabric clock with blocking assignments; a handshake
 // is the rising edge after a falling edge at which valid and ready were both high (read 1 ps
 // after the falling edge, settled). B is read at the same point; b_ready is always high, so a B
@@ -24,6 +25,7 @@ class esk_perf_axi_port;
   longint unsigned   t_first_valid;  // first rising edge with AW valid
   longint unsigned   t_aw                                                       [];
   longint unsigned   t_w                                                        [];
+  longint unsigned   t_w_last                                                   [];
   int unsigned       n_b;
   int unsigned       n_b_bad;
   bit                abort;
@@ -121,10 +123,54 @@ class esk_perf_axi_port;
   task stream(input esk_pkg::axi_addr_t addr[], input esk_pkg::axi_data_t data[],
               input esk_pkg::axi_id_t id[], input esk_pkg::axi_strb_t strb, input logic [2:0] size,
               input int unsigned limit);
+    int unsigned        len      [];
+    esk_pkg::axi_strb_t beat_strb[];
+    len       = new[addr.size()];
+    beat_strb = new[addr.size()];
+    foreach (len[i]) begin
+      len[i]       = 0;
+      beat_strb[i] = strb;
+    end
+    stream_bursts(addr, len, id, size, data, beat_strb, limit);
+  endtask
+
+  // Back-to-back INCR writes of 2^size-byte beats: write i starts at addr[i] with AxLEN len[i]
+  // and AXI ID id[i]; beat_data and beat_strb list the W beats of all writes in order. AW and W
+  // run independently as in stream(); t_aw has one entry per write, t_w one per beat and
+  // t_w_last the last beat's handshake edge of each write.
+  task stream_bursts(input esk_pkg::axi_addr_t addr[], input int unsigned len[],
+                     input esk_pkg::axi_id_t id[], input logic [2:0] size,
+                     input esk_pkg::axi_data_t beat_data[], input esk_pkg::axi_strb_t beat_strb[],
+                     input int unsigned limit);
     int unsigned num;
-    num     = addr.size();
-    t_aw    = new[num];
-    t_w     = new[num];
+    int unsigned num_beats;
+    bit          last_of   [];
+    int unsigned write_of  [];
+    num       = addr.size();
+    num_beats = 0;
+    foreach (len[i]) num_beats += len[i] + 1;
+    t_aw     = new[num];
+    t_w      = new[num_beats];
+    t_w_last = new[num];
+    last_of  = new[num_beats];
+    write_of = new[num_beats];
+    begin
+      int unsigned k;
+      k = 0;
+      for (int unsigned i = 0; i < num; i++) begin
+        for (int unsigned j = 0; j <= len[i]; j++) begin
+          last_of[k]  = j == len[i];
+          write_of[k] = i;
+          k++;
+        end
+      end
+    end
+    if (beat_data.size() != num_beats || beat_strb.size() != num_beats) begin
+      $display("FAIL: esk_perf_axi_port: %0d beats of data for %0d beats", beat_data.size(),
+               num_beats);
+      abort = 1'b1;
+      return;
+    end
     n_b     = 0;
     n_b_bad = 0;
     abort   = 1'b0;
@@ -135,6 +181,7 @@ class esk_perf_axi_port;
         t_first_valid = $time + half_ps;
         for (int unsigned i = 0; i < num && !abort; i++) begin
           req.aw       = single_ax(addr[i], id[i], size);
+          req.aw.len   = 8'(len[i]);
           req.aw_valid = 1'b1;
           vif.req      = req;
           n            = 0;
@@ -156,10 +203,10 @@ class esk_perf_axi_port;
       begin : p_w
         int unsigned n;
         @(negedge vif.clk_i);
-        for (int unsigned i = 0; i < num && !abort; i++) begin
-          req.w.data  = data[i];
-          req.w.strb  = strb;
-          req.w.last  = 1'b1;
+        for (int unsigned k = 0; k < num_beats && !abort; k++) begin
+          req.w.data  = beat_data[k];
+          req.w.strb  = beat_strb[k];
+          req.w.last  = last_of[k];
           req.w_valid = 1'b1;
           vif.req     = req;
           n           = 0;
@@ -171,7 +218,8 @@ class esk_perf_axi_port;
             @(negedge vif.clk_i);
           end
           @(posedge vif.clk_i);
-          t_w[i] = $time;
+          t_w[k] = $time;
+          if (last_of[k]) t_w_last[write_of[k]] = $time;
           @(negedge vif.clk_i);
         end
         req.w_valid = 1'b0;

@@ -19,6 +19,8 @@
 //   identities (kept out of the stream) back to back during the stream; figures as above.
 // Latencies: worst case over +reps=<n> (8) repetitions at random hart/fabric phase, each printed.
 // Bounds are enforced (FAIL) at tensor-array only; elsewhere printed, not enforced.
+// +scenario=patterns|claim_all|ext_stall: instead of the above, the scenarios of
+//   tb_aia_perf_traffic.svh and tb_aia_perf_ext_stall.svh, measured at the ports only.
 // Watchdog: +watchdog_cycles=<n> fabric cycles (400,000). Result: PASS, or FAIL lines and $fatal.
 `include "esk_cfg_default.svh"
 
@@ -78,12 +80,17 @@ module tb_aia_perf;
   logic        [NumClusters-1:0] rst_hart_n;
   int unsigned                   hart_ps;
 
+  int unsigned                   common_phase_ps;  // +same_hart_phase: every cluster's phase
+  bit                            same_hart_phase;
+
   initial begin : p_hart_period
     if (!$value$plusargs("hart_period_ps=%d", hart_ps)) hart_ps = DefaultHartPs;
     if (hart_ps < 4) begin
       $display("FAIL: +hart_period_ps=%0d is too small", hart_ps);
       $fatal(1, "FAIL");
     end
+    same_hart_phase = $test$plusargs("same_hart_phase");
+    common_phase_ps = 1 + $urandom_range(hart_ps - 2);
   end
 
   initial begin : p_clk_fabric
@@ -127,7 +134,8 @@ module tb_aia_perf;
       #1;  // hart_ps is read at time 0
       hi = hart_ps / 2;
       lo = hart_ps - hi;
-      #(1 + $urandom_range(hart_ps - 2));
+      if (same_hart_phase) #(common_phase_ps);
+      else #(1 + $urandom_range(hart_ps - 2));
       forever begin
         #(lo);
         clk_hart[c] = 1'b1;
@@ -247,9 +255,9 @@ module tb_aia_perf;
       .wake_ack_i          ('0)
   );
 
-  // The MSI master port has no responder: every message of this test targets the block's own
-  // files, so a write on it is an error (checked below).
-  assign msi_rsp = '0;
+  // The MSI master port's responder is in tb_aia_perf_ext_stall.svh: outside +scenario=ext_stall
+  // it never answers, every message targets the block's own files and a write on the port is an
+  // error (checked below).
 
   logic unused_outputs;
   assign unused_outputs = ^{qacceptn, qdeny, qactive, wake_req, hart_sgeip, msi_req};
@@ -1073,6 +1081,28 @@ module tb_aia_perf;
     end
   endtask
 
+  // A latency in ps against a bound in ps (bound_text names its cycles).
+  task automatic report_ps(string name, int unsigned n, longint unsigned worst,
+                           longint unsigned bound, string bound_text);
+    if (n == 0) begin
+      fail($sformatf("%s: no measurement", name));
+      return;
+    end
+    $display("PERF %s %0d ps target %0d (%s, hart %0d ps)", name, worst, bound, bound_text,
+             hart_ps);
+    if (worst > bound) begin
+      if (Enforce)
+        fail($sformatf("%s: %0d ps, target %0d ps (%s)", name, worst, bound, bound_text));
+      else $display("note: %s misses its bound; not enforced at this configuration", name);
+    end
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // Scenarios of +scenario=<name>
+  // -----------------------------------------------------------------------------------------------
+  `include "tb_aia_perf_traffic.svh"
+  `include "tb_aia_perf_ext_stall.svh"
+
   // -----------------------------------------------------------------------------------------------
   // Test
   // -----------------------------------------------------------------------------------------------
@@ -1082,6 +1112,7 @@ module tb_aia_perf;
     int unsigned n;
     bit          with_loaded;
     string       bounds;
+    string       scenario;
     irq                   = '0;
     worst_msi_fabric      = 0;
     worst_msi_hart        = 0;
@@ -1115,6 +1146,7 @@ module tb_aia_perf;
     void'($urandom(seed));
     if (!$value$plusargs("reps=%d", reps)) reps = 8;
     with_loaded = $test$plusargs("loaded");
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "";
     #2;  // the interfaces' handles and hart_ps are set at time 0
     bounds = Enforce ? "enforced" : "printed, not enforced";
     $display("tb_aia_perf: seed %0d, fabric %0d ps, hart %0d ps, always-on %0d ps, bounds %s",
@@ -1140,6 +1172,21 @@ module tb_aia_perf;
     end
     fabric_cycles(50);
 
+    if (scenario != "") begin
+      $display("tb_aia_perf: scenario %s", scenario);
+      if (scenario == "patterns") run_patterns();
+      else if (scenario == "claim_all") run_claim_all();
+      else if (scenario == "ext_stall") run_ext_stall(reps);
+      else fail($sformatf("unknown +scenario=%s", scenario));
+      if (scenario != "ext_stall" && msi_master_used)
+        fail("a message went out of the MSI master port");
+      if (num_fail != 0) begin
+        $display("FAIL: %0d checks failed", num_fail);
+        $fatal(1, "FAIL");
+      end
+      $display("PASS");
+      $finish;
+    end
     for (int unsigned r = 0; r < reps; r++) run_msi_rep(r);
     aplic_setup();
     for (int unsigned r = 0; r < reps; r++) run_wired_rep(r);

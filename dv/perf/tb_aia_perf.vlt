@@ -12,3 +12,5 @@ lint_off -rule UNDRIVEN -file "*dv/agents/*_if.sv"
 // The testbench top: clock phases, periods, reset times and the input edge's offset are random
 // or set by plusargs; each delay has a nonzero lower bound.
 lint_off -rule ZERODLY -file "*dv/perf/tb_aia_perf.sv"
+// The stall scenario: the input edge's offset in the fabric cycle is random, from 1 ps.
+lint_off -rule ZERODLY -file "*dv/perf/tb_aia_perf_ext_stall.svh"
