@@ -172,6 +172,7 @@ module esk_csr_engine #(
   logic                                top_busy;
   logic                    [  IdW-1:0] top_id;
   logic                                claim_win;  // a claim answers now
+  logic                                claim_follow;  // a waiting claim takes the current top
   logic                                exec_fire;  // the access answers in the execute cycle
   logic                                ireg_rmw;  // Set or Clear: read first, then write
   logic                                ireg_old_load;
@@ -224,6 +225,10 @@ module esk_csr_engine #(
   // rsp_ready_i the crossing was reset since the handshake: nothing is done.
   assign exec_fire = in_exec && rsp_ready_i && !(cls_topei_q && top_busy);
   assign claim_win = exec_fire && cls_topei_q && cls_write_q && (top_id != '0);
+  // While the claim waits for the claim port, only sets reach the file (this hart has nothing
+  // else in flight), so its top stays settled and nonzero, and a lower identity that arrives
+  // meanwhile is the one claimed.
+  assign claim_follow = (state_q == StClaimReq) && !claim_taken_i && !top_busy && (top_id != '0);
 
   assign bank_rsp_fire = (state_q == StBankRsp) && bank_rsp_valid_i && !roll_q;
   // The answer of a claim leaves in the cycle its bank captures it, never before.
@@ -425,7 +430,7 @@ module esk_csr_engine #(
   end
 
   always_ff @(posedge clk_i) begin : p_claim_id_reg
-    if (claim_win) begin
+    if (claim_win || claim_follow) begin
       claim_id_q <= top_id;
     end
   end
@@ -437,7 +442,8 @@ module esk_csr_engine #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Claim request: the identity read from top_id in the execute cycle, and its file
+  // Claim request: the identity read from top_id in the execute cycle and in every cycle the
+  // claim waits, and its file
   // ---------------------------------------------------------------------------------------------
   assign claim_valid_o = state_q == StClaimReq;
   assign claim_id_o    = claim_id_q;
@@ -630,11 +636,10 @@ module esk_csr_engine #(
   a_claim_taken_needs_valid :
   assert property (claim_taken_i |-> claim_valid_o);
   a_claim_held :
-  assert property (claim_valid_o && !claim_taken_i |=> claim_valid_o && $stable(
-      claim_id_o
-  ) && $stable(
-      claim_file_o
-  ));
+  assert property (claim_valid_o && !claim_taken_i |=> claim_valid_o && $stable(claim_file_o));
+  // A waiting claim names the file's top identity of the cycle before, never identity 0.
+  a_claim_follows_top :
+  assert property (claim_valid_o && !claim_taken_i |=> claim_id_o != '0);
   // A claim whose answer the hart never took is rolled back: a crossing reset with an owed
   // answer makes the rollback due, and it is sent before any new access.
   a_rollback_after_reset :
