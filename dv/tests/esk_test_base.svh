@@ -133,11 +133,20 @@ class esk_test_base;
     int unsigned row_bits;
     int unsigned bank_bits;
     int unsigned key;
+    int unsigned key_bits;
+    int unsigned bank;
     file_bits = $clog2(files_per_hart());
     row_bits  = ((cfg.NumIds + 1) / 64 <= 1) ? 0 : $clog2((cfg.NumIds + 1) / 64);
     bank_bits = $clog2(cfg.NumBanks);
     key       = (((h << file_bits) | f) << row_bits) | (id / 64);
-    return (key ^ (key >> bank_bits)) & (cfg.NumBanks - 1);
+    key_bits  = ((cfg.NumHarts <= 1) ? 0 : $clog2(cfg.NumHarts)) + file_bits + row_bits;
+    // The bank is the XOR of every bank-wide field of the row key (architecture specification,
+    // section "File bank and the throughput argument").
+    bank      = 0;
+    for (int unsigned lsb = 0; lsb < key_bits; lsb += bank_bits) begin
+      bank = bank ^ ((key >> lsb) & (cfg.NumBanks - 1));
+    end
+    return bank;
   endfunction
 
   // The eip (or eie) select and bit of identity id at the harts' XLEN (register specification,
