@@ -43,13 +43,17 @@ What is built and runs at the top level, each part checked by the tests that `ma
 - IMSIC aperture (`msi_ingress`): AXI4 64-bit subordinate, 8-bit IDs, a 16-entry write buffer
   (WriteBufDepth), seteipnum_le and seteipnum_be, INCR bursts beat by beat, WRAP and FIXED bursts
   answered SLVERR, holes answered DECERR; the B response leaves only after the file update has
-  committed, in AXI order per ID; one write accepted per fabric cycle.
+  committed, in AXI order per ID; one write accepted per fabric cycle; a set queue per bank
+  (BankQueueDepth), so that writes to free banks pass a busy one.
 - Interrupt files (`file_bank`): eip and eie of the machine, supervisor and guest files of every
-  hart in single-port 64-bit RAM rows behind the RAM wrapper, eight banks at tensor-array, a
-  three-stage read-modify-write pipeline per bank with forwarding; a claim is one atomic
+  hart in single-port 64-bit RAM rows behind the RAM wrapper, eight banks at tensor-array (the
+  bank the XOR of every field of the row key, hart bits included), a three-stage
+  read-modify-write pipeline per bank with forwarding and a write-back register that combines
+  successive updates of one row (one update per cycle on one row); a claim is one atomic
   read-and-clear operation of the bank, ordered against every set of its row and answered at its
-  capture; one round-robin CSR row port per bank and a claim port with a stated wait bound, so
-  no hart's traffic blocks another's claims; starvation guards for CSR operations and sets; a
+  capture, of the file's top identity of the cycle before the capture; one round-robin CSR row
+  port per bank and a claim port whose round robin sees only claims whose bank is ready, so
+  no hart's traffic blocks another's claims; rescan reads of one bank do not hold up another's; starvation guards for CSR operations and sets; a
   direct channel port with credits; a post-reset clear of the RAMs; a clock request for light
   idle.
 - Top identities (`top_identity`): per-file row summaries and a cached top identity updated on
