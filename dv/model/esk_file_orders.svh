@@ -35,7 +35,7 @@
 class esk_file_orders;
 
   localparam int unsigned MaxBranchSets = 10;
-  localparam int unsigned MaxCands = 64;
+  localparam int unsigned MaxCands = 256;
 
   esk_file_cand cands[$];
   esk_file_cand pre[$];  // an exact access: the candidate before it

@@ -1100,8 +1100,12 @@ module tb_aia_perf;
   // -----------------------------------------------------------------------------------------------
   // Scenarios of +scenario=<name>
   // -----------------------------------------------------------------------------------------------
+  // In a build of their own (+define+ESK_PERF_SCENARIOS), so that the tensor-array build of
+  // the figures above stays small.
+`ifdef ESK_PERF_SCENARIOS
   `include "tb_aia_perf_traffic.svh"
   `include "tb_aia_perf_ext_stall.svh"
+`endif
 
   // -----------------------------------------------------------------------------------------------
   // Test
@@ -1174,10 +1178,14 @@ module tb_aia_perf;
 
     if (scenario != "") begin
       $display("tb_aia_perf: scenario %s", scenario);
+`ifdef ESK_PERF_SCENARIOS
       if (scenario == "patterns") run_patterns();
       else if (scenario == "claim_all") run_claim_all();
       else if (scenario == "ext_stall") run_ext_stall(reps);
       else fail($sformatf("unknown +scenario=%s", scenario));
+`else
+      fail($sformatf("+scenario=%s needs the build with +define+ESK_PERF_SCENARIOS", scenario));
+`endif
       if (scenario != "ext_stall" && msi_master_used)
         fail("a message went out of the MSI master port");
       if (num_fail != 0) begin

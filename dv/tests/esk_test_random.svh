@@ -174,16 +174,27 @@ class esk_test_random extends esk_test_base;
   // The root's msiaddrcfg with random fields (LHXW, HHXW, HHXS, both LHXS) and both bases
   // above 0x8000_0000, so that every address the fields can form lies outside the aperture
   // (register specification, section "msiaddrcfg registers").
+  // LHXW and HHXW are random but wide enough together for the CSR hart's index, so that the
+  // round's first sources (aimed at the CSR hart) fit the address formula and leave as external
+  // MSIs; the other sources' hart indices may not fit and are refused.
   task random_msiaddr();
-    logic [31:0] m_ppn;
-    logic [31:0] s_ppn;
+    logic        [31:0] m_ppn;
+    logic        [31:0] s_ppn;
+    int unsigned        lhxw;
+    int unsigned        hhxw;
+    int unsigned        need;
     m_ppn = 32'h0008_0000 + 32'(rnd(32'hFFFF));
     s_ppn = 32'h0010_0000 + 32'(rnd(32'hFFFF));
+    lhxw  = rnd(6);
+    hhxw  = rnd(3);
+    need  = (csr_hart == 0) ? 0 : $clog2(csr_hart + 1);
+    if (lhxw + hhxw < need) hhxw = (need - lhxw > 3) ? 3 : need - lhxw;
+    if (lhxw + hhxw < need) lhxw = need - hhxw;
     env.aplic_write(0, OffMmsiaddrcfg, m_ppn);
     env.aplic_write(0, OffSmsiaddrcfg, s_ppn);
     env.aplic_write(0, OffSmsiaddrcfgh, {9'd0, 3'(rnd(7)), 20'd0});
     env.aplic_write(0, OffMmsiaddrcfgh, {
-                    3'd0, 5'(rnd(7)), 1'b0, 3'(rnd(7)), 1'b0, 3'(rnd(3)), 4'(rnd(6)), 12'd0});
+                    3'd0, 5'(rnd(7)), 1'b0, 3'(rnd(7)), 1'b0, 3'(hhxw), 4'(lhxw), 12'd0});
   endtask
 
   // A hart outside domain d's hart set, or h when there is none.

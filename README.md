@@ -431,7 +431,7 @@ fail on it.
   at most three aperture writes per file are open at once; an APLIC message's order stays open
   for the whole APLIC bound after its event; open orders are tracked for the CSR hart only, and
   an access abandoned inside an open order, more than 10 non-commuting open sets or more than
-  64 candidate states end the run with a mismatch instead of being judged (none occurred in the
+  256 candidate states end the run with a mismatch instead of being judged (none occurred in the
   runs); which orders and which claim/set offsets it reaches has not been read from the
   coverage database.
 
