@@ -1,8 +1,8 @@
-# Esker-AIA timing constraints for esk_aia_top on ASAP7 (times in picoseconds, the platform's
-# unit). The clocks are the reference flow's: fabric 500 MHz, each cluster's hart clock 450 MHz,
-# always-on 100 MHz. The three clocks, and the hart clocks of different clusters, are
-# asynchronous to one another. Any shipped configuration: the number of clusters and harts is
-# read from the ports.
+# Esker-AIA timing constraints on ASAP7 (times in picoseconds, the platform's unit), for
+# esk_aia_top and for each of its units laid out alone (make pnr). The clocks are the reference
+# flow's: fabric 500 MHz, each cluster's hart clock 450 MHz, always-on 100 MHz. The three
+# clocks, and the hart clocks of different clusters, are asynchronous to one another. Any
+# shipped configuration: the number of clusters and harts is read from the ports.
 
 set fabric_period 2000
 set hart_period 2222
@@ -15,13 +15,15 @@ set aon_period 10000
 # the cycle at its pins and the SoC side gets the other half: its launching or capturing flop,
 # the last multiplexer level of its interconnect and a buffered route of up to about a
 # millimetre on ASAP7 (a few hundred picoseconds at the fabric clock). An SoC that needs more
-# of the cycle adds a register slice of its own.
+# of the cycle adds a register slice of its own. A unit laid out alone gets the same budget at
+# its ports: half the cycle for the unit, the other half for the neighbouring unit and the
+# route between them (the integration guide, section "Layout", says what this covers).
 set io_fraction 0.5
 
 # Bits of a port bus (OpenSTA expands a bus name to its bits), or the port itself when the bus
-# has one bit and the netlist writes it as a scalar.
+# has one bit and the netlist writes it as a scalar; nothing when the design has no such port.
 proc esk_port_bits {name} {
-  return [get_ports $name]
+  return [get_ports -quiet $name]
 }
 
 # Bit index of a port bit ("name[7]" gives 7, a scalar gives 0).
@@ -33,26 +35,102 @@ proc esk_bit_index {port} {
 }
 
 # ----------------------------------------------------------------------------------------------
+# The design's port groups
+# ----------------------------------------------------------------------------------------------
+# Every port that is not a clock and not named below is in the fabric clock (for the units:
+# their clk_i or clk_fabric_i). Per design: the always-on ports, the asynchronous inputs, the
+# raw (unsynchronized) reset inputs, the hart ports (the single-bit-per-hart ones and the
+# per-hart slices) and clock outputs. A unit's synchronized reset input (rst_ni, and the power
+# controller's and gateway's reset inputs) comes from a reset synchronizer flop of the top level
+# and is timed like a data input, as recovery and removal.
+set design [current_design]
+array set aon_names {
+  esk_aia_top {qacceptn_o qdeny_o qactive_o wake_req_o rst_aon_ni}
+  esk_gateway {aon_arm_i aon_freeze_i aon_activity_o aon_activity_next_o aon_recording_o
+               rst_aon_ni}
+  esk_power {qacceptn_o qdeny_o qactive_o wake_req_o gw_arm_o gw_freeze_o gw_activity_next_i
+             gw_recording_i rst_aon_ni}
+}
+array set async_names {
+  esk_aia_top {irq_i qreqn_i wake_ack_i}
+  esk_gateway {irq_i}
+  esk_power {qreqn_i wake_ack_i hart_req_valid_i}
+}
+array set raw_reset_names {
+  esk_aia_top {rst_fabric_ni rst_aon_ni rst_hart_ni}
+  esk_csr_channel {rst_fabric_ni rst_hart_ni}
+}
+array set hart_bit_names {
+  esk_aia_top {hart_csr_req_valid_i hart_csr_req_ready_o hart_csr_rsp_valid_o
+               hart_csr_rsp_ready_i hart_meip_o hart_seip_o hart_sgeip_o}
+  esk_csr_channel {hart_req_valid_i hart_req_ready_o hart_rsp_valid_o hart_rsp_ready_i
+                   hart_meip_o hart_seip_o hart_sgeip_o}
+}
+array set hart_slice_names {
+  esk_aia_top {hart_csr_req_i hart_csr_rsp_o hart_geip_o}
+  esk_csr_channel {hart_req_i hart_rsp_o hart_geip_o}
+}
+# Reason: the power controller's gated clocks of the file bank, the notifier and the clusters
+# are clocks, not data: they take no output delay.
+array set clock_out_names {
+  esk_power {clk_bank_o clk_notifier_o clk_cluster_o}
+}
+foreach table {aon_names async_names raw_reset_names hart_bit_names hart_slice_names
+               clock_out_names} {
+  if {![info exists ${table}($design)]} {
+    set ${table}($design) {}
+  }
+}
+
+# ----------------------------------------------------------------------------------------------
 # Clocks
 # ----------------------------------------------------------------------------------------------
-create_clock -name clk_fabric -period $fabric_period [get_ports clk_fabric_i]
-create_clock -name clk_aon -period $aon_period [get_ports clk_aon_i]
-
+# The fabric clock (clk_fabric_i, or a unit's clk_i). The CSR channel's gated cluster clocks
+# (clk_cluster_i) come from the fabric clock through the power controller's clock gates: they
+# are clocks of their own with the fabric period, synchronous to it (one clock group).
+set fabric_port [esk_port_bits clk_fabric_i]
+if {[llength $fabric_port] == 0} {
+  set fabric_port [esk_port_bits clk_i]
+}
+set clock_groups {}
+set fabric_group {}
+if {[llength $fabric_port] != 0} {
+  create_clock -name clk_fabric -period $fabric_period $fabric_port
+  set period(clk_fabric) $fabric_period
+  lappend fabric_group clk_fabric
+}
+foreach port [esk_port_bits clk_cluster_i] {
+  set name clk_cluster_[esk_bit_index $port]
+  create_clock -name $name -period $fabric_period $port
+  set period($name) $fabric_period
+  lappend fabric_group $name
+}
+if {[llength $fabric_group] != 0} {
+  lappend clock_groups $fabric_group
+}
+if {[llength [esk_port_bits clk_aon_i]] != 0} {
+  create_clock -name clk_aon -period $aon_period [get_ports clk_aon_i]
+  set period(clk_aon) $aon_period
+  lappend clock_groups clk_aon
+}
 set hart_clocks {}
 foreach port [esk_port_bits clk_hart_i] {
   set c [esk_bit_index $port]
   create_clock -name clk_hart_$c -period $hart_period $port
+  set period(clk_hart_$c) $hart_period
   lappend hart_clocks clk_hart_$c
+  lappend clock_groups clk_hart_$c
 }
 set num_clusters [llength $hart_clocks]
-set num_harts [llength [esk_port_bits hart_meip_o]]
-set harts_per_cluster [expr {$num_harts / $num_clusters}]
-
-set all_clocks [concat clk_fabric clk_aon $hart_clocks]
-set period(clk_fabric) $fabric_period
-set period(clk_aon) $aon_period
-foreach clk $hart_clocks {
-  set period($clk) $hart_period
+set num_harts [llength [esk_port_bits [lindex $hart_bit_names($design) end]]]
+if {$num_clusters != 0} {
+  set harts_per_cluster [expr {$num_harts / $num_clusters}]
+}
+set all_clocks [concat {*}$clock_groups]
+foreach group $clock_groups {
+  foreach clk $group {
+    set group_of($clk) $group
+  }
 }
 
 # ----------------------------------------------------------------------------------------------
@@ -71,14 +149,16 @@ foreach clk $hart_clocks {
 #     while read (esk_sync);
 #   asynchronous inputs: irq_i into the fabric and always-on synchronizers, qreqn_i (esk_sync);
 #   resets: every reset input into its esk_rst_sync (a false path below).
-# The clocks are declared asynchronous. -allow_paths keeps the crossing paths timed so that
-# the maximum delays below apply: without it OpenSTA treats the groups as false paths, which
-# would take precedence over any maximum delay.
-set clock_group_args {}
-foreach clk $all_clocks {
-  lappend clock_group_args -group [get_clocks $clk]
+# The clock groups are declared asynchronous. -allow_paths keeps the crossing paths timed so
+# that the maximum delays below apply: without it OpenSTA treats the groups as false paths,
+# which would take precedence over any maximum delay.
+if {[llength $clock_groups] > 1} {
+  set clock_group_args {}
+  foreach group $clock_groups {
+    lappend clock_group_args -group [get_clocks $group]
+  }
+  set_clock_groups -asynchronous -allow_paths -name esk_async {*}$clock_group_args
 }
-set_clock_groups -asynchronous -allow_paths -name esk_async {*}$clock_group_args
 
 # Reason: unrelated clocks have no phase relationship, so the setup check of a crossing is
 # replaced by a data-path-only maximum delay of one receiving-clock period (clock latency
@@ -89,7 +169,7 @@ set_clock_groups -asynchronous -allow_paths -name esk_async {*}$clock_group_args
 # synchronizer's first flop may go metastable by design and the payloads are held stable.
 foreach from_clk $all_clocks {
   foreach to_clk $all_clocks {
-    if {$from_clk eq $to_clk} {
+    if {$group_of($from_clk) eq $group_of($to_clk)} {
       continue
     }
     set_max_delay -ignore_clock_latency -from [get_clocks $from_clk] -to [get_clocks $to_clk] \
@@ -103,22 +183,30 @@ foreach from_clk $all_clocks {
 # ----------------------------------------------------------------------------------------------
 # Reason: test_en_i is static outside scan test and tied to 0 in functional mode; timing the
 # functional mode means the clock gates follow their functional enables.
-set_case_analysis 0 [get_ports test_en_i]
+if {[llength [esk_port_bits test_en_i]] != 0} {
+  set_case_analysis 0 [get_ports test_en_i]
+}
 
-# Reason: the reset inputs are asserted asynchronously and released through an esk_rst_sync in
-# each domain; the raw inputs reach only the asynchronous reset pins of those synchronizers
-# (each cluster's hart synchronizer takes the AND of the fabric and the cluster reset), where
-# no clocked check applies. The synchronized resets are timed as recovery and removal once
-# they are buffered, in the layout flow.
-set reset_ports [concat [get_ports rst_fabric_ni] [get_ports rst_aon_ni] \
-    [esk_port_bits rst_hart_ni]]
-set_false_path -from $reset_ports
+# Reason: the raw reset inputs are asserted asynchronously and released through an esk_rst_sync
+# in each domain; they reach only the asynchronous reset pins of those synchronizers (each
+# cluster's hart synchronizer takes the AND of the fabric and the cluster reset), where no
+# clocked check applies. The synchronized resets are timed as recovery and removal once they
+# are buffered, in the layout flow.
+set reset_ports {}
+foreach name $raw_reset_names($design) {
+  set reset_ports [concat $reset_ports [esk_port_bits $name]]
+}
+if {[llength $reset_ports] != 0} {
+  set_false_path -from $reset_ports
+}
 
 # ----------------------------------------------------------------------------------------------
 # Input and output delays
 # ----------------------------------------------------------------------------------------------
+# Ports given a delay (or a clock) so far, by full name; the fabric clock takes the rest.
+array set done_port {}
 proc esk_io_delay {clk ports} {
-  global period io_fraction
+  global period io_fraction done_port
   set delay [expr {$period($clk) * $io_fraction}]
   foreach port $ports {
     if {[get_property $port direction] eq "input"} {
@@ -126,43 +214,52 @@ proc esk_io_delay {clk ports} {
     } else {
       set_output_delay $delay -clock [get_clocks $clk] $port
     }
+    set done_port([get_full_name $port]) 1
+  }
+}
+foreach clk $all_clocks {
+  foreach src [get_property [get_clocks $clk] sources] {
+    set done_port([get_full_name $src]) 1
+  }
+}
+foreach name $clock_out_names($design) {
+  foreach port [esk_port_bits $name] {
+    set done_port([get_full_name $port]) 1
   }
 }
 
-# Fabric domain: the three AXI ports, and the test and reset inputs (constrained above as well,
-# so that every port carries a delay).
-esk_io_delay clk_fabric [concat \
-    [esk_port_bits imsic_axi_req_i] [esk_port_bits imsic_axi_rsp_o] \
-    [esk_port_bits aplic_axi_req_i] [esk_port_bits aplic_axi_rsp_o] \
-    [esk_port_bits msi_axi_req_o] [esk_port_bits msi_axi_rsp_i] \
-    [get_ports test_en_i] [get_ports rst_fabric_ni]]
-
-# Always-on domain: the Q-channel outputs, the wake requests, the always-on reset.
-esk_io_delay clk_aon [concat \
-    [get_ports qacceptn_o] [get_ports qdeny_o] [get_ports qactive_o] \
-    [esk_port_bits wake_req_o] [get_ports rst_aon_ni]]
+# Always-on domain: the Q-channel outputs, the wake requests, the always-on reset, and a unit's
+# ports to and from the always-on slices.
+foreach name $aon_names($design) {
+  esk_io_delay clk_aon [esk_port_bits $name]
+}
 
 # Asynchronous inputs: the wired sources irq_i (sampled by always-on and fabric synchronizers),
-# qreqn_i and wake_ack_i. They have no clock relationship, so there is no external delay to
-# budget: the delay is 0 against the always-on clock, and the path into each synchronizer is
-# bounded like any crossing (one receiving-clock period, the maximum delays above). The
-# arrival time within that window is part of the synchronizer latency.
-foreach port [concat [esk_port_bits irq_i] [get_ports qreqn_i] [esk_port_bits wake_ack_i]] {
-  set_input_delay 0 -clock [get_clocks clk_aon] $port
+# qreqn_i and wake_ack_i, and at the power controller the raw CSR request valids of the harts.
+# They have no clock relationship, so there is no external delay to budget: the delay is 0
+# against the always-on clock, and the path into each synchronizer is bounded like any crossing
+# (one receiving-clock period, the maximum delays above). The arrival time within that window
+# is part of the synchronizer latency. Reason for the hold false path: an asynchronous input
+# may change at any time, so a hold check on it has no meaning (as between unrelated clocks).
+foreach name $async_names($design) {
+  foreach port [esk_port_bits $name] {
+    set_input_delay 0 -clock [get_clocks clk_aon] $port
+    set_false_path -hold -from $port
+    set done_port([get_full_name $port]) 1
+  }
 }
 
 # Hart domain: every hart port against its cluster's clock (hart h is in cluster
 # h / harts_per_cluster). Packed per-hart buses carry hart h in bit h; the buses of unpacked
 # per-hart arrays (the CSR payloads and the guest lines) are flattened with hart 0 in the most
 # significant slice.
-foreach name {hart_csr_req_valid_i hart_csr_req_ready_o hart_csr_rsp_valid_o
-              hart_csr_rsp_ready_i hart_meip_o hart_seip_o hart_sgeip_o} {
+foreach name $hart_bit_names($design) {
   foreach port [esk_port_bits $name] {
     set h [esk_bit_index $port]
     esk_io_delay clk_hart_[expr {$h / $harts_per_cluster}] [list $port]
   }
 }
-foreach name {hart_csr_req_i hart_csr_rsp_o hart_geip_o} {
+foreach name $hart_slice_names($design) {
   set bits [esk_port_bits $name]
   set slice [expr {[llength $bits] / $num_harts}]
   foreach port $bits {
@@ -172,4 +269,12 @@ foreach name {hart_csr_req_i hart_csr_rsp_o hart_geip_o} {
 }
 foreach port [esk_port_bits rst_hart_ni] {
   esk_io_delay clk_hart_[esk_bit_index $port] [list $port]
+}
+
+# Fabric domain: every other port (the three AXI ports, the test and reset inputs of the block;
+# a unit's ports to and from the other fabric units).
+foreach port [concat [all_inputs] [all_outputs]] {
+  if {![info exists done_port([get_full_name $port])]} {
+    esk_io_delay clk_fabric [list $port]
+  }
 }
