@@ -1,6 +1,8 @@
 # OpenROAD flow settings for esk_aia_top on ASAP7, read by the flow as DESIGN_CONFIG. syn/synth.sh
 # sets ESK_CFG (the esk_pkg configuration constant) and ESK_CONFIG (its short name); ESK_TOP and
-# ESK_EXTRA_FILES let a unit be synthesized alone through a wrapper. Outputs go to WORK_HOME.
+# ESK_EXTRA_FILES let a unit be synthesized alone through a wrapper. syn/pnr.sh lays out a unit
+# from its module in the block's netlist: ESK_TOP names the module and ESK_NETLIST holds it.
+# Outputs go to WORK_HOME.
 
 ESK_ROOT        := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 ESK_CFG         ?= esk_pkg::EskCfgTensorArray
@@ -40,7 +42,16 @@ export SDC_FILE ?= $(ESK_ROOT)/syn/esk_aia.sdc
 # ABC maps for the fabric period, the shortest of the three clocks (picoseconds).
 export ABC_CLOCK_PERIOD_IN_PS = 2000
 
-# Slow corner. The platform's fakeram libraries have one (typical) corner only.
+# Corners: timing at the slow (WC: SS, 0.63 V, 100 C) and the fast (BC: FF, 0.77 V, 25 C)
+# corner of the standard cells, each with the RAM macros' libraries added; OpenSTA times every
+# path at both, so hold is checked at the fast corner too (syn/pnr_report.tcl reads the slack
+# per corner). CORNER = WC is the corner of synthesis and of the single-corner steps.
+# What the platform's fakeram models lack:
+# their Liberty files (lib/NLDM/fakeram*.lib) have one typical operating point only (process
+# 1, 0.70 V, 25 C), with no slow or fast variant, and their delay and constraint tables hold one
+# value whatever the input slew and output load. The same macro timing is therefore used at
+# both corners: a macro's clock-to-output and setup figures are not those of the slow corner,
+# nor its hold figures those of the fast one. The bring-up configuration has no macro.
 export CORNER           = WC
 export CORNERS          = WC BC
 export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -53,5 +64,16 @@ export MACRO_PLACE_HALO = 2 2
 # The platform's adder map does not run here; Yosys maps adders itself.
 export ADDER_MAP_FILE   =
 
-# The machine is shared: at most three cores.
-export NUM_CORES = 3
+# The machine is shared: at most three cores for synthesis; syn/pnr.sh sets its own count.
+export NUM_CORES ?= 3
+
+# make pnr: a unit laid out alone, from its module in the block's netlist (no synthesis step).
+# 35% core utilization and a placement density of 0.50 leave the router room: the bring-up
+# block placed and global-routed with them without overflow. syn/pnr_report.tcl writes the
+# routed-net count and the worst slack per corner and clock after the final report.
+ifneq ($(ESK_NETLIST),)
+export SYNTH_NETLIST_FILES  = $(ESK_NETLIST)
+export CORE_UTILIZATION     = 35
+export PLACE_DENSITY        = 0.50
+export POST_FINAL_REPORT_TCL = $(ESK_ROOT)/syn/pnr_report.tcl
+endif

@@ -1,0 +1,49 @@
+# make pnr: run by the flow after its final report (POST_FINAL_REPORT_TCL), on the routed design
+# with the extracted parasitics. Writes $REPORTS_DIR/esk_pnr.rpt for syn/pnr_check.sh:
+#   esk-nets <nets to route> <routed nets>: signal and clock nets with two or more terminals,
+#     and those of them that have a routed wire;
+#   esk-slack <corner> <clock> <setup|hold> <slack ps|none> <endpoint>: per corner of CORNERS
+#     and per clock, the worst slack of the paths the clock captures (recovery and removal
+#     included), or none when the clock captures no path;
+#   esk-report-done at the end.
+
+set out [open $::env(REPORTS_DIR)/esk_pnr.rpt w]
+set to_route 0
+set routed 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] ni {SIGNAL CLOCK}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr to_route
+  if {[$net getWire] ne "NULL"} {
+    incr routed
+  }
+}
+puts $out "esk-nets $to_route $routed"
+puts $out "esk-recovery-removal $::sta_recovery_removal_checks_enabled"
+
+foreach corner $::env(CORNERS) {
+  foreach clk [all_clocks] {
+    foreach {check delay} {setup max hold min} {
+      set worst none
+      set endpoint -
+      foreach pe [find_timing_paths -path_delay $delay -corner $corner -to $clk \
+          -group_path_count 1 -endpoint_path_count 1 -sort_by_slack] {
+        set slack [expr {[$pe slack] * 1e12}]
+        if {$worst eq "none" || $slack < $worst} {
+          set worst $slack
+          set endpoint [get_full_name [$pe pin]]
+        }
+      }
+      if {$worst ne "none"} {
+        set worst [format %.1f $worst]
+      }
+      puts $out "esk-slack $corner [get_name $clk] $check $worst $endpoint"
+    }
+  }
+}
+puts $out "esk-report-done"
+close $out
