@@ -12,11 +12,16 @@
 #   make mutants [JOBS=n] [MUTANTS=m01,m02]  each deliberate test bug of dv/mutants/mutants.tsv
 #                                            on a copy against its test, two CPU slots a row
 #   make synth  [CONFIG=...]                 ASAP7 synthesis (OpenROAD flow), slow-corner timing
+#   make pnr    [PNR_UNITS="i_aplic ..."]    ASAP7 layout of the bring-up configuration, unit by
+#                                            unit (OpenROAD flow; not in CI, hours)
+#   make gate                                the bring-up netlist in Icarus: all-X reset and
+#                                            smoke test (not in CI)
 #   make clean                               remove the outputs of these targets
 
 CONFIG    ?= all
 TESTS     ?=
 MUTANTS   ?=
+PNR_UNITS ?=
 JOBS      ?=
 BUILD_DIR ?= build
 PYTHON    ?= python3
@@ -31,6 +36,7 @@ COV_HOLES     ?= 10
 export BUILD_DIR
 
 .PHONY: help lint elab test soak coverage formal mutants synth clean
+.PHONY: pnr gate
 
 help:
 	@sed -n 's/^#   //p' Makefile
@@ -63,6 +69,12 @@ mutants:
 
 synth:
 	bash syn/synth.sh $(CONFIG)
+
+pnr:
+	bash syn/pnr.sh $(PNR_UNITS)
+
+gate:
+	bash dv/gate/run_gate.sh
 
 clean:
 	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/elab $(BUILD_DIR)/test $(BUILD_DIR)/formal \

@@ -294,7 +294,8 @@ Timing constraints
 ==================
 
 ``syn/esk_aia.sdc`` constrains ``esk_aia_top`` of any configuration (it reads the number of
-clusters and harts from the ports). Times are in picoseconds.
+clusters and harts from the ports), and each of its units laid out alone (section "Layout").
+Times are in picoseconds.
 
 * Clocks: ``clk_fabric`` 2000 ps on ``clk_fabric_i``, ``clk_hart_<c>`` 2222 ps on each bit of
   ``clk_hart_i``, ``clk_aon`` 10000 ps on ``clk_aon_i``; all in one asynchronous clock group set
@@ -313,7 +314,8 @@ clusters and harts from the ports). Times are in picoseconds.
 * Asynchronous inputs: ``irq_i``, ``qreqn_i`` and ``wake_ack_i`` have input delay 0 against
   ``clk_aon`` (they have no clock; the arrival time within the receiving period is part of the
   synchronizer latency); their paths into the fabric synchronizers are crossing paths and get
-  the maximum delay above.
+  the maximum delay above. Their hold checks are false paths: an asynchronous input may change
+  at any time, so a hold check on it has no meaning.
 * ``test_en_i`` is set to 0 by case analysis (functional mode: the clock gates follow their
   functional enables); the reset inputs are false paths (asynchronous assertion, release through
   the synchronizers).
@@ -664,6 +666,82 @@ How to read the figures: they are before placement (no wire delay, ideal clocks)
 is optimized on its own, so an input that the top level ties off is not propagated into the unit
 (a unit's input that is constant at the top is not simplified inside the unit). The file bank's area is dominated by its 16 SRAM macros; the
 top-identity engine and the CSR channel scale with the 192 files and 32 harts of tensor-array.
+
+Layout
+======
+
+``make pnr`` (not in CI; hours) runs the OpenROAD flow scripts' floorplan, placement, clock-tree
+synthesis, global and detailed routing and final report on ASAP7 for the bring-up
+configuration, with ``syn/config.mk`` and ``syn/esk_aia.sdc``. The whole bring-up block (56,596
+cells after synthesis) is past the 40,000 cells whose detailed route fits a 24 GB machine, so it
+is laid out unit by unit: ``syn/pnr.sh`` runs the flow's synthesis of the whole block (the one of
+``make synth CONFIG=bringup``), cuts each unit's module out of that netlist and lays it out
+alone, one unit at a time. The units stay separate modules in the block's netlist and each is
+optimized on its own there, so a unit's cells are those of the whole block and no wrapper is
+needed. The units are the instances of the top level; the three AXI register slices are one
+unit, laid out once (``i_imsic_axi_slice``; the APLIC port's slice is the same module with the
+same parameters, the MSI master's has no read channels). The top level's own cells (two reset
+synchronizers and four gates) are not laid out.
+
+Settings (``syn/config.mk``, ``syn/pnr.sh``): 35% core utilization, placement density 0.50, four
+threads (``PNR_CORES``), every other setting the flow's default for ASAP7. Timing at the slow
+corner (WC: SS, 0.63 V, 100 C) and the fast corner (BC: FF, 0.77 V, 25 C), each with the SRAM
+macros' Liberty files added; setup and hold are read at both. The platform's fakeram macro
+models have one typical operating point only (0.70 V, 25 C) and delay tables that do not depend
+on slew or load, so a macro's timing is the same at both corners; the bring-up configuration has
+no macro.
+
+Unit constraints. A unit takes the block's SDC with its own clock ports: ``clk_i`` (or
+``clk_fabric_i``) is ``clk_fabric``, ``clk_aon_i`` is ``clk_aon``, each bit of ``clk_hart_i`` is
+its cluster's hart clock, and the CSR channel's gated cluster clocks ``clk_cluster_i`` are clocks
+of the fabric period in the fabric clock's group (they come from the fabric clock through the
+power controller's gates). Every port carries the block's budget, half the period of its domain:
+
+* always-on ports: at the gateway its always-on slice's ports (``aon_*``, ``rst_aon_ni``); at
+  the power controller the Q-channel outputs, the wake requests, its ports to the gateway's
+  always-on slice and ``rst_aon_ni``;
+* asynchronous inputs (delay 0 against ``clk_aon``, hold false path): ``irq_i`` at the gateway;
+  ``qreqn_i``, ``wake_ack_i`` and the harts' raw request valids at the power controller;
+* hart ports: the CSR channel's hart ports against their cluster's clock, as at the top level;
+* raw reset inputs (false paths): the CSR channel's ``rst_fabric_ni`` and ``rst_hart_ni``;
+* no delay: the power controller's gated clock outputs, which are clocks;
+* every other port against ``clk_fabric``, the synchronized reset inputs (``rst_ni`` and the
+  power controller's and the gateway's reset inputs) included: they come from a reset
+  synchronizer flop of the top level and are timed as recovery and removal.
+
+The half-period budget at a unit's ports stands for the neighbouring unit's flop and logic and
+the route between the two; the layout does not see that route or the skew between two units'
+clock trees. A path from a unit's input to its output through logic only (a ready that depends
+on the request, a clock request built from an input) gets no share of the cycle under this
+split, however short it is; in the whole block such a path runs between two other units' flops
+within one cycle, and ``make synth`` times it there.
+
+``syn/pnr_report.tcl`` runs after the flow's final report (with the extracted parasitics) and
+writes the number of nets to route and of routed nets, and per corner and clock the worst setup
+and hold slack, recovery and removal included. ``syn/pnr_check.sh`` reads it with the detailed
+router's last violation count and the run's time log, prints per unit routed nets, DRC
+violations, worst setup and hold slack per clock at WC and BC, run time and peak memory, and
+fails on a missing report, section or figure, an unrouted net, a DRC violation or a negative
+slack.
+
+Gate level. ``make gate`` (not in CI; a few minutes) simulates the bring-up configuration's
+synthesized netlist (``1_2_yosys.v`` of the flow's synthesis) with the platform's ASAP7 cell
+models in Icarus, under the directed, self-checking bench ``dv/gate/tb_gate_top.sv`` (its
+expected values are typed from the register specification; the class-based environment probes
+internal signals of the RTL, which the netlist does not have):
+
+* ``xreset``: every flop, latch and input starts as X; the resets assert while the port payloads
+  and valids are still X; the inputs go idle before release (the payloads stay X); 400 fabric
+  cycles of idle follow;
+* ``smoke``: MSIs to hart 0's machine file (little-endian), hart 1's supervisor file
+  (big-endian) and hart 0's guest file 1, each with its line, topei and claim at the hart port,
+  hgeie, hgeip and sgeip; a wired edge of source 1 through the root domain in MSI delivery mode,
+  set up over the APLIC port, to hart 0's machine file and its claim; a Q-channel quiesce,
+  accepted and left; an MSI after it.
+
+Both fail on any X at a control output (the AXI valids and readies, the hart ports' readies,
+valids and lines, QACCEPTn, QDENY, QACTIVE, the wake requests), checked at every falling edge of
+the fabric and the hart clock from the release of the resets on.
 
 Known limits
 ============
