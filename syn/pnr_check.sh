@@ -49,14 +49,15 @@ for work in "$@"; do
       check_fail 2 "no slack figures at corner $corner"
       continue
     fi
-    while read -r _ _ clk check slack endpoint; do
-      if [[ ! $slack =~ ^-?[0-9]+(\.[0-9]+)?$ ]]; then
-        check_fail 2 "$corner $clk $check: no path or no figure ('$slack')"
+    while read -r _ _ clk check slack failing start end; do
+      if [[ ! $slack =~ ^-?[0-9]+(\.[0-9]+)?$ || ! $failing =~ ^[0-9]+$ ]]; then
+        check_fail 2 "$corner $clk $check: no path or no figure ('$slack' '$failing')"
         continue
       fi
-      printf '  %s %-14s %-5s %10s ps  %s\n' "$corner" "$clk" "$check" "$slack" "$endpoint"
-      if [[ $slack == -* ]]; then
-        check_fail 1 "$corner $clk $check slack $slack ps"
+      printf '  %s %-14s %-5s %10s ps %6s failing  %s -> %s\n' "$corner" "$clk" "$check" \
+        "$slack" "$failing" "$start" "$end"
+      if [[ $slack == -* || $failing -ne 0 ]]; then
+        check_fail 1 "$corner $clk $check slack $slack ps, $failing failing endpoints"
       fi
     done <<<"$lines"
   done

@@ -2,9 +2,10 @@
 # with the extracted parasitics. Writes $REPORTS_DIR/esk_pnr.rpt for syn/pnr_check.sh:
 #   esk-nets <nets to route> <routed nets>: signal and clock nets with two or more terminals,
 #     and those of them that have a routed wire;
-#   esk-slack <corner> <clock> <setup|hold> <slack ps|none> <endpoint>: per corner of CORNERS
-#     and per clock, the worst slack of the paths the clock captures (recovery and removal
-#     included), or none when the clock captures no path;
+#   esk-slack <corner> <clock> <setup|hold> <slack ps|none> <failing endpoints> <startpoint>
+#     <endpoint>: per corner of CORNERS and per clock, the worst slack of the paths the clock
+#     captures (recovery and removal included; none when it captures no path), the number of
+#     endpoints with negative slack, and the worst path's start and end;
 #   esk-report-done at the end.
 
 set out [open $::env(REPORTS_DIR)/esk_pnr.rpt w]
@@ -29,19 +30,22 @@ foreach corner $::env(CORNERS) {
   foreach clk [all_clocks] {
     foreach {check delay} {setup max hold min} {
       set worst none
-      set endpoint -
+      set path "- -"
       foreach pe [find_timing_paths -path_delay $delay -corner $corner -to $clk \
           -group_path_count 1 -endpoint_path_count 1 -sort_by_slack] {
         set slack [expr {[$pe slack] * 1e12}]
         if {$worst eq "none" || $slack < $worst} {
           set worst $slack
-          set endpoint [get_full_name [$pe pin]]
+          set path "[get_full_name [get_property $pe startpoint]] [get_full_name [$pe pin]]"
         }
       }
+      set failing [llength [find_timing_paths -path_delay $delay -corner $corner -to $clk \
+          -group_path_count 1000000 -endpoint_path_count 1 -unique_paths_to_endpoint \
+          -slack_max -1e-15]]
       if {$worst ne "none"} {
         set worst [format %.1f $worst]
       }
-      puts $out "esk-slack $corner [get_name $clk] $check $worst $endpoint"
+      puts $out "esk-slack $corner [get_name $clk] $check $worst $failing $path"
     }
   }
 }
