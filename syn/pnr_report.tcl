@@ -39,11 +39,14 @@ foreach corner $::env(CORNERS) {
           set path "[get_full_name [get_property $pe startpoint]] [get_full_name [$pe pin]]"
         }
       }
+      # Slack is printed to 0.1 ps: a slack above -0.05 ps prints as 0.0 and is not counted as
+      # failing (OpenSTA reports a path that borrows time at a latch, here a clock gate's
+      # enable latch, with a slack of zero up to rounding).
       set failing [llength [find_timing_paths -path_delay $delay -corner $corner -to $clk \
           -group_path_count 1000000 -endpoint_path_count 1 -unique_paths_to_endpoint \
-          -slack_max -1e-15]]
+          -slack_max -0.05e-12]]
       if {$worst ne "none"} {
-        set worst [format %.1f $worst]
+        set worst [format %.1f [expr {$worst > -0.05 && $worst < 0.0 ? 0.0 : $worst}]]
       }
       puts $out "esk-slack $corner [get_name $clk] $check $worst $failing $path"
     }
