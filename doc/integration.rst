@@ -746,9 +746,12 @@ the fabric and the hart clock from the release of the resets on.
 Known limits
 ============
 
-* Timing is known only before placement: no wire delay, ideal clocks, no recovery or removal
-  checks; the SRAM macro libraries of the platform exist only at the typical corner. ``make pnr``
-  (placement, routing, both corners, hold) has not been run.
+* The whole block is timed only before placement (``make synth``: no wire delay, ideal clocks,
+  no recovery or removal checks); the SRAM macro libraries of the platform exist only at the
+  typical corner. ``make pnr`` lays out the bring-up configuration unit by unit (section
+  "Layout"): it does not see the routes between units or the skew between the units' clock
+  trees, and a unit's paths from an input through logic only to an output get no share of the
+  cycle under its half-period port budget.
 * The clock-gate enables are checked against the gates' latches before placement only; the
   file bank's and the notifier's are built from registered terms, the clusters' are the CSR
   channel's combinational requests (section "Synthesized area and timing").
