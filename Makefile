@@ -13,11 +13,16 @@
 #                                            on a copy against its test, two CPU slots a row;
 #                                            reads the equivalence proofs' results of make formal
 #   make synth  [CONFIG=...]                 ASAP7 synthesis (OpenROAD flow), slow-corner timing
+#   make pnr    [PNR_UNITS="i_aplic ..."]    ASAP7 layout of the bring-up configuration, unit by
+#                                            unit (OpenROAD flow; not in CI, hours)
+#   make gate                                the bring-up netlist in Icarus: all-X reset and
+#                                            smoke test (not in CI)
 #   make clean                               remove the outputs of these targets
 
 CONFIG    ?= all
 TESTS     ?=
 MUTANTS   ?=
+PNR_UNITS ?=
 JOBS      ?=
 BUILD_DIR ?= build
 PYTHON    ?= python3
@@ -32,6 +37,7 @@ COV_HOLES     ?= 10
 export BUILD_DIR
 
 .PHONY: help lint elab test soak coverage formal mutants synth clean
+.PHONY: pnr gate
 
 help:
 	@sed -n 's/^#   //p' Makefile
@@ -65,6 +71,12 @@ mutants:
 
 synth:
 	bash syn/synth.sh $(CONFIG)
+
+pnr:
+	bash syn/pnr.sh $(PNR_UNITS)
+
+gate:
+	bash dv/gate/run_gate.sh
 
 clean:
 	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/elab $(BUILD_DIR)/test $(BUILD_DIR)/formal \
