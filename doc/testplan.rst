@@ -993,7 +993,15 @@ Survivors of the first choice of tests, and what was done for each:
   the quiesce of an idle block is never answered in the copy (``a_response_bounded``).
 * m10 survived ``tb_esk_top_identity`` at bring-up, seeds 1 to 3, with no rescan read at all:
   at bring-up every file has one row and never requests one. It runs at tensor-array, where
-  the design's assertion ``a_rescan_stable`` fires under the testbench's rescan backpressure.
+  the design's assertion ``a_rescan_stable`` fired under the testbench's rescan backpressure.
+  Since the rescan issue loads a read only for a bank whose rescan register is free, the file
+  bank takes every offered read (the top level asserts it, ``a_rescan_taken``), the guard the
+  fault removes is never false while a request wins, and the row survives at tensor-array too.
+  It is proved equivalent under that rule by ``dv/formal/esk_top_identity_rescan_mut.sby``
+  (``make formal``: the module and its copy side by side at the bring-up configuration, reset
+  in the first cycle and the file bank's rule as the assumptions, every output equal; abc pdr;
+  the same miter without the rule fails, so it can fail; at tensor-array the proof had not
+  finished after 10 minutes).
 * m04 (the slave's case on ``state_d``, which equals ``state_q`` where the case reads it) is
   proved equivalent by ``dv/formal/esk_aplic_axi_mut.eqy`` (``make formal``, eqy with the sat
   strategy over the module at its default configuration; the same proof fails for the copy of
