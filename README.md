@@ -302,13 +302,27 @@ fail on it.
   and at every fourth offset outside that window, and a topei read or an eip/eie access at
   every eighth offset (both at every offset from 24 before to 40 after at bring-up, or with
   +claim_sleep_claim_every=1 +claim_sleep_other_every=1).
-- Timing is known only before placement (`make synth`): no wire delay, ideal clocks, no
-  recovery/removal checks, the platform's SRAM macro libraries exist only at the typical corner;
-  `make pnr` (place, route, both corners, hold) has not been run. The tightest fabric paths are
-  still the light-idle clock-gate enables, now without borrowing time (notifier +345.7 ps at
-  tensor-array, "Measured results"); the clusters' enables are the CSR channel's combinational
-  requests.
-- CI stage not in place yet: `make pnr`.
+- test perf_pat_bursts.tensor: random files with INCR bursts of 2 to 16 beats reach 90.0% and
+  90.2% steady-state W acceptance (seeds 2 and 1) against the requirements' 95%; the other four
+  traffic patterns meet it (first attempt at this pattern).
+- test perf_claim_all.tensor: with all 32 harts claiming in the same hart cycle under aperture
+  load the worst hart's claim response is 34 to 35 hart cycles against the requirements' 8 (the
+  claims are captured one per fabric cycle per bank, and the broadcast identity's rows of the
+  32 machine files share the banks); the next topei answer after it meets 8 H + 12 F (28,860 to
+  33,300 ps against 41,760). Best figure 34 H (seed 3); first attempt.
+- make pnr (the bring-up configuration, unit by unit, on the design before this release's
+  reset-domain, sleep, delivery and throughput changes): setup fails at the unit level on paths
+  from a unit input through logic to a unit output, which the half-period input and output
+  delays of the unit's own constraints leave no time: gateway -331.3 ps at the slow corner
+  (aon_arm_i to aon_activity_next_o; src_mode_i to rect_rise_o and rect_level_o -210.8 ps),
+  csr_channel -168.1 ps (claim_ready_i to claim_req_valid_o, cluster_quiesce_req_i to
+  cluster_clk_req_o), delivery_router -114.8 ps (msg_i to msg_ready_o); before placement also
+  file_bank -181.0, aplic -267.0, idc -204.4 and msi_notifier -391.9 ps. Those paths pass in
+  the whole block (`make synth`). The file bank's detailed route was killed out of memory on
+  the shared machine, and the file bank, APLIC, notifier, IDC, IMSIC register slice and MSI
+  ingress have not been laid out to the end; the design as it is now has not been laid out.
+  The platform's SRAM macro libraries exist only at the typical corner.
+- make pnr and make gate run outside CI (the requirements' release checks).
 - Mutant table (`make mutants`): rows m01 (the APLIC's access ready with its two arms swapped)
   and m13 (the notifier's previous-source-write mark reset to 1) survive their tests and are
   the two waivers the requirements allow, each with its reason in `dv/mutants/mutants.tsv`:
