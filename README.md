@@ -156,6 +156,8 @@ make coverage [COV_HOLES=10]              # RTL lines and branches (90%), cover 
 make formal                               # SymbiYosys proofs and eqy equivalences in dv/formal/
 make mutants [JOBS=n] [MUTANTS=m01,m02]   # the mutant table, each fault on a copy vs its test
 make synth  [CONFIG=tensor|bringup|all]   # ASAP7 synthesis and slow-corner timing (not in CI)
+make pnr    [PNR_UNITS="i_aplic ..."]     # ASAP7 layout of bring-up, unit by unit (not in CI)
+make gate                                 # bring-up netlist in Icarus: all-X reset, smoke (not in CI)
 make help
 ```
 
@@ -219,6 +221,11 @@ direct delivery.
 | MSI handshake to wake request, sleeping cluster | 6 F + 4 A = 52,000 ps (power controller unit page) | 51,980 ps worst (tensor-array seeds 1 to 3: 44,950, 49,712, 51,980; bring-up: 42,950, 49,712, 49,980) | `make test` (pwr_wake) |
 | claim response, aperture one write per cycle and every other hart's CSR traffic | 8 H | 7 H (perf_loaded); 8 H at the hart port (isolation, both configurations) | `make test` (perf_loaded, isolation) |
 | claim answer to the next topei answer at the port, same load | 8 H + 12 F (21 F) | 15 F at tensor-array (14 and 15 at seeds 1 and 2), 10 F at bring-up (isolation) | `make test` (isolation) |
+| AW/W utilization, 10,000 single-beat writes from 8 IDs: one identity of one file kind on every hart in turn; one file, random identities; one identity repeated; one row of every file of a hart | at least 95% | 100.00%, 100.00%, 99.98%, 100.00% (tensor-array, seeds 1 and 2) | `make test` (perf_pat_same_id, perf_pat_one_file, perf_pat_one_id, perf_pat_one_row) |
+| the same, random files with INCR bursts of 2 to 16 beats (steady-state W acceptance) | at least 95% | 90.2%, 90.0% (seeds 1, 2): missed, in the known issues | `make test` (perf_pat_bursts) |
+| MSI handshake to meip/seip and claim response of a probe hart under each of those five patterns | 6 F + 3 H = 18,660 ps; 8 H | 14,222 to 18,162 ps; 7 H | `make test` (perf_pat_*) |
+| all 32 harts claiming in one hart cycle under aperture load: the worst hart's claim response; its next topei answer | 8 H; 8 H + 12 F = 41,760 ps | 34 to 35 H: missed, in the known issues; 28,860 to 33,300 ps | `make test` (perf_claim_all) |
+| wired edge to meip at the hart port, idle, with every external entry's B held, with the external AW held | 16 F + 3 H = 38,660 ps (14 F to pending, the line stages, the hart synchronizer) | 31,636 / 31,691 / 31,612 ps worst over seeds 1 to 3 (tensor-array) | `make test` (perf_ext_stall) |
 
 The unit testbenches print the same kinds of figures for their units (for example
 `PERF next_top` of `tb_esk_top_identity`). The test `isolation` measures at the hart port under
@@ -275,6 +282,44 @@ among the 20 worst paths); at bring-up, on that earlier design, the notifier's +
 file bank's +652.2 ps.
 The worst register-to-register slack at tensor-array is +611.7 ps (the file bank's claim
 holding register, from its reset-sweep flag through the claim port's arbitration).
+
+Since then, on designs between that one and main: `make synth CONFIG=tensor` of the throughput
+changes (bank mapping, write combining, per-bank ingress queues, claim and rescan ports; before
+the reset-domain, sleep and delivery changes were merged) gave 427,561 cells and no failing
+endpoint, worst fabric slack +274.4 ps (33 logic levels from the file bank's sweep flag through
+the claim-ready qualification and the 32-hart round robin to a bank's claim register);
+`make synth CONFIG=bringup` of the power controller's changes gave no failing endpoint (fabric
++712.0, hart +902.0, always-on +4866.2 ps) with the three light-idle gates on the platform's
+integrated clock-gate cell (ICGx2_ASAP7_75t_R; gate-enable checks +1451 to +1640 ps). Neither
+configuration has been synthesized on main as a whole.
+
+Layout (`make pnr`, outside CI; on the design before this release's reset-domain, sleep,
+delivery and throughput changes): the bring-up configuration (56,596 cells after synthesis, past
+the requirements' 40,000 for a whole-block run) unit by unit on ASAP7 with the stock OpenROAD
+flow scripts, each unit cut from the whole block's netlist and constrained by `syn/esk_aia.sdc`
+(half-period delays on its ports against their own clocks), 35% utilization, placement density
+0.50, 4 threads, timed at the slow (WC) and fast (BC) corners with the macro libraries at both.
+
+| unit | routed nets | DRC | worst setup, WC / BC | worst hold, WC / BC | time, peak memory |
+|------|-------------|-----|----------------------|---------------------|-------------------|
+| power | 692 of 692 | 0 | fabric +48.8 / +21.5, always-on +4691.1 / +4859.8 ps | fabric +61.0 / +28.1, always-on +61.8 / +28.3 ps | 15 min, 1.5 GB |
+| gateway | 3,563 of 3,563 | 0 | fabric -210.8 / -99.1 (64 endpoints), always-on -331.3 / -153.5 ps | +55.1 / +22.9, +58.0 / +26.9 ps | 22 min, 2.5 GB |
+| csr_channel | 5,223 of 5,223 | 0 | fabric -168.1 / -77.7 (2 endpoints), cluster +707.2 / +876.8, hart +742.6 / +934.0 ps | all positive (+24.6 ps least) | 21 min, 3.0 GB |
+| top_identity | 1,281 of 1,281 | 0 | +709.7 / +867.7 ps | +84.5 / +36.8 ps | 11 min, 1.7 GB |
+| delivery_router | 1,332 of 1,332 | 0 | -114.8 / -52.3 ps (1 endpoint) | +80.4 / +36.3 ps | 13 min, 1.8 GB |
+| csp | 1,640 of 1,640 | 0 | +430.9 / +755.6 ps | +79.2 / +35.9 ps | 7 min, 3.0 GB |
+| axi_master | 1,888 of 1,888 | 0 | +453.9 / +731.8 ps | +88.6 / +39.0 ps | 10 min, 1.9 GB |
+
+Every failing endpoint is on a path from a unit input through logic to a unit output, which
+the unit's half-period input and output delays leave no time (those paths pass in the whole
+block); register-to-register, input-to-register, register-to-output, recovery and removal and
+every hold check pass. The file bank, APLIC, notifier, IDC, IMSIC register slice and MSI ingress
+have not been laid out to the end (known issues). Gate level (`make gate`, outside CI): the
+`make synth CONFIG=bringup` netlist with the platform's cell models in Icarus leaves an all-X
+reset with every control output known at every fabric and hart edge after reset release, and a
+directed smoke test (MSIs to a machine, a supervisor and a guest file with their lines, topei
+and claims; a wired edge through the root domain in MSI mode and its claim; a Q-channel quiesce;
+an MSI after it) passes with expected values typed from the register specification.
 
 ## Known issues
 
