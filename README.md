@@ -266,9 +266,9 @@ input port to an output port. The per-unit breakdown is in the integration guide
 | configuration | area | cells | flops | SRAM macros | worst setup slack, fabric / hart / always-on | make target |
 |---------------|------|-------|-------|-------------|----------------------------------------------|-------------|
 | tensor | 68,035 um2 | 418,147 | 60,343 | 18: 16 x 256x64, 2 x 256x32 | +345.7 / +817.5 / +4861.6 ps | `make synth CONFIG=tensor` |
-| bringup | 8,281 um2 | 56,596 | 11,233 | none | +457.7 / +902.0 / +4857.2 ps | `make synth CONFIG=bringup` |
+| bringup | 8,817 um2 | 60,935 | 11,726 | none | +698.4 / +809.7 / +4861.9 ps | `make synth CONFIG=bringup` |
 
-The bring-up row is of the design as it is. The tensor-array row is of the design before the
+The bring-up row is of the design as it is. The tensor-array row is of a design before the
 last changes of the power controller (fabric-reset recovery), the CSR channel (the quiesce's
 closing of the hart ports) and the IDC (bounded read wait, registered ready, early line fall,
 the wait for a held trigger), which have not been synthesized at tensor-array since; the
@@ -290,8 +290,10 @@ endpoint, worst fabric slack +274.4 ps (33 logic levels from the file bank's swe
 the claim-ready qualification and the 32-hart round robin to a bank's claim register);
 `make synth CONFIG=bringup` of the power controller's changes gave no failing endpoint (fabric
 +712.0, hart +902.0, always-on +4866.2 ps) with the three light-idle gates on the platform's
-integrated clock-gate cell (ICGx2_ASAP7_75t_R; gate-enable checks +1451 to +1640 ps). Neither
-configuration has been synthesized on main as a whole.
+integrated clock-gate cell (ICGx2_ASAP7_75t_R; gate-enable checks +1451 to +1640 ps). The
+bring-up row of the table is of the design as it is (no input-to-output path); the
+tensor-array row is of the earlier design, and the design as it is has not been synthesized at
+tensor-array.
 
 Layout (`make pnr`, outside CI; on the design before this release's reset-domain, sleep,
 delivery and throughput changes): the bring-up configuration (56,596 cells after synthesis, past
