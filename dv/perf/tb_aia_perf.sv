@@ -1105,6 +1105,10 @@ module tb_aia_perf;
 `ifdef ESK_PERF_SCENARIOS
   `include "tb_aia_perf_traffic.svh"
   `include "tb_aia_perf_ext_stall.svh"
+`else
+  // No external target in the figures above: the MSI manager port is answered by nothing
+  // (the scenario ext_stall has a responder of its own).
+  assign msi_rsp = '0;
 `endif
 
   // -----------------------------------------------------------------------------------------------
