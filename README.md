@@ -251,9 +251,9 @@ the test before these.
 Coverage (`make coverage` after `make test` of both configurations, in `bash .ci/run`; test
 plan, section "Coverage"; line and branch coverage from the unit testbenches of both
 configurations and the top-level tests at bring-up, covergroups from the top-level tests of
-both): RTL lines 99.8% (926 of 928 points) and branches 99.8% (886 of 888) against the
-requirements' 90%, after the exclusions of `dv/coverage/exclusions.txt`; 433 of the 434 cover
-bins hit (the miss is in the known issues below). Line coverage cost about 12% of simulation
+both): RTL lines 99.8% (1,011 of 1,013 points) and branches 99.7% (943 of 946) against the
+requirements' 90%, after the exclusions of `dv/coverage/exclusions.txt`; all 434 cover bins
+hit (the CI run of the design as it is). Line coverage cost about 12% of simulation
 CPU time in the bring-up runs.
 
 Synthesis with the OpenROAD flow on ASAP7 (`make synth`: synthesis with each top-level unit kept
@@ -379,17 +379,20 @@ fail on it.
   a repeating byte stream (`yes 7041`), not a random one, and it fell unevenly: 11 of the 30
   lines are in the APLIC (seven in its AXI slave) and none in the delivery router, the AXI
   master or the top level; two earlier draws were discarded before any fault was written. The
-  table is kept as drawn.
-- CI (`bash .ci/run` in a fresh clone, 8 cores, on a machine shared with other work) took
-  2,355 s (39 minutes) with all six stages, against the requirements' aim of half an hour:
-  `make test` 1,596 s (355 runs; the builds 4,768 s and the runs 5,469 s of CPU time in all,
-  the tensor-array top-level build 761 s), with `make lint` (109 s), `make elab` (103 s) and
-  `make formal` (44 s) beside it, then `make mutants` 758 s (27 killed, 1 proved equivalent, 2
-  waived) and `make coverage` (1 s). In that run pwr_random.tensor seed 3 failed on a
-  scoreboard race (a clstatus PENDING read while a line of the cluster was still within its
-  bound), which the scoreboard now leaves uncompared; with that change pwr_random, pwr_status,
-  pwr_wake, pwr_claim_sleep, smoke and tb_esk_scoreboard passed at both configurations (31
-  runs, `make test TESTS=...`), and the whole CI has not been run again.
+  table is kept as drawn. m10 (the rescan issue register loaded without waiting for the bank)
+  survives since the rescan issue offers reads only to banks that take them; it is proved
+  equivalent under that rule at the bring-up configuration only (`make formal`; at
+  tensor-array the proof had not finished after 10 minutes).
+- CI (`bash .ci/run` in a fresh clone, 8 cores) took 2,009 s (33 minutes) with all six stages,
+  against the requirements' aim of half an hour: `make test` 1,504 s (454 runs; the builds
+  4,537 s and the runs 5,616 s of CPU time in all), with `make lint` (91 s), `make elab` (82 s)
+  and `make formal` (37 s, 22 proofs) beside it, then `make mutants` 504 s (26 killed, 2 proved
+  equivalent, 2 waived) and `make coverage` (1 s). In that run make test failed on perf and
+  perf_loaded seed 2 at both configurations (an AXI master assertion on an MSI port answer
+  that the perf testbench left undriven once its new scenarios moved to a build of their own);
+  the testbench drives it again, perf, perf_loaded and perf_ext_stall passed at bring-up
+  (seeds 1 to 3) and perf and perf_loaded at tensor-array after it, and the whole CI has not
+  been run again.
 - A claim whose answer the hart took within about four fabric cycles before an asynchronous
   reset of its cluster (rst_hart_ni) is rolled back anyway: the identity is pending again and is
   delivered a second time, never lost (a stated limit: the hart is being reset and cannot have
