@@ -462,6 +462,14 @@ fail on it.
   tests judge the wake pairs themselves; after a fabric reset no interrupt can be deliverable
   to a sleeping cluster (eidelivery and the enables are reset and only its own harts set them),
   so pwr_sleep_reset judges the first wake after power-up and re-initialisation.
+- AXI MSI master: its idle output leaves out a retired write whose AW and W have gone and whose
+  late B has not come, so a Q-channel request can be accepted (and the fabric clock stopped)
+  while such a write is still outstanding on the MSI manager port; its B is taken after the
+  clock restarts (AXI MSI master unit page, ports). No test stops the clock with one
+  outstanding.
+- File bank: a stream of writes to distinct rows of one bank runs at one per two cycles (each
+  row a read and a write on the one single-port RAM port, no write mask); successive updates of
+  one row run at one per cycle (file bank unit page).
 - AXI MSI master: a fabric reset alone with MSI writes outstanding forgets their IDs, so a B
   that comes after the reset for an ID used again since completes the new write; with
   2 x AxiMstOutstanding retired writes whose B never comes no external MSI is sent until a late
