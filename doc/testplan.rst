@@ -119,7 +119,19 @@ test                   what it checks
                        across deep idle; then the always-on reset alone in Q_RUN (the fabric
                        half out of reset) and the same clean quiesce and edge paths after it;
                        the unit's assertions (Q-channel rules, ``a_response_bounded``)
-                       throughout; fabric-to-always-on clock ratios 5, 2.3 and 30
+                       throughout; fabric-to-always-on clock ratios 5, 2.3 and 30. ``make
+                       formal`` proves the always-on Q-channel state machine alone
+                       (``esk_power_aon.sby``) against models of the Q-channel controller, the
+                       fabric half and the gateway: QACCEPTn and QDENY change only as the AMBA
+                       Low Power Interface allows, never both answers, the outputs follow the
+                       state, and every wait is left within 40 cycles (Q_REQUEST, Q_EXIT,
+                       Q_CONTINUE, and Q_STOPPED or Q_DENIED once QREQn is high), with fabric
+                       resets at any time; its cover task reaches every state, both ways back to
+                       Q_RUN and a fabric reset in Q_STOPPED. The fabric half model takes a
+                       request within one always-on cycle, as the clock rule (fabric more than
+                       twice the always-on clock) makes it. A copy that waits in Q_STOPPED on a
+                       wake in progress fails the bound, and one that drops QACCEPTn in
+                       Q_CONTINUE fails the Q-channel rules
 ``tb_esk_csr_channel``  every CSR select at XLEN 32 and 64 against a register model, errors,
                        claims, line synchronizers, at several unrelated hart/fabric clock ratios
                        with random phase (``PERF claim_response``); the cluster quiesce against a
@@ -429,8 +441,9 @@ checks every change against the Q-channel state diagram), the clock controller
 and stops a cluster's hart clock) and the wake responder (``dv/agents/wake``: each cluster's power
 controller, with random acknowledge delay, clusters that power down with their reset held and
 come back). The AXI ports, the wires and the watchdog run on the free-running fabric clock, the
-block on the gated one. The checkers ``dv/assertions/esk_pwr_checker.sv`` (Q-channel rules, wake
-four-phase order, no AW or AR handshake in Q_STOPPED) and ``esk_clk_gate_checker.sv`` (latched
+block on the gated one. The checkers ``dv/assertions/esk_pwr_checker.sv`` (Q-channel rules, an answer
+withdrawn within 1,092 always-on cycles of QREQn high, wake four-phase order, no AW or AR
+handshake in Q_STOPPED) and ``esk_clk_gate_checker.sv`` (latched
 enable stable while the clock is high, no cut pulse) are bound to the block and to every clock
 gate in every top-level run. While the fabric clock is stopped the scoreboard's line checks are
 held and reopen from the model after the exit.

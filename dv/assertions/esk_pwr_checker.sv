@@ -10,6 +10,8 @@
 //     high; once high it stays high until QREQn is high;
 //   * QACCEPTn low and QDENY high never together; the device's outputs known after reset;
 //   * the controller (the testbench) raises QREQn only after an answer;
+//   * once QREQn is high, an answer is withdrawn within ExitBound cycles (every wait has an
+//     exit; proved for the always-on state machine alone by dv/formal/esk_power_aon.sby);
 //   * no AW or AR handshake at either slave port while the Q-channel is in Q_STOPPED (the
 //     quiesce: no new request after the accept), checked at the fabric clock while it runs;
 //   * per cluster, the wake four-phase order: the request rises only while the acknowledge is
@@ -20,7 +22,11 @@
 // of a rise or fall is the inputs' value sampled there ($past). The handshake rule is sampled
 // at the fabric clock while it runs.
 module esk_pwr_checker #(
-    parameter int unsigned NumClusters = 1
+    parameter int unsigned NumClusters = 1,
+    // Always-on cycles from QREQn high with an answer (QACCEPTn low or QDENY high) to the answer
+    // withdrawn: the QREQn synchronizer (3), the step out of Q_STOPPED or Q_DENIED (1) and the
+    // power controller unit page's bound on Q_EXIT and Q_CONTINUE (QuiesceTimeout + 64, 1088).
+    parameter int unsigned ExitBound   = 1092
 ) (
     input logic                   clk_aon_i,
     input logic                   rst_aon_ni,
@@ -77,6 +83,22 @@ module esk_pwr_checker #(
   a_ctrl_no_withdraw :
   assert property ($rose(qreqn_i) |-> !qacceptn_i || qdeny_i)
   else $error("the controller raised QREQn before an answer");
+
+  // Cycles with QREQn high and the answer not yet withdrawn.
+  int unsigned chk_exit_cycles;
+  always_ff @(posedge clk_aon_i or negedge rst_aon_ni) begin : p_chk_exit
+    if (!rst_aon_ni) begin
+      chk_exit_cycles <= 0;
+    end else if (qreqn_i && (!qacceptn_i || qdeny_i)) begin
+      chk_exit_cycles <= chk_exit_cycles + 1;
+    end else begin
+      chk_exit_cycles <= 0;
+    end
+  end
+
+  a_exit_bounded :
+  assert property (chk_exit_cycles <= ExitBound)
+  else $error("QREQn high for %0d cycles and the answer not withdrawn", chk_exit_cycles);
 
   for (genvar c = 0; c < NumClusters; c++) begin : gen_wake
     a_wake_req_rise :
