@@ -459,9 +459,12 @@ What the integrator's own SDC must add: the other half of each port budget on th
 hart-port response constraint of section "Hart CSR port"; and, in layout, clock-tree latency and
 uncertainty (the block's SDC sets none before clock-tree synthesis).
 
-``make synth`` checks the result: no negative setup slack at the slow corner and no path from an
-input port to an output port (the timing report counts them; section "Synthesized area and
-timing").
+``make synth`` checks the result: no negative setup slack at the slow corner, no path from an
+input port to an output port of the block (the timing report counts them; section "Synthesized
+area and timing"), and none from an input to an output of any unit: each unit's module is cut
+from the block's netlist and timed alone with the same SDC, half the period at each of its ports,
+as ``make pnr`` lays it out (``syn/unit_io.tcl``); a unit drives its outputs from flops or takes
+its inputs into flops before logic that reaches an output.
 
 Hart CSR port
 =============

@@ -96,6 +96,43 @@ for cfg in $configs; do
     grep '^esk-io-to-io-path ' "$work/sta.log" | head -20
     negative=1
   fi
+  # Each unit alone (make pnr's view, syn/unit_io.tcl): its module cut from the netlist under
+  # its own name, timed with the same SDC; a path from a unit input to a unit output fails.
+  unit_io=0
+  units_dir=$work/units
+  mkdir -p "$units_dir"
+  : >"$work/unit_io.log"
+  for mod_inst in $(grep -o "^module \\\\esk_[a-z0-9_]*\\\$$ESK_TOP\\.i_[a-z0-9_]*" "$netlist" |
+    cut -c9-); do
+    module=${mod_inst%%\$*}
+    inst=${mod_inst##*.}
+    awk -v m="\\$mod_inst" -v n="$module" \
+      '$1 == "module" && $2 == m { p = 1; $2 = n } p { print } p && /^endmodule/ { exit }' \
+      "$netlist" >"$units_dir/$inst.v"
+    ESK_LIBS="$libs" ESK_NETLIST="$units_dir/$inst.v" ESK_TOP="$module" \
+      ESK_SDC="$root/syn/esk_aia.sdc" sta -no_init -no_splash -exit syn/unit_io.tcl \
+      >"$units_dir/$inst.log" 2>&1
+    if ! grep -q '^esk-unit-io-done' "$units_dir/$inst.log" ||
+      grep -qE '^Error' "$units_dir/$inst.log"; then
+      unit_io=fail
+      echo "error: unit check of $inst incomplete ($units_dir/$inst.log)" >>"$work/unit_io.log"
+      continue
+    fi
+    sed -n "s/^esk-unit-io /$inst /p" "$units_dir/$inst.log" >>"$work/unit_io.log"
+    n=$(sed -n 's/^esk-unit-io-count [^ ]* //p' "$units_dir/$inst.log")
+    [[ $unit_io != fail ]] && unit_io=$((unit_io + n))
+  done
+  if [[ $unit_io == fail ]]; then
+    cat "$work/unit_io.log"
+    summary+=("FAIL synth $cfg: a unit's input-to-output check is incomplete ($work/unit_io.log)")
+    status=2
+    continue
+  fi
+  line+=$'\n'"  unit input-to-output paths (each unit alone): $unit_io"
+  if [[ $unit_io != 0 ]]; then
+    sed 's/^/  /' "$work/unit_io.log"
+    negative=1
+  fi
   while read -r _ clk wns tns failing; do
     line+=$'\n'"  WNS $clk $wns ps (TNS $tns ps, $failing failing endpoints)"
     if [[ $wns == none ]]; then
