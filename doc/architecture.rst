@@ -242,7 +242,10 @@ A time-out retires the write: the external entry ``tag`` is free from the cycle 
 "Notifier to APLIC: re-pend"), and no ``ext_cpl`` follows for it. The write's AXI ID stays out
 of use until its late B arrives, which the master consumes without a completion; the master
 takes AWIDs from a pool larger than its AxiMstOutstanding write slots, so that retired writes
-whose B never comes do not stop external delivery (AXI master unit page).
+whose B never comes do not stop external delivery (AXI master unit page). A retired write is
+still outstanding on the manager port: the master's ``idle`` stays low until its late B, so
+the quiesce handshake never accepts with a write outstanding on the bus (a B that never comes
+ends each quiesce request in a deny at the quiesce timeout).
 
 Hart ports (top level, hart clock)
 ----------------------------------

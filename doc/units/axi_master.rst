@@ -83,8 +83,9 @@ port              dir    meaning
                          are outstanding (retired writes); the notifier does not use the entry
 ``axi_req_o``     out    AXI4 manager outputs: AW, W, B ready, AR (unused), R ready
 ``axi_rsp_i``     in     AXI4 subordinate outputs: AW and W ready, B; AR ready and R unused
-``idle_o``        out    no live write, nothing in the AW and W FIFOs and no report pending; a
-                         retired write already sent, whose late B has not come, does not count
+``idle_o``        out    no write outstanding on the manager port (no AXI ID outstanding, live
+                         or retired), nothing in the AW and W FIFOs and no report pending; from
+                         registers (section "Idle and quiesce")
 ================  =====  =======================================================================
 
 Write format
@@ -199,6 +200,21 @@ is freed, and ``cpl_valid_o`` with the slot and BRESP is high in the next cycle,
   protocol. It is ignored: nothing is freed and nothing is reported. ``a_b_expected`` asserts that it does not
   happen.
 
+Idle and quiesce
+================
+
+``idle_o`` is the master's part of the block's quiesce condition (power controller unit page):
+the Q-channel accepts only while it is high. It is high only when no write is outstanding on
+the manager port, that is no AXI ID is outstanding: an ID is outstanding from the acceptance of
+its message to its B, whether its write is live or was retired by the B time-out. So a retired
+write whose late B has not come keeps the master busy, and the fabric clock is never stopped
+with a write outstanding on the bus. A B that never comes does not hold the Q-channel request
+unanswered: the power controller denies the request (cause Busy) when the units have not
+become idle within its quiesce timeout (``QuiesceTimeout`` fabric cycles), and every later
+request is denied the same way until the late B arrives. The retirement itself is reported in
+the time-out record of the control and status page. ``a_idle_none_on_bus`` asserts that the
+checker's count of AW less B handshakes is zero for every ID while ``idle_o`` is high.
+
 Latency
 =======
 
@@ -247,6 +263,7 @@ At the end of the module, under ``ifndef SYNTHESIS``, with ``disable iff (!rst_n
   ``a_retire_onehot0``;
 * subordinate rule: ``a_b_expected`` (a B only for an outstanding ID whose AW and W have both
   been sent);
+* idle: ``a_idle_none_on_bus`` (no write outstanding on the manager port while idle);
 * unused read channel: ``a_no_read``;
 * completion and timeout: ``a_cpl_to_excl``, ``a_to_busy``, ``a_to_pend_busy``, ``a_to_once``,
   ``a_queue_counts``;

@@ -319,10 +319,12 @@ module esk_axi_master #(
   assign cpl_resp_o = cpl_resp_q;
   assign to_valid_o = to_valid_q;
   assign to_tag_o = TagW'(to_idx_q);
-  // Registers only. A live write holds its slot until its B; a retired write whose AW or W has
-  // not left yet holds a FIFO entry. A retired write already sent whose late B has not come
-  // does not keep the master busy: the late B waits at the port and is consumed when it comes.
-  assign idle_o = ~|busy_q & ~aw_head_valid & ~w_head_valid & ~cpl_valid_q & ~to_valid_q;
+  // Registers only. Idle means no write outstanding on the manager port: every AXI ID's
+  // outstanding flag covers its write from acceptance to its B, live or retired, so a retired
+  // write whose late B has not come keeps the master busy and the block's quiesce waits for it
+  // (or is denied by the power controller's quiesce timeout while it never comes).
+  assign idle_o = ~|busy_q & ~|id_out_q & ~aw_head_valid & ~w_head_valid & ~cpl_valid_q &
+      ~to_valid_q;
 
   // ---------------------------------------------------------------------------------------------
   // Registers
@@ -492,6 +494,9 @@ module esk_axi_master #(
       assert property (chk_on_bus[a][e] <= 1);
       a_on_bus_outstanding :
       assert property (chk_on_bus[a][e] == 1 |-> id_out_q[a][e]);
+      // Idle only with no write outstanding on the manager port, live or retired.
+      a_idle_none_on_bus :
+      assert property (idle_o |-> chk_on_bus[a][e] == 0);
     end
   end
   // A retired write is never completed: its late B frees its ID only, and a completion names a
