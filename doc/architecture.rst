@@ -202,7 +202,9 @@ APLIC to notifier
 -----------------
 
 * ``msi_pend[d][NumSources:0]``: sources eligible for an MSI in domain d: active in d, pending,
-  enabled, d's domaincfg.IE = 1 and DM = 1 (MSI). Registered.
+  enabled, d's domaincfg.IE = 1 and DM = 1 (MSI). Registered. ``msi_pend_any[d]``: a flop equal
+  to the OR of ``msi_pend[d]`` in every cycle (loaded from the next state), for the notifier's
+  clock request.
 * Target reads: ``esk_tgt_rd_req_t {src}`` valid/ready, ``esk_tgt_rd_rsp_t {src, target}`` valid
   only, some cycles later, in order.
 * ``msi_addr_cfg`` (``esk_pkg::msi_addr_cfg_t``): the root's msiaddrcfg fields; ``dom_ie[d]``,
@@ -215,13 +217,23 @@ APLIC to notifier
 Notifier to APLIC
 -----------------
 
-``msi_sent {valid, src}``: the message of source src was issued (the commit point below); the
-APLIC clears its pending bit by the pending rules.
+``msi_offer {valid, src, src_onehot, dom_onehot}``: the issue stage's offer (the commit point
+below), from the notifier's registers. The offer commits when, in the same cycle, the source is
+eligible in the offered domain (its ``msi_pend`` bit), that domain's IE and DM are 1, and no
+``src_cfg_wr`` of the source and no ``dom_cfg_wr`` of the domain comes. The APLIC evaluates this
+per source from the offer and its own flops and clears the pending bit by the pending rules at
+the end of the cycle; the notifier evaluates the same condition, registers it and hands the
+message to the router in the next cycle. ``msi_sent {valid, src}``, registered: the offer of the
+previous cycle committed (the APLIC asserts that it names exactly its own commit).
 
 Notifier to router, router to external master
 ---------------------------------------------
 
-``esk_msg_t {internal, hart, file, id, addr, data, tag}`` valid/ready. ``internal`` messages carry
+``esk_msg_t {internal, hart, file, id, addr, data, tag}`` valid/ready, with one ready per path,
+each from the router's registers: ``msg_int_ready`` (a direct-channel credit held) and
+``msg_ext_ready`` (room in the external FIFO); the notifier applies the one its message's
+``internal`` field selects, so no input of either unit reaches an output of it in the same
+cycle. ``internal`` messages carry
 hart, file and identity and a notifier tag (below MsiInFlight); external ones the MSI address and
 data and, as their tag, their external entry (below AxiMstOutstanding), which is also their
 write slot in the AXI master (AXI ID ``{alt, entry}``, one of the slot's two IDs). ``msi_tag_w`` covers both. Completion of internal messages back to the notifier:
@@ -349,7 +361,12 @@ Power and quiesce interfaces
   in the previous cycle, the valids of the inputs that come from registers of their senders,
   and, for an input decoded too late for the gate, a registered level of its sender that
   precedes it: the CSR channel's ``cluster_idle`` for the file bank's claims, the APLIC's
-  ``idle`` for the notifier's ``dom_cfg_wr`` (unit pages, section "Clock request"). Each unit
+  ``idle`` for the notifier's ``dom_cfg_wr`` (unit pages, section "Clock request"). The
+  notifier's request is assembled in the top level from its registered need (its ``clk_req``
+  output) and the senders' flops: the APLIC's ``msi_pend_any`` flags (in place of an OR over
+  every ``msi_pend`` bit), its genmsi and ``src_cfg_wr`` registers and ``idle``, the router's
+  done register and the AXI master's completion and time-out registers; so the notifier has no
+  path from an input to an output. Each unit
   keeps its clock one cycle longer than its work. The power controller opens a gate when its
   ``clk_req`` is high, when light idle is disabled in the control and status page, or when
   ``test_en_i`` is set.
@@ -781,14 +798,18 @@ Decided for this project (binding on the RTL, the model and the tests):
 APLIC-to-file message path
 ==========================
 
-Commit point: the notifier's issue stage re-checks that the source is still eligible (pending,
-enabled, active in the same domain, target not written since it was read, domain IE and DM
-unchanged) and in that cycle hands the message to the router and tells the APLIC to clear the
-pending bit. A change before the issue stage cancels the message (the source is scanned again if
-still eligible); a message issued is delivered to the target it was formed for. Hence:
+Commit point: the notifier's issue stage offers the message's source to the APLIC and re-checks
+that the source is still eligible (pending, enabled, active in the same domain, target not
+written since it was read, domain IE and DM unchanged); in that cycle the APLIC clears the
+pending bit where the re-check passes (it evaluates the same condition per source from the
+registered offer), and the notifier registers the same decision and hands the message to the
+router in the next cycle. A change before the commit cycle, or a configuration write in it,
+cancels the message (the source is scanned again if still eligible); a message committed is
+delivered to the target it was formed for. Hence:
 
-* a level source that drops after the scan but before the issue stage sends nothing (its pending
-  bit is already cleared by the input); one that drops after the issue sends the one message;
+* a level source that drops after the scan but before the commit cycle sends nothing (its
+  pending bit is already cleared by the input); one that drops in the commit cycle or later sends
+  the one message;
 * re-delegation, a sourcecfg, target or domaincfg write, or a domain disable with a message
   between scan and issue cancels it; with a message already issued, that message is delivered
   and no further one is sent;
@@ -879,21 +900,23 @@ F5          notifier: round-robin word choice, source number registered
 F6          domain arbitration under the launch room registered in F5; target RAM read
 F7          target data; MSI address formed from the registered msiaddrcfg copy, registered
 F8          address decoded against the aperture, route check, registered
-F9          issue stage: re-check, pending clear, message to the router
-F10         router: direct channel FIFO write (credited)
-F11         bank S1 read (bypass of an empty queue)
-F12         bank S2
-F13         bank S3: eip written (IMSIC pending)
+F9          issue stage: offer and re-check, commit (pending clear in the APLIC), decision
+            registered
+F10         message to the router from the notifier's output queue
+F11         router: direct channel FIFO write (credited)
+F12         bank S1 read (bypass of an empty queue)
+F13         bank S2
+F14         bank S3: eip written (IMSIC pending)
 ==========  ===============================================================================
 
 The notifier's long paths are cut without a stage: the scan mask is a register (no tag
 comparator before F4), the launch room is registered from the next state of the tags and the
 launch queue (the tag state no longer reaches the target read address in F6), and the masks and
 shift amounts of the address formula are registered from msiaddrcfg (F7 is one AND level and two
-barrel shifters after the RAM read). The commit round trip of F9 (the re-check of ``msi_pend``
-through ``msi_sent`` into the APLIC's pending and ``msi_pend`` registers) stays within one
-cycle by the commit-point rule; the notifier's share is a registered one-hot AND-OR select and
-two gate levels, and the issue stage's stall no longer depends on it.
+barrel shifters after the RAM read). The commit of F9 has no round trip: the APLIC clears each
+pending bit from the notifier's registered offer and its own flops, and the notifier's re-check
+tree over ``msi_pend`` ends in the notifier's registers; the cost is F10, the cycle between the
+commit and the message reaching the router.
 
 Claim response (target 8 H) and next top identity (target 12 F)
 ---------------------------------------------------------------

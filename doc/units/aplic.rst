@@ -41,7 +41,7 @@ page describes how the block implements them.
    --------------------->| esk_aplic_src                |  port |  |  | esk_aplic_dom |
    src_mode, mode_chg    | owner, SM, pending, enable   |       v  |  | domaincfg,    |
    <---------------------| per source, in flops;        |  +------------------+ msiaddr- |
-   msi_sent -----------> | pending rules; msi_pend regs |  | esk_aplic_target | cfg,     |
+   msi_offer ----------> | pending rules; msi_pend regs |  | esk_aplic_target | cfg,     |
    msi_pend <----------- +------------------------------+  | target RAM, sweep| genmsi   |
                                    target reads <--------->| arbitration      |----------+
                                                            +------------------+  genmsi port
@@ -146,8 +146,21 @@ port                    dir     meaning
 ``genmsi_ready_i``      in
 ``genmsi_done_i``       in      ``[NumDomains-1:0]``: the domain's genmsi message and every
                                 earlier message of the domain have committed; clears Busy
-``msi_sent_valid_i``    in      the notifier issued the message of source ``msi_sent_src_i``
-``msi_sent_src_i``      in      (the commit point); clears its pending bit
+``msi_pend_any_o``      out     ``[NumDomains-1:0]``, registered: per domain, any bit of
+                                ``msi_pend_o`` set (loaded with the OR of the next values);
+                                the notifier's clock request takes it
+``msi_offer_valid_i``   in      the notifier's offer (the commit point; registers of the
+``msi_offer_src_i``     in      notifier's issue stage): valid and source number, with
+                                ``msi_offer_src_onehot_i`` (``[NumSources:0]``) and
+                                ``msi_offer_dom_onehot_i`` (``[NumDomains-1:0]``). The offered
+                                source commits, and its pending bit clears at the end of the
+                                cycle, when it is eligible in the offered domain (its
+                                ``msi_pend`` flop), that domain has IE = 1 and DM = 1, and no
+                                ``src_cfg_wr_valid_o`` of the source or ``dom_cfg_wr_o`` of the
+                                domain comes in that cycle
+``msi_sent_valid_i``    in      the notifier's registered notice: the offer of the previous
+``msi_sent_src_i``      in      cycle committed; checked against this block's commit only
+                                (``a_offer_commit_agrees``)
 ``msi_repend_valid_i``  in      an external message of source ``msi_repend_src_i`` sent by
 ``msi_repend_src_i``    in      domain ``msi_repend_dom_i`` was not delivered: set its pending
 ``msi_repend_dom_i``    in      bit again as a setipnum write of that domain would, only while
@@ -349,7 +362,7 @@ items on claims and re-pends). "set" is a setip or by-number set request from th
 or a re-pend (``msi_repend`` naming the source and its current owner domain, while that domain's
 DM is 1; a re-pend naming another domain, or a domain in direct mode, changes nothing), "clear"
 an in_clrip or clripnum request from the owner domain or
-an IDC claim (``idc_claim``), "sent" the notifier's ``msi_sent`` for the source, "rise" and
+an IDC claim (``idc_claim``), "sent" the commit of the notifier's offer for the source, "rise" and
 "level" the gateway's inputs (ignored in the cycle of ``src_mode_chg_o``). "Direct mode" is the
 owner domain's current DM = 0.
 
@@ -374,9 +387,20 @@ only), and cleared by a delegation change or a change to Inactive.
 enable and of domain d's IE and DM. Hence a ``rect_rise_i`` pulse in cycle F3 sets pending and
 ``msi_pend_o`` at the same clock edge: the notifier sees the source in F4, as the latency budget
 "Wired edge to IMSIC pending through the direct channel" expects (F3: pending bit set and
-eligibility register of the domain). A ``msi_sent_valid_i`` in cycle t clears pending and
+eligibility register of the domain). An offer that commits in cycle t clears pending and
 ``msi_pend_o`` at the end of t, so the source is not eligible in t + 1. Both are one cycle by
 construction; the committed tests measure them (see the test plan).
+
+Commit of the notifier's offer. Each source evaluates the commit locally: an AND of the offer's
+valid, its one-hot bit and the source's own ``msi_pend`` flop of the offered domain (a
+NumDomains-wide AND-OR), with two shared terms computed once: the offered domain's IE and DM,
+and no configuration pulse of the offered source (one comparator against ``src_cfg_wr_src_o``)
+or of the offered domain. The offer comes from the notifier's registers, so no tree over the
+sources lies on the path into the pending registers. The notifier evaluates the same condition
+over the same signals and registers it; ``a_offer_commit_agrees`` and ``a_offer_commit_src``
+check that its notice in the next cycle names exactly this block's commit. ``msi_pend_any_o``
+is loaded with the OR of the next ``msi_pend`` values, so it equals the OR of ``msi_pend_o`` in
+every cycle (``a_pend_any``), from a flop.
 
 ``idc_pend_o[d][i]`` is registered and computed from the same next state (owner, SM, pending,
 enable, d's next DM) and the current direct-mode target view; so a rise in F3 makes the source

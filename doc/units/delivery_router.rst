@@ -59,33 +59,36 @@ external FIFO entries           2               2
 Ports
 =====
 
-================  =====  =======================================================================
-port              dir    meaning
-================  =====  =======================================================================
-``clk_i``         in     fabric clock
-``rst_ni``        in     fabric reset, active low, asynchronous assertion
-``msg_i``         in     message ``{internal, hart, file, id, addr, data, tag}`` from the
-                         notifier's issue stage; ``tag`` is a notifier tag (below MsiInFlight)
-                         for an internal message and an external entry (below
-                         AxiMstOutstanding) for an external one
-``msg_valid_i``   in     message valid; held with a stable payload until ready
-``msg_ready_o``   out    the router takes the message; depends only on ``msg_i.internal`` and
-                         registers (see "Path choice")
-``msg_done_o``    out    ``[MsiInFlight-1:0]``: bit t high for one cycle when the internal
-                         message tagged t has committed in the file bank; registered
-``set_req_o``     out    set request ``{hart, file, id, tag}`` to file-bank port 1, registered
-``set_valid_o``   out    set request valid, registered; a credited push (no ready)
-``set_credit_i``  in     one pulse per credit that the file bank returns (an entry left its
-                         direct FIFO)
-``set_done_i``    in     ``[set_tags-1:0]``: port 1's completion mask; only bits below
-                         MsiInFlight are ever set, since the router sends no higher tag
-``ext_msg_o``     out    external message to the AXI master, from the external FIFO
-``ext_valid_o``   out    external message valid, from registers, held until ready
-``ext_ready_i``   in     the AXI master takes the message (always, for a message of a free
-                         entry)
-``idle_o``        out    no internal message accepted whose done has not yet left on
-                         ``msg_done_o``, and the external FIFO empty
-================  =====  =======================================================================
+===================  =====  =======================================================================
+port                 dir    meaning
+===================  =====  =======================================================================
+``clk_i``            in     fabric clock
+``rst_ni``           in     fabric reset, active low, asynchronous assertion
+``msg_i``            in     message ``{internal, hart, file, id, addr, data, tag}`` from the
+                            notifier's issue stage; ``tag`` is a notifier tag (below MsiInFlight)
+                            for an internal message and an external entry (below
+                            AxiMstOutstanding) for an external one
+``msg_valid_i``      in     message valid; held with a stable payload until ready
+``msg_int_ready_o``  out    ready of the internal path: a direct-channel credit held (the credit
+                            counter's register)
+``msg_ext_ready_o``  out    ready of the external path: room in the external FIFO (a register);
+                            the notifier applies the ready of its message's path (see "Path
+                            choice")
+``msg_done_o``       out    ``[MsiInFlight-1:0]``: bit t high for one cycle when the internal
+                            message tagged t has committed in the file bank; registered
+``set_req_o``        out    set request ``{hart, file, id, tag}`` to file-bank port 1, registered
+``set_valid_o``      out    set request valid, registered; a credited push (no ready)
+``set_credit_i``     in     one pulse per credit that the file bank returns (an entry left its
+                            direct FIFO)
+``set_done_i``       in     ``[set_tags-1:0]``: port 1's completion mask; only bits below
+                            MsiInFlight are ever set, since the router sends no higher tag
+``ext_msg_o``        out    external message to the AXI master, from the external FIFO
+``ext_valid_o``      out    external message valid, from registers, held until ready
+``ext_ready_i``      in     the AXI master takes the message (always, for a message of a free
+                            entry)
+``idle_o``           out    no internal message accepted whose done has not yet left on
+                            ``msg_done_o``, and the external FIFO empty
+===================  =====  =======================================================================
 
 Block diagram
 =============
@@ -101,7 +104,7 @@ Block diagram
              |     +--------------------+
              |            | avail
              |            v
-             +--> msg_ready_o = internal ? avail : ext FIFO not full
+             +--> msg_int_ready_o = avail,  msg_ext_ready_o = ext FIFO not full
              |
              |          msg_i.internal = 0
              +-----------------------------> external FIFO (2, registered) --> ext_msg_o,
@@ -114,15 +117,15 @@ Path choice
 
 Each message has exactly one path, chosen by ``msg_i.internal``:
 
-* Internal: accepted when the router holds a direct-channel credit, that is
-  ``msg_ready_o = avail`` of the credit counter.
-* External: accepted when the external FIFO has room, ``msg_ready_o = not full``.
+* Internal: accepted when the router holds a direct-channel credit, ``msg_int_ready_o = avail``
+  of the credit counter.
+* External: accepted when the external FIFO has room, ``msg_ext_ready_o = not full``.
 
-``msg_ready_o`` is a 2:1 multiplexer between two register outputs, selected by a field of the
-presented message. ``msg_i`` comes from the notifier's issue register, so the select is a
-register as well. ``msg_ready_o`` does not depend on ``msg_valid_i``. It does not depend in the
-same cycle on any output of the file bank or of the AXI master either. An internal message never
-waits for room on the external path, and an external message never waits for a credit.
+Each ready is a register output and depends on no input of the same cycle: the handshake of a
+message is ``msg_valid_i`` and the ready of its own path, and the notifier selects that ready
+with its own register (its output queue's head), so the multiplexer sits in the notifier, after
+registers, and no path runs from ``msg_i`` to an output of the router. An internal message
+never waits for room on the external path, and an external message never waits for a credit.
 
 The notifier has one message port and presents its messages in issue order. A message that its
 own path cannot take holds the port, by the valid/ready rule. Only an internal message can wait
@@ -202,8 +205,8 @@ external: completion at the notifier (``ext_cpl``)    one cycle after the B hand
 Timing
 ======
 
-Every output is a register, or a register through one multiplexer (``msg_ready_o``). The inputs
-go into registers through at most one level of logic: the credit counter's increment and
+Every output is a register; no input reaches an output in the same cycle (the unit boundary
+rule of the layout flow). The inputs go into registers through at most one level of logic: the credit counter's increment and
 decrement, the tag decode of the busy bits, the OR of the done masks. Nothing in the unit is
 wider than a tag decode. These depth figures come from the structure. The unit has not been
 synthesized or timed yet.
@@ -216,8 +219,8 @@ At the end of the module, under ``ifndef SYNTHESIS``, with ``disable iff (!rst_n
 * notifier handshake: ``a_msg_stable``; ``a_int_tag_range``, ``a_ext_tag_range``;
   ``a_msg_tag_free`` (an internal tag is not presented again before its done);
   ``a_internal_id_nonzero`` and ``a_internal_id_range``;
-* path selection: ``a_ready_internal`` and ``a_ready_external`` (ready follows the presented
-  message's own path only), ``a_accept_onehot0``;
+* path selection: ``a_ready_internal`` and ``a_ready_external`` (a presented message is taken
+  exactly when its own path's ready is high), ``a_accept_onehot0``;
 * credits: ``a_send_needs_credit``; ``a_credit_return_room`` (a credit returns only for a request
   sent, and never to a full counter); ``a_credits_conserved`` (held credits, plus the request in
   the set register, plus the requests sent and not yet credited, equal DirectDepth);

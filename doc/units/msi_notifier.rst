@@ -4,9 +4,10 @@ MSI notifier
 The MSI notifier turns the APLIC's eligible sources into messages for the delivery router. Per
 domain it scans the sources that are pending, enabled, active in the domain and whose domain is
 enabled in MSI delivery mode; it reads each chosen source's target register, forms the MSI
-address from the root's msiaddrcfg fields, applies the route check, and issues the message at the
-commit point, where it tells the APLIC to clear the pending bit. It also sends the genmsi
-messages. The architecture specification, sections "Interfaces" ("APLIC to notifier", "Notifier
+address from the root's msiaddrcfg fields, applies the route check, and offers the message to the
+APLIC at the commit point, where the APLIC clears the pending bit of the offered source itself
+and the notifier registers the same decision and sends the message one cycle later. It also
+sends the genmsi messages. The architecture specification, sections "Interfaces" ("APLIC to notifier", "Notifier
 to APLIC", "Notifier to router, router to external master"), "APLIC-to-file message path" and
 "Latency budgets", defines the boundary, and the register specification, sections "MSI address",
 "genmsi" and "Interpretations" (items 9, 10, 19 and the external write errors), the address,
@@ -23,8 +24,8 @@ file                                contents
                                     launch and response queues, idle, clock request
 ``esk_msi_notifier_gm.sv``          the genmsi holding registers, one per domain, and their
                                     round robin at the launch
-``esk_msi_notifier_issue.sv``       issue stage: re-check, commit, the outcome of each message,
-                                    output register, route refusal record
+``esk_msi_notifier_issue.sv``       issue stage: offer, re-check, commit, the outcome of each
+                                    message, output queue, sent notice, route refusal record
 ``esk_msi_notifier_scan.sv``        one domain's round-robin scan: summary stage and choice stage
 ``esk_msi_notifier_mask.sv``        the scan mask in registers: busy, route-held, error-held and
                                     deferred sources, with their set and release rules
@@ -77,9 +78,10 @@ Overview
    │ C  check: aperture decode, route check, message, source eligibility │
    │    registered; this register is the issue stage                     │
    ├─────────────────────────────────────────────────────────────────────┤
-   │ I  issue: re-check, commit (send, hold, defer or drop); output      │──> msg_o, msg_valid_o
-   │    register for an internal message waiting for a credit            │──> msi_sent_*, route_err
-   └─────────────────────────────────────────────────────────────────────┘<── msg_ready_i
+   │ I  issue: offer to the APLIC, re-check, commit (send, hold, defer   │──> msi_offer_*
+   │    or drop); two-entry output queue, sent notice registered         │──> msg_o, msg_valid_o
+   │                                                                     │──> msi_sent_*, route_err
+   └─────────────────────────────────────────────────────────────────────┘<── msg_int/ext_ready_i
                    ^                                                   <── msg_done_i (internal)
                    │ tags: in use, issued, ok; genmsi completion       ──> genmsi_done_o
                    │ external entries: src, dom, address; records      <── ext_cpl, ext_to
@@ -138,18 +140,24 @@ port                        dir   meaning
 ``src_cfg_wr_valid_i``,     in    a sourcecfg or target of the source changed (one-cycle pulse)
 ``src_cfg_wr_src_i``
 ``dom_cfg_wr_i``            in    per domain: domaincfg or msiaddrcfg changed (pulse)
-``aplic_idle_i``            in    the APLIC's ``idle_o``: no register access in progress (from
-                                  its registers); ``dom_cfg_wr_i`` is low while it is high
-                                  (section "Clock request")
 ``genmsi_req_i``,           in    genmsi ``{dom, hart_index, eiid}``, valid/ready
 ``genmsi_valid_i``
-``genmsi_ready_o``          out   the request's domain has no genmsi held or in the pipeline
+``genmsi_ready_o``          out   a register: high from the second cycle of a request whose
+                                  domain has no genmsi held or in the pipeline
 ``genmsi_done_o``           out   per domain: the genmsi message and every earlier issued
                                   message of the domain have committed (pulse)
-``msi_sent_valid_o``,       out   the message of the source was issued (the commit point); the
-``msi_sent_src_o``                APLIC clears its pending bit
-``msg_o``, ``msg_valid_o``  out   message to the router, valid/ready; valid and payload held
-``msg_ready_i``             in    until ready
+``msi_offer_valid_o``,      out   the issue stage's offer (the commit point): a routable, not stale
+``msi_offer_src_o``,              source message with room; its source number and one-hot source
+``msi_offer_src_onehot_o``,       and domain are registers of stage C, its valid an AND of
+``msi_offer_dom_onehot_o``        registers and the tag's ok flag. The APLIC clears the pending
+                                  bit of the offered source where the commit condition holds
+                                  (section "Commit point and cancel rules")
+``msi_sent_valid_o``,       out   registered: the offer of the previous cycle committed (the
+``msi_sent_src_o``                APLIC checks it against its own commit)
+``msg_o``, ``msg_valid_o``  out   message to the router from the output queue's registers,
+                                  valid/ready; valid and payload held until ready
+``msg_int_ready_i``,        in    the router's ready of each path (registers there); the head's
+``msg_ext_ready_i``               ``internal`` field selects the one that applies
 ``msg_done_i``              in    ``[MsiInFlight-1:0]``: bit t, the internal message tagged t
                                   committed
 ``ext_cpl_valid_i``,        in    the AXI master: the B of the external message tagged
@@ -169,8 +177,9 @@ port                        dir   meaning
 ``msi_repend_src_o``,             ``msi_repend_src_o`` sent by domain ``msi_repend_dom_o`` ended
 ``msi_repend_dom_o``              undelivered, and neither was configured since its issue: set
                                   the source pending again in that domain
-``clk_req_o``               out   the notifier needs its clock this cycle, from registered
-                                  terms only (section "Clock request")
+``clk_req_o``               out   registered: the notifier's own state needs its clock in this
+                                  cycle; the block adds its inputs' registered valids (section
+                                  "Clock request")
 ``idle_o``                  out   no candidate, no tag in use, no external entry, no genmsi
                                   waiting or completing, no message in the output register, no
                                   record pending, no eligible source in the last summaries
@@ -207,14 +216,17 @@ F7     target response (the APLIC answers in the cycle after the read), joined w
 F8     C (check): aperture decode and route check, the message (internal: hart, file,
        identity; external: address, data = EIID), the source and domain one-hot, registered.
        The C register is the issue stage.
-F9     I (issue): re-check and commit; ``msg_valid_o`` and ``msi_sent_valid_o`` rise together.
+F9     I (issue): the offer to the APLIC and the re-check; commit (the APLIC clears the pending
+       bit at the end of F9); the decision enters the output queue and the sent notice.
+F10    ``msg_valid_o`` and ``msi_sent_valid_o`` from registers.
 =====  =====================================================================================
 
 Each stage is valid/ready: stage F holds while stage C is full and not leaving; stage C
-evaluates its message whenever the output register is empty and always leaves after evaluating
-(sent, held, deferred or dropped), so the re-check never reaches the stall logic of the stages
-before it. A sent message that the router does not take at once (an internal one without a
-direct-channel credit) waits in the output register, and stage C waits behind it. The launch queue is registered (two
+evaluates its message whenever the output queue has room (a register: not full) and always
+leaves after evaluating (sent, held, deferred or dropped), so the re-check never reaches the
+stall logic of the stages before it. The two-entry output queue keeps one message per cycle
+with its room from a register; a message that the router does not take at once (an internal
+one without a direct-channel credit) waits in it, and stage C waits while it is full. The launch queue is registered (two
 entries, so one launch per cycle when the target reads answer in the next cycle); the response
 queue falls through, and a read is launched only with room in the launch queue, so responses
 never overflow their queue.
@@ -276,9 +288,13 @@ entry is free, so the registered room never names a blocked entry. An external s
 that finds no entry is deferred; an external genmsi goes back to its own domain's holding
 register and launches again only when an entry is free (or after a ``dom_cfg_wr``).
 
-genmsi holding registers (``esk_msi_notifier_gm``): one per domain. ``genmsi_ready_o`` is high
-when the request's domain has neither a genmsi held nor one in the pipeline (the APLIC holds one
-request per domain until its ``genmsi_done``, so this is always so for a request it presents).
+genmsi holding registers (``esk_msi_notifier_gm``): one per domain. ``genmsi_ready_o`` is a
+register, set for the request presented in a cycle when it is not taken in that cycle and its
+domain has neither a genmsi held nor one in the pipeline after it; the request is held with a
+stable payload until ready, so the ready of the next cycle belongs to it and a request is taken
+in its second cycle at the earliest (one cycle more than a ready decoded from the request's
+domain, which would be a path from an input to an output). The APLIC holds one request per
+domain until its ``genmsi_done``, so the domain is always free for a request it presents.
 The domains' waiting genmsi share one launch requester, round robin among them. Only an external
 genmsi without a free entry comes back and waits for room, and it waits in its own domain's
 register: an internal genmsi never waits for external room, and no domain's genmsi waits behind
@@ -289,30 +305,49 @@ its own domain's rule (``esk_msi_notifier_tags``, ``esk_msi_notifier_ext``).
 Commit point and cancel rules
 -----------------------------
 
-In the first cycle a message is in the issue stage it is:
+In the first cycle a message is in the issue stage (stage C registered it and the output queue
+has room) it is evaluated. A source message is **offered** to the APLIC (``msi_offer_*``) when
+its tag's ok flag is set, it is routable and its path has room (internal: always; external: a
+free external entry). The offer's source number and one-hot source and domain are stage C's
+registers; its valid is an AND of registers and the tag's ok flag. The offer **commits** when,
+in the same cycle, the source is eligible in the offered domain (its bit of ``msi_pend_i``), the
+domain's IE and DM are 1, and no ``src_cfg_wr`` of the source and no ``dom_cfg_wr`` of the domain
+arrives. That cycle is the commit point. Both sides evaluate the condition from the same
+signals:
 
-* **sent** if it is routable and either a genmsi, or fresh: its tag's ok flag is set, no
-  ``src_cfg_wr`` of its source and no ``dom_cfg_wr`` of its domain arrives in this cycle, the
-  source is eligible in this cycle (``msi_pend_i`` of its domain, selected by the one-hot source
-  and domain registers that the route-check stage loads, so the re-check is one AND level and an
-  OR tree), and the domain's IE and DM are 1 in this cycle; an external message also needs a
-  free external entry. ``msg_valid_o`` and ``msi_sent_valid_o`` (source messages only) rise in
-  this cycle: this is the commit point. An internal message keeps its tag; an external one
-  releases it and takes the entry. If the router is not ready (only for an internal message,
-  waiting for a credit), the message moves to the output register and ``msg_valid_o`` holds
-  until ready (the commit already happened; ``msi_sent`` is not repeated);
-* **held** if it is fresh but fails the route check: it is dropped, its tag released, and its
-  source enters the held set;
-* **deferred** if it is fresh and routable but external and no external entry is free: it is
-  dropped, its tag released, and its source enters the deferred set until the round-robin
-  release below picks it, a ``dom_cfg_wr`` of any domain, a ``src_cfg_wr`` of the source, or a
-  cycle in which it is eligible in no domain;
-* **dropped** otherwise (stale, or a genmsi that fails the route check, which pulses
-  ``route_err``): its tag is released; a stale source that is still eligible is scanned again.
+* the APLIC per source, from the registered offer and its own ``msi_pend`` flops (an AND of
+  registers, no tree over the sources), and clears the pending bit at the end of the cycle,
+  where an edge or set of the same cycle wins over the clear as before;
+* the notifier with the one-hot AND-OR over ``msi_pend_i``, whose result reaches registers only:
+  the output queue, the sent notice, the tags, the external entries and the scan mask.
 
-``msg_valid_o`` is the send decision in the commit cycle and the output register after it;
-``msi_sent_valid_o`` rises only in the commit cycle. A held source pulses ``route_err`` (one
-cycle later, registered).
+So no path closes from the APLIC's ``msi_pend`` registers through a tree back into its pending
+registers in one cycle, and both sides agree on every commit (``a_offer_commit_agrees`` in
+``esk_aplic_src`` compares the APLIC's commit with the notifier's registered notice one cycle
+later). The outcome of the evaluation:
+
+* **sent**: a committed source message, or a routable genmsi with room (a genmsi is not
+  offered: it has no pending bit). It enters the output queue and ``msg_valid_o`` rises in the
+  next cycle from the queue's registers, with ``msi_sent_valid_o`` (source messages only). An
+  internal message keeps its tag; an external one releases it and takes the entry in the commit
+  cycle. A message that the router does not take at once (an internal one waiting for a credit)
+  stays at the queue's head until ready; messages leave in commit order;
+* **held** if it is not stale (tag ok, no configuration pulse, eligible) but fails the route
+  check: it is not offered, its tag is released, and its source enters the held set;
+* **deferred** if it is not stale and routable but external and no external entry is free: it is
+  not offered, its tag is released, and its source enters the deferred set until the
+  round-robin release below picks it, a ``dom_cfg_wr`` of any domain, a ``src_cfg_wr`` of the
+  source, or a cycle in which it is eligible in no domain;
+* **dropped** otherwise (stale, an offer that does not commit, or a genmsi that fails the route
+  check, which pulses ``route_err``): its tag is released; a stale source that is still
+  eligible is scanned again.
+
+A held source pulses ``route_err`` (one cycle later, registered).
+
+Compared with a commit in the cycle the message reaches the router, the commit is one cycle
+earlier relative to ``msg_valid_o``: the state of the commit cycle F9 decides, and the message
+reaches the router in F10. A level source that drops in F9 or later sends the one message; one
+that drops before F9 sends nothing.
 
 Route check (register specification, section "Interpretations", items 9 and 10): a target whose
 hart index has a set bit at or above LHXW + HHXW, or, for a supervisor-level domain, whose guest
@@ -340,7 +375,7 @@ for it anyway; when it becomes eligible again it is checked again, and a route t
 changed fails again). The held set is one register bit per source (``held_q``): the issue stage
 sets the bit of the source it holds, and the release events above clear bits in the same cycle;
 a hold wins over a release in the same cycle, though the two never concern one source (a
-source held in this cycle is eligible and fresh, so no write of it or its domain arrives). The
+source held in this cycle is eligible and not stale, so no write of it or its domain arrives). The
 source holds a tag until the end of its hold cycle and is held from the next, so the mask of
 stage A covers it in every cycle and no summary registered before the hold can offer it again.
 
@@ -397,66 +432,73 @@ the last of them has committed (the file bank's done, or the B, or the entry's r
 Latency and throughput
 ----------------------
 
-From ``msi_pend_i`` rising in F4 to ``msg_valid_o`` and ``msi_sent_valid_o`` in F9 with the
-notifier idle and the target read answered in the next cycle: six cycles, the architecture's F4 to
-F9. Per domain one candidate every two cycles; over all domains one launch per cycle while tags
+From ``msi_pend_i`` rising in F4 to the commit in F9 and ``msg_valid_o`` and
+``msi_sent_valid_o`` in F10 with the notifier idle and the target read answered in the next
+cycle: seven cycles, the architecture's F4 to F10. Per domain one candidate every two cycles; over all domains one launch per cycle while tags
 and queue room last. The in-flight limit counts every message from its launch to its commit.
 
 
 Clock request
 -------------
 
-The power controller's light-idle gate passes ``clk_i`` in a cycle only when ``clk_req_o`` is
-high in that cycle. The notifier needs its clock when it is not idle, when any ``msi_pend_i``
-bit is set, when a held or deferred source waits for a release that the next edge may take, for
-an input valid or pulse (``genmsi_valid_i``, ``src_cfg_wr_valid_i``, ``dom_cfg_wr_i``,
-``msg_done_i``, ``ext_cpl_valid_i``, ``ext_to_valid_i``), and in the cycle after a
-configuration pulse (the msiaddrcfg copy and the scans' staleness read it). That condition is
-``busy_d``. The request is built from registered terms only, so that its path to the gate's
-latch is a few gate levels:
+The power controller's light-idle gate passes ``clk_i`` in a cycle only when the notifier's
+clock request is high in that cycle. The notifier needs its clock when it is not idle, when any
+``msi_pend_i`` bit is set, when a held or deferred source waits for a release that the next edge
+may take, for an input valid or pulse (``genmsi_valid_i``, ``src_cfg_wr_valid_i``,
+``dom_cfg_wr_i``, ``msg_done_i``, ``ext_cpl_valid_i``, ``ext_to_valid_i``), and in the cycle
+after a configuration pulse (the msiaddrcfg copy and the scans' staleness read it). That
+condition is ``busy_d``. The request is an OR of flops only, so that its path to the gate's
+latch is a few gate levels and no input of the notifier reaches an output of it in the same
+cycle: the notifier's ``clk_req_o`` is ``busy_d`` registered, and the block (``esk_aia_top``)
+adds the registered valids of the work that can reach the notifier while it is idle:
 
 =================================  ============================================================
 term                               why it is there, and where it comes from
 =================================  ============================================================
-``busy_q``                         ``busy_d`` registered; set by reset
-``|msi_pend_i``                    a newly eligible source; the APLIC's ``msi_pend`` registers
-                                   through the OR over the sources
-``genmsi_valid_i``                 the APLIC's genmsi register (a flop)
-``src_cfg_wr_valid_i``             the APLIC's registered sourcecfg or target write pulse
-``msg_done_i``,                    registers of the router and the AXI master; they come only
-``ext_cpl_valid_i``,               while a tag or an external entry is in use, so ``busy_q``
-``ext_to_valid_i``                 covers them as well
-``~aplic_idle_i``                  the APLIC's access state registers; stands for
-                                   ``dom_cfg_wr_i``
+``clk_req_o`` (``busy_q``)         ``busy_d`` registered; set by reset
+``msi_pend_any`` of the APLIC      a newly eligible source: per domain a flop loaded with the
+                                   OR of the next ``msi_pend`` values, so it equals the OR of
+                                   the ``msi_pend`` registers in every cycle
+                                   (``a_msi_pend_any`` in ``esk_aia_top``)
+``genmsi_valid``                   the APLIC's genmsi register (a flop)
+``src_cfg_wr_valid``               the APLIC's registered sourcecfg or target write pulse
+``msg_done``, ``ext_cpl_valid``,   registers of the router and the AXI master; they come only
+``ext_to_valid``                   while a tag or an external entry is in use, so ``busy_q``
+                                   covers them as well
+``~aplic_idle``                    the APLIC's access state registers; stands for
+                                   ``dom_cfg_wr``
 =================================  ============================================================
 
 Why ``busy_q`` covers the unit's state: the notifier leaves idle, holds or defers a source, or
 records a pulse only through an input or its own pipeline, so every state that needs the clock
 in cycle t was there in t - 1 or was caused by an input in t - 1, when ``busy_d`` was high and the
 clock ran; ``busy_q`` is then high in t. A gated cycle changes nothing. The clock runs one cycle
-longer than the work.
+longer than the work. The offer, the sent notice and every other valid-only output come only
+while ``busy_q`` is high.
 
-Why ``dom_cfg_wr_i`` has a stand-in: it is decoded in the APLIC from its write registers and the
+Why ``dom_cfg_wr`` has a stand-in: it is decoded in the APLIC from its write registers and the
 msiaddrcfg lock and fans out to every source's mask and every tag, too late for the gate's
 enable. The unit relies on one rule of its environment, named **cfg_wr_while_aplic_busy**: a
-``dom_cfg_wr_i`` pulse comes only while ``aplic_idle_i`` is low. The APLIC meets it: the pulse is
-decoded from its register block's write registers, which are set only while that block is in
-an access (its ``idle_o`` is low then), and the APLIC's ``idle_o`` is the AND of its slave's and
-its register block's idle states. The assertion ``a_dom_cfg_wr_aplic_busy`` checks it. The
-notifier's clock thus also runs during APLIC accesses that write no configuration.
+``dom_cfg_wr_i`` pulse comes only while the APLIC's ``idle_o`` is low. The APLIC meets it: the
+pulse is decoded from its register block's write registers, which are set only while that block
+is in an access (its ``idle_o`` is low then), and the APLIC's ``idle_o`` is the AND of its
+slave's and its register block's idle states. The assertion ``a_dom_cfg_wr_aplic_busy`` in
+``esk_aia_top`` checks it. The notifier's clock thus also runs during APLIC accesses that write
+no configuration.
 
 Wake-up latency: none. A request that arrives while the gate is closed opens it in its own
-cycle: an eligible source rising in F4 is summarized in F4 as with the clock running, so the
-latency of section "Latency and throughput" (F4 to F9) and the architecture's wired-edge budget
-hold in light idle without an added cycle, and so does the throughput. After the last activity
-the clock runs one more cycle for ``busy_q``.
+cycle: an eligible source rising in F4 raises the APLIC's ``msi_pend_any`` flop in F4 as well
+and is summarized in F4 as with the clock running, so the latency of section "Latency and
+throughput" (F4 to F10) and the architecture's wired-edge budget hold in light idle without an
+added cycle, and so does the throughput. After the last activity the clock runs one more cycle
+for ``busy_q``.
 
-Checks: ``a_clk_req_busy`` (``busy_d`` in one cycle raises the request in the next),
-``a_clk_req_inputs`` (every input valid or pulse, and a target response, raises it),
-``a_dom_cfg_wr_aplic_busy`` and ``a_clk_req`` (no valid-only output while it is low) run on
-``clk_i``, so they see only clocked cycles. The top level checks, on the ungated fabric clock,
-that no input valid or pulse reaches the unit and the unit is never busy while its gate's enable
-is low (``a_notifier_gate_open`` in ``esk_aia_top``).
+Checks: ``a_clk_req_busy`` (``busy_d`` in one cycle raises ``clk_req_o`` in the next) and
+``a_clk_req`` (no valid-only output, offer included, while the block's request, rebuilt in the
+unit from its inputs with ``dom_cfg_wr_i`` for the APLIC's busy level, is low) run on ``clk_i``,
+so they see only clocked cycles. The top level checks, on the ungated fabric clock, that no
+input valid or pulse reaches the unit and the unit is never busy while its gate's enable is low
+(``a_notifier_gate_open`` in ``esk_aia_top``).
 
 
 Agreement with the architecture specification
@@ -477,7 +519,7 @@ a genmsi at the issue stage belongs to a domain whose genmsi is in the pipeline,
 one leaves; ``a_clk_req``; valid held and payload stable until ready on the target read and
 genmsi handshakes; one-hot launch grants and candidate takes; a locked read keeps
 its room; target read sources legal; responses never beyond the launch queue and in launch order;
-``msi_sent`` only with the first cycle of a source message, with a legal source, never for a held
+``msi_sent`` with a legal source, never for a held
 source; held sources never in the pipeline; the held set equal to a checker's held set, built
 apart from ``held_q`` from the ports and the issue stage's route check by the specification's
 hold and release rules, so a spurious or a missing release fails (``a_held_as_specified``); no
@@ -506,13 +548,15 @@ without its cause; genmsi waits only on entries in use.
 owed count within the entries; a free entry and a deferred source lead to a release, or to the
 set or the room emptying, within 24 cycles (``a_no_stranding``).
 
-``esk_msi_notifier_gm``: one genmsi per domain, held or in the pipeline; a launch only of an
-offered domain; back and leave only for a domain in the pipeline; only a genmsi that came back
-waits for room.
+``esk_msi_notifier_gm``: one genmsi per domain, held or in the pipeline; a request taken only
+into a free domain register, and a ready only after a request that was not taken; a launch
+only of an offered domain; back and leave only for a domain in the pipeline; only a genmsi
+that came back waits for room.
 
-``esk_msi_notifier_issue``: an external message only with a free entry and never waiting for
-the router; the output register holds only internal messages; the outcomes one-hot; valid held
-and payload stable until ready; ``msi_sent`` only with the first cycle of a source message.
+``esk_msi_notifier_issue``: an external message only with a free entry, and at the queue's head
+never waiting for the router; the outcomes one-hot; a commit only with an offer, and the offer's
+selects one-hot; valid held and payload stable until ready; the sent notice one cycle after the
+commit with its source, while its message is in the queue.
 
 ``esk_msi_notifier_mask``: a choice names a source not busy, a release a busy one, never both;
 the issue stage's select one-hot when it acts; a hold or deferral always releases the tag.
@@ -540,18 +584,22 @@ results; the depths below are by inspection. Paths cut without an added stage:
   PPNs are registered from msiaddrcfg, so after the RAM read there is one AND level, a 6-bit and
   a 3-bit barrel shifter in parallel, and an OR level; the fit check is an AND and a 14-input OR;
 * issue stage: the re-check (a registered one-hot AND-OR over ``msi_pend_i``, a domain AND-OR
-  and two gate levels) drives ``msg_valid_o``, ``msi_sent_valid_o`` and register inputs only;
-  the stall of the earlier stages depends on registers.
+  and two gate levels) feeds registers only (the output queue, the sent notice, tags, external
+  entries, scan mask); the stall of the earlier stages depends on registers.
 
-What remains in one cycle by the commit-point rule is the round trip from the APLIC's
-``msi_pend`` registers through the re-check and ``msi_sent`` into the APLIC's pending and
-``msi_pend`` registers (its fan-out to the sources is the APLIC's). It cannot be cut in the
-notifier alone without losing an event: the re-check must read ``msi_pend`` of the commit cycle
-(events up to the cycle before) and the clear must land at the end of that cycle, where an edge
-of the same cycle wins over it; a registered ``msi_sent`` would erase an edge of the cycle
-after the commit, and a re-check one cycle earlier would send for a source disabled or cleared
-in the cycle before. The way to cut it is an interface change, not made here: the notifier
-offers the issue stage's registered one-hot source and domain (``msi_offer``) and the APLIC
-evaluates the same re-check locally per source (an AND of registers, no tree) to clear the
-pending bit, while the notifier registers its own identical decision and hands the message to
-the router one cycle later (wired edge to IMSIC pending 13 F instead of 12 F).
+The commit round trip is cut by the offer (section "Commit point and cancel rules"): the
+notifier presents its registered one-hot source and domain with a valid that is an AND of
+registers and the tag's ok flag (an 8:1 multiplexer at tensor-array), and each APLIC source
+clears itself from that offer and its own ``msi_pend`` flops, with a shared compare of the
+configuration pulses; the notifier's re-check tree ends in its own registers. This added one
+cycle between the commit and ``msg_valid_o`` (the wired-edge path to IMSIC pending is 13 F, within
+the architecture's 14 F).
+
+Unit boundary: no input port reaches an output port in the same cycle. ``msg_valid_o``,
+``msg_o`` and ``msi_sent_*`` are registers (the output queue's head through its 2:1 read
+multiplexer); the offer is stage C's registers and an AND of the unit's registers;
+``genmsi_ready_o`` and ``clk_req_o`` are registers (the block ORs the senders' registered valids
+into the clock request outside the unit); ``tgt_rd_*`` come from the candidate, room and lock
+registers through the launch arbiter; the records, re-pend, ``genmsi_done_o`` and ``idle_o``
+are registers or ANDs of registers. The inputs ``msg_int_ready_i``, ``msg_ext_ready_i``,
+``tgt_rd_ready_i`` and ``ext_blocked_i`` reach registers only.

@@ -42,14 +42,16 @@ module esk_delivery_router_mut_fv #(
   assign ext_ready  = ext_ready_i;
 
   // Outputs of the design (gold) and of the copy (mutant).
-  logic                           gold_msg_ready;
+  logic                           gold_msg_int_ready;
+  logic                           gold_msg_ext_ready;
   logic         [MsiInFlight-1:0] gold_msg_done;
   esk_set_req_t                   gold_set_req;
   logic                           gold_set_valid;
   esk_msg_t                       gold_ext_msg;
   logic                           gold_ext_valid;
   logic                           gold_idle;
-  logic                           mut_msg_ready;
+  logic                           mut_msg_int_ready;
+  logic                           mut_msg_ext_ready;
   logic         [MsiInFlight-1:0] mut_msg_done;
   esk_set_req_t                   mut_set_req;
   logic                           mut_set_valid;
@@ -76,20 +78,21 @@ module esk_delivery_router_mut_fv #(
       .msg_t    (esk_msg_t),
       .set_req_t(esk_set_req_t)
   ) i_gold (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .msg_i       (msg),
-      .msg_valid_i (msg_valid),
-      .msg_ready_o (gold_msg_ready),
-      .msg_done_o  (gold_msg_done),
-      .set_req_o   (gold_set_req),
-      .set_valid_o (gold_set_valid),
-      .set_credit_i(set_credit),
-      .set_done_i  (set_done),
-      .ext_msg_o   (gold_ext_msg),
-      .ext_valid_o (gold_ext_valid),
-      .ext_ready_i (ext_ready),
-      .idle_o      (gold_idle)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .msg_i          (msg),
+      .msg_valid_i    (msg_valid),
+      .msg_int_ready_o(gold_msg_int_ready),
+      .msg_ext_ready_o(gold_msg_ext_ready),
+      .msg_done_o     (gold_msg_done),
+      .set_req_o      (gold_set_req),
+      .set_valid_o    (gold_set_valid),
+      .set_credit_i   (set_credit),
+      .set_done_i     (set_done),
+      .ext_msg_o      (gold_ext_msg),
+      .ext_valid_o    (gold_ext_valid),
+      .ext_ready_i    (ext_ready),
+      .idle_o         (gold_idle)
   );
 
   esk_delivery_router_mutant #(
@@ -97,20 +100,21 @@ module esk_delivery_router_mut_fv #(
       .msg_t    (esk_msg_t),
       .set_req_t(esk_set_req_t)
   ) i_mutant (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .msg_i       (msg),
-      .msg_valid_i (msg_valid),
-      .msg_ready_o (mut_msg_ready),
-      .msg_done_o  (mut_msg_done),
-      .set_req_o   (mut_set_req),
-      .set_valid_o (mut_set_valid),
-      .set_credit_i(set_credit),
-      .set_done_i  (set_done),
-      .ext_msg_o   (mut_ext_msg),
-      .ext_valid_o (mut_ext_valid),
-      .ext_ready_i (ext_ready),
-      .idle_o      (mut_idle)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .msg_i          (msg),
+      .msg_valid_i    (msg_valid),
+      .msg_int_ready_o(mut_msg_int_ready),
+      .msg_ext_ready_o(mut_msg_ext_ready),
+      .msg_done_o     (mut_msg_done),
+      .set_req_o      (mut_set_req),
+      .set_valid_o    (mut_set_valid),
+      .set_credit_i   (set_credit),
+      .set_done_i     (set_done),
+      .ext_msg_o      (mut_ext_msg),
+      .ext_valid_o    (mut_ext_valid),
+      .ext_ready_i    (ext_ready),
+      .idle_o         (mut_idle)
   );
 
   initial begin : p_param_check
@@ -122,7 +126,8 @@ module esk_delivery_router_mut_fv #(
   // The ports are equal after reset.
   always_comb begin : p_equal
     if (!first_cycle_q && rst_ni) begin
-      a_msg_ready_equal : assert (gold_msg_ready == mut_msg_ready);
+      a_msg_int_ready_equal : assert (gold_msg_int_ready == mut_msg_int_ready);
+      a_msg_ext_ready_equal : assert (gold_msg_ext_ready == mut_msg_ext_ready);
       a_msg_done_equal : assert (gold_msg_done == mut_msg_done);
       a_set_valid_equal : assert (gold_set_valid == mut_set_valid);
       a_set_req_equal : assert (!gold_set_valid || gold_set_req == mut_set_req);

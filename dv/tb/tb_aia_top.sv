@@ -220,13 +220,13 @@ module tb_aia_top;
   );
 
   assign i_probe_if.msg_valid     = i_dut.msg_valid;
-  assign i_probe_if.msg_ready     = i_dut.msg_ready;
+  assign i_probe_if.msg_ready     = i_dut.msg.internal ? i_dut.msg_int_ready : i_dut.msg_ext_ready;
   assign i_probe_if.msg_internal  = i_dut.msg.internal;
   assign i_probe_if.msg_hart      = 8'(i_dut.msg.hart);
   assign i_probe_if.msg_file      = 8'(i_dut.msg.file);
   assign i_probe_if.msg_id        = 12'(i_dut.msg.id);
-  assign i_probe_if.sent_valid    = i_dut.msi_sent_valid;
-  assign i_probe_if.sent_src      = 11'(i_dut.msi_sent_src);
+  assign i_probe_if.sent_valid    = i_dut.i_msi_notifier.i_issue.commit;
+  assign i_probe_if.sent_src      = 11'(i_dut.msi_offer_src);
   assign i_probe_if.aplic_pending = (esk_pkg::MaxSources + 1)'(i_dut.i_aplic.pending_o);
   always_comb begin : p_probe_msi_pend
     i_probe_if.msi_pend_any = '0;

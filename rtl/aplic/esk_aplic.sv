@@ -7,10 +7,10 @@
 // the pending rules of both delivery modes (esk_aplic_src); domaincfg, msiaddrcfg and genmsi
 // (esk_aplic_dom); the target array in a RAM shared with the notifier, and the direct-mode
 // target view in flops beside it (esk_aplic_target).
-// Latency: rect_rise_i in t sets pending, msi_pend_o and idc_pend_o at the end of t; msi_sent,
-// msi_repend and idc_claim in t act at the end of t. A target read accepted in t answers in
-// t + 1. Register reads take 5 cycles (target reads, IDC accesses 7 and more) plus the front
-// end's decode and R cycles.
+// Latency: rect_rise_i in t sets pending, msi_pend_o and idc_pend_o at the end of t; the
+// notifier's offer, msi_repend and idc_claim in t act at the end of t. A target read accepted
+// in t answers in t + 1. Register reads take 5 cycles (target reads, IDC accesses 7 and more)
+// plus the front end's decode and R cycles.
 // Handshakes: AXI4 on the slave; tgt_rd valid/ready, in-order responses always accepted;
 // genmsi valid/ready; idc valid/ready, response one cycle after acceptance; csp valid/ready,
 // one access in flight, response valid a cycle or more later. After src_cfg_wr_valid_o or
@@ -46,10 +46,11 @@ module esk_aplic #(
     // Gateway: rectified inputs (registered there), the owner's SM and its change pulse
     input  logic                   [  NumSources:0] rect_level_i,
     input  logic                   [  NumSources:0] rect_rise_i,
-    output esk_pkg::esk_sm_e                        src_mode_o        [NumSources:0],
+    output esk_pkg::esk_sm_e                        src_mode_o            [NumSources:0],
     output logic                   [  NumSources:0] src_mode_chg_o,
-    // Notifier: eligibility per domain, registered
-    output logic                   [  NumSources:0] msi_pend_o        [  NumDomains],
+    // Notifier: eligibility per domain and per domain any source eligible, registered
+    output logic                   [  NumSources:0] msi_pend_o            [  NumDomains],
+    output logic                   [NumDomains-1:0] msi_pend_any_o,
     // Notifier: target reads
     input  tgt_rd_req_t                             tgt_rd_req_i,
     input  logic                                    tgt_rd_valid_i,
@@ -68,7 +69,13 @@ module esk_aplic #(
     output logic                                    genmsi_valid_o,
     input  logic                                    genmsi_ready_i,
     input  logic                   [NumDomains-1:0] genmsi_done_i,
-    // Notifier: message of a source issued (commit point); clears its pending bit
+    // Notifier: the issue stage's offer (the commit point): the offered source clears its
+    // pending bit where it is still eligible in the offered domain; the registered notice of
+    // the commit one cycle later (checked against this block's commit)
+    input  logic                                    msi_offer_valid_i,
+    input  logic                   [      SrcW-1:0] msi_offer_src_i,
+    input  logic                   [  NumSources:0] msi_offer_src_onehot_i,
+    input  logic                   [NumDomains-1:0] msi_offer_dom_onehot_i,
     input  logic                                    msi_sent_valid_i,
     input  logic                   [      SrcW-1:0] msi_sent_src_i,
     // Notifier: an external message of a source was not delivered; sets its pending bit again
@@ -77,9 +84,9 @@ module esk_aplic #(
     input  logic                   [      DomW-1:0] msi_repend_dom_i,
     // IDCs: direct-mode eligibility per domain and the direct-mode target view per source,
     // registered
-    output logic                   [  NumSources:0] idc_pend_o        [  NumDomains],
-    output logic                   [      IdcW-1:0] idc_hart_o        [NumSources:0],
-    output logic                   [    IprioW-1:0] idc_prio_o        [NumSources:0],
+    output logic                   [  NumSources:0] idc_pend_o            [  NumDomains],
+    output logic                   [      IdcW-1:0] idc_hart_o            [NumSources:0],
+    output logic                   [    IprioW-1:0] idc_prio_o            [NumSources:0],
     // IDCs: register access of the IDC area, response one cycle after acceptance
     output idc_req_t                                idc_req_o,
     output logic                                    idc_valid_o,
@@ -98,7 +105,7 @@ module esk_aplic #(
     // Per-source state for status units (the IDCs use idc_pend_o)
     output logic                   [  NumSources:0] pending_o,
     output logic                   [  NumSources:0] enable_o,
-    output logic                   [      DomW-1:0] owner_o           [NumSources:0],
+    output logic                   [      DomW-1:0] owner_o               [NumSources:0],
     // Status: the target RAM sweep has finished; no register access is in progress
     output logic                                    init_done_o,
     output logic                                    idle_o
@@ -333,49 +340,58 @@ module esk_aplic #(
   esk_aplic_src #(
       .Cfg(Cfg)
   ) i_src (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .rect_level_i      (rect_level_i),
-      .rect_rise_i       (rect_rise_i),
-      .src_mode_o        (src_mode),
-      .src_mode_chg_o    (src_mode_chg_o),
-      .msi_pend_o        (msi_pend),
-      .msi_sent_valid_i  (msi_sent_valid_i),
-      .msi_sent_src_i    (msi_sent_src_i),
-      .msi_repend_valid_i(msi_repend_valid_i),
-      .msi_repend_src_i  (msi_repend_src_i),
-      .msi_repend_dom_i  (msi_repend_dom_i),
-      .idc_pend_o        (idc_pend),
-      .idc_claim_valid_i (idc_claim_valid_i),
-      .idc_claim_src_i   (idc_claim_src_i),
-      .idc_hart_i        (idc_hart),
-      .idc_fits_i        (idc_fits),
-      .dom_dm_i          (dom_dm),
-      .dom_ie_nxt_i      (dom_ie_nxt),
-      .dom_dm_nxt_i      (dom_dm_nxt),
-      .op_set_ip_i       (op_set_ip),
-      .op_clr_ip_i       (op_clr_ip),
-      .op_set_ie_i       (op_set_ie),
-      .op_clr_ie_i       (op_clr_ie),
-      .op_cfg_i          (op_cfg),
-      .op_dom_i          (op_dom),
-      .op_word_sel_i     (op_word_sel),
-      .op_mask_i         (op_mask),
-      .op_owner_i        (op_owner),
-      .op_sm_i           (op_sm),
-      .op_clr_pending_i  (op_clr_pending),
-      .op_clr_enable_i   (op_clr_enable),
-      .op_chg_i          (op_chg),
-      .rd_en_i           (src_rd_en),
-      .rd_word_i         (src_rd_word),
-      .rd_owner_o        (src_rd_owner),
-      .rd_sm_o           (src_rd_sm),
-      .rd_pending_o      (src_rd_pending),
-      .rd_enable_o       (src_rd_enable),
-      .rd_rect_o         (src_rd_rect),
-      .pending_o         (pending_o),
-      .enable_o          (enable_o),
-      .owner_o           (owner)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .rect_level_i          (rect_level_i),
+      .rect_rise_i           (rect_rise_i),
+      .src_mode_o            (src_mode),
+      .src_mode_chg_o        (src_mode_chg_o),
+      .msi_pend_o            (msi_pend),
+      .msi_pend_any_o        (msi_pend_any_o),
+      .msi_offer_valid_i     (msi_offer_valid_i),
+      .msi_offer_src_i       (msi_offer_src_i),
+      .msi_offer_src_onehot_i(msi_offer_src_onehot_i),
+      .msi_offer_dom_onehot_i(msi_offer_dom_onehot_i),
+      .msi_sent_valid_i      (msi_sent_valid_i),
+      .msi_sent_src_i        (msi_sent_src_i),
+      .src_cfg_wr_valid_i    (src_cfg_wr_valid_o),
+      .src_cfg_wr_src_i      (src_cfg_wr_src_o),
+      .dom_cfg_wr_i          (dom_cfg_wr_o),
+      .msi_repend_valid_i    (msi_repend_valid_i),
+      .msi_repend_src_i      (msi_repend_src_i),
+      .msi_repend_dom_i      (msi_repend_dom_i),
+      .idc_pend_o            (idc_pend),
+      .idc_claim_valid_i     (idc_claim_valid_i),
+      .idc_claim_src_i       (idc_claim_src_i),
+      .idc_hart_i            (idc_hart),
+      .idc_fits_i            (idc_fits),
+      .dom_ie_i              (dom_ie),
+      .dom_dm_i              (dom_dm),
+      .dom_ie_nxt_i          (dom_ie_nxt),
+      .dom_dm_nxt_i          (dom_dm_nxt),
+      .op_set_ip_i           (op_set_ip),
+      .op_clr_ip_i           (op_clr_ip),
+      .op_set_ie_i           (op_set_ie),
+      .op_clr_ie_i           (op_clr_ie),
+      .op_cfg_i              (op_cfg),
+      .op_dom_i              (op_dom),
+      .op_word_sel_i         (op_word_sel),
+      .op_mask_i             (op_mask),
+      .op_owner_i            (op_owner),
+      .op_sm_i               (op_sm),
+      .op_clr_pending_i      (op_clr_pending),
+      .op_clr_enable_i       (op_clr_enable),
+      .op_chg_i              (op_chg),
+      .rd_en_i               (src_rd_en),
+      .rd_word_i             (src_rd_word),
+      .rd_owner_o            (src_rd_owner),
+      .rd_sm_o               (src_rd_sm),
+      .rd_pending_o          (src_rd_pending),
+      .rd_enable_o           (src_rd_enable),
+      .rd_rect_o             (src_rd_rect),
+      .pending_o             (pending_o),
+      .enable_o              (enable_o),
+      .owner_o               (owner)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -548,6 +564,7 @@ module esk_aplic #(
         src_mode,
         src_mode_chg_o,
         msi_pend,
+        msi_pend_any_o,
         idc_pend,
         idc_hart,
         idc_prio,

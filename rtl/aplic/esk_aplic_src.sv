@@ -6,10 +6,12 @@
 // the eligibility vectors msi_pend_o (MSI mode) and idc_pend_o (direct mode); a read port that
 // returns the state of one 32-source word to the register read path. Source 0 does not exist.
 // Latency: every update takes one cycle. A register operation (op_*_i, driven from a register
-// by esk_aplic_regs), rect_rise_i/rect_level_i, msi_sent, msi_repend and idc_claim in cycle t
-// change the state at the end of cycle t. msi_pend_o and idc_pend_o are registered and
-// computed from the next state, so they change at the same clock edge as pending, enable,
-// owner, SM and the domain's IE and DM (idc_pend_o from the current direct-mode target view).
+// by esk_aplic_regs), rect_rise_i/rect_level_i, the notifier's offer, msi_repend and idc_claim
+// in cycle t change the state at the end of cycle t. msi_pend_o, msi_pend_any_o and idc_pend_o
+// are registered and computed from the next state, so they change at the same clock edge as
+// pending, enable, owner, SM and IE and DM (idc_pend_o from the current direct-mode target view).
+// The offered source commits, and clears its pending bit, where it is still eligible in the
+// offered domain and no configuration pulse of it or of that domain comes in the cycle.
 // The read port returns the word selected in cycle t (rd_en_i) in cycle t + 1.
 // Handshakes: none; every input is taken in the cycle it is valid. src_mode_chg_o is high in
 // the first cycle in which src_mode_o shows a new SM or owner; in that cycle the source's
@@ -35,10 +37,21 @@ module esk_aplic_src #(
     input  logic             [  NumSources:0]               rect_rise_i,
     output esk_pkg::esk_sm_e [  NumSources:0]               src_mode_o,
     output logic             [  NumSources:0]               src_mode_chg_o,
-    // Notifier: eligibility and sent messages
+    // Notifier: eligibility per domain, and per domain whether any source is eligible
     output logic             [NumDomains-1:0][NumSources:0] msi_pend_o,
+    output logic             [NumDomains-1:0]               msi_pend_any_o,
+    // Notifier: the issue stage's offer (registers there): valid, source, one-hot source and
+    // domain; the registered notice of the commit one cycle later (assertions only)
+    input  logic                                            msi_offer_valid_i,
+    input  logic             [      SrcW-1:0]               msi_offer_src_i,
+    input  logic             [  NumSources:0]               msi_offer_src_onehot_i,
+    input  logic             [NumDomains-1:0]               msi_offer_dom_onehot_i,
     input  logic                                            msi_sent_valid_i,
     input  logic             [      SrcW-1:0]               msi_sent_src_i,
+    // Configuration-change pulses to the notifier, which cancel the offer of their cycle
+    input  logic                                            src_cfg_wr_valid_i,
+    input  logic             [      SrcW-1:0]               src_cfg_wr_src_i,
+    input  logic             [NumDomains-1:0]               dom_cfg_wr_i,
     // Notifier: an external message of the domain was not delivered; set pending again as a
     // setipnum write of that domain would, only while the domain owns the source in MSI mode
     input  logic                                            msi_repend_valid_i,
@@ -54,6 +67,7 @@ module esk_aplic_src #(
     input  logic             [  NumSources:0][    IdcW-1:0] idc_hart_i,
     input  logic             [  NumSources:0]               idc_fits_i,
     // Domain IE and DM, current and next state (esk_aplic_dom)
+    input  logic             [NumDomains-1:0]               dom_ie_i,
     input  logic             [NumDomains-1:0]               dom_dm_i,
     input  logic             [NumDomains-1:0]               dom_ie_nxt_i,
     input  logic             [NumDomains-1:0]               dom_dm_nxt_i,
@@ -127,6 +141,8 @@ module esk_aplic_src #(
   logic    [  NumSources:0]               mode_chg_q;
   logic    [NumDomains-1:0][NumSources:0] msi_pend_d;
   logic    [NumDomains-1:0][NumSources:0] msi_pend_q;
+  logic    [NumDomains-1:0]               msi_pend_any_d;
+  logic    [NumDomains-1:0]               msi_pend_any_q;
   logic    [NumDomains-1:0][NumSources:0] idc_pend_d;
   logic    [NumDomains-1:0][NumSources:0] idc_pend_q;
 
@@ -135,7 +151,7 @@ module esk_aplic_src #(
   // ---------------------------------------------------------------------------------------------
   logic    [  NumSources:0]               op_hit;  // the operation's word and mask select it
   logic    [  NumSources:0]               op_mine;  // owned by the access's domain and active
-  logic    [  NumSources:0]               sent;  // msi_sent names it
+  logic    [  NumSources:0]               sent;  // the notifier's offer commits it
   logic    [  NumSources:0]               repend;  // msi_repend names it
   logic    [  NumSources:0]               claim;  // idc_claim names it
   logic    [  NumSources:0]               set_any;  // a set request of the owner domain
@@ -160,19 +176,39 @@ module esk_aplic_src #(
     end
   end
 
-  // The notifier commits one message and re-pends one source per cycle at most, an IDC claims
-  // one source per cycle at most: a comparator per source and input. A re-pend acts only in
-  // the domain that sent the message, while it owns the source and is in MSI delivery mode.
+  // The notifier offers one source per cycle at most. The offer commits where the notifier's
+  // re-check passes, evaluated here per source with the same terms: the offered domain's IE and
+  // DM, no configuration pulse of the source or the domain in this cycle (one comparator and a
+  // NumDomains-wide AND-OR, shared), and the source's own eligibility bit in that domain. Each
+  // source clears itself from the registered offer and its own flops, so no tree over the
+  // sources closes the loop; the notifier registers the same decision and sends one cycle later.
+  logic offer_hit;
+  logic offer_go;
+
+  always_comb begin : p_offer_decode
+    offer_hit = (src_cfg_wr_valid_i & (src_cfg_wr_src_i == msi_offer_src_i)) |
+        (|(dom_cfg_wr_i & msi_offer_dom_onehot_i));
+    offer_go = msi_offer_valid_i & ~offer_hit & (|(msi_offer_dom_onehot_i & dom_ie_i & dom_dm_i));
+  end
+
+  // The notifier re-pends one source per cycle at most, an IDC claims one source per cycle at
+  // most: a comparator per source and input. A re-pend acts only in the domain that sent the
+  // message, while it owns the source and is in MSI delivery mode.
   logic repend_dom_msi;
 
   assign repend_dom_msi = msi_repend_valid_i & dm_pad[msi_repend_dom_i];
 
   always_comb begin : p_sent_decode
+    logic dom_elig;
     sent   = '0;
     repend = '0;
     claim  = '0;
     for (int unsigned i = 1; i <= NumSources; i++) begin
-      sent[i] = msi_sent_valid_i & (msi_sent_src_i == SrcW'(i));
+      dom_elig = 1'b0;
+      for (int unsigned d = 0; d < NumDomains; d++) begin
+        dom_elig = dom_elig | (msi_offer_dom_onehot_i[d] & msi_pend_q[d][i]);
+      end
+      sent[i] = offer_go & msi_offer_src_onehot_i[i] & dom_elig;
       repend[i] = repend_dom_msi & (msi_repend_src_i == SrcW'(i)) &
           (owner_q[i] == msi_repend_dom_i);
       claim[i] = idc_claim_valid_i & (idc_claim_src_i == SrcW'(i));
@@ -211,10 +247,15 @@ module esk_aplic_src #(
   assign rect_rise = rect_rise_i & ~mode_chg_q & (is_edge | is_level);
 
   // ---------------------------------------------------------------------------------------------
-  // Pending rules (register specification, section "Interpretations", items 3, 5 and 20).
-  // A new edge or set in the cycle of a clear, a claim or a send wins: the event is newer.
-  // A level source in direct mode follows its rectified input: sets, clears and claims do not
-  // change it. A sourcecfg operation that changes the SM or the owner clears pending last.
+  // Pending rules (register specification, section "Interpretations"). Edge sources: set by a
+  // rising rectified edge or a set request, cleared by a clear request, a claim or a sent MSI.
+  // Level sources in MSI mode: pending only while the rectified input is high; set by a rising
+  // edge, or by a set request while the input is high; cleared when the input falls, by a
+  // clear request or by a sent MSI, and not set again by the input staying high. Detached
+  // sources: set by set requests, cleared by clear requests, claims and sent MSIs. A new edge
+  // or set in the cycle of a clear, a claim or a send wins: the event is newer. A level source
+  // in direct mode follows its rectified input: sets, clears and claims do not change it. A
+  // sourcecfg operation that changes the SM or the owner clears pending last.
   // ---------------------------------------------------------------------------------------------
   always_comb begin : p_pending_next
     logic keep;
@@ -278,6 +319,15 @@ module esk_aplic_src #(
     end
   end
 
+  // Per domain, any source eligible, registered with msi_pend: the notifier's light-idle clock
+  // request takes this flop instead of an OR over msi_pend_o, so its path to the gate's latch
+  // starts at a register.
+  always_comb begin : p_msi_pend_any_next
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      msi_pend_any_d[d] = |msi_pend_d[d];
+    end
+  end
+
   // Direct-mode eligibility from the next state: active in d, pending, enabled, d in direct mode
   // (DM = 0; only a domain with IDC harts has it), and the target's hart index an IDC hart of
   // d. IE is applied by the IDC's line.
@@ -295,21 +345,23 @@ module esk_aplic_src #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_state_reg
     if (!rst_ni) begin
-      owner_q    <= '0;
-      sm_q       <= {(NumSources + 1) {SmInactive}};
-      pending_q  <= '0;
-      enable_q   <= '0;
-      mode_chg_q <= '0;
-      msi_pend_q <= '0;
-      idc_pend_q <= '0;
+      owner_q        <= '0;
+      sm_q           <= {(NumSources + 1) {SmInactive}};
+      pending_q      <= '0;
+      enable_q       <= '0;
+      mode_chg_q     <= '0;
+      msi_pend_q     <= '0;
+      msi_pend_any_q <= '0;
+      idc_pend_q     <= '0;
     end else begin
-      owner_q    <= owner_d;
-      sm_q       <= sm_d;
-      pending_q  <= pending_d;
-      enable_q   <= enable_d;
-      mode_chg_q <= mode_chg_d;
-      msi_pend_q <= msi_pend_d;
-      idc_pend_q <= idc_pend_d;
+      owner_q        <= owner_d;
+      sm_q           <= sm_d;
+      pending_q      <= pending_d;
+      enable_q       <= enable_d;
+      mode_chg_q     <= mode_chg_d;
+      msi_pend_q     <= msi_pend_d;
+      msi_pend_any_q <= msi_pend_any_d;
+      idc_pend_q     <= idc_pend_d;
     end
   end
 
@@ -383,6 +435,7 @@ module esk_aplic_src #(
   assign src_mode_o     = sm_q;
   assign src_mode_chg_o = mode_chg_q;
   assign msi_pend_o     = msi_pend_q;
+  assign msi_pend_any_o = msi_pend_any_q;
   assign idc_pend_o     = idc_pend_q;
   assign rd_owner_o     = rd_owner_q;
   assign rd_sm_o        = rd_sm_q;
@@ -445,6 +498,27 @@ module esk_aplic_src #(
     chk_repend_set = repend & (is_edge | is_detached) & ~cfg_clr;
   end
 
+  // The committed source of the previous cycle, by a first-set search over the commits.
+  logic [NumDomains-1:0] chk_pend_any;
+  logic [      SrcW-1:0] sent_src_d;
+  logic [      SrcW-1:0] sent_src_q;
+
+  always_comb begin : p_chk_sent
+    sent_src_d = '0;
+    for (int unsigned i = 1; i <= NumSources; i++) begin
+      if (sent[i]) begin
+        sent_src_d = SrcW'(i);
+      end
+    end
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      chk_pend_any[d] = |msi_pend_q[d];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : p_chk_sent_reg
+    sent_src_q <= sent_src_d;
+  end
+
   default clocking cb_assert @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni);
@@ -465,6 +539,26 @@ module esk_aplic_src #(
   a_sent_in_range :
   assert property (msi_sent_valid_i |-> (msi_sent_src_i != '0) &&
                    (32'(msi_sent_src_i) <= NumSources));
+  // The notifier's registered decision is this block's commit of the cycle before: the same
+  // source, and no commit without its notice.
+  a_offer_commit_agrees :
+  assert property (msi_sent_valid_i == $past(|sent));
+  a_offer_commit_src :
+  assert property (msi_sent_valid_i |-> sent_src_q == msi_sent_src_i);
+  a_offer_onehot :
+  assert property (msi_offer_valid_i |-> $onehot(
+      msi_offer_src_onehot_i
+  ) && $onehot(
+      msi_offer_dom_onehot_i
+  ) && !msi_offer_src_onehot_i[0]);
+  a_sent_onehot0 :
+  assert property ($onehot0(sent));
+  // The registered any-eligible flags are the OR of the eligibility registers, and a domain
+  // has eligible sources only with IE and DM set.
+  a_pend_any :
+  assert property (msi_pend_any_q == chk_pend_any);
+  a_pend_ie_dm :
+  assert property ((msi_pend_any_q & ~(dom_ie_i & dom_dm_i)) == '0);
   a_repend_in_range :
   assert property (msi_repend_valid_i |-> (msi_repend_src_i != '0) &&
                    (32'(msi_repend_src_i) <= NumSources) &&

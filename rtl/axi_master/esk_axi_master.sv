@@ -65,6 +65,9 @@ module esk_axi_master #(
   // AW and W FIFOs: one entry per AXI ID of the pool, so a message whose slot has an ID that is
   // not outstanding always finds room, also while retired writes wait for AWREADY or WREADY.
   localparam int unsigned QueueDepth = PoolSize;
+  // The FIFOs' heads are registered (AW and W from flops); they are never flushed.
+  localparam bit QueueFallThrough = 1'b0;
+  localparam logic QueueFlush = 1'b0;
   localparam int unsigned QueueCntW = $clog2(QueueDepth + 1);
   // Fixed AW attributes: one beat of 4 bytes, INCR, normal access (AWLOCK 0).
   localparam logic [7:0] AwLen = 8'd0;
@@ -157,11 +160,11 @@ module esk_axi_master #(
   esk_fifo #(
       .Depth      (QueueDepth),
       .data_t     (aw_entry_t),
-      .FallThrough(1'b0)
+      .FallThrough(QueueFallThrough)
   ) i_aw_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
+      .flush_i     (QueueFlush),
       .push_valid_i(accept),
       .push_ready_o(aw_push_ready),
       .push_data_i (aw_push),
@@ -174,11 +177,11 @@ module esk_axi_master #(
   esk_fifo #(
       .Depth      (QueueDepth),
       .data_t     (w_entry_t),
-      .FallThrough(1'b0)
+      .FallThrough(QueueFallThrough)
   ) i_w_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
+      .flush_i     (QueueFlush),
       .push_valid_i(accept),
       .push_ready_o(w_push_ready),
       .push_data_i (w_push),
@@ -416,11 +419,11 @@ module esk_axi_master #(
   esk_fifo #(
       .Depth      (2 * QueueDepth),
       .data_t     (mst_id_t),
-      .FallThrough(1'b0)
+      .FallThrough(QueueFallThrough)
   ) i_w_order (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
+      .flush_i     (QueueFlush),
       .push_valid_i(accept),
       .push_ready_o(w_order_ready),
       .push_data_i (acc_id),

@@ -14,9 +14,10 @@
 // Latency: a message accepted in cycle t has set_valid_o high in t + 1 (set register), or
 // ext_valid_o high in t + 1 (registered FIFO). A done bit at set_done_i in cycle t is on
 // msg_done_o in t + 1.
-// Handshakes: msg valid/ready; msg_ready_o depends only on msg_i.internal and registers (credit
-// count, FIFO fill), never on msg_valid_i or on an output of the file bank or the AXI master in
-// the same cycle. Port 1 is credited (no ready). ext valid/ready with ext_valid_o and ext_msg_o
+// Handshakes: msg valid/ready with one ready per path, both from registers: msg_int_ready_o
+// (a credit held) for an internal message, msg_ext_ready_o (FIFO room) for an external one; the
+// notifier applies the one of its message's path. No input reaches an output in the same
+// cycle. Port 1 is credited (no ready). ext valid/ready with ext_valid_o and ext_msg_o
 // from registers, held until ext_ready_i; the AXI master takes one per cycle, so the FIFO never
 // fills. All done masks are valid-only and always taken.
 module esk_delivery_router #(
@@ -35,19 +36,20 @@ module esk_delivery_router #(
     // Messages from the notifier and their completion
     input  msg_t                       msg_i,
     input  logic                       msg_valid_i,
-    output logic                       msg_ready_o,   // depends on msg_i.internal and registers
-    output logic     [MsiInFlight-1:0] msg_done_o,    // bit t: message tagged t committed
+    output logic                       msg_int_ready_o,  // a credit held (register)
+    output logic                       msg_ext_ready_o,  // external FIFO room (register)
+    output logic     [MsiInFlight-1:0] msg_done_o,       // bit t: message tagged t committed
     // Direct channel: file-bank set port 1, credited
     output set_req_t                   set_req_o,
     output logic                       set_valid_o,
-    input  logic                       set_credit_i,  // one pulse per credit returned
-    input  logic     [    SetTags-1:0] set_done_i,    // bit t: set request tagged t committed
+    input  logic                       set_credit_i,     // one pulse per credit returned
+    input  logic     [    SetTags-1:0] set_done_i,       // bit t: set request tagged t committed
     // External messages to the AXI master
     output msg_t                       ext_msg_o,
     output logic                       ext_valid_o,
     input  logic                       ext_ready_i,
     // Status
-    output logic                       idle_o         // no message accepted and not yet done
+    output logic                       idle_o            // no message accepted and not yet done
 );
 
   localparam int unsigned DirectDepth = Cfg.DirectDepth;
@@ -58,9 +60,12 @@ module esk_delivery_router #(
   // External FIFO: two entries keep one message per cycle with a registered ready.
   localparam int unsigned ExtDepth = 2;
   localparam int unsigned ExtCntW = $clog2(ExtDepth + 1);
+  // The external FIFO's head is registered (ext_valid_o from a flop); it is never flushed.
+  localparam bit ExtFallThrough = 1'b0;
+  localparam logic ExtFlush = 1'b0;
 
   // ---------------------------------------------------------------------------------------------
-  // Path choice: the presented message's own path decides msg_ready_o
+  // Path choice: the presented message's own path decides its acceptance
   // ---------------------------------------------------------------------------------------------
   logic               credit_avail;
   logic               credit_full;
@@ -70,14 +75,15 @@ module esk_delivery_router #(
   logic               accept_ext;
   logic [IntTagW-1:0] int_tag;  // an internal message's tag, below MsiInFlight
 
-  assign int_tag     = IntTagW'(msg_i.tag);
+  assign int_tag         = IntTagW'(msg_i.tag);
 
-  // msg_i comes from the notifier's issue register, so this is one 2:1 multiplexer of
-  // registered values; an external message never sees the credit count, an internal one never
-  // sees the external FIFO.
-  assign msg_ready_o = msg_i.internal ? credit_avail : ext_push_ready;
-  assign accept_int  = msg_valid_i & msg_i.internal & credit_avail;
-  assign accept_ext  = msg_valid_i & ~msg_i.internal & ext_push_ready;
+  // Each path's ready is a register output; the notifier selects the one of its message's path
+  // from its own registers, so msg_i reaches registers only. An external message never sees the
+  // credit count, an internal one never sees the external FIFO.
+  assign msg_int_ready_o = credit_avail;
+  assign msg_ext_ready_o = ext_push_ready;
+  assign accept_int      = msg_valid_i & msg_i.internal & credit_avail;
+  assign accept_ext      = msg_valid_i & ~msg_i.internal & ext_push_ready;
 
   // ---------------------------------------------------------------------------------------------
   // Direct channel: credit counter and the set register
@@ -131,11 +137,11 @@ module esk_delivery_router #(
   esk_fifo #(
       .Depth      (ExtDepth),
       .data_t     (msg_t),
-      .FallThrough(1'b0)
+      .FallThrough(ExtFallThrough)
   ) i_ext_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
+      .flush_i     (ExtFlush),
       .push_valid_i(msg_valid_i & ~msg_i.internal),
       .push_ready_o(ext_push_ready),
       .push_data_i (msg_i),
@@ -251,7 +257,8 @@ module esk_delivery_router #(
   // Notifier handshake: valid held and payload stable until ready; tags in range and not reused
   // before their done.
   a_msg_stable :
-  assert property (msg_valid_i && !msg_ready_o |=> msg_valid_i && $stable(msg_i));
+  assert property (msg_valid_i && !(msg_i.internal ? msg_int_ready_o : msg_ext_ready_o)
+                   |=> msg_valid_i && $stable(msg_i));
   a_int_tag_range :
   assert property (msg_valid_i && msg_i.internal |-> 32'(msg_i.tag) < MsiInFlight);
   a_ext_tag_range :
@@ -267,9 +274,9 @@ module esk_delivery_router #(
   end
   // Path selection: ready follows the presented message's own path only.
   a_ready_internal :
-  assert property (msg_i.internal |-> msg_ready_o == credit_avail);
+  assert property (msg_valid_i && msg_i.internal |-> accept_int == msg_int_ready_o);
   a_ready_external :
-  assert property (!msg_i.internal |-> msg_ready_o == ext_push_ready);
+  assert property (msg_valid_i && !msg_i.internal |-> accept_ext == msg_ext_ready_o);
   a_accept_onehot0 :
   assert property (!(accept_int && accept_ext));
   // Credits: a send only with a credit, spent credits plus held credits are DirectDepth, and a
@@ -307,7 +314,7 @@ module esk_delivery_router #(
   assert property (!$isunknown({set_valid_o, ext_valid_o, msg_done_o, idle_o, credit_avail,
                                 ext_push_ready}));
   a_known_ready :
-  assert property (msg_valid_i |-> !$isunknown(msg_ready_o));
+  assert property (!$isunknown({msg_int_ready_o, msg_ext_ready_o}));
   a_known_set :
   assert property (set_valid_o |-> !$isunknown(set_req_o));
   a_known_ext :

@@ -1,23 +1,21 @@
 `default_nettype none
 // esk_msi_notifier: MSI notifier, from the APLIC's eligible sources to messages for the router.
-// Function: per-domain exact round-robin scans over msi_pend_i[d] less the masked sources
-// (esk_msi_notifier_mask: busy, route-held, error-held, deferred); a round-robin launch over
-// the candidates and the per-domain genmsi registers (esk_msi_notifier_gm) to the target read
-// port, with a tag (esk_msi_notifier_tags); address formation and route check
-// (esk_msi_notifier_form); the issue stage. Commit point: a message is issued in its first
-// issue-stage cycle if its source is still eligible in its domain, IE and DM are set, no
-// src_cfg_wr of the source or dom_cfg_wr of the domain was seen from its scan on, and, for an
-// external message, an external entry is free (esk_msi_notifier_ext); msg_valid_o and
-// msi_sent_valid_o then rise together. Internal messages keep their tag until msg_done_i;
-// external ones hold an external entry until the AXI master's B or retirement. A stale message
-// is dropped; a route refusal holds the source and pulses route_err; an external message
-// without a free entry defers its source. An error B or a retirement of a message whose source
-// and domain were not configured since its issue pulses msi_repend {src, dom} and holds it.
+// Function: per-domain round-robin scans over msi_pend_i[d] less the masked sources
+// (esk_msi_notifier_mask); a round-robin launch over the candidates and the per-domain genmsi
+// registers (esk_msi_notifier_gm) to the target read port, with a tag (esk_msi_notifier_tags);
+// the launch queue and response join (esk_msi_notifier_queue); address formation and route
+// check (esk_msi_notifier_form); the issue stage (esk_msi_notifier_issue). Commit point: the
+// issue stage offers a source message that is not stale, routable and has room (msi_offer_*,
+// registered one-hot source and domain); it commits where the source is still eligible in its
+// domain with IE and DM set and no configuration pulse of it or its domain comes in that cycle.
+// The APLIC clears the pending bit from the offer itself; msg_valid_o and msi_sent_valid_o rise
+// in the next cycle. Internal messages keep their tag until msg_done_i; external ones hold an
+// external entry (esk_msi_notifier_ext) until the AXI master's B or retirement.
 // Latency: msi_pend_i rising in F4: summary F4, candidate F5, target read F6, address F7, check
-// F8, msg_valid_o and msi_sent_valid_o in F9, when idle and target reads answer next cycle.
-// Handshakes: tgt_rd, msg and genmsi valid/ready (valid held with a stable payload until
-// ready); target responses, msg_done_i, ext_cpl and ext_to valid only, always taken.
-// clk_req_o from registered terms only (previous need, flop-sourced inputs, APLIC busy level).
+// F8, offer and commit F9, msg_valid_o F10, when idle and target reads answer next cycle.
+// Handshakes: tgt_rd, msg (one ready per path) and genmsi valid/ready; target responses,
+// msg_done_i, ext_cpl and ext_to valid only. Every output is from registers; clk_req_o is the
+// registered need, and the block adds its inputs' registered valids (unit page "Clock request").
 module esk_msi_notifier #(
     parameter  esk_pkg::esk_cfg_t Cfg          = esk_pkg::EskCfgTensorArray,
     parameter  type               tgt_rd_req_t = logic,
@@ -53,20 +51,25 @@ module esk_msi_notifier #(
     input logic src_cfg_wr_valid_i,
     input logic [SrcW-1:0] src_cfg_wr_src_i,
     input logic [NumDomains-1:0] dom_cfg_wr_i,
-    // APLIC: no register access in progress (registered there); dom_cfg_wr_i is low while high
-    input logic aplic_idle_i,
     // APLIC: genmsi
     input genmsi_req_t genmsi_req_i,
     input logic genmsi_valid_i,
     output logic genmsi_ready_o,
     output logic [NumDomains-1:0] genmsi_done_o,
-    // APLIC: message of a source issued (the commit point); clears its pending bit
+    // APLIC: the issue stage's offer (the commit point): the APLIC clears the pending bit of
+    // the offered source where it is still eligible in the offered domain
+    output logic msi_offer_valid_o,
+    output logic [SrcW-1:0] msi_offer_src_o,
+    output logic [NumSources:0] msi_offer_src_onehot_o,
+    output logic [NumDomains-1:0] msi_offer_dom_onehot_o,
+    // APLIC: the source whose message committed in the previous cycle (registered notice)
     output logic msi_sent_valid_o,
     output logic [SrcW-1:0] msi_sent_src_o,
-    // Router: messages and their completion
+    // Router: messages and their completion; one ready per path
     output msg_t msg_o,
     output logic msg_valid_o,
-    input logic msg_ready_i,
+    input logic msg_int_ready_i,
+    input logic msg_ext_ready_i,
     input logic [MsiInFlight-1:0] msg_done_i,  // bit t: internal message tagged t committed
     // AXI master: B of the external message tagged ext_cpl_tag_i, and its timeout report
     input logic ext_cpl_valid_i,
@@ -86,7 +89,7 @@ module esk_msi_notifier #(
     output logic [SrcW-1:0] msi_repend_src_o,
     output logic [esk_pkg::dom_w(Cfg)-1:0] msi_repend_dom_o,
     // Power controller
-    output logic clk_req_o,  // the notifier needs its clock in this cycle (registered terms)
+    output logic clk_req_o,  // registered: the notifier's state needs its clock in this cycle
     output logic idle_o  // nothing in the pipeline or in flight
 );
 
@@ -102,9 +105,6 @@ module esk_msi_notifier #(
   // launch per cycle when the APLIC answers in the next cycle.
   localparam int unsigned CtxDepth = 2;
   localparam int unsigned CtxCntW = $clog2(CtxDepth + 1);
-  // Target register fields (register specification, section "target[i]").
-  localparam int unsigned TgtHartLsb = 18;
-  localparam int unsigned TgtGuestLsb = 12;
 
   // A launched message.
   typedef struct packed {
@@ -211,6 +211,8 @@ module esk_msi_notifier #(
   logic                  tag_free_next;
   logic [      TagW-1:0] tag_free;
   logic                  ctx_push_ready;
+  logic                  form_in_valid;  // the launch queue's head leaves to the address stage
+  logic                  form_in_ready;
   logic [   CtxCntW-1:0] ctx_count;
   logic [   CtxCntW-1:0] ctx_count_next;
   logic                  room_d;
@@ -227,7 +229,6 @@ module esk_msi_notifier #(
   logic [      ReqW-1:0] lock_idx_d;
   logic [      ReqW-1:0] lock_idx_q;
   logic [      DomW-1:0] gnt_dom;
-  logic                  ctx_pop;
   ctx_t                  ctx_push;
 
   always_comb begin : p_launch_req
@@ -270,7 +271,7 @@ module esk_msi_notifier #(
   // Room next cycle: a tag free after this cycle's take, release and dones, and the launch
   // queue below its depth after this cycle's push and pop.
   always_comb begin : p_room_next
-    ctx_count_next = ctx_count + CtxCntW'(launch) - CtxCntW'(ctx_pop);
+    ctx_count_next = ctx_count + CtxCntW'(launch) - CtxCntW'(form_in_valid & form_in_ready);
     room_d         = tag_free_next & (ctx_count_next < CtxCntW'(CtxDepth));
   end
 
@@ -307,57 +308,12 @@ module esk_msi_notifier #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Launch queue and target responses. Responses come back in launch order and are always
-  // taken: a read is launched only with room in the launch queue, and the response queue has as
-  // many entries, so it never overflows.
+  // Launch queue and target responses (esk_msi_notifier_queue), joined for the address stage
   // ---------------------------------------------------------------------------------------------
-  ctx_t                      ctx_head;
-  logic                      ctx_head_valid;
-  logic                      rsp_push_ready;
-  logic                      rsp_head_valid;
-  logic                      rsp_pop;
-  tgt_rd_rsp_t               rsp_head;
-  logic        [CtxCntW-1:0] rsp_count;
-
-  esk_fifo #(
-      .Depth      (CtxDepth),
-      .data_t     (ctx_t),
-      .FallThrough(1'b0)
-  ) i_ctx_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_valid_i(launch),
-      .push_ready_o(ctx_push_ready),
-      .push_data_i (ctx_push),
-      .pop_valid_o (ctx_head_valid),
-      .pop_ready_i (ctx_pop),
-      .pop_data_o  (ctx_head),
-      .count_o     (ctx_count)
-  );
-
-  esk_fifo #(
-      .Depth      (CtxDepth),
-      .data_t     (tgt_rd_rsp_t),
-      .FallThrough(1'b1)
-  ) i_rsp_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_valid_i(tgt_rd_rsp_valid_i),
-      .push_ready_o(rsp_push_ready),
-      .push_data_i (tgt_rd_rsp_i),
-      .pop_valid_o (rsp_head_valid),
-      .pop_ready_i (rsp_pop),
-      .pop_data_o  (rsp_head),
-      .count_o     (rsp_count)
-  );
-
-  // ---------------------------------------------------------------------------------------------
-  // Address formation and route check
-  // ---------------------------------------------------------------------------------------------
-  logic                   form_in_valid;
-  logic                   form_in_ready;
+  logic                   form_gm;
+  logic [       DomW-1:0] form_dom;
+  logic [       SrcW-1:0] form_src;
+  logic [       TagW-1:0] form_tag;
   logic [ HartIndexW-1:0] form_hart_index;
   logic [GuestIndexW-1:0] form_guest;
   logic [      EiidW-1:0] form_eiid;
@@ -371,21 +327,34 @@ module esk_msi_notifier #(
   logic [   NumSources:0] iss_src_onehot;
   logic [ NumDomains-1:0] iss_dom_onehot;
 
-  assign form_in_valid = ctx_head_valid & (ctx_head.gm | rsp_head_valid);
-  assign ctx_pop       = form_in_valid & form_in_ready;
-  assign rsp_pop       = ctx_pop & ~ctx_head.gm;
+  esk_msi_notifier_queue #(
+      .Cfg         (Cfg),
+      .ctx_t       (ctx_t),
+      .tgt_rd_rsp_t(tgt_rd_rsp_t),
+      .Depth       (CtxDepth)
+  ) i_queue (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .push_valid_i    (launch),
+      .push_ready_o    (ctx_push_ready),
+      .push_i          (ctx_push),
+      .count_o         (ctx_count),
+      .rsp_i           (tgt_rd_rsp_i),
+      .rsp_valid_i     (tgt_rd_rsp_valid_i),
+      .out_valid_o     (form_in_valid),
+      .out_ready_i     (form_in_ready),
+      .out_gm_o        (form_gm),
+      .out_dom_o       (form_dom),
+      .out_src_o       (form_src),
+      .out_tag_o       (form_tag),
+      .out_hart_index_o(form_hart_index),
+      .out_guest_o     (form_guest),
+      .out_eiid_o      (form_eiid)
+  );
 
-  always_comb begin : p_form_in
-    form_hart_index = rsp_head.target[TgtHartLsb+:HartIndexW];
-    form_guest      = rsp_head.target[TgtGuestLsb+:GuestIndexW];
-    form_eiid       = rsp_head.target[EiidW-1:0];
-    if (ctx_head.gm) begin
-      form_hart_index = ctx_head.gm_hart_index;
-      form_guest      = '0;
-      form_eiid       = ctx_head.gm_eiid;
-    end
-  end
-
+  // ---------------------------------------------------------------------------------------------
+  // Address formation and route check
+  // ---------------------------------------------------------------------------------------------
   esk_msi_notifier_form #(
       .Cfg  (Cfg),
       .msg_t(msg_t)
@@ -395,10 +364,10 @@ module esk_msi_notifier #(
       .msi_addr_cfg_i  (msi_addr_cfg_i),
       .in_valid_i      (form_in_valid),
       .in_ready_o      (form_in_ready),
-      .in_gm_i         (ctx_head.gm),
-      .in_dom_i        (ctx_head.dom),
-      .in_src_i        (ctx_head.src),
-      .in_tag_i        (ctx_head.tag),
+      .in_gm_i         (form_gm),
+      .in_dom_i        (form_dom),
+      .in_src_i        (form_src),
+      .in_tag_i        (form_tag),
       .in_hart_index_i (form_hart_index),
       .in_guest_i      (form_guest),
       .in_eiid_i       (form_eiid),
@@ -414,7 +383,7 @@ module esk_msi_notifier #(
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Issue stage (esk_msi_notifier_issue): re-check, commit, hand-over, route refusal record
+  // Issue stage (esk_msi_notifier_issue): offer, re-check, commit, output queue, route record
   // ---------------------------------------------------------------------------------------------
   logic [MsiInFlight-1:0]           tag_ok;
   logic [MsiInFlight-1:0]           tag_in_use;
@@ -468,11 +437,16 @@ module esk_msi_notifier #(
       .gm_refused_o      (gm_refused),
       .gm_back_o         (gm_back),
       .gm_leave_o        (gm_leave),
-      .msg_o             (msg_o),
-      .msg_valid_o       (msg_valid_o),
-      .msg_ready_i       (msg_ready_i),
+      .offer_valid_o     (msi_offer_valid_o),
+      .offer_src_o       (msi_offer_src_o),
+      .offer_src_onehot_o(msi_offer_src_onehot_o),
+      .offer_dom_onehot_o(msi_offer_dom_onehot_o),
       .msi_sent_valid_o  (msi_sent_valid_o),
       .msi_sent_src_o    (msi_sent_src_o),
+      .msg_o             (msg_o),
+      .msg_valid_o       (msg_valid_o),
+      .msg_int_ready_i   (msg_int_ready_i),
+      .msg_ext_ready_i   (msg_ext_ready_i),
       .route_err_valid_o (route_err_valid_q),
       .route_err_o       (route_err_o),
       .out_valid_o       (out_valid_q)
@@ -622,20 +596,13 @@ module esk_msi_notifier #(
   // Clock request. The notifier needs its clock while any state is not idle, for an eligible
   // source, a held or deferred source whose release the next edge may take, an input valid or
   // pulse of this cycle, and a pulse of the previous cycle (the address configuration copy and
-  // the scans' staleness use it): that is busy_d. Timing: the request reaches the gate's latch
-  // through a few gate levels, so it is built from registered terms only.
-  // * busy_q is busy_d registered (a whole cycle to settle). Work present in cycle t was present
-  //   in t - 1 or arrived in t - 1, so busy_q covers it; the clock runs one cycle longer than
-  //   the work.
-  // * New work that can arrive while the notifier is idle opens the gate in its own cycle: an
-  //   eligible source (msi_pend_i, APLIC registers, through the OR over the sources), genmsi and
-  //   src_cfg_wr (APLIC registers), the completions (registers of the router and the AXI
-  //   master; they come only while a tag or an external entry is in use, so busy_q covers them
-  //   too).
-  // * dom_cfg_wr_i is decoded in the APLIC and fans out over the whole notifier, too late for
-  //   the gate. It is replaced by the APLIC's idle level (registered from its access state
-  //   machines): a domain configuration write happens only in an access, so the level is low
-  //   in every cycle with a dom_cfg_wr_i pulse (a_dom_cfg_wr_aplic_busy).
+  // the scans' staleness use it): that is busy_d. clk_req_o is busy_d registered, so no input
+  // reaches it in the same cycle. Work present in cycle t was present in t - 1 or arrived in
+  // t - 1, so busy_q covers it; the clock runs one cycle longer than the work. New work that
+  // arrives while the notifier is idle opens the gate in its own cycle through terms the block
+  // adds from registers of the senders (unit page, section "Clock request"): the APLIC's
+  // registered any-eligible flags, its genmsi and src_cfg_wr registers, its idle level in place
+  // of dom_cfg_wr_i, and the completion registers of the router and the AXI master.
   logic any_msi_pend;
   logic busy_d;
   logic busy_q;
@@ -648,9 +615,9 @@ module esk_msi_notifier #(
     busy_d = ~idle_o | any_msi_pend | release_due | genmsi_valid_i | src_cfg_wr_valid_i |
         (|dom_cfg_wr_i) | prev_src_valid_q | (|prev_dom_q) | (|msg_done_i) | ext_cpl_valid_i |
         ext_to_valid_i;
-    clk_req_o = busy_q | any_msi_pend | genmsi_valid_i | src_cfg_wr_valid_i | ~aplic_idle_i |
-        (|msg_done_i) | ext_cpl_valid_i | ext_to_valid_i;
   end
+
+  assign clk_req_o = busy_q;
 
   // The registered clock request; set by reset, so the first cycles after reset are clocked.
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_busy_reg
@@ -699,10 +666,11 @@ module esk_msi_notifier #(
 
 `ifndef SYNTHESIS
   // Checker of the held set, written from the specification's rules and apart from the mask
-  // unit: a fresh source message (tag ok, no configuration pulse of its source or domain,
-  // eligible in its domain with IE and DM set) that fails the route check in its issue-stage
-  // cycle holds its source; the hold ends with a src_cfg_wr of the source, a dom_cfg_wr of a
-  // domain in which it is eligible, or a cycle in which it is eligible in no domain.
+  // unit: a source message that is not stale (tag ok, no configuration pulse of its source or
+  // domain, eligible in its domain with IE and DM set) that fails the route check in its
+  // issue-stage cycle holds its source; the hold ends with a src_cfg_wr of the source, a
+  // dom_cfg_wr of a domain in which it is eligible, or a cycle in which it is eligible in no
+  // domain.
   logic [NumSources:0] chk_held_d;
   logic [NumSources:0] chk_held_q;
   logic [NumSources:0] chk_pend_any;
@@ -793,14 +761,7 @@ module esk_msi_notifier #(
   a_tgt_rd_src_legal :
   assert property (tgt_rd_valid_o |-> (tgt_rd_req_o.src != '0) &&
                    (32'(tgt_rd_req_o.src) <= NumSources));
-  // Target responses: never more than the launch queue holds, in launch order.
-  a_rsp_room :
-  assert property (tgt_rd_rsp_valid_i |-> rsp_push_ready);
-  a_rsp_order :
-  assert property (rsp_pop |-> rsp_head.src == ctx_head.src);
-  a_rsp_count :
-  assert property (rsp_count <= ctx_count);
-  // The commit point: msi_sent only with the first cycle of a source message.
+  // The sent notice names a legal source.
   a_sent_src_legal :
   assert property (msi_sent_valid_o |-> (msi_sent_src_o != '0) &&
                    (32'(msi_sent_src_o) <= NumSources));
@@ -824,22 +785,24 @@ module esk_msi_notifier #(
   // A genmsi at the issue stage belongs to a domain whose genmsi is in the pipeline.
   a_gm_in_pipe :
   assert property (iss_valid && iss_gm |-> gm_in_pipe[iss_dom]);
-  // Clock request: whenever a valid-only output or any state is active.
+  // Clock request: the request the block builds (this unit's registered need and its inputs'
+  // valids; dom_cfg_wr_i stands for the APLIC's busy level, which covers it at the top level)
+  // covers every valid-only output and any state.
+  logic chk_clk_req;
+
+  assign chk_clk_req = busy_q | any_msi_pend | genmsi_valid_i | src_cfg_wr_valid_i |
+      (|dom_cfg_wr_i) | (|msg_done_i) | ext_cpl_valid_i | ext_to_valid_i;
+
   a_clk_req :
-  assert property (!clk_req_o |-> idle_o && !msg_valid_o && !tgt_rd_valid_o &&
-                   !msi_sent_valid_o && genmsi_done_o == '0 && !msi_err_valid_o &&
-                   !route_err_valid_o && !msi_repend_valid_o);
-  // The registered request covers the previous cycle's full condition, and the gate is open in
-  // every cycle with an input valid or pulse.
+  assert property (!chk_clk_req |-> idle_o && !msg_valid_o && !tgt_rd_valid_o &&
+                   !msi_offer_valid_o && !msi_sent_valid_o && genmsi_done_o == '0 &&
+                   !msi_err_valid_o && !route_err_valid_o && !msi_repend_valid_o);
+  // The registered request covers the previous cycle's full condition, and a target response
+  // comes only while the registered request is high.
   a_clk_req_busy :
   assert property (busy_d |=> clk_req_o);
-  a_clk_req_inputs :
-  assert property (any_msi_pend || genmsi_valid_i || src_cfg_wr_valid_i || (|dom_cfg_wr_i) ||
-                   (|msg_done_i) || ext_cpl_valid_i || ext_to_valid_i || tgt_rd_rsp_valid_i
-                   |-> clk_req_o);
-  // The environment rule behind the dom_cfg_wr_i term: a pulse only while the APLIC is busy.
-  a_dom_cfg_wr_aplic_busy :
-  assert property ((|dom_cfg_wr_i) |-> !aplic_idle_i);
+  a_clk_req_rsp :
+  assert property (tgt_rd_rsp_valid_i |-> clk_req_o);
   // Known outputs after reset; payloads known while valid.
   a_known :
   assert property (!$isunknown(
@@ -847,6 +810,7 @@ module esk_msi_notifier #(
         tgt_rd_valid_o,
         genmsi_ready_o,
         genmsi_done_o,
+        msi_offer_valid_o,
         msi_sent_valid_o,
         msg_valid_o,
         idle_o,

@@ -5,7 +5,7 @@
 // comes (keep_i low), by a dom_cfg_wr of any domain (clear_all_i), and one at a time per ended
 // external entry (freed_i): each end owes one release, and the owed releases take the deferred
 // sources in round-robin order after the last one released, so a freed entry costs one launch
-// and not one per deferred source. A release is also owed after RefreshCycles cycles with an
+// and not one per deferred source. A release is also owed after RetryCycles cycles with an
 // entry free (room_i), a source deferred and no release owed, so no source stays deferred while
 // room is left unused (a released source that left the scan without taking the entry).
 // Structure: a three-stage picker over the registered set: P1 per 64-bit word the lowest set
@@ -48,8 +48,8 @@ module esk_msi_notifier_defer #(
   localparam int unsigned PadW = NumWords * WordBits;
   localparam int unsigned SrcW = esk_pkg::src_w(Cfg);
   localparam int unsigned OwedW = $clog2(NumExt + 1);
-  localparam int unsigned RefreshCycles = 16;
-  localparam int unsigned RefreshW = $clog2(RefreshCycles);
+  localparam int unsigned RetryCycles = 16;
+  localparam int unsigned RetryW = $clog2(RetryCycles);
 
   logic [NumSources:0]           defer_d;
   logic [NumSources:0]           defer_q;
@@ -156,43 +156,44 @@ module esk_msi_notifier_defer #(
     end
   end
 
-  // A release makes the three stages stale: each holds a value computed before it.
-  logic [2:0] fresh_d;
-  logic [2:0] fresh_q;
+  // A release makes the three picker stages stale: each holds a value computed before it, so
+  // each stage's value is valid again only once it has been recomputed after the release.
+  logic [2:0] stage_valid_d;
+  logic [2:0] stage_valid_q;
 
-  always_comb begin : p_fresh
-    fresh_d[0] = ~release_now;
-    fresh_d[1] = fresh_q[0] & ~release_now;
-    fresh_d[2] = fresh_q[1] & ~release_now;
+  always_comb begin : p_stage_valid
+    stage_valid_d[0] = ~release_now;
+    stage_valid_d[1] = stage_valid_q[0] & ~release_now;
+    stage_valid_d[2] = stage_valid_q[1] & ~release_now;
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Owed releases and the refresh timer
+  // Owed releases and the retry timer
   // ---------------------------------------------------------------------------------------------
-  logic [   OwedW-1:0] owed_d;
-  logic [   OwedW-1:0] owed_q;
-  logic [RefreshW-1:0] refresh_d;
-  logic [RefreshW-1:0] refresh_q;
-  logic                refresh_due;
-  logic                any_deferred;
-  logic                cand_deferred;
+  logic [ OwedW-1:0] owed_d;
+  logic [ OwedW-1:0] owed_q;
+  logic [RetryW-1:0] retry_d;
+  logic [RetryW-1:0] retry_q;
+  logic              retry_due;
+  logic              any_deferred;
+  logic              cand_deferred;
 
   assign any_deferred  = |defer_q;
   assign cand_deferred = |(defer_q & cand_onehot_q);
-  assign release_now   = (owed_q != '0) & fresh_q[2] & cand_valid_q & cand_deferred;
-  assign refresh_due   = room_i & any_deferred & (owed_q == '0);
+  assign release_now   = (owed_q != '0) & stage_valid_q[2] & cand_valid_q & cand_deferred;
+  assign retry_due     = room_i & any_deferred & (owed_q == '0);
 
   always_comb begin : p_owed_next
     logic [OwedW:0] sum;
-    sum = (OwedW + 1)'(owed_q) + (OwedW + 1)'(freed_i) + (OwedW + 1)'(refresh_q ==
-                                                                    RefreshW'(RefreshCycles - 1));
+    sum = (OwedW + 1)'(owed_q) + (OwedW + 1)'(freed_i) + (OwedW + 1)'(retry_q ==
+                                                                    RetryW'(RetryCycles - 1));
     sum = sum - (OwedW + 1)'(release_now);
     owed_d = (sum > (OwedW + 1)'(NumExt)) ? OwedW'(NumExt) : OwedW'(sum);
     // Nothing left to release: the owed count ends (a later deferral finds every entry busy).
     if (!any_deferred && !defer_i) begin
       owed_d = '0;
     end
-    refresh_d = (refresh_due && !release_now) ? refresh_q + RefreshW'(1) : '0;
+    retry_d = (retry_due && !release_now) ? retry_q + RetryW'(1) : '0;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -213,25 +214,25 @@ module esk_msi_notifier_defer #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_ctrl_reg
     if (!rst_ni) begin
-      defer_q      <= '0;
-      above_q      <= '0;
-      all_any_q    <= '0;
-      hi_any_q     <= '0;
-      pick_valid_q <= 1'b0;
-      cand_valid_q <= 1'b0;
-      fresh_q      <= '0;
-      owed_q       <= '0;
-      refresh_q    <= '0;
+      defer_q       <= '0;
+      above_q       <= '0;
+      all_any_q     <= '0;
+      hi_any_q      <= '0;
+      pick_valid_q  <= 1'b0;
+      cand_valid_q  <= 1'b0;
+      stage_valid_q <= '0;
+      owed_q        <= '0;
+      retry_q       <= '0;
     end else begin
-      defer_q      <= defer_d;
-      above_q      <= above_d;
-      all_any_q    <= all_any_d;
-      hi_any_q     <= hi_any_d;
-      pick_valid_q <= pick_valid_d;
-      cand_valid_q <= pick_valid_q;
-      fresh_q      <= fresh_d;
-      owed_q       <= owed_d;
-      refresh_q    <= refresh_d;
+      defer_q       <= defer_d;
+      above_q       <= above_d;
+      all_any_q     <= all_any_d;
+      hi_any_q      <= hi_any_d;
+      pick_valid_q  <= pick_valid_d;
+      cand_valid_q  <= pick_valid_q;
+      stage_valid_q <= stage_valid_d;
+      owed_q        <= owed_d;
+      retry_q       <= retry_d;
     end
   end
 
@@ -271,9 +272,9 @@ module esk_msi_notifier_defer #(
   a_release_owed :
   assert property (release_now |-> owed_q != '0);
   // A free entry and a deferred source lead to a release or to the deferred set emptying
-  // within a bound (the refresh), so no source waits for room that is there.
+  // within a bound (the retry timer), so no source waits for room that is there.
   a_no_stranding :
-  assert property (room_i && any_deferred |-> ##[0:RefreshCycles + 8]
+  assert property (room_i && any_deferred |-> ##[0:RetryCycles + 8]
                    (release_now || !any_deferred || !room_i));
   a_known :
   assert property (!$isunknown({defer_o, release_o, owed_q}));

@@ -117,7 +117,8 @@ module esk_msi_notifier_ext #(
   end
 
   // A configuration write of the entry's source or domain after its issue makes it stale (the
-  // issue stage sends nothing in a cycle with such a write, so a new entry starts fresh).
+  // issue stage sends nothing in a cycle with such a write, so a new entry starts with its stale
+  // flag clear).
   always_comb begin : p_hit
     for (int unsigned e = 0; e < NumExt; e++) begin
       hit[e] = ~gm_q[e] & ((src_cfg_wr_valid_i & (src_cfg_wr_src_i == src_q[e])) |
@@ -155,7 +156,7 @@ module esk_msi_notifier_ext #(
   logic                cpl_err;
   logic     [IdxW-1:0] rec_idx;
   logic                rec_valid;
-  logic                rec_fresh;
+  logic                rec_not_stale;
   logic                err_valid_q;
   msi_err_t            err_d;
   msi_err_t            err_q;
@@ -163,12 +164,12 @@ module esk_msi_notifier_ext #(
   logic     [SrcW-1:0] repend_src_q;
   logic     [DomW-1:0] repend_dom_q;
 
-  assign cpl_err   = cpl_valid_i & cpl_resp_i[1];  // SLVERR (10) or DECERR (11)
-  assign rec_valid = cpl_err | to_valid_i;
-  assign rec_idx   = cpl_err ? IdxW'(cpl_tag_i) : IdxW'(to_tag_i);
+  assign cpl_err       = cpl_valid_i & cpl_resp_i[1];  // SLVERR (10) or DECERR (11)
+  assign rec_valid     = cpl_err | to_valid_i;
+  assign rec_idx       = cpl_err ? IdxW'(cpl_tag_i) : IdxW'(to_tag_i);
   // Not stale at its end: no configuration write of its source or domain from the cycle after
   // its issue up to this cycle.
-  assign rec_fresh = ~stale_q[rec_idx] & ~hit[rec_idx];
+  assign rec_not_stale = ~stale_q[rec_idx] & ~hit[rec_idx];
 
   always_comb begin : p_err_next
     err_d         = '0;
@@ -180,7 +181,7 @@ module esk_msi_notifier_ext #(
     err_d.addr    = addr_q[rec_idx];
   end
 
-  assign err_hold_valid_o = rec_valid & ~gm_q[rec_idx] & rec_fresh;
+  assign err_hold_valid_o = rec_valid & ~gm_q[rec_idx] & rec_not_stale;
   assign err_hold_src_o   = src_q[rec_idx];
   assign freed_o          = cpl_valid_i | to_valid_i;
 
@@ -290,8 +291,8 @@ module esk_msi_notifier_ext #(
   // second retirement needs an entry in use.
   a_retired_free :
   assert property (to_valid_i |-> !busy_d[IdxW'(to_tag_i)]);
-  // The error path: every error end gives one record; a fresh source end one re-pend and hold,
-  // in the next cycle, with the entry's source and domain; a stale end none.
+  // The error path: every error end gives one record; a source end that is not stale one
+  // re-pend and hold, in the next cycle, with the entry's source and domain; a stale end none.
   a_err_record :
   assert property (cpl_err |=> msi_err_valid_o && !msi_err_o.timeout && msi_err_o.resp[1]);
   a_to_record :

@@ -8,9 +8,10 @@
 // it is offered again only while an external entry is free (ext_room_i) or after a dom_cfg_wr
 // of any domain (its address may have changed). An internal genmsi never comes back, so it
 // never waits for external room, and one domain's waiting genmsi never holds another domain's.
-// Latency: a request taken in cycle t is offered from t + 1; a launch in t frees nothing until
-// the issue stage's decision.
-// Handshakes: genmsi valid/ready (ready depends on the request's domain and on registers);
+// Latency: a request is taken in its second cycle at the earliest; taken in cycle t it is
+// offered from t + 1; a launch in t frees nothing until the issue stage's decision.
+// Handshakes: genmsi valid/ready; ready is a register, high from the second cycle of a request
+// whose domain's register is free (the request is held stable until ready);
 // launch_req_o/launch_i (launch_i only with launch_req_o, for the offered domain).
 module esk_msi_notifier_gm #(
     parameter  esk_pkg::esk_cfg_t Cfg          = esk_pkg::EskCfgTensorArray,
@@ -73,13 +74,23 @@ module esk_msi_notifier_gm #(
     end
   end
 
-  // The APLIC holds one request per domain until its genmsi_done, so the domain's register is
-  // always free for it; the ready term keeps the rule local.
-  assign genmsi_ready_o = ~|(req_dom_onehot & (hold_valid_q | in_pipe_q));
+  // Ready from a register, so the request's domain does not reach the output in its cycle: it
+  // is set for the request of this cycle when it is not taken now and its domain's register is
+  // free after this cycle. The request is held with a stable payload until ready, so a ready
+  // high in the next cycle belongs to the same request. The APLIC holds one request per domain
+  // until its genmsi_done, so the domain's register is always free for it.
+  logic ready_d;
+  logic ready_q;
+
+  assign genmsi_ready_o = ready_q;
+
+  always_comb begin : p_ready_next
+    ready_d = genmsi_valid_i & ~ready_q & ~|(req_dom_onehot & (hold_valid_d | in_pipe_d));
+  end
 
   always_comb begin : p_events
     for (int unsigned d = 0; d < NumDomains; d++) begin
-      accept_sel[d] = genmsi_valid_i & genmsi_ready_o & req_dom_onehot[d];
+      accept_sel[d] = genmsi_valid_i & ready_q & req_dom_onehot[d];
       back_sel[d]   = gm_back_i & (issue_dom_i == DomW'(d));
       leave_sel[d]  = gm_leave_i & (issue_dom_i == DomW'(d));
       launch_sel[d] = launch_i & gnt[d];
@@ -110,10 +121,12 @@ module esk_msi_notifier_gm #(
       hold_valid_q <= '0;
       in_pipe_q    <= '0;
       wait_room_q  <= '0;
+      ready_q      <= 1'b0;
     end else begin
       hold_valid_q <= hold_valid_d;
       in_pipe_q    <= in_pipe_d;
       wait_room_q  <= wait_room_d;
+      ready_q      <= ready_d;
     end
   end
 
@@ -166,6 +179,11 @@ module esk_msi_notifier_gm #(
   assert property (!(gm_back_i && gm_leave_i));
   a_req_dom_range :
   assert property (genmsi_valid_i |-> 32'(genmsi_req_i.dom) < NumDomains);
+  // A request is taken only into a free domain register, and a ready only follows a request.
+  a_accept_free :
+  assert property (genmsi_valid_i && ready_q |-> ~|(req_dom_onehot & (hold_valid_q | in_pipe_q)));
+  a_ready_follows_req :
+  assert property (ready_q |-> $past(genmsi_valid_i && !ready_q));
   // A genmsi waits for external room only after it came back, so an internal genmsi, which
   // never comes back, never waits for it.
   a_wait_room_held :

@@ -1,22 +1,23 @@
 `default_nettype none
-// esk_msi_notifier_issue: the MSI notifier's issue stage (the commit point) and output register.
-// Function: the stage evaluates the checked message of stage C whenever its output register is
-// free and always takes it (in_ready_o = evaluated). It re-checks the source against this
-// cycle's eligibility (pending, enabled, active in the same domain, IE and DM) and this cycle's
-// configuration pulses, with the tag's staleness flag, and decides one outcome: a source
-// message is sent when fresh, routable and its path has room (internal: always; external: a
-// free external entry), held when fresh and refused by the route check, deferred when fresh
-// and routable but external without a free entry, dropped otherwise; a genmsi is sent when
-// routable with room, refused when not routable, and returned to its holding register when
-// external without room. A sent message rises on msg_valid_o with msi_sent_valid_o (source
-// messages only); one that the router does not take at once (an internal message waiting for a
-// direct-channel credit) waits in the output register. An external message carries its
-// external entry as its tag. A refusal pulses route_err one cycle later (registered).
-// Timing: the re-check is a registered one-hot AND-OR over msi_pend_i, a domain AND-OR and two
-// gate levels; it drives outputs and register inputs only, never the stall of earlier stages.
-// Latency: decision in the cycle of evaluation; route_err_valid_o one cycle later.
-// Handshakes: in valid/ready from stage C; msg valid/ready to the router (valid held with a
-// stable payload until ready).
+// esk_msi_notifier_issue: the MSI notifier's issue stage (the commit point) and output queue.
+// Function: the stage evaluates the checked message of stage C whenever its output queue has
+// room and always takes it (in_ready_o = evaluated). A source message is offered to the APLIC
+// (offer_*: valid, one-hot source and domain, source number) when its tag saw no configuration
+// change, it is routable and its path has room (internal: always; external: a free external
+// entry); the offer's one-hot selects are stage C's registers and its valid is an AND of
+// registers and the tag's staleness flag. The commit is the offer with the source still
+// eligible in its domain in this cycle's msi_pend_i, IE and DM set, and no configuration pulse
+// of the source or the domain in this cycle: the APLIC evaluates the same condition per source
+// from the offer and clears the pending bit at the end of the cycle, and this stage registers
+// its own decision. A committed message, and a routable genmsi with room, enters the output
+// queue and reaches msg_valid_o in the next cycle, with msi_sent_valid_o (source messages).
+// Otherwise a source message is held (route refusal), deferred (external, no free entry) or
+// dropped; a genmsi is refused or returned to its holding register (external, no room).
+// Timing: the re-check's one-hot AND-OR over msi_pend_i feeds registers only; every output is
+// a register or stage C's registers through the offer's AND and staleness select.
+// Latency: decision in the cycle of evaluation; msg_valid_o, msi_sent_valid_o and route_err
+// one cycle later. Handshakes: in valid/ready from stage C; msg valid/ready to the router with
+// one ready per path (valid and payload from the queue's registers, held until ready).
 module esk_msi_notifier_issue #(
     parameter  esk_pkg::esk_cfg_t Cfg         = esk_pkg::EskCfgTensorArray,
     parameter  type               msg_t       = logic,
@@ -63,29 +64,45 @@ module esk_msi_notifier_issue #(
     output logic gm_refused_o,
     output logic gm_back_o,
     output logic gm_leave_o,
-    // Router and APLIC
-    output msg_t msg_o,
-    output logic msg_valid_o,
-    input logic msg_ready_i,
+    // APLIC: the offer of this cycle; it commits where the source is still eligible
+    output logic offer_valid_o,
+    output logic [SrcW-1:0] offer_src_o,
+    output logic [NumSources:0] offer_src_onehot_o,
+    output logic [NumDomains-1:0] offer_dom_onehot_o,
+    // APLIC: the source whose message committed in the previous cycle (registered)
     output logic msi_sent_valid_o,
     output logic [SrcW-1:0] msi_sent_src_o,
+    // Router: one ready per path; the queue head's path selects it
+    output msg_t msg_o,
+    output logic msg_valid_o,
+    input logic msg_int_ready_i,
+    input logic msg_ext_ready_i,
     // Route refusal record (registered pulse)
     output logic route_err_valid_o,
     output route_err_t route_err_o,
-    // Status: a sent message waits for the router
+    // Status: a sent message waits in the output queue
     output logic out_valid_o
 );
 
-  logic                  out_valid_d;
-  logic                  out_valid_q;  // msg_valid_o waits for ready with out_msg_q
-  msg_t                  out_msg_q;
+  // Output queue: two entries keep one message per cycle with a registered room flag.
+  localparam int unsigned OutDepth = 2;
+  localparam int unsigned OutCntW = $clog2(OutDepth + 1);
+  // The queue's head is registered, so msg_valid_o and msg_o come from flops; never flushed.
+  localparam bit OutFallThrough = 1'b0;
+  localparam logic OutFlush = 1'b0;
+
+  logic                  out_room;
+  logic [   OutCntW-1:0] out_count;
+  logic                  out_pop;
   msg_t                  msg_out;
   logic                  eval;
   logic                  internal;
   logic                  hit;
   logic                  eligible;
-  logic                  fresh;
+  logic                  still_eligible;
   logic                  path;
+  logic                  offer;
+  logic                  commit;
   logic                  send;
   logic                  defer;
   logic                  hold;
@@ -94,12 +111,19 @@ module esk_msi_notifier_issue #(
   logic [NumDomains-1:0] dom_eligible;
 
   assign internal   = in_msg_i.internal;
-  assign eval       = in_valid_i & ~out_valid_q;
+  assign eval       = in_valid_i & out_room;
   assign in_ready_o = eval;
+  assign path       = internal | ext_room_i;
 
-  // The re-check reads this cycle's eligibility. The source and domain selects are registered
-  // one-hot vectors, so the NumSources-wide select is one AND level and an OR tree per domain,
-  // in parallel, then a NumDomains-wide AND-OR with IE and DM.
+  // The offer: every term is a register (stage C, the queue's room, the external room) or the
+  // tag's staleness flag selected by stage C's tag.
+  assign offer      = eval & ~in_gm_i & in_route_ok_i & in_tag_ok_i & path;
+
+  // The re-check reads this cycle's eligibility, exactly as the APLIC's per-source commit does:
+  // the source's bit in the offered domain, that domain's IE and DM, and no configuration pulse
+  // of the source or the domain in this cycle. The selects are registered one-hot vectors, so
+  // the NumSources-wide select is one AND level and an OR tree per domain, in parallel, then a
+  // NumDomains-wide AND-OR; its result reaches registers only.
   always_comb begin : p_recheck
     for (int unsigned d = 0; d < NumDomains; d++) begin
       dom_eligible[d] = |(msi_pend_i[d] & in_src_onehot_i);
@@ -107,14 +131,14 @@ module esk_msi_notifier_issue #(
     hit = (src_cfg_wr_valid_i & (src_cfg_wr_src_i == in_src_i)) |
         (|(dom_cfg_wr_i & in_dom_onehot_i));
     eligible = |(in_dom_onehot_i & dom_eligible & dom_ie_i & dom_dm_i);
-    fresh = in_tag_ok_i & ~hit & eligible;
+    still_eligible = in_tag_ok_i & ~hit & eligible;
+    commit = offer & eligible & ~hit;
   end
 
   always_comb begin : p_issue
-    path       = internal | ext_room_i;
-    send       = eval & in_route_ok_i & (in_gm_i | fresh) & path;
-    defer      = eval & ~in_gm_i & fresh & in_route_ok_i & ~path;
-    hold       = eval & ~in_gm_i & fresh & ~in_route_ok_i;
+    send       = commit | (eval & in_gm_i & in_route_ok_i & path);
+    defer      = eval & ~in_gm_i & still_eligible & in_route_ok_i & ~path;
+    hold       = eval & ~in_gm_i & still_eligible & ~in_route_ok_i;
     gm_refused = eval & in_gm_i & ~in_route_ok_i;
     gm_back    = eval & in_gm_i & in_route_ok_i & ~path;
   end
@@ -127,37 +151,60 @@ module esk_msi_notifier_issue #(
     end
   end
 
-  assign out_valid_d = (out_valid_q | send) & ~msg_ready_i;
+  // Output queue: registered head, so msg_valid_o and msg_o come from registers; its room is
+  // registered too (push_ready is "not full"). Messages leave in commit order.
+  assign out_pop = msg_o.internal ? msg_int_ready_i : msg_ext_ready_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_out_ctrl_reg
+  esk_fifo #(
+      .Depth      (OutDepth),
+      .data_t     (msg_t),
+      .FallThrough(OutFallThrough)
+  ) i_out_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (OutFlush),
+      .push_valid_i(send),
+      .push_ready_o(out_room),
+      .push_data_i (msg_out),
+      .pop_valid_o (msg_valid_o),
+      .pop_ready_i (out_pop),
+      .pop_data_o  (msg_o),
+      .count_o     (out_count)
+  );
+
+  // The sent notice, registered: the APLIC already cleared the pending bit in the commit cycle.
+  logic            sent_valid_q;
+  logic [SrcW-1:0] sent_src_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_sent_ctrl_reg
     if (!rst_ni) begin
-      out_valid_q <= 1'b0;
+      sent_valid_q <= 1'b0;
     end else begin
-      out_valid_q <= out_valid_d;
+      sent_valid_q <= commit;
     end
   end
 
-  // Datapath: loaded whenever the stage evaluates (an enable from registers); used only when
-  // the evaluated message was sent and not taken.
-  always_ff @(posedge clk_i) begin : p_out_data_reg
-    if (eval) begin
-      out_msg_q <= msg_out;
+  always_ff @(posedge clk_i) begin : p_sent_data_reg
+    if (commit) begin
+      sent_src_q <= in_src_i;
     end
   end
 
-  assign msg_o            = out_valid_q ? out_msg_q : msg_out;
-  assign msg_valid_o      = out_valid_q | send;
-  assign msi_sent_valid_o = send & ~in_gm_i;
-  assign msi_sent_src_o   = in_src_i;
-  assign eval_o           = eval;
-  assign send_o           = send;
-  assign drop_o           = eval & ~send;
-  assign defer_o          = defer;
-  assign hold_o           = hold;
-  assign gm_refused_o     = gm_refused;
-  assign gm_back_o        = gm_back;
-  assign gm_leave_o       = eval & in_gm_i & ~gm_back;
-  assign out_valid_o      = out_valid_q;
+  assign offer_valid_o      = offer;
+  assign offer_src_o        = in_src_i;
+  assign offer_src_onehot_o = in_src_onehot_i;
+  assign offer_dom_onehot_o = in_dom_onehot_i;
+  assign msi_sent_valid_o   = sent_valid_q;
+  assign msi_sent_src_o     = sent_src_q;
+  assign eval_o             = eval;
+  assign send_o             = send;
+  assign drop_o             = eval & ~send;
+  assign defer_o            = defer;
+  assign hold_o             = hold;
+  assign gm_refused_o       = gm_refused;
+  assign gm_back_o          = gm_back;
+  assign gm_leave_o         = eval & in_gm_i & ~gm_back;
+  assign out_valid_o        = msg_valid_o;
 
   // Route refusals, registered: one pulse per refused source message or genmsi.
   logic       route_err_valid_q;
@@ -208,14 +255,12 @@ module esk_msi_notifier_issue #(
   endclocking
   default disable iff (!rst_ni);
 
-  // An external message only with a free entry, and it never waits for the router, so the
-  // output register only ever holds an internal message waiting for a direct-channel credit.
+  // An external message only with a free entry; at the head of the queue it never waits for
+  // the router (the AXI master takes every message of a free entry).
   a_ext_needs_entry :
   assert property (send && !internal |-> ext_room_i);
   a_ext_never_waits :
-  assert property (msg_valid_o && !msg_o.internal |-> msg_ready_i);
-  a_out_internal :
-  assert property (out_valid_q |-> out_msg_q.internal);
+  assert property (msg_valid_o && !msg_o.internal |-> msg_ext_ready_i);
   // The outcomes are exclusive.
   a_outcome_onehot :
   assert property (eval |-> $onehot(
@@ -228,18 +273,33 @@ module esk_msi_notifier_issue #(
         eval & ~send & ~hold & ~defer & ~gm_refused & ~gm_back
       }
   ));
+  // A commit only with an offer; the offer's selects are one-hot when it is valid.
+  a_commit_offered :
+  assert property (commit |-> offer && !in_gm_i);
+  a_offer_onehot :
+  assert property (offer |-> $onehot(
+      in_src_onehot_i
+  ) && $onehot(
+      in_dom_onehot_i
+  ) && in_src_onehot_i[in_src_i] && !in_src_onehot_i[0]);
   // Valid held and payload stable until ready.
   a_msg_stable :
-  assert property (msg_valid_o && !msg_ready_i |=> msg_valid_o && $stable(msg_o));
-  // The commit point: msi_sent only with the first cycle of a source message.
-  a_sent_with_msg :
-  assert property (msi_sent_valid_o |-> msg_valid_o && !out_valid_q && !in_gm_i);
+  assert property (msg_valid_o && !out_pop |=> msg_valid_o && $stable(msg_o));
+  // The sent notice follows the commit by one cycle and its message is in the queue then.
+  a_sent_after_commit :
+  assert property (commit |=> msi_sent_valid_o && msi_sent_src_o == $past(in_src_i) && msg_valid_o);
   a_sent_src_legal :
   assert property (msi_sent_valid_o |-> (msi_sent_src_o != '0) &&
                    (32'(msi_sent_src_o) <= NumSources));
+  a_out_count :
+  assert property (32'(out_count) <= OutDepth);
   a_known :
   assert property (!$isunknown(
-      {in_ready_o, msg_valid_o, msi_sent_valid_o, route_err_valid_o, out_valid_o}
+      {in_ready_o, msg_valid_o, msi_sent_valid_o, route_err_valid_o, out_valid_o, offer_valid_o}
+  ));
+  a_offer_known :
+  assert property (offer_valid_o |-> !$isunknown(
+      {offer_src_o, offer_src_onehot_o, offer_dom_onehot_o}
   ));
   a_route_err_known :
   assert property (route_err_valid_o |-> !$isunknown(route_err_o));

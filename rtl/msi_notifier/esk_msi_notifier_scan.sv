@@ -1,6 +1,5 @@
 `default_nettype none
 // esk_msi_notifier_scan: round-robin scan of one domain's eligible sources.
-//
 // Function: the eligible vector is pend_i & ~mask_i (mask_i: sources in the notifier's pipeline
 // or in flight, and held sources), cut into 64-bit words. Stage A registers, per word, its OR
 // and its lowest set bit, and for the round-robin pointer's word the lowest set bit above the

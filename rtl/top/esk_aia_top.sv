@@ -290,6 +290,11 @@ module esk_aia_top #(
   logic genmsi_valid;
   logic genmsi_ready;
   logic [NumDomains-1:0] genmsi_done;
+  logic [NumDomains-1:0] msi_pend_any;
+  logic msi_offer_valid;
+  logic [SrcW-1:0] msi_offer_src;
+  logic [NumSources:0] msi_offer_src_onehot;
+  logic [NumDomains-1:0] msi_offer_dom_onehot;
   logic msi_sent_valid;
   logic [SrcW-1:0] msi_sent_src;
   logic aplic_init_done;
@@ -304,7 +309,8 @@ module esk_aia_top #(
   // MSI notifier and delivery router
   esk_msg_t msg;
   logic msg_valid;
-  logic msg_ready;
+  logic msg_int_ready;
+  logic msg_ext_ready;
   logic [MsiInFlight-1:0] msg_done;
   logic notifier_idle;
   esk_msg_t ext_msg;
@@ -328,6 +334,7 @@ module esk_aia_top #(
   logic [esk_pkg::dom_w(Cfg)-1:0] msi_repend_dom;
   // AXI MSI master to notifier: write slots whose two AXI IDs are held by retired writes
   logic [Cfg.AxiMstOutstanding-1:0] ext_blocked;
+  logic notifier_clk_req_state;
   logic notifier_clk_req;
   // Control and status page inputs of the MSI master, at their reset values until the page is
   // built: the configuration's write attributes and no timeout.
@@ -584,56 +591,61 @@ module esk_aia_top #(
       .csp_req_t   (esk_csp_req_t),
       .csp_rsp_t   (esk_csp_rsp_t)
   ) i_aplic (
-      .clk_i             (clk_fabric_i),
-      .rst_ni            (rst_fabric_n),
-      .axi_req_i         (aplic_axi_req),
-      .axi_rsp_o         (aplic_axi_rsp),
-      .rect_level_i      (rect_level),
-      .rect_rise_i       (rect_rise),
-      .src_mode_o        (src_mode),
-      .src_mode_chg_o    (src_mode_chg),
-      .msi_pend_o        (msi_pend),
-      .tgt_rd_req_i      (tgt_rd_req),
-      .tgt_rd_valid_i    (tgt_rd_valid),
-      .tgt_rd_ready_o    (tgt_rd_ready),
-      .tgt_rd_rsp_o      (tgt_rd_rsp),
-      .tgt_rd_rsp_valid_o(tgt_rd_rsp_valid),
-      .msi_addr_cfg_o    (msi_addr_cfg),
-      .dom_ie_o          (dom_ie),
-      .dom_dm_o          (dom_dm),
-      .src_cfg_wr_valid_o(src_cfg_wr_valid),
-      .src_cfg_wr_src_o  (src_cfg_wr_src),
-      .dom_cfg_wr_o      (dom_cfg_wr),
-      .genmsi_req_o      (genmsi_req),
-      .genmsi_valid_o    (genmsi_valid),
-      .genmsi_ready_i    (genmsi_ready),
-      .genmsi_done_i     (genmsi_done),
-      .msi_sent_valid_i  (msi_sent_valid),
-      .msi_sent_src_i    (msi_sent_src),
+      .clk_i                 (clk_fabric_i),
+      .rst_ni                (rst_fabric_n),
+      .axi_req_i             (aplic_axi_req),
+      .axi_rsp_o             (aplic_axi_rsp),
+      .rect_level_i          (rect_level),
+      .rect_rise_i           (rect_rise),
+      .src_mode_o            (src_mode),
+      .src_mode_chg_o        (src_mode_chg),
+      .msi_pend_o            (msi_pend),
+      .msi_pend_any_o        (msi_pend_any),
+      .tgt_rd_req_i          (tgt_rd_req),
+      .tgt_rd_valid_i        (tgt_rd_valid),
+      .tgt_rd_ready_o        (tgt_rd_ready),
+      .tgt_rd_rsp_o          (tgt_rd_rsp),
+      .tgt_rd_rsp_valid_o    (tgt_rd_rsp_valid),
+      .msi_addr_cfg_o        (msi_addr_cfg),
+      .dom_ie_o              (dom_ie),
+      .dom_dm_o              (dom_dm),
+      .src_cfg_wr_valid_o    (src_cfg_wr_valid),
+      .src_cfg_wr_src_o      (src_cfg_wr_src),
+      .dom_cfg_wr_o          (dom_cfg_wr),
+      .genmsi_req_o          (genmsi_req),
+      .genmsi_valid_o        (genmsi_valid),
+      .genmsi_ready_i        (genmsi_ready),
+      .genmsi_done_i         (genmsi_done),
+      .msi_offer_valid_i     (msi_offer_valid),
+      .msi_offer_src_i       (msi_offer_src),
+      .msi_offer_src_onehot_i(msi_offer_src_onehot),
+      .msi_offer_dom_onehot_i(msi_offer_dom_onehot),
+      .msi_sent_valid_i      (msi_sent_valid),
+      .msi_sent_src_i        (msi_sent_src),
       // The notifier re-pends the source of an external message the MSI master could not deliver.
-      .msi_repend_valid_i(msi_repend_valid),
-      .msi_repend_src_i  (msi_repend_src),
-      .msi_repend_dom_i  (msi_repend_dom),
-      .idc_pend_o        (aplic_idc_pend),
-      .idc_hart_o        (aplic_idc_hart),
-      .idc_prio_o        (aplic_idc_prio),
-      .idc_req_o         (aplic_idc_req),
-      .idc_valid_o       (aplic_idc_valid),
-      .idc_ready_i       (aplic_idc_ready),
-      .idc_rsp_i         (aplic_idc_rsp),
-      .idc_rsp_valid_i   (aplic_idc_rsp_valid),
-      .idc_claim_valid_i (aplic_idc_claim_valid),
-      .idc_claim_src_i   (aplic_idc_claim_src),
-      .csp_req_o         (aplic_csp_req),
-      .csp_valid_o       (aplic_csp_valid),
-      .csp_ready_i       (aplic_csp_ready),
-      .csp_rsp_i         (aplic_csp_rsp),
-      .csp_rsp_valid_i   (aplic_csp_rsp_valid),
-      .pending_o         (aplic_pending),
-      .enable_o          (aplic_enable),
-      .owner_o           (aplic_owner),
-      .init_done_o       (aplic_init_done),
-      .idle_o            (aplic_idle)
+      .msi_repend_valid_i    (msi_repend_valid),
+      .msi_repend_src_i      (msi_repend_src),
+      .msi_repend_dom_i      (msi_repend_dom),
+      .idc_pend_o            (aplic_idc_pend),
+      .idc_hart_o            (aplic_idc_hart),
+      .idc_prio_o            (aplic_idc_prio),
+      .idc_req_o             (aplic_idc_req),
+      .idc_valid_o           (aplic_idc_valid),
+      .idc_ready_i           (aplic_idc_ready),
+      .idc_rsp_i             (aplic_idc_rsp),
+      .idc_rsp_valid_i       (aplic_idc_rsp_valid),
+      .idc_claim_valid_i     (aplic_idc_claim_valid),
+      .idc_claim_src_i       (aplic_idc_claim_src),
+      .csp_req_o             (aplic_csp_req),
+      .csp_valid_o           (aplic_csp_valid),
+      .csp_ready_i           (aplic_csp_ready),
+      .csp_rsp_i             (aplic_csp_rsp),
+      .csp_rsp_valid_i       (aplic_csp_rsp_valid),
+      .pending_o             (aplic_pending),
+      .enable_o              (aplic_enable),
+      .owner_o               (aplic_owner),
+      .init_done_o           (aplic_init_done),
+      .idle_o                (aplic_idle)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -694,47 +706,61 @@ module esk_aia_top #(
       .msi_err_t   (esk_msi_err_t),
       .route_err_t (esk_route_err_t)
   ) i_msi_notifier (
-      .clk_i             (clk_notifier),
-      .rst_ni            (rst_fabric_n),
-      .msi_pend_i        (msi_pend),
-      .tgt_rd_req_o      (tgt_rd_req),
-      .tgt_rd_valid_o    (tgt_rd_valid),
-      .tgt_rd_ready_i    (tgt_rd_ready),
-      .tgt_rd_rsp_i      (tgt_rd_rsp),
-      .tgt_rd_rsp_valid_i(tgt_rd_rsp_valid),
-      .msi_addr_cfg_i    (msi_addr_cfg),
-      .dom_ie_i          (dom_ie),
-      .dom_dm_i          (dom_dm),
-      .src_cfg_wr_valid_i(src_cfg_wr_valid),
-      .src_cfg_wr_src_i  (src_cfg_wr_src),
-      .dom_cfg_wr_i      (dom_cfg_wr),
-      .aplic_idle_i      (aplic_idle),
-      .genmsi_req_i      (genmsi_req),
-      .genmsi_valid_i    (genmsi_valid),
-      .genmsi_ready_o    (genmsi_ready),
-      .genmsi_done_o     (genmsi_done),
-      .msi_sent_valid_o  (msi_sent_valid),
-      .msi_sent_src_o    (msi_sent_src),
-      .msg_o             (msg),
-      .msg_valid_o       (msg_valid),
-      .msg_ready_i       (msg_ready),
-      .msg_done_i        (msg_done),
-      .ext_cpl_valid_i   (ext_cpl_valid),
-      .ext_cpl_tag_i     (ext_cpl_tag),
-      .ext_cpl_resp_i    (ext_cpl_resp),
-      .ext_to_valid_i    (ext_to_valid),
-      .ext_to_tag_i      (ext_to_tag),
-      .ext_blocked_i     (ext_blocked),
-      .msi_err_valid_o   (msi_err_valid),
-      .msi_err_o         (msi_err),
-      .route_err_valid_o (route_err_valid),
-      .route_err_o       (route_err),
-      .msi_repend_valid_o(msi_repend_valid),
-      .msi_repend_src_o  (msi_repend_src),
-      .msi_repend_dom_o  (msi_repend_dom),
-      .clk_req_o         (notifier_clk_req),
-      .idle_o            (notifier_idle)
+      .clk_i                 (clk_notifier),
+      .rst_ni                (rst_fabric_n),
+      .msi_pend_i            (msi_pend),
+      .tgt_rd_req_o          (tgt_rd_req),
+      .tgt_rd_valid_o        (tgt_rd_valid),
+      .tgt_rd_ready_i        (tgt_rd_ready),
+      .tgt_rd_rsp_i          (tgt_rd_rsp),
+      .tgt_rd_rsp_valid_i    (tgt_rd_rsp_valid),
+      .msi_addr_cfg_i        (msi_addr_cfg),
+      .dom_ie_i              (dom_ie),
+      .dom_dm_i              (dom_dm),
+      .src_cfg_wr_valid_i    (src_cfg_wr_valid),
+      .src_cfg_wr_src_i      (src_cfg_wr_src),
+      .dom_cfg_wr_i          (dom_cfg_wr),
+      .genmsi_req_i          (genmsi_req),
+      .genmsi_valid_i        (genmsi_valid),
+      .genmsi_ready_o        (genmsi_ready),
+      .genmsi_done_o         (genmsi_done),
+      .msi_offer_valid_o     (msi_offer_valid),
+      .msi_offer_src_o       (msi_offer_src),
+      .msi_offer_src_onehot_o(msi_offer_src_onehot),
+      .msi_offer_dom_onehot_o(msi_offer_dom_onehot),
+      .msi_sent_valid_o      (msi_sent_valid),
+      .msi_sent_src_o        (msi_sent_src),
+      .msg_o                 (msg),
+      .msg_valid_o           (msg_valid),
+      .msg_int_ready_i       (msg_int_ready),
+      .msg_ext_ready_i       (msg_ext_ready),
+      .msg_done_i            (msg_done),
+      .ext_cpl_valid_i       (ext_cpl_valid),
+      .ext_cpl_tag_i         (ext_cpl_tag),
+      .ext_cpl_resp_i        (ext_cpl_resp),
+      .ext_to_valid_i        (ext_to_valid),
+      .ext_to_tag_i          (ext_to_tag),
+      .ext_blocked_i         (ext_blocked),
+      .msi_err_valid_o       (msi_err_valid),
+      .msi_err_o             (msi_err),
+      .route_err_valid_o     (route_err_valid),
+      .route_err_o           (route_err),
+      .msi_repend_valid_o    (msi_repend_valid),
+      .msi_repend_src_o      (msi_repend_src),
+      .msi_repend_dom_o      (msi_repend_dom),
+      .clk_req_o             (notifier_clk_req_state),
+      .idle_o                (notifier_idle)
   );
+
+  // The notifier's light-idle clock request: its registered need, and the registered valids of
+  // the work that can reach it while it is idle, each a flop of its sender in the ungated fabric
+  // clock: the APLIC's per-domain any-eligible flags, genmsi and src_cfg_wr registers and its
+  // idle level (which is low in every cycle with a dom_cfg_wr pulse, decoded too late for the
+  // gate), the router's done register and the AXI master's completion and time-out registers.
+  // An OR of flops reaches the gate's latch; a request arriving while the gate is closed opens
+  // it in its own cycle (MSI notifier unit page, section "Clock request").
+  assign notifier_clk_req = notifier_clk_req_state | (|msi_pend_any) | genmsi_valid |
+      src_cfg_wr_valid | ~aplic_idle | (|msg_done) | ext_cpl_valid | ext_to_valid;
 
   // ---------------------------------------------------------------------------------------------
   // Delivery router
@@ -744,20 +770,21 @@ module esk_aia_top #(
       .msg_t    (esk_msg_t),
       .set_req_t(esk_set_req_t)
   ) i_delivery_router (
-      .clk_i       (clk_fabric_i),
-      .rst_ni      (rst_fabric_n),
-      .msg_i       (msg),
-      .msg_valid_i (msg_valid),
-      .msg_ready_o (msg_ready),
-      .msg_done_o  (msg_done),
-      .set_req_o   (direct_set_req),
-      .set_valid_o (direct_set_valid),
-      .set_credit_i(direct_set_credit),
-      .set_done_i  (direct_set_done),
-      .ext_msg_o   (ext_msg),
-      .ext_valid_o (ext_valid),
-      .ext_ready_i (ext_ready),
-      .idle_o      (router_idle)
+      .clk_i          (clk_fabric_i),
+      .rst_ni         (rst_fabric_n),
+      .msg_i          (msg),
+      .msg_valid_i    (msg_valid),
+      .msg_int_ready_o(msg_int_ready),
+      .msg_ext_ready_o(msg_ext_ready),
+      .msg_done_o     (msg_done),
+      .set_req_o      (direct_set_req),
+      .set_valid_o    (direct_set_valid),
+      .set_credit_i   (direct_set_credit),
+      .set_done_i     (direct_set_done),
+      .ext_msg_o      (ext_msg),
+      .ext_valid_o    (ext_valid),
+      .ext_ready_i    (ext_ready),
+      .idle_o         (router_idle)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -969,6 +996,15 @@ module esk_aia_top #(
   a_notifier_gate_open :
   assert property (@(posedge clk_fabric_i) disable iff (!rst_fabric_n)
                    notifier_work |-> notifier_gate_en);
+  // The environment rule behind the notifier's idle-level term: a dom_cfg_wr pulse only while
+  // the APLIC is busy.
+  a_dom_cfg_wr_aplic_busy :
+  assert property (@(posedge clk_fabric_i) disable iff (!rst_fabric_n)
+                   (|dom_cfg_wr) |-> !aplic_idle);
+  // The APLIC's any-eligible flags are the OR of its eligibility registers.
+  a_msi_pend_any :
+  assert property (@(posedge clk_fabric_i) disable iff (!rst_fabric_n)
+                   (|msi_pend_any) == any_msi_pend);
 `endif
 
 endmodule
