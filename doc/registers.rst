@@ -757,8 +757,8 @@ specification.
    1 and no IDC structure.
 #. (added) Delivery-mode switch (a domaincfg write that changes DM, taken at the end of its
    cycle, with the ``dom_cfg_wr`` pulse of the architecture specification). MSI to direct: a
-   message between the notifier's scan and its issue stage is cancelled (the source stays
-   pending); a message already issued is delivered and its pending bit was cleared at the issue;
+   message between the notifier's scan and its commit is cancelled (the source stays pending);
+   a message already committed is delivered and its pending bit was cleared at the commit;
    no message is sent after the switch. Edge and detached sources keep their pending bits; level
    sources follow their rectified inputs from the switch on; every pending, enabled source whose
    target names an IDC hart of the domain becomes eligible for that IDC, whose topi takes it

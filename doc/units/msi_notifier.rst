@@ -21,7 +21,9 @@ shared package ``rtl/pkg/pkg.f`` and the common cells ``esk_fifo``, ``esk_first_
 file                                contents
 ==================================  ===========================================================
 ``esk_msi_notifier.sv``             top: one scan per domain, launch arbiter and target read,
-                                    launch and response queues, idle, clock request
+                                    idle, clock request, the held-set and busy-mask checkers
+``esk_msi_notifier_queue.sv``       launch queue and response queue, the join of each launched
+                                    message with its target response for the address stage
 ``esk_msi_notifier_gm.sv``          the genmsi holding registers, one per domain, and their
                                     round robin at the launch
 ``esk_msi_notifier_issue.sv``       issue stage: offer, re-check, commit, the outcome of each
@@ -70,6 +72,7 @@ Overview
    │    needs a free tag and room in the launch queue; tag taken         │<── tgt_rd_ready_i
    └─────────────────────────────────────────────────────────────────────┘
                    │ launch queue (2, registered)      response queue (2, fall-through)
+                   │ (esk_msi_notifier_queue)
                    v                                   <── tgt_rd_rsp_i
    ┌─────────────────────────────────────────────────────────────────────┐
    │ F  address: AIA formula from the registered msiaddrcfg copy, fit    │
@@ -518,7 +521,7 @@ internal message carries a notifier tag in use; the issue stage's checks below);
 a genmsi at the issue stage belongs to a domain whose genmsi is in the pipeline, and a refused
 one leaves; ``a_clk_req``; valid held and payload stable until ready on the target read and
 genmsi handshakes; one-hot launch grants and candidate takes; a locked read keeps
-its room; target read sources legal; responses never beyond the launch queue and in launch order;
+its room; target read sources legal;
 ``msi_sent`` with a legal source, never for a held
 source; held sources never in the pipeline; the held set equal to a checker's held set, built
 apart from ``held_q`` from the ports and the issue stage's route check by the specification's
@@ -526,6 +529,9 @@ hold and release rules, so a spurious or a missing release fails (``a_held_as_sp
 target read of a source that checker holds, so a source whose route fails is not read twice
 without a release between (``a_tgt_rd_not_held``);
 known outputs after reset and known payloads while valid.
+
+``esk_msi_notifier_queue``: target responses never beyond the launch queue and in launch order
+(``a_rsp_room``, ``a_rsp_order``, ``a_rsp_count``); the joined output held until ready.
 
 ``esk_msi_notifier_scan``: the choice is a source of the summary and in range, not masked, never
 in two consecutive cycles; a candidate stays, with its source, until taken or dropped, and a
