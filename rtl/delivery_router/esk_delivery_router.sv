@@ -73,17 +73,16 @@ module esk_delivery_router #(
   logic               ext_push_ready;
   logic               accept_int;
   logic               accept_ext;
+  logic               ext_request;
   logic [IntTagW-1:0] int_tag;  // an internal message's tag, below MsiInFlight
 
-  assign int_tag         = IntTagW'(msg_i.tag);
+  assign int_tag     = IntTagW'(msg_i.tag);
 
-  // Each path's ready is a register output; the notifier selects the one of its message's path
-  // from its own registers, so msg_i reaches registers only. An external message never sees the
-  // credit count, an internal one never sees the external FIFO.
-  assign msg_int_ready_o = credit_avail;
-  assign msg_ext_ready_o = ext_push_ready;
-  assign accept_int      = msg_valid_i & msg_i.internal & credit_avail;
-  assign accept_ext      = msg_valid_i & ~msg_i.internal & ext_push_ready;
+  // Acceptance per path (ext_request: an external message presented). An external message never
+  // sees the credit count, an internal one never sees the external FIFO.
+  assign ext_request = msg_valid_i & ~msg_i.internal;
+  assign accept_int  = msg_valid_i & msg_i.internal & credit_avail;
+  assign accept_ext  = msg_valid_i & ~msg_i.internal & ext_push_ready;
 
   // ---------------------------------------------------------------------------------------------
   // Direct channel: credit counter and the set register
@@ -142,7 +141,7 @@ module esk_delivery_router #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (ExtFlush),
-      .push_valid_i(msg_valid_i & ~msg_i.internal),
+      .push_valid_i(ext_request),
       .push_ready_o(ext_push_ready),
       .push_data_i (msg_i),
       .pop_valid_o (ext_valid_o),
@@ -150,6 +149,14 @@ module esk_delivery_router #(
       .pop_data_o  (ext_msg_o),
       .count_o     (ext_count)
   );
+
+  // Each path's ready is a register output (the credit counter's, the FIFO's fill); the notifier
+  // selects the one of its message's path from its own registers, so msg_i reaches registers
+  // only and no input reaches an output in the same cycle.
+  always_comb begin : p_ready
+    msg_int_ready_o = credit_avail;
+    msg_ext_ready_o = ext_push_ready;
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Completion and in-flight tracking
