@@ -59,34 +59,34 @@ always finds room, also while retired writes still wait there for AWREADY or WRE
 Ports
 =====
 
-================  =====  =======================================================================
-port              dir    meaning
-================  =====  =======================================================================
-``clk_i``         in     fabric clock
-``rst_ni``        in     fabric reset, active low, asynchronous assertion
-``msg_i``         in     external message from the router: ``addr``, ``data`` and ``tag`` are used
-``msg_valid_i``   in     message valid; held with a stable payload until ready
-``msg_ready_o``   out    from registers: room in both FIFOs (always there for a message whose
-                         slot is free; asserted)
-``msi_axattr_i``  in     ``esk_pkg::msi_axattr_t {prot, cache, qos}`` from the control and
-                         status page (msiaxattr); captured per message at acceptance
-``msi_timeout_i`` in     24 bits from the page (msitimeout): fabric cycles from acceptance
-                         before an outstanding write is reported as timed out; 0 = off; taken
-                         per message at acceptance
-``cpl_valid_o``,  out    one cycle after a B handshake of a busy slot: the slot (the message
-``cpl_tag_o``,           tag) and BRESP; registered
-``cpl_resp_o``
-``to_valid_o``,   out    once per live write whose counter ran out before its B, in a cycle
-``to_tag_o``             without ``cpl_valid_o``: the write is retired and its slot is free;
-                         registered
-``blocked_o``     out    ``[AxiMstOutstanding-1:0]``, from registers: both AXI IDs of the slot
-                         are outstanding (retired writes); the notifier does not use the entry
-``axi_req_o``     out    AXI4 manager outputs: AW, W, B ready, AR (unused), R ready
-``axi_rsp_i``     in     AXI4 subordinate outputs: AW and W ready, B; AR ready and R unused
-``idle_o``        out    no write outstanding on the manager port (no AXI ID outstanding, live
-                         or retired), nothing in the AW and W FIFOs and no report pending; from
-                         registers (section "Idle and quiesce")
-================  =====  =======================================================================
+=================  =====  =======================================================================
+port               dir    meaning
+=================  =====  =======================================================================
+``clk_i``          in     fabric clock
+``rst_ni``         in     fabric reset, active low, asynchronous assertion
+``msg_i``          in     external message from the router: ``addr``, ``data`` and ``tag`` are used
+``msg_valid_i``    in     message valid; held with a stable payload until ready
+``msg_ready_o``    out    from registers: room in both FIFOs (always there for a message whose
+                          slot is free; asserted)
+``msi_axattr_i``   in     ``esk_pkg::msi_axattr_t {prot, cache, qos}`` from the control and
+                          status page (msiaxattr); captured per message at acceptance
+``msi_timeout_i``  in     24 bits from the page (msitimeout): fabric cycles from acceptance
+                          before an outstanding write is reported as timed out; 0 = off; taken
+                          per message at acceptance
+``cpl_valid_o``,   out    one cycle after a B handshake of a busy slot: the slot (the message
+``cpl_tag_o``,            tag) and BRESP; registered
+``cpl_resp_o`` 
+``to_valid_o``,    out    once per live write whose counter ran out before its B, in a cycle
+``to_tag_o``              without ``cpl_valid_o``: the write is retired and its slot is free;
+                          registered
+``blocked_o``      out    ``[AxiMstOutstanding-1:0]``, from registers: both AXI IDs of the slot
+                          are outstanding (retired writes); the notifier does not use the entry
+``axi_req_o``      out    AXI4 manager outputs: AW, W, B ready, AR (unused), R ready
+``axi_rsp_i``      in     AXI4 subordinate outputs: AW and W ready, B; AR ready and R unused
+``idle_o``         out    no write outstanding on the manager port (no AXI ID outstanding, live
+                          or retired), nothing in the AW and W FIFOs and no report pending; from
+                          registers (section "Idle and quiesce")
+=================  =====  =======================================================================
 
 Write format
 ============

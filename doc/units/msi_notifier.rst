@@ -150,11 +150,13 @@ port                        dir   meaning
 ``genmsi_done_o``           out   per domain: the genmsi message and every earlier issued
                                   message of the domain have committed (pulse)
 ``msi_offer_valid_o``,      out   the issue stage's offer (the commit point): a routable, not stale
-``msi_offer_src_o``,              source message with room; its source number and one-hot source
-``msi_offer_src_onehot_o``,       and domain are registers of stage C, its valid an AND of
-``msi_offer_dom_onehot_o``        registers and the tag's ok flag. The APLIC clears the pending
-                                  bit of the offered source where the commit condition holds
-                                  (section "Commit point and cancel rules")
+``msi_offer_src_o``               source message with room; its source number and, on
+                                  ``msi_offer_src_onehot_o`` (``[NumSources:0]``) and
+                                  ``msi_offer_dom_onehot_o``, its one-hot source and domain are
+                                  registers of stage C, its valid an AND of registers and the
+                                  tag's ok flag. The APLIC clears the pending bit of the offered
+                                  source where the commit condition holds (section "Commit point
+                                  and cancel rules")
 ``msi_sent_valid_o``,       out   registered: the offer of the previous cycle committed (the
 ``msi_sent_src_o``                APLIC checks it against its own commit)
 ``msg_o``, ``msg_valid_o``  out   message to the router from the output queue's registers,
