@@ -326,6 +326,10 @@ module esk_msi_notifier #(
   logic [       SrcW-1:0] iss_src;
   logic [   NumSources:0] iss_src_onehot;
   logic [ NumDomains-1:0] iss_dom_onehot;
+  logic                   iss_next_valid;
+  logic                   iss_next_offerable;
+  logic                   iss_next_internal;
+  logic [       TagW-1:0] iss_next_tag;
 
   esk_msi_notifier_queue #(
       .Cfg         (Cfg),
@@ -379,13 +383,19 @@ module esk_msi_notifier #(
       .out_dom_o       (iss_dom),
       .out_src_o       (iss_src),
       .out_src_onehot_o(iss_src_onehot),
-      .out_dom_onehot_o(iss_dom_onehot)
+      .out_dom_onehot_o(iss_dom_onehot),
+      .next_valid_o    (iss_next_valid),
+      .next_offerable_o(iss_next_offerable),
+      .next_internal_o (iss_next_internal),
+      .next_tag_o      (iss_next_tag)
   );
 
   // ---------------------------------------------------------------------------------------------
   // Issue stage (esk_msi_notifier_issue): offer, re-check, commit, output queue, route record
   // ---------------------------------------------------------------------------------------------
   logic [MsiInFlight-1:0]           tag_ok;
+  logic [MsiInFlight-1:0]           tag_ok_next;
+  logic                             ext_room_next;
   logic [MsiInFlight-1:0]           tag_in_use;
   logic [MsiInFlight-1:0]           tag_live;
   logic [MsiInFlight-1:0][SrcW-1:0] tag_src;
@@ -421,6 +431,11 @@ module esk_msi_notifier #(
       .in_src_onehot_i   (iss_src_onehot),
       .in_dom_onehot_i   (iss_dom_onehot),
       .in_tag_ok_i       (tag_ok[iss_tag]),
+      .next_valid_i      (iss_next_valid),
+      .next_offerable_i  (iss_next_offerable),
+      .next_internal_i   (iss_next_internal),
+      .next_tag_ok_i     (tag_ok_next[iss_next_tag]),
+      .ext_room_next_i   (ext_room_next),
       .msi_pend_i        (msi_pend_i),
       .dom_ie_i          (dom_ie_i),
       .dom_dm_i          (dom_dm_i),
@@ -515,6 +530,7 @@ module esk_msi_notifier #(
       .gm_ext_pending_i  (gm_ext_pending),
       .free_next_o       (tag_free_next),
       .ok_o              (tag_ok),
+      .ok_next_o         (tag_ok_next),
       .in_use_o          (tag_in_use),
       .live_o            (tag_live),
       .src_o             (tag_src),
@@ -529,6 +545,7 @@ module esk_msi_notifier #(
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .room_o            (ext_room),
+      .room_next_o       (ext_room_next),
       .free_tag_o        (ext_free_tag),
       .alloc_i           (iss_send & ~iss_int),
       .alloc_gm_i        (iss_gm),

@@ -33,6 +33,7 @@ module esk_msi_notifier_ext #(
     /* verilator lint_on SYNCASYNCNET */
     // Issue stage: take an entry for an external message
     output logic room_o,  // an entry is free (registered)
+    output logic room_next_o,  // room_o of the next cycle
     output logic [TagW-1:0] free_tag_o,  // the lowest free entry
     input logic alloc_i,
     input logic alloc_gm_i,
@@ -224,6 +225,7 @@ module esk_msi_notifier_ext #(
   end
 
   assign room_o             = room_q;
+  assign room_next_o        = |(~busy_d & ~blocked_i);
   assign msi_err_valid_o    = err_valid_q;
   assign msi_err_o          = err_q;
   assign msi_repend_valid_o = repend_valid_q;

@@ -55,7 +55,13 @@ module esk_msi_notifier_form #(
     output logic                   [                DomW-1:0] out_dom_o,
     output logic                   [                SrcW-1:0] out_src_o,
     output logic                   [            NumSources:0] out_src_onehot_o,
-    output logic                   [          NumDomains-1:0] out_dom_onehot_o
+    output logic                   [          NumDomains-1:0] out_dom_onehot_o,
+    // Stage C's next state, for the issue stage's registered offer: valid, a routable source
+    // message, internal, and its tag
+    output logic                                              next_valid_o,
+    output logic                                              next_offerable_o,
+    output logic                                              next_internal_o,
+    output logic                   [                TagW-1:0] next_tag_o
 );
 
   localparam int unsigned HartW = esk_pkg::hart_w(Cfg);
@@ -320,6 +326,10 @@ module esk_msi_notifier_form #(
   assign out_dom_o        = c_dom_q;
   assign out_src_o        = c_src_q;
   assign out_src_onehot_o = c_src_onehot_q;
+  assign next_valid_o     = c_valid_d;
+  assign next_offerable_o = c_load ? (~f_gm_q & route_ok) : (~c_gm_q & c_route_ok_q);
+  assign next_internal_o  = c_load ? ~dec_outside : c_msg_q.internal;
+  assign next_tag_o       = c_load ? f_tag_q : c_msg_q.tag;
   assign out_dom_onehot_o = c_dom_onehot_q;
 
   initial begin : p_param_check

@@ -4,20 +4,20 @@
 // room and always takes it (in_ready_o = evaluated). A source message is offered to the APLIC
 // (offer_*: valid, one-hot source and domain, source number) when its tag saw no configuration
 // change, it is routable and its path has room (internal: always; external: a free external
-// entry); the offer's one-hot selects are stage C's registers and its valid is an AND of
-// registers and the tag's staleness flag. The commit is the offer with the source still
-// eligible in its domain in this cycle's msi_pend_i, IE and DM set, and no configuration pulse
-// of the source or the domain in this cycle: the APLIC evaluates the same condition per source
-// from the offer and clears the pending bit at the end of the cycle, and this stage registers
-// its own decision. A committed message, and a routable genmsi with room, enters the output
-// queue and reaches msg_valid_o in the next cycle, with msi_sent_valid_o (source messages).
-// Otherwise a source message is held (route refusal), deferred (external, no free entry) or
-// dropped; a genmsi is refused or returned to its holding register (external, no room).
+// entry); the one-hot selects are stage C's registers, the valid a flop loaded from the next
+// state of stage C, the tags, the output queue and the external entries. The commit is the
+// offer with the source still eligible in its domain in this cycle's msi_pend_i, IE and DM set,
+// and no configuration pulse of the source or the domain in this cycle: the APLIC evaluates
+// the same condition per source from the offer and clears the pending bit at the end of the
+// cycle; this stage registers its own decision. A committed message, and a routable genmsi with
+// room, enters the output queue and reaches msg_valid_o in the next cycle, with
+// msi_sent_valid_o (source messages). Otherwise a source message is held (route refusal),
+// deferred (external, no free entry) or dropped; a genmsi is refused or returned to its
+// holding register (external, no room).
 // Timing: the re-check's one-hot AND-OR over msi_pend_i feeds registers only; every output is
-// a register or stage C's registers through the offer's AND and staleness select.
-// Latency: decision in the cycle of evaluation; msg_valid_o, msi_sent_valid_o and route_err
-// one cycle later. Handshakes: in valid/ready from stage C; msg valid/ready to the router with
-// one ready per path (valid and payload from the queue's registers, held until ready).
+// a register. Latency: decision in the cycle of evaluation; msg_valid_o, msi_sent_valid_o and
+// route_err one cycle later. Handshakes: in valid/ready from stage C; msg valid/ready to the
+// router with one ready per path (valid and payload from the queue's registers).
 module esk_msi_notifier_issue #(
     parameter  esk_pkg::esk_cfg_t Cfg         = esk_pkg::EskCfgTensorArray,
     parameter  type               msg_t       = logic,
@@ -45,6 +45,12 @@ module esk_msi_notifier_issue #(
     input logic [NumSources:0] in_src_onehot_i,
     input logic [NumDomains-1:0] in_dom_onehot_i,
     input logic in_tag_ok_i,  // the message's tag has seen no configuration change
+    // Stage C's next state and the next tag flag and external room, for the registered offer
+    input logic next_valid_i,
+    input logic next_offerable_i,  // a routable source message
+    input logic next_internal_i,
+    input logic next_tag_ok_i,
+    input logic ext_room_next_i,
     // APLIC: this cycle's eligibility, domain IE and DM, configuration pulses
     input logic [NumSources:0] msi_pend_i[NumDomains],
     input logic [NumDomains-1:0] dom_ie_i,
@@ -115,9 +121,30 @@ module esk_msi_notifier_issue #(
   assign in_ready_o = eval;
   assign path       = internal | ext_room_i;
 
-  // The offer: every term is a register (stage C, the queue's room, the external room) or the
-  // tag's staleness flag selected by stage C's tag.
-  assign offer      = eval & ~in_gm_i & in_route_ok_i & in_tag_ok_i & path;
+  // The offer, registered: computed in the cycle before from the next state of stage C, the
+  // output queue's room, the tag's staleness flag and the external room, so the APLIC's clear
+  // logic starts at a flop. a_offer_registered checks it against its definition, eval, a
+  // routable source message, the tag's flag and the path's room in the offer's own cycle.
+  logic offer_d;
+  logic offer_q;
+  logic out_room_next;
+
+  always_comb begin : p_offer_next
+    out_room_next = (out_count + OutCntW'(send) - OutCntW'(msg_valid_o & out_pop)) <
+        OutCntW'(OutDepth);
+    offer_d = next_valid_i & next_offerable_i & out_room_next & next_tag_ok_i &
+        (next_internal_i | ext_room_next_i);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_offer_reg
+    if (!rst_ni) begin
+      offer_q <= 1'b0;
+    end else begin
+      offer_q <= offer_d;
+    end
+  end
+
+  assign offer = offer_q;
 
   // The re-check reads this cycle's eligibility, exactly as the APLIC's per-source commit does:
   // the source's bit in the offered domain, that domain's IE and DM, and no configuration pulse
@@ -273,6 +300,9 @@ module esk_msi_notifier_issue #(
         eval & ~send & ~hold & ~defer & ~gm_refused & ~gm_back
       }
   ));
+  // The registered offer is its definition in its own cycle.
+  a_offer_registered :
+  assert property (offer_q == (eval & ~in_gm_i & in_route_ok_i & in_tag_ok_i & path));
   // A commit only with an offer; the offer's selects are one-hot when it is valid.
   a_commit_offered :
   assert property (commit |-> offer && !in_gm_i);

@@ -58,6 +58,7 @@ module esk_msi_notifier_tags #(
     // State
     output logic free_next_o,  // a tag is free in the next cycle
     output logic [InFlight-1:0] ok_o,  // per tag: no configuration change seen
+    output logic [InFlight-1:0] ok_next_o,  // ok_o of the next cycle
     output logic [InFlight-1:0] in_use_o,
     output logic [InFlight-1:0] live_o,  // per tag: in use by a source message
     output logic [InFlight-1:0][SrcW-1:0] src_o,  // per tag: its source
@@ -184,6 +185,7 @@ module esk_msi_notifier_tags #(
   assign free_next_o = ~&in_use_d;
 
   assign ok_o        = ok_q;
+  assign ok_next_o   = ok_d;
   assign gm_armed_o  = gm_armed_q;
   assign in_use_o    = in_use_q;
 
