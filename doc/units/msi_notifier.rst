@@ -153,10 +153,9 @@ port                        dir   meaning
 ``msi_offer_src_o``               source message with room; its source number and, on
                                   ``msi_offer_src_onehot_o`` (``[NumSources:0]``) and
                                   ``msi_offer_dom_onehot_o``, its one-hot source and domain are
-                                  registers of stage C, its valid an AND of registers and the
-                                  tag's ok flag. The APLIC clears the pending bit of the offered
-                                  source where the commit condition holds (section "Commit point
-                                  and cancel rules")
+                                  registers of stage C, its valid a flop (section "Commit point
+                                  and cancel rules"). The APLIC clears the pending bit of the
+                                  offered source where the commit condition holds
 ``msi_sent_valid_o``,       out   registered: the offer of the previous cycle committed (the
 ``msi_sent_src_o``                APLIC checks it against its own commit)
 ``msg_o``, ``msg_valid_o``  out   message to the router from the output queue's registers,
@@ -314,7 +313,10 @@ In the first cycle a message is in the issue stage (stage C registered it and th
 has room) it is evaluated. A source message is **offered** to the APLIC (``msi_offer_*``) when
 its tag's ok flag is set, it is routable and its path has room (internal: always; external: a
 free external entry). The offer's source number and one-hot source and domain are stage C's
-registers; its valid is an AND of registers and the tag's ok flag. The offer **commits** when,
+registers. Its valid is a flop, loaded in the cycle before from the next state of stage C (a
+routable source message, internal or not, its tag), of the tag's ok flag, of the output queue's
+room and of the external room; ``a_offer_registered`` checks it in every cycle against the
+definition above evaluated in its own cycle. The offer **commits** when,
 in the same cycle, the source is eligible in the offered domain (its bit of ``msi_pend_i``), the
 domain's IE and DM are 1, and no ``src_cfg_wr`` of the source and no ``dom_cfg_wr`` of the domain
 arrives. That cycle is the commit point. Both sides evaluate the condition from the same
@@ -562,8 +564,9 @@ only of an offered domain; back and leave only for a domain in the pipeline; onl
 that came back waits for room.
 
 ``esk_msi_notifier_issue``: an external message only with a free entry, and at the queue's head
-never waiting for the router; the outcomes one-hot; a commit only with an offer, and the offer's
-selects one-hot; valid held and payload stable until ready; the sent notice one cycle after the
+never waiting for the router; the outcomes one-hot; the registered offer equal to its
+definition in its own cycle (``a_offer_registered``); a commit only with an offer, and the
+offer's selects one-hot; valid held and payload stable until ready; the sent notice one cycle after the
 commit with its source, while its message is in the queue.
 
 ``esk_msi_notifier_mask``: a choice names a source not busy, a release a busy one, never both;
@@ -596,8 +599,10 @@ results; the depths below are by inspection. Paths cut without an added stage:
   entries, scan mask); the stall of the earlier stages depends on registers.
 
 The commit round trip is cut by the offer (section "Commit point and cancel rules"): the
-notifier presents its registered one-hot source and domain with a valid that is an AND of
-registers and the tag's ok flag (an 8:1 multiplexer at tensor-array), and each APLIC source
+notifier presents its registered one-hot source and domain with a registered valid (its next
+state is a few gate levels after stage C's check logic, the tags' next state and the output
+queue's count, and after the re-check through the queue's and the external entries' next
+state: all into the one flop), and each APLIC source
 clears itself from that offer and its own ``msi_pend`` flops, with a shared compare of the
 configuration pulses; the notifier's re-check tree ends in its own registers. This added one
 cycle between the commit and ``msg_valid_o`` (the wired-edge path to IMSIC pending is 13 F, within
@@ -605,7 +610,7 @@ the architecture's 14 F).
 
 Unit boundary: no input port reaches an output port in the same cycle. ``msg_valid_o``,
 ``msg_o`` and ``msi_sent_*`` are registers (the output queue's head through its 2:1 read
-multiplexer); the offer is stage C's registers and an AND of the unit's registers;
+multiplexer); the offer is stage C's registers and a flop;
 ``genmsi_ready_o`` and ``clk_req_o`` are registers (the block ORs the senders' registered valids
 into the clock request outside the unit); ``tgt_rd_*`` come from the candidate, room and lock
 registers through the launch arbiter; the records, re-pend, ``genmsi_done_o`` and ``idle_o``
