@@ -17,8 +17,8 @@ register region. It owns the per-source state (owner domain, source mode, pendin
 target array, each domain's domaincfg and genmsi, and the root's msiaddrcfg registers. It
 applies the pending rules of both delivery modes to the rectified inputs from the wired-source
 gateway, tells the MSI notifier which sources are eligible for a message in which domain,
-answers the notifier's target reads and clears pending bits when the notifier reports a message
-as sent (and sets them again when it reports an external message as undelivered). For direct
+answers the notifier's target reads and clears pending bits where the notifier's offer
+commits (and sets them again when it reports an external message as undelivered). For direct
 mode it tells the interrupt delivery controllers (IDCs) which sources are eligible in which
 domain, with each source's target hart and priority, passes the IDC registers of each domain
 region to the IDC unit and clears pending bits on the IDCs' claims. Its AXI slave also serves
@@ -496,6 +496,10 @@ Concurrent assertions at the end of each module, under ``default disable iff (!r
 * Pending rules (``esk_aplic_src``): a level source of a direct-mode domain is pending exactly
   while its rectified input was high in the cycle before; a claim of an edge or detached source
   without a new edge or set clears it; a re-pend of an edge or detached source sets it.
+* Notifier commit (``esk_aplic_src``): the offer's selects one-hot; at most one commit per
+  cycle; the notifier's registered notice names exactly the commit of the cycle before
+  (``a_offer_commit_agrees``, ``a_offer_commit_src``); ``msi_pend_any_o`` equal to the OR of the
+  eligibility registers, and a domain with eligible sources has IE and DM set.
 * Target RAM port exclusivity (``esk_aplic_target``): at most one of sweep, notifier read and
   register access per cycle; no notifier or register grant during the sweep; the register
   request held stable until granted; the wait counter bounded by ``GuardCycles`` and a guard
