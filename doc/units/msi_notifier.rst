@@ -20,8 +20,12 @@ shared package ``rtl/pkg/pkg.f`` and the common cells ``esk_fifo``, ``esk_first_
 ==================================  ===========================================================
 file                                contents
 ==================================  ===========================================================
-``esk_msi_notifier.sv``             top: one scan per domain, launch arbiter and target read,
-                                    idle, clock request, the held-set and busy-mask checkers
+``esk_msi_notifier.sv``             top: one scan per domain, the units below, configuration
+                                    pulses of the previous cycle, idle, clock request, the
+                                    held-set and busy-mask checkers
+``esk_msi_notifier_launch.sv``      launch: round robin over the candidates and genmsi,
+                                    registered launch room, target read and its lock, tag
+                                    allocation
 ``esk_msi_notifier_queue.sv``       launch queue and response queue, the join of each launched
                                     message with its target response for the address stage
 ``esk_msi_notifier_gm.sv``          the genmsi holding registers, one per domain, and their
@@ -519,20 +523,22 @@ that a genmsi message is never cancelled by a configuration write, as the RTL do
 Assertions
 ----------
 
-``esk_msi_notifier``: a launch only with a free tag and queue room, and the registered room
-matches them; ``msg_done_i`` only for tags in use; the tag split (``a_int_tag_in_use``: an
-internal message carries a notifier tag in use; the issue stage's checks below); the registered busy mask equal to the candidates and tags (``a_busy_as_specified``);
-a genmsi at the issue stage belongs to a domain whose genmsi is in the pipeline, and a refused
-one leaves; ``a_clk_req``; valid held and payload stable until ready on the target read and
-genmsi handshakes; one-hot launch grants and candidate takes; a locked read keeps
-its room; target read sources legal;
-``msi_sent`` with a legal source, never for a held
-source; held sources never in the pipeline; the held set equal to a checker's held set, built
-apart from ``held_q`` from the ports and the issue stage's route check by the specification's
-hold and release rules, so a spurious or a missing release fails (``a_held_as_specified``); no
-target read of a source that checker holds, so a source whose route fails is not read twice
-without a release between (``a_tgt_rd_not_held``);
-known outputs after reset and known payloads while valid.
+``esk_msi_notifier``: a launch only with a free tag; ``msg_done_i`` only for tags in use; an
+internal message carries a notifier tag in use (``a_int_tag_in_use``); the registered busy
+mask equal to the candidates and tags (``a_busy_as_specified``); a genmsi at the issue stage
+belongs to a domain whose genmsi is in the pipeline, and a refused one leaves; ``a_clk_req``;
+valid held and payload stable until ready on the genmsi handshake; ``msi_sent`` with a legal
+source, never for a held source; held sources never in the pipeline; the held set equal to a
+checker's held set, built apart from ``held_q`` from the ports and the issue stage's route
+check by the specification's hold and release rules, so a spurious or a missing release fails
+(``a_held_as_specified``); no target read of a source that checker holds, so a source whose
+route fails is not read twice without a release between (``a_tgt_rd_not_held``); known
+outputs after reset and known payloads while valid.
+
+``esk_msi_notifier_launch``: a launch only with a free tag and queue room, and the registered
+room matches them; valid held and payload stable until ready on the target read; one-hot
+launch grants and candidate takes, only of valid requesters; a locked read keeps its room;
+target read sources legal; known outputs.
 
 ``esk_msi_notifier_queue``: target responses never beyond the launch queue and in launch order
 (``a_rsp_room``, ``a_rsp_order``, ``a_rsp_count``); the joined output held until ready.

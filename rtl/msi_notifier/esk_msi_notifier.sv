@@ -97,24 +97,6 @@ module esk_msi_notifier #(
   localparam int unsigned HartIndexW = esk_pkg::HartIndexW;
   localparam int unsigned GuestIndexW = esk_pkg::GuestIndexW;
   localparam int unsigned EiidW = esk_pkg::EiidW;
-  // Launch requesters: the domains' candidates, then genmsi.
-  localparam int unsigned NumReq = NumDomains + 1;
-  localparam int unsigned ReqW = esk_pkg::bits_for(NumReq);
-  localparam int unsigned GmReq = NumDomains;
-  // Launched messages awaiting their target (launch to address stage). Two entries keep one
-  // launch per cycle when the APLIC answers in the next cycle.
-  localparam int unsigned CtxDepth = 2;
-  localparam int unsigned CtxCntW = $clog2(CtxDepth + 1);
-
-  // A launched message.
-  typedef struct packed {
-    logic                  gm;
-    logic [DomW-1:0]       dom;
-    logic [SrcW-1:0]       src;
-    logic [TagW-1:0]       tag;
-    logic [HartIndexW-1:0] gm_hart_index;
-    logic [EiidW-1:0]      gm_eiid;
-  } ctx_t;
 
   // ---------------------------------------------------------------------------------------------
   // Configuration-change pulses of the previous cycle (a summary used in this cycle was built
@@ -188,128 +170,32 @@ module esk_msi_notifier #(
   // finds no free external entry waits in its own domain's register, so it holds neither
   // internal genmsi nor other domains' genmsi.
   // ---------------------------------------------------------------------------------------------
-  logic                  gm_launch_req;
-  logic [      DomW-1:0] gm_launch_dom;
-  logic [HartIndexW-1:0] gm_launch_hart_index;
-  logic [     EiidW-1:0] gm_launch_eiid;
-  logic                  gm_launch;
-  logic                  gm_back;  // the issue stage returns the genmsi: no free external entry
-  logic                  gm_leave;  // the issue stage issues or refuses the genmsi
-  logic [NumDomains-1:0] gm_in_pipe;
-  logic                  gm_idle;
-  logic                  ext_room;
+  logic                   gm_launch_req;
+  logic [       DomW-1:0] gm_launch_dom;
+  logic [ HartIndexW-1:0] gm_launch_hart_index;
+  logic [      EiidW-1:0] gm_launch_eiid;
+  logic                   gm_launch;
+  logic                   gm_back;  // the issue stage returns the genmsi: no free external entry
+  logic                   gm_leave;  // the issue stage issues or refuses the genmsi
+  logic [ NumDomains-1:0] gm_in_pipe;
+  logic                   gm_idle;
+  logic                   ext_room;
 
 
   // ---------------------------------------------------------------------------------------------
-  // Launch: round robin over the domains' candidates and genmsi, one per cycle. Room (a free tag
-  // and room in the launch queue) is registered from the next state of the tags and the queue,
-  // so the tag state does not reach the target read port in the same cycle. A target read
-  // presented and not accepted is locked: the arbiter then sees only that requester, so valid
-  // and payload hold until ready.
+  // Launch (esk_msi_notifier_launch): round robin over the candidates and genmsi, target read,
+  // tag allocation, launch queue and response join for the address stage
   // ---------------------------------------------------------------------------------------------
-  logic                  tag_free_valid;
-  logic                  tag_free_next;
-  logic [      TagW-1:0] tag_free;
-  logic                  ctx_push_ready;
-  logic                  form_in_valid;  // the launch queue's head leaves to the address stage
-  logic                  form_in_ready;
-  logic [   CtxCntW-1:0] ctx_count;
-  logic [   CtxCntW-1:0] ctx_count_next;
-  logic                  room_d;
-  logic                  room_q;
-  logic [    NumReq-1:0] launch_req;
-  logic [    NumReq-1:0] arb_req;
-  logic [    NumReq-1:0] arb_gnt;
-  logic [      ReqW-1:0] arb_gnt_idx;
-  logic                  arb_gnt_valid;
-  logic                  launch;
-  logic                  gnt_gm;
-  logic                  lock_d;
-  logic                  lock_q;
-  logic [      ReqW-1:0] lock_idx_d;
-  logic [      ReqW-1:0] lock_idx_q;
-  logic [      DomW-1:0] gnt_dom;
-  ctx_t                  ctx_push;
-
-  always_comb begin : p_launch_req
-    for (int unsigned d = 0; d < NumDomains; d++) begin
-      launch_req[d] = cand_valid[d] & cand_ok[d];
-    end
-    launch_req[GmReq] = gm_launch_req;
-    arb_req           = room_q ? launch_req : '0;
-    if (lock_q) begin
-      arb_req             = '0;
-      arb_req[lock_idx_q] = 1'b1;
-    end
-  end
-
-  esk_rr_arb #(
-      .N(NumReq)
-  ) i_launch_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (arb_req),
-      .ack_i      (launch),
-      .gnt_o      (arb_gnt),
-      .gnt_idx_o  (arb_gnt_idx),
-      .gnt_valid_o(arb_gnt_valid)
-  );
-
-  assign gnt_gm         = arb_gnt[GmReq];
-  assign gnt_dom        = DomW'(arb_gnt_idx);
-  assign tgt_rd_valid_o = arb_gnt_valid & ~gnt_gm;
-  assign launch         = arb_gnt_valid & (gnt_gm | tgt_rd_ready_i);
-  assign gm_launch      = launch & gnt_gm;
-  assign cand_take      = launch ? arb_gnt[NumDomains-1:0] : '0;
-  assign cand_lock      = lock_q ? arb_gnt[NumDomains-1:0] : '0;
-
-  always_comb begin : p_lock_next
-    lock_d     = tgt_rd_valid_o & ~tgt_rd_ready_i;
-    lock_idx_d = arb_gnt_idx;
-  end
-
-  // Room next cycle: a tag free after this cycle's take, release and dones, and the launch
-  // queue below its depth after this cycle's push and pop.
-  always_comb begin : p_room_next
-    ctx_count_next = ctx_count + CtxCntW'(launch) - CtxCntW'(form_in_valid & form_in_ready);
-    room_d         = tag_free_next & (ctx_count_next < CtxCntW'(CtxDepth));
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_lock_reg
-    if (!rst_ni) begin
-      lock_q     <= 1'b0;
-      lock_idx_q <= '0;
-      room_q     <= 1'b0;
-    end else begin
-      lock_q     <= lock_d;
-      lock_idx_q <= lock_idx_d;
-      room_q     <= room_d;
-    end
-  end
-
-  always_comb begin : p_tgt_rd_req
-    tgt_rd_req_o     = '0;
-    tgt_rd_req_o.src = '0;
-    for (int unsigned d = 0; d < NumDomains; d++) begin
-      if (arb_gnt[d]) begin
-        tgt_rd_req_o.src = cand_src[d];
-      end
-    end
-  end
-
-  always_comb begin : p_ctx_push
-    ctx_push               = '0;
-    ctx_push.gm            = gnt_gm;
-    ctx_push.dom           = gnt_gm ? gm_launch_dom : gnt_dom;
-    ctx_push.src           = gnt_gm ? '0 : tgt_rd_req_o.src;
-    ctx_push.tag           = tag_free;
-    ctx_push.gm_hart_index = gm_launch_hart_index;
-    ctx_push.gm_eiid       = gm_launch_eiid;
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // Launch queue and target responses (esk_msi_notifier_queue), joined for the address stage
-  // ---------------------------------------------------------------------------------------------
+  logic                   tag_free_valid;
+  logic                   tag_free_next;
+  logic [       TagW-1:0] tag_free;
+  logic                   launch;
+  logic                   launch_gm;
+  logic [       DomW-1:0] launch_dom;
+  logic [       SrcW-1:0] launch_src;
+  logic                   launch_ok;
+  logic                   form_in_valid;
+  logic                   form_in_ready;
   logic                   form_gm;
   logic [       DomW-1:0] form_dom;
   logic [       SrcW-1:0] form_src;
@@ -317,44 +203,61 @@ module esk_msi_notifier #(
   logic [ HartIndexW-1:0] form_hart_index;
   logic [GuestIndexW-1:0] form_guest;
   logic [      EiidW-1:0] form_eiid;
-  logic                   iss_valid;
-  logic                   iss_ready;
-  msg_t                   iss_msg;
-  logic                   iss_route_ok;
-  logic                   iss_gm;
-  logic [       DomW-1:0] iss_dom;
-  logic [       SrcW-1:0] iss_src;
-  logic [   NumSources:0] iss_src_onehot;
-  logic [ NumDomains-1:0] iss_dom_onehot;
-  logic                   iss_next_valid;
-  logic                   iss_next_offerable;
-  logic                   iss_next_internal;
-  logic [       TagW-1:0] iss_next_tag;
 
-  esk_msi_notifier_queue #(
+  esk_msi_notifier_launch #(
       .Cfg         (Cfg),
-      .ctx_t       (ctx_t),
-      .tgt_rd_rsp_t(tgt_rd_rsp_t),
-      .Depth       (CtxDepth)
-  ) i_queue (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .push_valid_i    (launch),
-      .push_ready_o    (ctx_push_ready),
-      .push_i          (ctx_push),
-      .count_o         (ctx_count),
-      .rsp_i           (tgt_rd_rsp_i),
-      .rsp_valid_i     (tgt_rd_rsp_valid_i),
-      .out_valid_o     (form_in_valid),
-      .out_ready_i     (form_in_ready),
-      .out_gm_o        (form_gm),
-      .out_dom_o       (form_dom),
-      .out_src_o       (form_src),
-      .out_tag_o       (form_tag),
-      .out_hart_index_o(form_hart_index),
-      .out_guest_o     (form_guest),
-      .out_eiid_o      (form_eiid)
+      .tgt_rd_req_t(tgt_rd_req_t),
+      .tgt_rd_rsp_t(tgt_rd_rsp_t)
+  ) i_launch (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cand_valid_i      (cand_valid),
+      .cand_src_i        (cand_src),
+      .cand_ok_i         (cand_ok),
+      .cand_take_o       (cand_take),
+      .cand_lock_o       (cand_lock),
+      .gm_req_i          (gm_launch_req),
+      .gm_dom_i          (gm_launch_dom),
+      .gm_hart_index_i   (gm_launch_hart_index),
+      .gm_eiid_i         (gm_launch_eiid),
+      .gm_launch_o       (gm_launch),
+      .tag_free_valid_i  (tag_free_valid),
+      .tag_free_i        (tag_free),
+      .tag_free_next_i   (tag_free_next),
+      .alloc_o           (launch),
+      .alloc_gm_o        (launch_gm),
+      .alloc_dom_o       (launch_dom),
+      .alloc_src_o       (launch_src),
+      .alloc_ok_o        (launch_ok),
+      .tgt_rd_req_o      (tgt_rd_req_o),
+      .tgt_rd_valid_o    (tgt_rd_valid_o),
+      .tgt_rd_ready_i    (tgt_rd_ready_i),
+      .tgt_rd_rsp_i      (tgt_rd_rsp_i),
+      .tgt_rd_rsp_valid_i(tgt_rd_rsp_valid_i),
+      .out_valid_o       (form_in_valid),
+      .out_ready_i       (form_in_ready),
+      .out_gm_o          (form_gm),
+      .out_dom_o         (form_dom),
+      .out_src_o         (form_src),
+      .out_tag_o         (form_tag),
+      .out_hart_index_o  (form_hart_index),
+      .out_guest_o       (form_guest),
+      .out_eiid_o        (form_eiid)
   );
+
+  logic                  iss_valid;
+  logic                  iss_ready;
+  msg_t                  iss_msg;
+  logic                  iss_route_ok;
+  logic                  iss_gm;
+  logic [      DomW-1:0] iss_dom;
+  logic [      SrcW-1:0] iss_src;
+  logic [  NumSources:0] iss_src_onehot;
+  logic [NumDomains-1:0] iss_dom_onehot;
+  logic                  iss_next_valid;
+  logic                  iss_next_offerable;
+  logic                  iss_next_internal;
+  logic [      TagW-1:0] iss_next_tag;
 
   // ---------------------------------------------------------------------------------------------
   // Address formation and route check
@@ -469,7 +372,7 @@ module esk_msi_notifier #(
 
   assign route_err_valid_o = route_err_valid_q;
 
-  // genmsi holding registers (declared with the launch above).
+  // genmsi holding registers (their launch signals are declared above).
   esk_msi_notifier_gm #(
       .Cfg         (Cfg),
       .genmsi_req_t(genmsi_req_t)
@@ -511,10 +414,10 @@ module esk_msi_notifier #(
       .free_valid_o      (tag_free_valid),
       .free_tag_o        (tag_free),
       .alloc_i           (launch),
-      .alloc_gm_i        (ctx_push.gm),
-      .alloc_dom_i       (ctx_push.dom),
-      .alloc_src_i       (ctx_push.src),
-      .alloc_ok_i        (gnt_gm | cand_ok[gnt_dom]),
+      .alloc_gm_i        (launch_gm),
+      .alloc_dom_i       (launch_dom),
+      .alloc_src_i       (launch_src),
+      .alloc_ok_i        (launch_ok),
       .src_cfg_wr_valid_i(src_cfg_wr_valid_i),
       .src_cfg_wr_src_i  (src_cfg_wr_src_i),
       .dom_cfg_wr_i      (dom_cfg_wr_i),
@@ -750,34 +653,19 @@ module esk_msi_notifier #(
   default disable iff (!rst_ni);
 
   // Tag bounds; no launch without a free tag and queue room.
-  a_launch_needs_tag :
-  assert property (launch |-> tag_free_valid && !tag_in_use[tag_free] && ctx_push_ready);
-  a_room_as_next :
-  assert property (room_q |-> tag_free_valid && ctx_push_ready);
+  a_launch_tag_free :
+  assert property (launch |-> tag_free_valid && !tag_in_use[tag_free]);
   a_done_in_use :
   assert property ((msg_done_i & ~tag_in_use) == '0);
-  // The tag split: an internal message carries a notifier tag in use, an external one a free
-  // external entry; an external message never waits for the router, so the output register
-  // only ever holds an internal message waiting for a direct-channel credit.
+  // The tag split: an internal message carries a notifier tag in use (an external one carries
+  // its external entry).
   a_int_tag_in_use :
   assert property (msg_valid_o && msg_o.internal |->
                    32'(msg_o.tag) < MsiInFlight && tag_in_use[msg_o.tag]);
-  // Handshakes: valid held and payload stable until ready (tgt_rd checks this unit, genmsi the
-  // APLIC; msg is checked in the issue stage).
-  a_tgt_rd_stable :
-  assert property (tgt_rd_valid_o && !tgt_rd_ready_i |=> tgt_rd_valid_o && $stable(tgt_rd_req_o));
+  // Handshakes: valid held and payload stable until ready (genmsi checks the APLIC; tgt_rd is
+  // checked in the launch stage, msg in the issue stage).
   a_genmsi_stable :
   assert property (genmsi_valid_i && !genmsi_ready_o |=> genmsi_valid_i && $stable(genmsi_req_i));
-  // One-hot grants and takes; a locked read keeps its room.
-  a_gnt_onehot0 :
-  assert property ($onehot0(arb_gnt));
-  a_take_onehot0 :
-  assert property ($onehot0(cand_take));
-  a_lock_room :
-  assert property (lock_q |-> room_q && arb_gnt_valid && !gnt_gm);
-  a_tgt_rd_src_legal :
-  assert property (tgt_rd_valid_o |-> (tgt_rd_req_o.src != '0) &&
-                   (32'(tgt_rd_req_o.src) <= NumSources));
   // The sent notice names a legal source.
   a_sent_src_legal :
   assert property (msi_sent_valid_o |-> (msi_sent_src_o != '0) &&

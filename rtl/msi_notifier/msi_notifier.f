@@ -9,5 +9,6 @@ rtl/msi_notifier/esk_msi_notifier_defer.sv
 rtl/msi_notifier/esk_msi_notifier_mask.sv
 rtl/msi_notifier/esk_msi_notifier_gm.sv
 rtl/msi_notifier/esk_msi_notifier_queue.sv
+rtl/msi_notifier/esk_msi_notifier_launch.sv
 rtl/msi_notifier/esk_msi_notifier_issue.sv
 rtl/msi_notifier/esk_msi_notifier.sv
