@@ -59,33 +59,34 @@ always finds room, also while retired writes still wait there for AWREADY or WRE
 Ports
 =====
 
-================  =====  =======================================================================
-port              dir    meaning
-================  =====  =======================================================================
-``clk_i``         in     fabric clock
-``rst_ni``        in     fabric reset, active low, asynchronous assertion
-``msg_i``         in     external message from the router: ``addr``, ``data`` and ``tag`` are used
-``msg_valid_i``   in     message valid; held with a stable payload until ready
-``msg_ready_o``   out    from registers: room in both FIFOs (always there for a message whose
-                         slot is free; asserted)
-``msi_axattr_i``  in     ``esk_pkg::msi_axattr_t {prot, cache, qos}`` from the control and
-                         status page (msiaxattr); captured per message at acceptance
-``msi_timeout_i`` in     24 bits from the page (msitimeout): fabric cycles from acceptance
-                         before an outstanding write is reported as timed out; 0 = off; taken
-                         per message at acceptance
-``cpl_valid_o``,  out    one cycle after a B handshake of a busy slot: the slot (the message
-``cpl_tag_o``,           tag) and BRESP; registered
-``cpl_resp_o``
-``to_valid_o``,   out    once per live write whose counter ran out before its B, in a cycle
-``to_tag_o``             without ``cpl_valid_o``: the write is retired and its slot is free;
-                         registered
-``blocked_o``     out    ``[AxiMstOutstanding-1:0]``, from registers: both AXI IDs of the slot
-                         are outstanding (retired writes); the notifier does not use the entry
-``axi_req_o``     out    AXI4 manager outputs: AW, W, B ready, AR (unused), R ready
-``axi_rsp_i``     in     AXI4 subordinate outputs: AW and W ready, B; AR ready and R unused
-``idle_o``        out    no live write, nothing in the AW and W FIFOs and no report pending; a
-                         retired write already sent, whose late B has not come, does not count
-================  =====  =======================================================================
+=================  =====  =======================================================================
+port               dir    meaning
+=================  =====  =======================================================================
+``clk_i``          in     fabric clock
+``rst_ni``         in     fabric reset, active low, asynchronous assertion
+``msg_i``          in     external message from the router: ``addr``, ``data`` and ``tag`` are used
+``msg_valid_i``    in     message valid; held with a stable payload until ready
+``msg_ready_o``    out    from registers: room in both FIFOs (always there for a message whose
+                          slot is free; asserted)
+``msi_axattr_i``   in     ``esk_pkg::msi_axattr_t {prot, cache, qos}`` from the control and
+                          status page (msiaxattr); captured per message at acceptance
+``msi_timeout_i``  in     24 bits from the page (msitimeout): fabric cycles from acceptance
+                          before an outstanding write is reported as timed out; 0 = off; taken
+                          per message at acceptance
+``cpl_valid_o``,   out    one cycle after a B handshake of a busy slot: the slot (the message
+``cpl_tag_o``,            tag) and BRESP; registered
+``cpl_resp_o`` 
+``to_valid_o``,    out    once per live write whose counter ran out before its B, in a cycle
+``to_tag_o``              without ``cpl_valid_o``: the write is retired and its slot is free;
+                          registered
+``blocked_o``      out    ``[AxiMstOutstanding-1:0]``, from registers: both AXI IDs of the slot
+                          are outstanding (retired writes); the notifier does not use the entry
+``axi_req_o``      out    AXI4 manager outputs: AW, W, B ready, AR (unused), R ready
+``axi_rsp_i``      in     AXI4 subordinate outputs: AW and W ready, B; AR ready and R unused
+``idle_o``         out    no write outstanding on the manager port (no AXI ID outstanding, live
+                          or retired), nothing in the AW and W FIFOs and no report pending; from
+                          registers (section "Idle and quiesce")
+=================  =====  =======================================================================
 
 Write format
 ============
@@ -199,6 +200,21 @@ is freed, and ``cpl_valid_o`` with the slot and BRESP is high in the next cycle,
   protocol. It is ignored: nothing is freed and nothing is reported. ``a_b_expected`` asserts that it does not
   happen.
 
+Idle and quiesce
+================
+
+``idle_o`` is the master's part of the block's quiesce condition (power controller unit page):
+the Q-channel accepts only while it is high. It is high only when no write is outstanding on
+the manager port, that is no AXI ID is outstanding: an ID is outstanding from the acceptance of
+its message to its B, whether its write is live or was retired by the B time-out. So a retired
+write whose late B has not come keeps the master busy, and the fabric clock is never stopped
+with a write outstanding on the bus. A B that never comes does not hold the Q-channel request
+unanswered: the power controller denies the request (cause Busy) when the units have not
+become idle within its quiesce timeout (``QuiesceTimeout`` fabric cycles), and every later
+request is denied the same way until the late B arrives. The retirement itself is reported in
+the time-out record of the control and status page. ``a_idle_none_on_bus`` asserts that the
+checker's count of AW less B handshakes is zero for every ID while ``idle_o`` is high.
+
 Latency
 =======
 
@@ -247,6 +263,7 @@ At the end of the module, under ``ifndef SYNTHESIS``, with ``disable iff (!rst_n
   ``a_retire_onehot0``;
 * subordinate rule: ``a_b_expected`` (a B only for an outstanding ID whose AW and W have both
   been sent);
+* idle: ``a_idle_none_on_bus`` (no write outstanding on the manager port while idle);
 * unused read channel: ``a_no_read``;
 * completion and timeout: ``a_cpl_to_excl``, ``a_to_busy``, ``a_to_pend_busy``, ``a_to_once``,
   ``a_queue_counts``;

@@ -65,6 +65,9 @@ module esk_axi_master #(
   // AW and W FIFOs: one entry per AXI ID of the pool, so a message whose slot has an ID that is
   // not outstanding always finds room, also while retired writes wait for AWREADY or WREADY.
   localparam int unsigned QueueDepth = PoolSize;
+  // The FIFOs' heads are registered (AW and W from flops); they are never flushed.
+  localparam bit QueueFallThrough = 1'b0;
+  localparam logic QueueFlush = 1'b0;
   localparam int unsigned QueueCntW = $clog2(QueueDepth + 1);
   // Fixed AW attributes: one beat of 4 bytes, INCR, normal access (AWLOCK 0).
   localparam logic [7:0] AwLen = 8'd0;
@@ -157,11 +160,11 @@ module esk_axi_master #(
   esk_fifo #(
       .Depth      (QueueDepth),
       .data_t     (aw_entry_t),
-      .FallThrough(1'b0)
+      .FallThrough(QueueFallThrough)
   ) i_aw_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
+      .flush_i     (QueueFlush),
       .push_valid_i(accept),
       .push_ready_o(aw_push_ready),
       .push_data_i (aw_push),
@@ -174,11 +177,11 @@ module esk_axi_master #(
   esk_fifo #(
       .Depth      (QueueDepth),
       .data_t     (w_entry_t),
-      .FallThrough(1'b0)
+      .FallThrough(QueueFallThrough)
   ) i_w_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
+      .flush_i     (QueueFlush),
       .push_valid_i(accept),
       .push_ready_o(w_push_ready),
       .push_data_i (w_push),
@@ -319,10 +322,12 @@ module esk_axi_master #(
   assign cpl_resp_o = cpl_resp_q;
   assign to_valid_o = to_valid_q;
   assign to_tag_o = TagW'(to_idx_q);
-  // Registers only. A live write holds its slot until its B; a retired write whose AW or W has
-  // not left yet holds a FIFO entry. A retired write already sent whose late B has not come
-  // does not keep the master busy: the late B waits at the port and is consumed when it comes.
-  assign idle_o = ~|busy_q & ~aw_head_valid & ~w_head_valid & ~cpl_valid_q & ~to_valid_q;
+  // Registers only. Idle means no write outstanding on the manager port: every AXI ID's
+  // outstanding flag covers its write from acceptance to its B, live or retired, so a retired
+  // write whose late B has not come keeps the master busy and the block's quiesce waits for it
+  // (or is denied by the power controller's quiesce timeout while it never comes).
+  assign idle_o = ~|busy_q & ~|id_out_q & ~aw_head_valid & ~w_head_valid & ~cpl_valid_q &
+      ~to_valid_q;
 
   // ---------------------------------------------------------------------------------------------
   // Registers
@@ -414,11 +419,11 @@ module esk_axi_master #(
   esk_fifo #(
       .Depth      (2 * QueueDepth),
       .data_t     (mst_id_t),
-      .FallThrough(1'b0)
+      .FallThrough(QueueFallThrough)
   ) i_w_order (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
+      .flush_i     (QueueFlush),
       .push_valid_i(accept),
       .push_ready_o(w_order_ready),
       .push_data_i (acc_id),
@@ -492,6 +497,9 @@ module esk_axi_master #(
       assert property (chk_on_bus[a][e] <= 1);
       a_on_bus_outstanding :
       assert property (chk_on_bus[a][e] == 1 |-> id_out_q[a][e]);
+      // Idle only with no write outstanding on the manager port, live or retired.
+      a_idle_none_on_bus :
+      assert property (idle_o |-> chk_on_bus[a][e] == 0);
     end
   end
   // A retired write is never completed: its late B frees its ID only, and a completion names a

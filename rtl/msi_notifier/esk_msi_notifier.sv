@@ -1,23 +1,21 @@
 `default_nettype none
 // esk_msi_notifier: MSI notifier, from the APLIC's eligible sources to messages for the router.
-// Function: per-domain exact round-robin scans over msi_pend_i[d] less the masked sources
-// (esk_msi_notifier_mask: busy, route-held, error-held, deferred); a round-robin launch over
-// the candidates and the per-domain genmsi registers (esk_msi_notifier_gm) to the target read
-// port, with a tag (esk_msi_notifier_tags); address formation and route check
-// (esk_msi_notifier_form); the issue stage. Commit point: a message is issued in its first
-// issue-stage cycle if its source is still eligible in its domain, IE and DM are set, no
-// src_cfg_wr of the source or dom_cfg_wr of the domain was seen from its scan on, and, for an
-// external message, an external entry is free (esk_msi_notifier_ext); msg_valid_o and
-// msi_sent_valid_o then rise together. Internal messages keep their tag until msg_done_i;
-// external ones hold an external entry until the AXI master's B or retirement. A stale message
-// is dropped; a route refusal holds the source and pulses route_err; an external message
-// without a free entry defers its source. An error B or a retirement of a message whose source
-// and domain were not configured since its issue pulses msi_repend {src, dom} and holds it.
+// Function: per-domain round-robin scans over msi_pend_i[d] less the masked sources
+// (esk_msi_notifier_mask); a round-robin launch over the candidates and the per-domain genmsi
+// registers (esk_msi_notifier_gm) to the target read port, with a tag (esk_msi_notifier_tags);
+// the launch queue and response join (esk_msi_notifier_queue); address formation and route
+// check (esk_msi_notifier_form); the issue stage (esk_msi_notifier_issue). Commit point: the
+// issue stage offers a source message that is not stale, routable and has room (msi_offer_*,
+// registered one-hot source and domain); it commits where the source is still eligible in its
+// domain with IE and DM set and no configuration pulse of it or its domain comes in that cycle.
+// The APLIC clears the pending bit from the offer itself; msg_valid_o and msi_sent_valid_o rise
+// in the next cycle. Internal messages keep their tag until msg_done_i; external ones hold an
+// external entry (esk_msi_notifier_ext) until the AXI master's B or retirement.
 // Latency: msi_pend_i rising in F4: summary F4, candidate F5, target read F6, address F7, check
-// F8, msg_valid_o and msi_sent_valid_o in F9, when idle and target reads answer next cycle.
-// Handshakes: tgt_rd, msg and genmsi valid/ready (valid held with a stable payload until
-// ready); target responses, msg_done_i, ext_cpl and ext_to valid only, always taken.
-// clk_req_o from registered terms only (previous need, flop-sourced inputs, APLIC busy level).
+// F8, offer and commit F9, msg_valid_o F10, when idle and target reads answer next cycle.
+// Handshakes: tgt_rd, msg (one ready per path) and genmsi valid/ready; target responses,
+// msg_done_i, ext_cpl and ext_to valid only. Every output is from registers; clk_req_o is the
+// registered need, and the block adds its inputs' registered valids (unit page "Clock request").
 module esk_msi_notifier #(
     parameter  esk_pkg::esk_cfg_t Cfg          = esk_pkg::EskCfgTensorArray,
     parameter  type               tgt_rd_req_t = logic,
@@ -53,20 +51,25 @@ module esk_msi_notifier #(
     input logic src_cfg_wr_valid_i,
     input logic [SrcW-1:0] src_cfg_wr_src_i,
     input logic [NumDomains-1:0] dom_cfg_wr_i,
-    // APLIC: no register access in progress (registered there); dom_cfg_wr_i is low while high
-    input logic aplic_idle_i,
     // APLIC: genmsi
     input genmsi_req_t genmsi_req_i,
     input logic genmsi_valid_i,
     output logic genmsi_ready_o,
     output logic [NumDomains-1:0] genmsi_done_o,
-    // APLIC: message of a source issued (the commit point); clears its pending bit
+    // APLIC: the issue stage's offer (the commit point): the APLIC clears the pending bit of
+    // the offered source where it is still eligible in the offered domain
+    output logic msi_offer_valid_o,
+    output logic [SrcW-1:0] msi_offer_src_o,
+    output logic [NumSources:0] msi_offer_src_onehot_o,
+    output logic [NumDomains-1:0] msi_offer_dom_onehot_o,
+    // APLIC: the source whose message committed in the previous cycle (registered notice)
     output logic msi_sent_valid_o,
     output logic [SrcW-1:0] msi_sent_src_o,
-    // Router: messages and their completion
+    // Router: messages and their completion; one ready per path
     output msg_t msg_o,
     output logic msg_valid_o,
-    input logic msg_ready_i,
+    input logic msg_int_ready_i,
+    input logic msg_ext_ready_i,
     input logic [MsiInFlight-1:0] msg_done_i,  // bit t: internal message tagged t committed
     // AXI master: B of the external message tagged ext_cpl_tag_i, and its timeout report
     input logic ext_cpl_valid_i,
@@ -86,7 +89,7 @@ module esk_msi_notifier #(
     output logic [SrcW-1:0] msi_repend_src_o,
     output logic [esk_pkg::dom_w(Cfg)-1:0] msi_repend_dom_o,
     // Power controller
-    output logic clk_req_o,  // the notifier needs its clock in this cycle (registered terms)
+    output logic clk_req_o,  // registered: the notifier's state needs its clock in this cycle
     output logic idle_o  // nothing in the pipeline or in flight
 );
 
@@ -94,27 +97,6 @@ module esk_msi_notifier #(
   localparam int unsigned HartIndexW = esk_pkg::HartIndexW;
   localparam int unsigned GuestIndexW = esk_pkg::GuestIndexW;
   localparam int unsigned EiidW = esk_pkg::EiidW;
-  // Launch requesters: the domains' candidates, then genmsi.
-  localparam int unsigned NumReq = NumDomains + 1;
-  localparam int unsigned ReqW = esk_pkg::bits_for(NumReq);
-  localparam int unsigned GmReq = NumDomains;
-  // Launched messages awaiting their target (launch to address stage). Two entries keep one
-  // launch per cycle when the APLIC answers in the next cycle.
-  localparam int unsigned CtxDepth = 2;
-  localparam int unsigned CtxCntW = $clog2(CtxDepth + 1);
-  // Target register fields (register specification, section "target[i]").
-  localparam int unsigned TgtHartLsb = 18;
-  localparam int unsigned TgtGuestLsb = 12;
-
-  // A launched message.
-  typedef struct packed {
-    logic                  gm;
-    logic [DomW-1:0]       dom;
-    logic [SrcW-1:0]       src;
-    logic [TagW-1:0]       tag;
-    logic [HartIndexW-1:0] gm_hart_index;
-    logic [EiidW-1:0]      gm_eiid;
-  } ctx_t;
 
   // ---------------------------------------------------------------------------------------------
   // Configuration-change pulses of the previous cycle (a summary used in this cycle was built
@@ -188,204 +170,98 @@ module esk_msi_notifier #(
   // finds no free external entry waits in its own domain's register, so it holds neither
   // internal genmsi nor other domains' genmsi.
   // ---------------------------------------------------------------------------------------------
-  logic                  gm_launch_req;
-  logic [      DomW-1:0] gm_launch_dom;
-  logic [HartIndexW-1:0] gm_launch_hart_index;
-  logic [     EiidW-1:0] gm_launch_eiid;
-  logic                  gm_launch;
-  logic                  gm_back;  // the issue stage returns the genmsi: no free external entry
-  logic                  gm_leave;  // the issue stage issues or refuses the genmsi
-  logic [NumDomains-1:0] gm_in_pipe;
-  logic                  gm_idle;
-  logic                  ext_room;
+  logic                   gm_launch_req;
+  logic [       DomW-1:0] gm_launch_dom;
+  logic [ HartIndexW-1:0] gm_launch_hart_index;
+  logic [      EiidW-1:0] gm_launch_eiid;
+  logic                   gm_launch;
+  logic                   gm_back;  // the issue stage returns the genmsi: no free external entry
+  logic                   gm_leave;  // the issue stage issues or refuses the genmsi
+  logic [ NumDomains-1:0] gm_in_pipe;
+  logic                   gm_idle;
+  logic                   ext_room;
 
 
   // ---------------------------------------------------------------------------------------------
-  // Launch: round robin over the domains' candidates and genmsi, one per cycle. Room (a free tag
-  // and room in the launch queue) is registered from the next state of the tags and the queue,
-  // so the tag state does not reach the target read port in the same cycle. A target read
-  // presented and not accepted is locked: the arbiter then sees only that requester, so valid
-  // and payload hold until ready.
+  // Launch (esk_msi_notifier_launch): round robin over the candidates and genmsi, target read,
+  // tag allocation, launch queue and response join for the address stage
   // ---------------------------------------------------------------------------------------------
-  logic                  tag_free_valid;
-  logic                  tag_free_next;
-  logic [      TagW-1:0] tag_free;
-  logic                  ctx_push_ready;
-  logic [   CtxCntW-1:0] ctx_count;
-  logic [   CtxCntW-1:0] ctx_count_next;
-  logic                  room_d;
-  logic                  room_q;
-  logic [    NumReq-1:0] launch_req;
-  logic [    NumReq-1:0] arb_req;
-  logic [    NumReq-1:0] arb_gnt;
-  logic [      ReqW-1:0] arb_gnt_idx;
-  logic                  arb_gnt_valid;
-  logic                  launch;
-  logic                  gnt_gm;
-  logic                  lock_d;
-  logic                  lock_q;
-  logic [      ReqW-1:0] lock_idx_d;
-  logic [      ReqW-1:0] lock_idx_q;
-  logic [      DomW-1:0] gnt_dom;
-  logic                  ctx_pop;
-  ctx_t                  ctx_push;
+  logic                   tag_free_valid;
+  logic                   tag_free_next;
+  logic [       TagW-1:0] tag_free;
+  logic                   launch;
+  logic                   launch_gm;
+  logic [       DomW-1:0] launch_dom;
+  logic [       SrcW-1:0] launch_src;
+  logic                   launch_ok;
+  logic                   form_in_valid;
+  logic                   form_in_ready;
+  logic                   form_gm;
+  logic [       DomW-1:0] form_dom;
+  logic [       SrcW-1:0] form_src;
+  logic [       TagW-1:0] form_tag;
+  logic [ HartIndexW-1:0] form_hart_index;
+  logic [GuestIndexW-1:0] form_guest;
+  logic [      EiidW-1:0] form_eiid;
 
-  always_comb begin : p_launch_req
-    for (int unsigned d = 0; d < NumDomains; d++) begin
-      launch_req[d] = cand_valid[d] & cand_ok[d];
-    end
-    launch_req[GmReq] = gm_launch_req;
-    arb_req           = room_q ? launch_req : '0;
-    if (lock_q) begin
-      arb_req             = '0;
-      arb_req[lock_idx_q] = 1'b1;
-    end
-  end
-
-  esk_rr_arb #(
-      .N(NumReq)
-  ) i_launch_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (arb_req),
-      .ack_i      (launch),
-      .gnt_o      (arb_gnt),
-      .gnt_idx_o  (arb_gnt_idx),
-      .gnt_valid_o(arb_gnt_valid)
+  esk_msi_notifier_launch #(
+      .Cfg         (Cfg),
+      .tgt_rd_req_t(tgt_rd_req_t),
+      .tgt_rd_rsp_t(tgt_rd_rsp_t)
+  ) i_launch (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cand_valid_i      (cand_valid),
+      .cand_src_i        (cand_src),
+      .cand_ok_i         (cand_ok),
+      .cand_take_o       (cand_take),
+      .cand_lock_o       (cand_lock),
+      .gm_req_i          (gm_launch_req),
+      .gm_dom_i          (gm_launch_dom),
+      .gm_hart_index_i   (gm_launch_hart_index),
+      .gm_eiid_i         (gm_launch_eiid),
+      .gm_launch_o       (gm_launch),
+      .tag_free_valid_i  (tag_free_valid),
+      .tag_free_i        (tag_free),
+      .tag_free_next_i   (tag_free_next),
+      .alloc_o           (launch),
+      .alloc_gm_o        (launch_gm),
+      .alloc_dom_o       (launch_dom),
+      .alloc_src_o       (launch_src),
+      .alloc_ok_o        (launch_ok),
+      .tgt_rd_req_o      (tgt_rd_req_o),
+      .tgt_rd_valid_o    (tgt_rd_valid_o),
+      .tgt_rd_ready_i    (tgt_rd_ready_i),
+      .tgt_rd_rsp_i      (tgt_rd_rsp_i),
+      .tgt_rd_rsp_valid_i(tgt_rd_rsp_valid_i),
+      .out_valid_o       (form_in_valid),
+      .out_ready_i       (form_in_ready),
+      .out_gm_o          (form_gm),
+      .out_dom_o         (form_dom),
+      .out_src_o         (form_src),
+      .out_tag_o         (form_tag),
+      .out_hart_index_o  (form_hart_index),
+      .out_guest_o       (form_guest),
+      .out_eiid_o        (form_eiid)
   );
 
-  assign gnt_gm         = arb_gnt[GmReq];
-  assign gnt_dom        = DomW'(arb_gnt_idx);
-  assign tgt_rd_valid_o = arb_gnt_valid & ~gnt_gm;
-  assign launch         = arb_gnt_valid & (gnt_gm | tgt_rd_ready_i);
-  assign gm_launch      = launch & gnt_gm;
-  assign cand_take      = launch ? arb_gnt[NumDomains-1:0] : '0;
-  assign cand_lock      = lock_q ? arb_gnt[NumDomains-1:0] : '0;
-
-  always_comb begin : p_lock_next
-    lock_d     = tgt_rd_valid_o & ~tgt_rd_ready_i;
-    lock_idx_d = arb_gnt_idx;
-  end
-
-  // Room next cycle: a tag free after this cycle's take, release and dones, and the launch
-  // queue below its depth after this cycle's push and pop.
-  always_comb begin : p_room_next
-    ctx_count_next = ctx_count + CtxCntW'(launch) - CtxCntW'(ctx_pop);
-    room_d         = tag_free_next & (ctx_count_next < CtxCntW'(CtxDepth));
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_lock_reg
-    if (!rst_ni) begin
-      lock_q     <= 1'b0;
-      lock_idx_q <= '0;
-      room_q     <= 1'b0;
-    end else begin
-      lock_q     <= lock_d;
-      lock_idx_q <= lock_idx_d;
-      room_q     <= room_d;
-    end
-  end
-
-  always_comb begin : p_tgt_rd_req
-    tgt_rd_req_o     = '0;
-    tgt_rd_req_o.src = '0;
-    for (int unsigned d = 0; d < NumDomains; d++) begin
-      if (arb_gnt[d]) begin
-        tgt_rd_req_o.src = cand_src[d];
-      end
-    end
-  end
-
-  always_comb begin : p_ctx_push
-    ctx_push               = '0;
-    ctx_push.gm            = gnt_gm;
-    ctx_push.dom           = gnt_gm ? gm_launch_dom : gnt_dom;
-    ctx_push.src           = gnt_gm ? '0 : tgt_rd_req_o.src;
-    ctx_push.tag           = tag_free;
-    ctx_push.gm_hart_index = gm_launch_hart_index;
-    ctx_push.gm_eiid       = gm_launch_eiid;
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // Launch queue and target responses. Responses come back in launch order and are always
-  // taken: a read is launched only with room in the launch queue, and the response queue has as
-  // many entries, so it never overflows.
-  // ---------------------------------------------------------------------------------------------
-  ctx_t                      ctx_head;
-  logic                      ctx_head_valid;
-  logic                      rsp_push_ready;
-  logic                      rsp_head_valid;
-  logic                      rsp_pop;
-  tgt_rd_rsp_t               rsp_head;
-  logic        [CtxCntW-1:0] rsp_count;
-
-  esk_fifo #(
-      .Depth      (CtxDepth),
-      .data_t     (ctx_t),
-      .FallThrough(1'b0)
-  ) i_ctx_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_valid_i(launch),
-      .push_ready_o(ctx_push_ready),
-      .push_data_i (ctx_push),
-      .pop_valid_o (ctx_head_valid),
-      .pop_ready_i (ctx_pop),
-      .pop_data_o  (ctx_head),
-      .count_o     (ctx_count)
-  );
-
-  esk_fifo #(
-      .Depth      (CtxDepth),
-      .data_t     (tgt_rd_rsp_t),
-      .FallThrough(1'b1)
-  ) i_rsp_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_valid_i(tgt_rd_rsp_valid_i),
-      .push_ready_o(rsp_push_ready),
-      .push_data_i (tgt_rd_rsp_i),
-      .pop_valid_o (rsp_head_valid),
-      .pop_ready_i (rsp_pop),
-      .pop_data_o  (rsp_head),
-      .count_o     (rsp_count)
-  );
+  logic                  iss_valid;
+  logic                  iss_ready;
+  msg_t                  iss_msg;
+  logic                  iss_route_ok;
+  logic                  iss_gm;
+  logic [      DomW-1:0] iss_dom;
+  logic [      SrcW-1:0] iss_src;
+  logic [  NumSources:0] iss_src_onehot;
+  logic [NumDomains-1:0] iss_dom_onehot;
+  logic                  iss_next_valid;
+  logic                  iss_next_offerable;
+  logic                  iss_next_internal;
+  logic [      TagW-1:0] iss_next_tag;
 
   // ---------------------------------------------------------------------------------------------
   // Address formation and route check
   // ---------------------------------------------------------------------------------------------
-  logic                   form_in_valid;
-  logic                   form_in_ready;
-  logic [ HartIndexW-1:0] form_hart_index;
-  logic [GuestIndexW-1:0] form_guest;
-  logic [      EiidW-1:0] form_eiid;
-  logic                   iss_valid;
-  logic                   iss_ready;
-  msg_t                   iss_msg;
-  logic                   iss_route_ok;
-  logic                   iss_gm;
-  logic [       DomW-1:0] iss_dom;
-  logic [       SrcW-1:0] iss_src;
-  logic [   NumSources:0] iss_src_onehot;
-  logic [ NumDomains-1:0] iss_dom_onehot;
-
-  assign form_in_valid = ctx_head_valid & (ctx_head.gm | rsp_head_valid);
-  assign ctx_pop       = form_in_valid & form_in_ready;
-  assign rsp_pop       = ctx_pop & ~ctx_head.gm;
-
-  always_comb begin : p_form_in
-    form_hart_index = rsp_head.target[TgtHartLsb+:HartIndexW];
-    form_guest      = rsp_head.target[TgtGuestLsb+:GuestIndexW];
-    form_eiid       = rsp_head.target[EiidW-1:0];
-    if (ctx_head.gm) begin
-      form_hart_index = ctx_head.gm_hart_index;
-      form_guest      = '0;
-      form_eiid       = ctx_head.gm_eiid;
-    end
-  end
-
   esk_msi_notifier_form #(
       .Cfg  (Cfg),
       .msg_t(msg_t)
@@ -395,10 +271,10 @@ module esk_msi_notifier #(
       .msi_addr_cfg_i  (msi_addr_cfg_i),
       .in_valid_i      (form_in_valid),
       .in_ready_o      (form_in_ready),
-      .in_gm_i         (ctx_head.gm),
-      .in_dom_i        (ctx_head.dom),
-      .in_src_i        (ctx_head.src),
-      .in_tag_i        (ctx_head.tag),
+      .in_gm_i         (form_gm),
+      .in_dom_i        (form_dom),
+      .in_src_i        (form_src),
+      .in_tag_i        (form_tag),
       .in_hart_index_i (form_hart_index),
       .in_guest_i      (form_guest),
       .in_eiid_i       (form_eiid),
@@ -410,13 +286,19 @@ module esk_msi_notifier #(
       .out_dom_o       (iss_dom),
       .out_src_o       (iss_src),
       .out_src_onehot_o(iss_src_onehot),
-      .out_dom_onehot_o(iss_dom_onehot)
+      .out_dom_onehot_o(iss_dom_onehot),
+      .next_valid_o    (iss_next_valid),
+      .next_offerable_o(iss_next_offerable),
+      .next_internal_o (iss_next_internal),
+      .next_tag_o      (iss_next_tag)
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Issue stage (esk_msi_notifier_issue): re-check, commit, hand-over, route refusal record
+  // Issue stage (esk_msi_notifier_issue): offer, re-check, commit, output queue, route record
   // ---------------------------------------------------------------------------------------------
   logic [MsiInFlight-1:0]           tag_ok;
+  logic [MsiInFlight-1:0]           tag_ok_next;
+  logic                             ext_room_next;
   logic [MsiInFlight-1:0]           tag_in_use;
   logic [MsiInFlight-1:0]           tag_live;
   logic [MsiInFlight-1:0][SrcW-1:0] tag_src;
@@ -452,6 +334,11 @@ module esk_msi_notifier #(
       .in_src_onehot_i   (iss_src_onehot),
       .in_dom_onehot_i   (iss_dom_onehot),
       .in_tag_ok_i       (tag_ok[iss_tag]),
+      .next_valid_i      (iss_next_valid),
+      .next_offerable_i  (iss_next_offerable),
+      .next_internal_i   (iss_next_internal),
+      .next_tag_ok_i     (tag_ok_next[iss_next_tag]),
+      .ext_room_next_i   (ext_room_next),
       .msi_pend_i        (msi_pend_i),
       .dom_ie_i          (dom_ie_i),
       .dom_dm_i          (dom_dm_i),
@@ -468,11 +355,16 @@ module esk_msi_notifier #(
       .gm_refused_o      (gm_refused),
       .gm_back_o         (gm_back),
       .gm_leave_o        (gm_leave),
-      .msg_o             (msg_o),
-      .msg_valid_o       (msg_valid_o),
-      .msg_ready_i       (msg_ready_i),
+      .offer_valid_o     (msi_offer_valid_o),
+      .offer_src_o       (msi_offer_src_o),
+      .offer_src_onehot_o(msi_offer_src_onehot_o),
+      .offer_dom_onehot_o(msi_offer_dom_onehot_o),
       .msi_sent_valid_o  (msi_sent_valid_o),
       .msi_sent_src_o    (msi_sent_src_o),
+      .msg_o             (msg_o),
+      .msg_valid_o       (msg_valid_o),
+      .msg_int_ready_i   (msg_int_ready_i),
+      .msg_ext_ready_i   (msg_ext_ready_i),
       .route_err_valid_o (route_err_valid_q),
       .route_err_o       (route_err_o),
       .out_valid_o       (out_valid_q)
@@ -480,7 +372,7 @@ module esk_msi_notifier #(
 
   assign route_err_valid_o = route_err_valid_q;
 
-  // genmsi holding registers (declared with the launch above).
+  // genmsi holding registers (their launch signals are declared above).
   esk_msi_notifier_gm #(
       .Cfg         (Cfg),
       .genmsi_req_t(genmsi_req_t)
@@ -522,10 +414,10 @@ module esk_msi_notifier #(
       .free_valid_o      (tag_free_valid),
       .free_tag_o        (tag_free),
       .alloc_i           (launch),
-      .alloc_gm_i        (ctx_push.gm),
-      .alloc_dom_i       (ctx_push.dom),
-      .alloc_src_i       (ctx_push.src),
-      .alloc_ok_i        (gnt_gm | cand_ok[gnt_dom]),
+      .alloc_gm_i        (launch_gm),
+      .alloc_dom_i       (launch_dom),
+      .alloc_src_i       (launch_src),
+      .alloc_ok_i        (launch_ok),
       .src_cfg_wr_valid_i(src_cfg_wr_valid_i),
       .src_cfg_wr_src_i  (src_cfg_wr_src_i),
       .dom_cfg_wr_i      (dom_cfg_wr_i),
@@ -541,6 +433,7 @@ module esk_msi_notifier #(
       .gm_ext_pending_i  (gm_ext_pending),
       .free_next_o       (tag_free_next),
       .ok_o              (tag_ok),
+      .ok_next_o         (tag_ok_next),
       .in_use_o          (tag_in_use),
       .live_o            (tag_live),
       .src_o             (tag_src),
@@ -555,6 +448,7 @@ module esk_msi_notifier #(
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .room_o            (ext_room),
+      .room_next_o       (ext_room_next),
       .free_tag_o        (ext_free_tag),
       .alloc_i           (iss_send & ~iss_int),
       .alloc_gm_i        (iss_gm),
@@ -622,20 +516,13 @@ module esk_msi_notifier #(
   // Clock request. The notifier needs its clock while any state is not idle, for an eligible
   // source, a held or deferred source whose release the next edge may take, an input valid or
   // pulse of this cycle, and a pulse of the previous cycle (the address configuration copy and
-  // the scans' staleness use it): that is busy_d. Timing: the request reaches the gate's latch
-  // through a few gate levels, so it is built from registered terms only.
-  // * busy_q is busy_d registered (a whole cycle to settle). Work present in cycle t was present
-  //   in t - 1 or arrived in t - 1, so busy_q covers it; the clock runs one cycle longer than
-  //   the work.
-  // * New work that can arrive while the notifier is idle opens the gate in its own cycle: an
-  //   eligible source (msi_pend_i, APLIC registers, through the OR over the sources), genmsi and
-  //   src_cfg_wr (APLIC registers), the completions (registers of the router and the AXI
-  //   master; they come only while a tag or an external entry is in use, so busy_q covers them
-  //   too).
-  // * dom_cfg_wr_i is decoded in the APLIC and fans out over the whole notifier, too late for
-  //   the gate. It is replaced by the APLIC's idle level (registered from its access state
-  //   machines): a domain configuration write happens only in an access, so the level is low
-  //   in every cycle with a dom_cfg_wr_i pulse (a_dom_cfg_wr_aplic_busy).
+  // the scans' staleness use it): that is busy_d. clk_req_o is busy_d registered, so no input
+  // reaches it in the same cycle. Work present in cycle t was present in t - 1 or arrived in
+  // t - 1, so busy_q covers it; the clock runs one cycle longer than the work. New work that
+  // arrives while the notifier is idle opens the gate in its own cycle through terms the block
+  // adds from registers of the senders (unit page, section "Clock request"): the APLIC's
+  // registered any-eligible flags, its genmsi and src_cfg_wr registers, its idle level in place
+  // of dom_cfg_wr_i, and the completion registers of the router and the AXI master.
   logic any_msi_pend;
   logic busy_d;
   logic busy_q;
@@ -648,9 +535,9 @@ module esk_msi_notifier #(
     busy_d = ~idle_o | any_msi_pend | release_due | genmsi_valid_i | src_cfg_wr_valid_i |
         (|dom_cfg_wr_i) | prev_src_valid_q | (|prev_dom_q) | (|msg_done_i) | ext_cpl_valid_i |
         ext_to_valid_i;
-    clk_req_o = busy_q | any_msi_pend | genmsi_valid_i | src_cfg_wr_valid_i | ~aplic_idle_i |
-        (|msg_done_i) | ext_cpl_valid_i | ext_to_valid_i;
   end
+
+  assign clk_req_o = busy_q;
 
   // The registered clock request; set by reset, so the first cycles after reset are clocked.
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_busy_reg
@@ -699,10 +586,11 @@ module esk_msi_notifier #(
 
 `ifndef SYNTHESIS
   // Checker of the held set, written from the specification's rules and apart from the mask
-  // unit: a fresh source message (tag ok, no configuration pulse of its source or domain,
-  // eligible in its domain with IE and DM set) that fails the route check in its issue-stage
-  // cycle holds its source; the hold ends with a src_cfg_wr of the source, a dom_cfg_wr of a
-  // domain in which it is eligible, or a cycle in which it is eligible in no domain.
+  // unit: a source message that is not stale (tag ok, no configuration pulse of its source or
+  // domain, eligible in its domain with IE and DM set) that fails the route check in its
+  // issue-stage cycle holds its source; the hold ends with a src_cfg_wr of the source, a
+  // dom_cfg_wr of a domain in which it is eligible, or a cycle in which it is eligible in no
+  // domain.
   logic [NumSources:0] chk_held_d;
   logic [NumSources:0] chk_held_q;
   logic [NumSources:0] chk_pend_any;
@@ -765,42 +653,20 @@ module esk_msi_notifier #(
   default disable iff (!rst_ni);
 
   // Tag bounds; no launch without a free tag and queue room.
-  a_launch_needs_tag :
-  assert property (launch |-> tag_free_valid && !tag_in_use[tag_free] && ctx_push_ready);
-  a_room_as_next :
-  assert property (room_q |-> tag_free_valid && ctx_push_ready);
+  a_launch_tag_free :
+  assert property (launch |-> tag_free_valid && !tag_in_use[tag_free]);
   a_done_in_use :
   assert property ((msg_done_i & ~tag_in_use) == '0);
-  // The tag split: an internal message carries a notifier tag in use, an external one a free
-  // external entry; an external message never waits for the router, so the output register
-  // only ever holds an internal message waiting for a direct-channel credit.
+  // The tag split: an internal message carries a notifier tag in use (an external one carries
+  // its external entry).
   a_int_tag_in_use :
   assert property (msg_valid_o && msg_o.internal |->
                    32'(msg_o.tag) < MsiInFlight && tag_in_use[msg_o.tag]);
-  // Handshakes: valid held and payload stable until ready (tgt_rd checks this unit, genmsi the
-  // APLIC; msg is checked in the issue stage).
-  a_tgt_rd_stable :
-  assert property (tgt_rd_valid_o && !tgt_rd_ready_i |=> tgt_rd_valid_o && $stable(tgt_rd_req_o));
+  // Handshakes: valid held and payload stable until ready (genmsi checks the APLIC; tgt_rd is
+  // checked in the launch stage, msg in the issue stage).
   a_genmsi_stable :
   assert property (genmsi_valid_i && !genmsi_ready_o |=> genmsi_valid_i && $stable(genmsi_req_i));
-  // One-hot grants and takes; a locked read keeps its room.
-  a_gnt_onehot0 :
-  assert property ($onehot0(arb_gnt));
-  a_take_onehot0 :
-  assert property ($onehot0(cand_take));
-  a_lock_room :
-  assert property (lock_q |-> room_q && arb_gnt_valid && !gnt_gm);
-  a_tgt_rd_src_legal :
-  assert property (tgt_rd_valid_o |-> (tgt_rd_req_o.src != '0) &&
-                   (32'(tgt_rd_req_o.src) <= NumSources));
-  // Target responses: never more than the launch queue holds, in launch order.
-  a_rsp_room :
-  assert property (tgt_rd_rsp_valid_i |-> rsp_push_ready);
-  a_rsp_order :
-  assert property (rsp_pop |-> rsp_head.src == ctx_head.src);
-  a_rsp_count :
-  assert property (rsp_count <= ctx_count);
-  // The commit point: msi_sent only with the first cycle of a source message.
+  // The sent notice names a legal source.
   a_sent_src_legal :
   assert property (msi_sent_valid_o |-> (msi_sent_src_o != '0) &&
                    (32'(msi_sent_src_o) <= NumSources));
@@ -824,22 +690,24 @@ module esk_msi_notifier #(
   // A genmsi at the issue stage belongs to a domain whose genmsi is in the pipeline.
   a_gm_in_pipe :
   assert property (iss_valid && iss_gm |-> gm_in_pipe[iss_dom]);
-  // Clock request: whenever a valid-only output or any state is active.
+  // Clock request: the request the block builds (this unit's registered need and its inputs'
+  // valids; dom_cfg_wr_i stands for the APLIC's busy level, which covers it at the top level)
+  // covers every valid-only output and any state.
+  logic chk_clk_req;
+
+  assign chk_clk_req = busy_q | any_msi_pend | genmsi_valid_i | src_cfg_wr_valid_i |
+      (|dom_cfg_wr_i) | (|msg_done_i) | ext_cpl_valid_i | ext_to_valid_i;
+
   a_clk_req :
-  assert property (!clk_req_o |-> idle_o && !msg_valid_o && !tgt_rd_valid_o &&
-                   !msi_sent_valid_o && genmsi_done_o == '0 && !msi_err_valid_o &&
-                   !route_err_valid_o && !msi_repend_valid_o);
-  // The registered request covers the previous cycle's full condition, and the gate is open in
-  // every cycle with an input valid or pulse.
+  assert property (!chk_clk_req |-> idle_o && !msg_valid_o && !tgt_rd_valid_o &&
+                   !msi_offer_valid_o && !msi_sent_valid_o && genmsi_done_o == '0 &&
+                   !msi_err_valid_o && !route_err_valid_o && !msi_repend_valid_o);
+  // The registered request covers the previous cycle's full condition, and a target response
+  // comes only while the registered request is high.
   a_clk_req_busy :
   assert property (busy_d |=> clk_req_o);
-  a_clk_req_inputs :
-  assert property (any_msi_pend || genmsi_valid_i || src_cfg_wr_valid_i || (|dom_cfg_wr_i) ||
-                   (|msg_done_i) || ext_cpl_valid_i || ext_to_valid_i || tgt_rd_rsp_valid_i
-                   |-> clk_req_o);
-  // The environment rule behind the dom_cfg_wr_i term: a pulse only while the APLIC is busy.
-  a_dom_cfg_wr_aplic_busy :
-  assert property ((|dom_cfg_wr_i) |-> !aplic_idle_i);
+  a_clk_req_rsp :
+  assert property (tgt_rd_rsp_valid_i |-> clk_req_o);
   // Known outputs after reset; payloads known while valid.
   a_known :
   assert property (!$isunknown(
@@ -847,6 +715,7 @@ module esk_msi_notifier #(
         tgt_rd_valid_o,
         genmsi_ready_o,
         genmsi_done_o,
+        msi_offer_valid_o,
         msi_sent_valid_o,
         msg_valid_o,
         idle_o,
