@@ -18,12 +18,13 @@ Files (``rtl/idc/idc.f``, paths from the repository root; the list needs the sha
 ============================ ==================================================================
 file                         contents
 ============================ ==================================================================
-``esk_idc.sv``               top: register-port decode, ready, response, claim pulse; one
-                             ``esk_idc_dom`` per direct-mode domain; line OR and registers; idle
+``esk_idc.sv``               top: register-port decode, ready, response, claim pulse; the
+                             eligibility of the previous cycle; one ``esk_idc_dom`` per
+                             direct-mode domain; line OR and registers; idle
 ``esk_idc_dom.sv``           one domain: rises and dirty words, circular rescan walk with a
                              count per IDC, held triggers of a waiting read, read readiness,
-                             three-stage min-tree pipeline, cached tops, IDC registers, topi,
-                             stable line
+                             issue stage, cached tops, IDC registers, topi, stable line
+``esk_idc_tree.sv``          one domain's three-stage min-tree pipeline (stages S1 to S3)
 ``esk_idc_min8.sv``          combinational (IPRIO, position) minimum over eight candidates
 ``esk_idc_snap.sv``          drain snapshot of a domain's outstanding merge work
 ``esk_idc_any.sv``           per IDC "some source is eligible", two registered OR stages
@@ -127,6 +128,9 @@ Input requirements (from the architecture's interface, relied on here):
 
 * ``idc_pend_i``, ``idc_hart_i``, ``idc_prio_i`` and ``dom_ie_i`` come from registers.
   ``idc_pend_i[d][s]`` is set only for an IDC hart of domain d (the APLIC clears it otherwise).
+* A source that is eligible in one domain in a cycle and in another domain in the next has a
+  new owner, and its ``src_cfg_wr`` pulse comes in one of those two cycles (in the APLIC a change
+  of owner clears pending, so the source is eligible nowhere for at least one cycle).
 * A change of ``idc_hart_i`` or ``idc_prio_i`` of a source is visible no later than the cycle of
   its ``src_cfg_wr`` pulse (the registers are written with the target RAM, the pulse marks it).
   A change of delivery mode or of a domain's configuration comes with ``dom_cfg_wr_i``.
@@ -192,13 +196,17 @@ multiplexer; topi and the line are computed from the cache registers (the thresh
 a few gates) into the line register in the top. These are structural counts; no timing report
 of this unit alone exists in the project yet.
 
-Incremental update. The domain keeps ``prev_q``, its ``idc_pend`` of the previous cycle;
-``rise = idc_pend & ~prev_q`` marks sources that became eligible (an edge, a setip or setie
+Incremental update. ``esk_idc`` keeps ``pend_prev_q``, the OR over the direct-mode domains of
+``idc_pend`` in the previous cycle (a source is eligible in one domain at most), and each domain
+takes ``rise = idc_pend[d] & ~pend_prev_q``: the sources that became eligible (an edge, a setip or setie
 write, a level input rising, a domain's DM written to 0). A word with a rise is dirty until it is
 issued; its issue reads the live inputs, so every source eligible then reaches the caches, and a
 rise in the issued word in the issue cycle itself is covered. A source that stops being eligible
 needs nothing unless it is a cache's source (below): the minimum of the others is unchanged or
-higher, and the cache keeps a lower bound that is still right.
+higher, and the cache keeps a lower bound that is still right. A source that moves from another
+domain's eligibility to d's in one cycle shows no rise in d, but its owner change comes with a
+``src_cfg_wr`` pulse in that cycle or the one before (input requirements), which rescans every IDC:
+the walk reads the word after the move.
 
 Rescan triggers of IDC k in cycle T (``raw_trig``):
 
@@ -253,7 +261,7 @@ A topi or claimi read of IDC k first presented in cycle P (the read's first cycl
   applied in P, the read's walk starts in P, and the wait is the one of a trigger in P, within
   the bound below.
 * Otherwise it waits. In P, if k has no walk in progress, or a source of the domain has become
-  eligible since k's walk started (``rise_since``: the walk may have passed it), the read
+  eligible since k's walk started (``rise_in_walk``: the walk may have passed it), the read
   refreshes k; if no source of the domain has become eligible since k's walk in progress
   started, the read waits for that walk. From P+1 the triggers of k are held. The read is
   accepted in the cycle after k's walk ends.
@@ -286,7 +294,12 @@ Timing of ready. ``req_ready_o`` is ``!top_read || ready[dom][idc]``: the decode
 ``rdy_q && (hold_q || (!claim && !cfg_pulse))``, where ``rdy_q`` and ``hold_q`` are flops, the
 claim pulse is a flop of ``esk_idc`` and the configuration pulses come from the APLIC's
 registers: about six logic levels, none from ``idc_pend``. The eligibility inputs reach only
-flops of the unit (``rdy_q`` through the rescan set's next state).
+flops of the unit (``rdy_q`` through the rescan set's next state). The unit therefore has paths
+from input ports to an output port, from ``req_i``, ``src_cfg_wr_valid_i`` and ``dom_cfg_wr_i`` to
+``req_ready_o``: every access but a topi or claimi read is ready in its first cycle, and a read
+in its first cycle reflects a configuration pulse of that cycle, both of which need those inputs
+on the ready in the same cycle. The unit-boundary timing rule of the layout flow (no logic from
+an input port to an output port) is not met by this unit.
 
 claimi. An accepted claimi read returns topi. If topi is not 0, ``claim_valid_o`` rises in the
 response cycle with that source, the APLIC clears its pending bit by the direct-mode rules, and
@@ -379,14 +392,15 @@ the cycle it comes.
 State and size
 --------------
 
-Per direct-mode domain: ``prev_q`` (NumSources + 1 flops), dirty words, the walk pointer, the
+In ``esk_idc``: ``pend_prev_q`` (NumSources + 1 flops, one vector for all domains). Per
+direct-mode domain: dirty words, the walk pointer, the
 round-robin pointer, the pipeline (valid, and per IDC accept and last, per stage; datapath: 64
 leaves per IDC and 64 IPRIOs in S1, eight group minima per IDC in S2, one per IDC in S3), the
 eligibility summary (NumWords x IDCs word flops and one flop per IDC), and per IDC the cache, the
-rescan set bit and count (``$clog2(NumWords + 1)`` bits), ``rise_since``, ``hold``, ``defer``,
+rescan set bit and count (``$clog2(NumWords + 1)`` bits), ``rise_in_walk``, ``hold``, ``defer``,
 ``rdy``, idelivery, iforce, ithreshold, ``deliv``, ``line_q`` and ``deliv``'s fall snapshot
-(NumWords + 4 bits). At tensor-array that is about 1,350 flops per domain, 2,700 in all
-(structural count; ``line_q`` adds one flop per IDC). All control
+(NumWords + 4 bits). At tensor-array that is about 840 flops per domain and 513 in
+``esk_idc``, about 2,200 in all (structural count). All control
 state and the IDC registers are reset; the pipeline's datapath registers are loaded only with a
 valid entry. Comparators: per IDC 63 nodes of the min-tree (4-bit compares at tensor-array) and the
 merge compare. The widest multiplexers are the issue stage's word select (NumWords:1 over 64 x (1 +
@@ -417,7 +431,7 @@ SYNTHESIS``.
    to NumWords and starts the IDC's walk), ``a_trig_empties`` (a trigger empties the cache and sets
    the rescan set bit), ``a_scan_in_walk`` (a rescan has its walk), ``a_refresh_keeps`` (a refresh
    keeps a valid cache), ``a_scan_set_served`` (a walk always has words left or its last word in
-   flight), ``a_one_last_in_flight``, ``a_scan_ends`` (with no new trigger or refresh a walk ends
+   flight), ``a_scan_ends`` (with no new trigger or refresh a walk ends
    NumWords + 4 cycles after it started), ``a_hold_defers`` (no trigger is applied to an IDC while a
    read of it waits), ``a_hold_ready`` (a waiting read is ready once the walk has ended),
    ``a_ready_exact`` (ready only without a walk), ``a_ready_no_defer`` (a read accepted in its
@@ -430,6 +444,10 @@ SYNTHESIS``.
    ``a_line_keeps`` (a high line stays high while IE, idelivery and ``deliv`` are),
    ``a_deliv_no_drop_quiet`` and ``a_deliv_exact_quiet`` (with no work outstanding
    ``deliv`` is exactly "a source passes ithreshold"); ``a_known_after_reset``.
+``esk_idc_tree``
+   ``a_one_last_in_flight`` (an IDC's last-word flag in one valid entry at most),
+   ``a_trig_clears_acc`` (a trigger leaves no accept bit of its IDC in flight),
+   ``a_known_after_reset``, ``a_res_known``.
 ``esk_idc_any``
    ``a_any_in_dom`` (IDCs outside the hart set never see a source), ``a_known_after_reset``.
 ``esk_idc_snap``

@@ -196,6 +196,31 @@ module esk_idc #(
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Eligibility of the previous cycle, one vector for every direct-mode domain: a source is
+  // eligible in one domain at most, so each domain finds its rises against this vector (control
+  // state, reset).
+  // ---------------------------------------------------------------------------------------------
+  logic [NumSrc:0] pend_any;
+  logic [NumSrc:0] pend_prev_q;
+
+  always_comb begin : p_pend_any
+    pend_any = '0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      if (dom_has_idc(d)) begin
+        pend_any = pend_any | idc_pend_i[d];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_pend_prev_reg
+    if (!rst_ni) begin
+      pend_prev_q <= '0;
+    end else begin
+      pend_prev_q <= pend_any;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
   // Domains
   // ---------------------------------------------------------------------------------------------
   for (genvar d = 0; d < NumDomains; d++) begin : gen_dom
@@ -227,6 +252,7 @@ module esk_idc #(
           .clk_i       (clk_i),
           .rst_ni      (rst_ni),
           .pend_i      (idc_pend_i[d]),
+          .pend_prev_i (pend_prev_q),
           .hart_i      (idc_hart_i),
           .prio_i      (idc_prio_i),
           // A domain in MSI mode signals nothing through its IDCs, iforce included.

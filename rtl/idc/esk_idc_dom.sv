@@ -37,6 +37,9 @@ module esk_idc_dom #(
     input  logic [  NumSrc:0]            pend_i,
     input  logic [  NumSrc:0][ IdcW-1:0] hart_i,
     input  logic [  NumSrc:0][PrioW-1:0] prio_i,
+    // Eligibility of every source in any direct-mode domain in the previous cycle (registered in
+    // esk_idc): a source that becomes eligible here was not eligible in the previous cycle
+    input  logic [  NumSrc:0]            pend_prev_i,
     // domaincfg.IE of the domain (and not DM)
     input  logic                         ie_i,
     // Rescan of every IDC: a source's configuration or the domain's configuration changed
@@ -75,7 +78,6 @@ module esk_idc_dom #(
   // Source number inside the padded word space: {word, position}.
   localparam int unsigned SrcIdxW = WordW + PosW;
   localparam int unsigned PadIdxW = $clog2(PadW);
-  localparam int unsigned Groups = WordBits / 8;
   // Words still to issue for a rescan: 0..NumWords.
   localparam int unsigned RemW = $clog2(NumWords + 1);
   localparam logic [RemW-1:0] RemFull = RemW'(NumWords);
@@ -112,9 +114,11 @@ module esk_idc_dom #(
   // ---------------------------------------------------------------------------------------------
   // Rises and dirty words
   // ---------------------------------------------------------------------------------------------
-  // Control state, reset: the eligibility of the previous cycle and the words with an unmerged
-  // rise. A word is clean again when issued: its issue reads the live pending bits.
-  logic [    NumSrc:0] prev_q;
+  // A rise is a source eligible now that was eligible in no direct-mode domain in the previous
+  // cycle. A source that moves from another domain's eligibility to this one's in one cycle has
+  // a new owner, whose configuration pulse comes in that cycle or the one before and rescans
+  // every IDC, so the walk finds it. Control state, reset: the words with an unmerged rise. A
+  // word is clean again when issued: its issue reads the live pending bits.
   logic [NumWords-1:0] rise_word;
   logic [NumWords-1:0] dirty_d;
   logic [NumWords-1:0] dirty_q;
@@ -123,7 +127,7 @@ module esk_idc_dom #(
 
   logic [    NumSrc:0] rise_src;
   logic [    PadW-1:0] rise;
-  assign rise_src = pend_i & ~prev_q;
+  assign rise_src = pend_i & ~pend_prev_i;
   assign rise     = PadW'(rise_src);
 
   always_comb begin : p_rise
@@ -154,8 +158,8 @@ module esk_idc_dom #(
   logic [NumIdc-1:0][   RemW-1:0] rem_d;
   logic [NumIdc-1:0][   RemW-1:0] rem_q;
   // A rise anywhere in the domain since k's walk started (the walk may have passed it).
-  logic [NumIdc-1:0]              rise_since_d;
-  logic [NumIdc-1:0]              rise_since_q;
+  logic [NumIdc-1:0]              rise_in_walk_d;
+  logic [NumIdc-1:0]              rise_in_walk_q;
   // A topi/claimi read of k waits (from its second cycle to its acceptance), and a trigger of k
   // that arrived meanwhile, to be applied after the answer.
   logic [NumIdc-1:0]              hold_d;
@@ -177,7 +181,7 @@ module esk_idc_dom #(
     for (int unsigned k = 0; k < NumIdc; k++) begin
       lost[k] = cache_v_q[k] && !pend_pad[PadIdxW'(cache_src_q[k])];
       refresh[k]  = InDom[k] && rd_start_i[k] && !rd_ready_o[k]
-          && (!walk_set_q[k] || rise_since_q[k]);
+          && (!walk_set_q[k] || rise_in_walk_q[k]);
       raw_trig[k] = InDom[k] && (rescan_all_i || claim_i[k] || lost[k]);
       trig[k] = !hold_q[k] && (raw_trig[k] || defer_q[k]);
       restart[k] = trig[k] || refresh[k];
@@ -245,7 +249,7 @@ module esk_idc_dom #(
       end else if (walk_active && (rem_q[k] != '0)) begin
         rem_d[k] = rem_q[k] - RemW'(1);
       end
-      rise_since_d[k] = !restart[k] && (rise_since_q[k] || any_rise);
+      rise_in_walk_d[k] = !restart[k] && (rise_in_walk_q[k] || any_rise);
     end
   end
 
@@ -254,135 +258,51 @@ module esk_idc_dom #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Pipeline. Every entry carries accept bits: a trigger of IDC k clears k's bit in every entry
-  // in flight (those read before the trigger), so only reads after it reach k's emptied cache.
-  // A trigger or a refresh clears k's last-word flags, since k's count starts again.
+  // Issue stage: word multiplexer and the hart compare of every leaf; the minimum pipeline
   // ---------------------------------------------------------------------------------------------
-  // Stage 1 register: the issued word's eligible leaves per IDC and their IPRIO.
-  logic                                         s1_v_q;
-  logic [  NumIdc-1:0]                          s1_acc_q;
-  logic [  NumIdc-1:0]                          s1_last_q;
-  logic [   WordW-1:0]                          s1_word_q;
-  logic [  NumIdc-1:0][WordBits-1:0]            s1_leaf_d;
-  logic [  NumIdc-1:0][WordBits-1:0]            s1_leaf_q;
-  logic [WordBits-1:0][   PrioW-1:0]            s1_prio_q;
-  // Stage 2 register: per IDC and group of eight, the group's minimum.
-  logic                                         s2_v_q;
-  logic [  NumIdc-1:0]                          s2_acc_q;
-  logic [  NumIdc-1:0]                          s2_last_q;
-  logic [   WordW-1:0]                          s2_word_q;
-  logic [  NumIdc-1:0][  Groups-1:0]            s2_gv_d;
-  logic [  NumIdc-1:0][  Groups-1:0]            s2_gv_q;
-  logic [  NumIdc-1:0][  Groups-1:0][PrioW-1:0] s2_gprio_d;
-  logic [  NumIdc-1:0][  Groups-1:0][PrioW-1:0] s2_gprio_q;
-  logic [  NumIdc-1:0][  Groups-1:0][      2:0] s2_gpos_d;
-  logic [  NumIdc-1:0][  Groups-1:0][      2:0] s2_gpos_q;
-  // Stage 3 register: per IDC the word's minimum.
-  logic                                         s3_v_q;
-  logic [  NumIdc-1:0]                          s3_acc_q;
-  logic [  NumIdc-1:0]                          s3_last_q;
-  logic [   WordW-1:0]                          s3_word_q;
-  logic [  NumIdc-1:0]                          s3_rv_d;
-  logic [  NumIdc-1:0]                          s3_rv_q;
-  logic [  NumIdc-1:0][   PrioW-1:0]            s3_rprio_d;
-  logic [  NumIdc-1:0][   PrioW-1:0]            s3_rprio_q;
-  logic [  NumIdc-1:0][    PosW-1:0]            s3_rpos_d;
-  logic [  NumIdc-1:0][    PosW-1:0]            s3_rpos_q;
+  logic [NumIdc-1:0][WordBits-1:0] issue_leaf;
+  logic [       2:0]               ent_valid;
+  logic [       2:0][  NumIdc-1:0] ent_last;
+  logic                            res_valid;
+  logic [ WordW-1:0]               res_word;
+  logic [NumIdc-1:0]               res_acc;
+  logic [NumIdc-1:0]               res_last;
+  logic [NumIdc-1:0]               res_found;
+  logic [NumIdc-1:0][   PrioW-1:0] res_prio;
+  logic [NumIdc-1:0][    PosW-1:0] res_pos;
 
-  // Issue stage: word multiplexer and the hart compare of every leaf.
   always_comb begin : p_leaves
     for (int unsigned k = 0; k < NumIdc; k++) begin
       for (int unsigned i = 0; i < WordBits; i++) begin
-        s1_leaf_d[k][i] = pend_w[issue_word][i] && (hart_w[issue_word][i] == IdcW'(k)) && InDom[k];
+        issue_leaf[k][i] = pend_w[issue_word][i] && (hart_w[issue_word][i] == IdcW'(k)) && InDom[k];
       end
     end
   end
 
-  // Stage 1: eight groups of eight leaves per IDC.
-  for (genvar k = 0; k < NumIdc; k++) begin : gen_s1_idc
-    for (genvar g = 0; g < Groups; g++) begin : gen_group
-      logic unused_pay;
-
-      esk_idc_min8 #(
-          .PrioW(PrioW),
-          .PayW (1)
-      ) i_min (
-          .valid_i(s1_leaf_q[k][g*8+:8]),
-          .prio_i (s1_prio_q[g*8+:8]),
-          .pay_i  ('0),
-          .valid_o(s2_gv_d[k][g]),
-          .prio_o (s2_gprio_d[k][g]),
-          .pos_o  (s2_gpos_d[k][g]),
-          .pay_o  (unused_pay)
-      );
-    end
-  end
-
-  // Stage 2: the eight group minima per IDC; the group is the high part of the position.
-  for (genvar k = 0; k < NumIdc; k++) begin : gen_s2_idc
-    logic [2:0] grp;
-    logic [2:0] low;
-
-    esk_idc_min8 #(
-        .PrioW(PrioW),
-        .PayW (3)
-    ) i_min (
-        .valid_i(s2_gv_q[k]),
-        .prio_i (s2_gprio_q[k]),
-        .pay_i  (s2_gpos_q[k]),
-        .valid_o(s3_rv_d[k]),
-        .prio_o (s3_rprio_d[k]),
-        .pos_o  (grp),
-        .pay_o  (low)
-    );
-
-    assign s3_rpos_d[k] = {grp, low};
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_pipe_ctrl_regs
-    if (!rst_ni) begin
-      s1_v_q    <= 1'b0;
-      s1_acc_q  <= '0;
-      s1_last_q <= '0;
-      s2_v_q    <= 1'b0;
-      s2_acc_q  <= '0;
-      s2_last_q <= '0;
-      s3_v_q    <= 1'b0;
-      s3_acc_q  <= '0;
-      s3_last_q <= '0;
-    end else begin
-      s1_v_q    <= issue_valid;
-      s1_acc_q  <= ~trig;
-      s1_last_q <= issue_last;
-      s2_v_q    <= s1_v_q;
-      s2_acc_q  <= s1_acc_q & ~trig;
-      s2_last_q <= s1_last_q & ~restart;
-      s3_v_q    <= s2_v_q;
-      s3_acc_q  <= s2_acc_q & ~trig;
-      s3_last_q <= s2_last_q & ~restart;
-    end
-  end
-
-  // Datapath: loaded only with a valid entry.
-  always_ff @(posedge clk_i) begin : p_pipe_data_regs
-    if (issue_valid) begin
-      s1_word_q <= issue_word;
-      s1_leaf_q <= s1_leaf_d;
-      s1_prio_q <= prio_w[issue_word];
-    end
-    if (s1_v_q) begin
-      s2_word_q  <= s1_word_q;
-      s2_gv_q    <= s2_gv_d;
-      s2_gprio_q <= s2_gprio_d;
-      s2_gpos_q  <= s2_gpos_d;
-    end
-    if (s2_v_q) begin
-      s3_word_q  <= s2_word_q;
-      s3_rv_q    <= s3_rv_d;
-      s3_rprio_q <= s3_rprio_d;
-      s3_rpos_q  <= s3_rpos_d;
-    end
-  end
+  esk_idc_tree #(
+      .NumIdc(NumIdc),
+      .PrioW (PrioW),
+      .WordW (WordW)
+  ) i_tree (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .issue_valid_i(issue_valid),
+      .issue_word_i (issue_word),
+      .issue_last_i (issue_last),
+      .issue_leaf_i (issue_leaf),
+      .issue_prio_i (prio_w[issue_word]),
+      .trig_i       (trig),
+      .restart_i    (restart),
+      .ent_valid_o  (ent_valid),
+      .ent_last_o   (ent_last),
+      .res_valid_o  (res_valid),
+      .res_word_o   (res_word),
+      .res_acc_o    (res_acc),
+      .res_last_o   (res_last),
+      .res_found_o  (res_found),
+      .res_prio_o   (res_prio),
+      .res_pos_o    (res_pos)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Stage 3: merge into the caches
@@ -394,10 +314,10 @@ module esk_idc_dom #(
     for (int unsigned k = 0; k < NumIdc; k++) begin
       logic [SrcIdxW-1:0] new_src;
       logic               better;
-      new_src = {s3_word_q, s3_rpos_q[k]};
-      better = s3_v_q && s3_acc_q[k] && s3_rv_q[k]
-          && (!cache_v_q[k] || (s3_rprio_q[k] < cache_prio_q[k])
-              || ((s3_rprio_q[k] == cache_prio_q[k]) && (new_src < cache_src_q[k])));
+      new_src = {res_word, res_pos[k]};
+      better = res_valid && res_acc[k] && res_found[k]
+          && (!cache_v_q[k] || (res_prio[k] < cache_prio_q[k])
+              || ((res_prio[k] == cache_prio_q[k]) && (new_src < cache_src_q[k])));
       cache_v_d[k] = cache_v_q[k];
       cache_prio_d[k] = cache_prio_q[k];
       cache_src_d[k] = cache_src_q[k];
@@ -405,7 +325,7 @@ module esk_idc_dom #(
         cache_v_d[k] = 1'b0;
       end else if (better) begin
         cache_v_d[k]    = 1'b1;
-        cache_prio_d[k] = s3_rprio_q[k];
+        cache_prio_d[k] = res_prio[k];
         cache_src_d[k]  = new_src;
       end
     end
@@ -417,7 +337,7 @@ module esk_idc_dom #(
 
   always_comb begin : p_scan_set_next
     for (int unsigned k = 0; k < NumIdc; k++) begin
-      walk_done[k]  = s3_v_q && s3_last_q[k] && !restart[k];
+      walk_done[k]  = res_valid && res_last[k] && !restart[k];
       walk_set_d[k] = restart[k] || (walk_set_q[k] && !walk_done[k]);
       scan_set_d[k] = trig[k] || (scan_set_q[k] && !walk_done[k]);
     end
@@ -436,9 +356,7 @@ module esk_idc_dom #(
   logic              quiet_now;
   logic [NumIdc-1:0] rdy_d;
   logic [NumIdc-1:0] rdy_q;
-  logic [       2:0] ent_valid;
 
-  assign ent_valid = {s3_v_q, s2_v_q, s1_v_q};
   assign quiet_now = (dirty_all == '0) && (ent_valid == '0) && !walk_active;
 
   always_comb begin : p_rdy_next
@@ -510,13 +428,13 @@ module esk_idc_dom #(
   // is gone (the summary is two cycles late), so it keeps the line up but never raises it.
   logic [NumIdc-1:0] deliv_d;
   logic [NumIdc-1:0] deliv_q;
-  logic [NumIdc-1:0] want_fall;
+  logic [NumIdc-1:0] deliv_fall_req;
   logic [NumIdc-1:0] fall_wait_d;
   logic [NumIdc-1:0] fall_wait_q;
   logic [NumIdc-1:0] fall_busy;
   logic [NumIdc-1:0] pass_now;
   logic [NumIdc-1:0] line_hold;
-  logic [NumIdc-1:0] deliv_keep;
+  logic [NumIdc-1:0] deliv_stay;
   logic [NumIdc-1:0] line_up;
   logic [NumIdc-1:0] line_q;
 
@@ -526,7 +444,7 @@ module esk_idc_dom #(
     ) i_fall_snap (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
-        .load_i        (want_fall[k] && !fall_wait_q[k]),
+        .load_i        (deliv_fall_req[k] && !fall_wait_q[k]),
         .issue_valid_i (issue_valid),
         .issue_onehot_i(issue_onehot),
         .dirty_i       (dirty_all),
@@ -535,19 +453,19 @@ module esk_idc_dom #(
     );
   end
 
-  always_comb begin : p_want_fall
+  always_comb begin : p_deliv_fall_req
     for (int unsigned k = 0; k < NumIdc; k++) begin
-      pass_now[k]  = topi_valid_o[k] && !raw_trig[k] && !defer_q[k];
-      line_hold[k] = scan_set_q[k] || raw_trig[k] || defer_q[k];
-      want_fall[k] = deliv_q[k] && !pass_now[k] && !line_hold[k];
+      pass_now[k]       = topi_valid_o[k] && !raw_trig[k] && !defer_q[k];
+      line_hold[k]      = scan_set_q[k] || raw_trig[k] || defer_q[k];
+      deliv_fall_req[k] = deliv_q[k] && !pass_now[k] && !line_hold[k];
     end
   end
 
   always_comb begin : p_deliv_next
     for (int unsigned k = 0; k < NumIdc; k++) begin
-      fall_wait_d[k] = want_fall[k] && fall_busy[k];
-      deliv_keep[k]  = deliv_q[k] && any_elig[k] && (line_hold[k] || fall_busy[k]);
-      deliv_d[k]     = pass_now[k] || deliv_keep[k];
+      fall_wait_d[k] = deliv_fall_req[k] && fall_busy[k];
+      deliv_stay[k]  = deliv_q[k] && any_elig[k] && (line_hold[k] || fall_busy[k]);
+      deliv_d[k]     = pass_now[k] || deliv_stay[k];
       line_up[k]     = iforce_q[k] || pass_now[k] || (line_q[k] && deliv_d[k]);
       line_d_o[k]    = InDom[k] && ie_i && idel_q[k] && line_up[k];
     end
@@ -558,45 +476,43 @@ module esk_idc_dom #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_regs
     if (!rst_ni) begin
-      prev_q       <= '0;
-      dirty_q      <= '0;
-      walk_ptr_q   <= '0;
-      rem_q        <= '0;
-      scan_set_q   <= '0;
-      walk_set_q   <= '0;
-      rise_since_q <= '0;
-      hold_q       <= '0;
-      defer_q      <= '0;
-      rdy_q        <= '0;
-      cache_v_q    <= '0;
-      cache_prio_q <= '0;
-      cache_src_q  <= '0;
-      idel_q       <= '0;
-      iforce_q     <= '0;
-      ithr_q       <= '0;
-      deliv_q      <= '0;
-      fall_wait_q  <= '0;
-      line_q       <= '0;
+      dirty_q        <= '0;
+      walk_ptr_q     <= '0;
+      rem_q          <= '0;
+      scan_set_q     <= '0;
+      walk_set_q     <= '0;
+      rise_in_walk_q <= '0;
+      hold_q         <= '0;
+      defer_q        <= '0;
+      rdy_q          <= '0;
+      cache_v_q      <= '0;
+      cache_prio_q   <= '0;
+      cache_src_q    <= '0;
+      idel_q         <= '0;
+      iforce_q       <= '0;
+      ithr_q         <= '0;
+      deliv_q        <= '0;
+      fall_wait_q    <= '0;
+      line_q         <= '0;
     end else begin
-      prev_q       <= pend_i;
-      dirty_q      <= dirty_d;
-      walk_ptr_q   <= walk_ptr_d;
-      rem_q        <= rem_d;
-      scan_set_q   <= scan_set_d;
-      walk_set_q   <= walk_set_d;
-      rise_since_q <= rise_since_d;
-      hold_q       <= hold_d;
-      defer_q      <= defer_d;
-      rdy_q        <= rdy_d;
-      cache_v_q    <= cache_v_d;
-      cache_prio_q <= cache_prio_d;
-      cache_src_q  <= cache_src_d;
-      idel_q       <= idel_d;
-      iforce_q     <= iforce_d;
-      ithr_q       <= ithr_d;
-      deliv_q      <= deliv_d;
-      fall_wait_q  <= fall_wait_d;
-      line_q       <= line_d_o;
+      dirty_q        <= dirty_d;
+      walk_ptr_q     <= walk_ptr_d;
+      rem_q          <= rem_d;
+      scan_set_q     <= scan_set_d;
+      walk_set_q     <= walk_set_d;
+      rise_in_walk_q <= rise_in_walk_d;
+      hold_q         <= hold_d;
+      defer_q        <= defer_d;
+      rdy_q          <= rdy_d;
+      cache_v_q      <= cache_v_d;
+      cache_prio_q   <= cache_prio_d;
+      cache_src_q    <= cache_src_d;
+      idel_q         <= idel_d;
+      iforce_q       <= iforce_d;
+      ithr_q         <= ithr_d;
+      deliv_q        <= deliv_d;
+      fall_wait_q    <= fall_wait_d;
+      line_q         <= line_d_o;
     end
   end
 
@@ -653,12 +569,8 @@ module esk_idc_dom #(
     a_refresh_keeps :
     assert property (refresh[k] && !trig[k] && cache_v_q[k] && !lost[k] |=> cache_v_q[k]);
     a_scan_set_served :
-    assert property (walk_set_q[k] |-> (rem_q[k] != '0) || (s1_v_q && s1_last_q[k])
-                     || (s2_v_q && s2_last_q[k]) || (s3_v_q && s3_last_q[k]));
-    a_one_last_in_flight :
-    assert property ($onehot0(
-        {s1_v_q && s1_last_q[k], s2_v_q && s2_last_q[k], s3_v_q && s3_last_q[k]}
-    ));
+    assert property (walk_set_q[k] |-> (rem_q[k] != '0) || (ent_valid[0] && ent_last[0][k])
+                     || (ent_valid[1] && ent_last[1][k]) || (ent_valid[2] && ent_last[2][k]));
     a_scan_ends :
     assert property (restart[k] ##1 (!restart[k]) [* (NumWords + 3)] |=> !walk_set_q[k]);
     a_hold_defers :

@@ -3,5 +3,6 @@
 rtl/idc/esk_idc_min8.sv
 rtl/idc/esk_idc_snap.sv
 rtl/idc/esk_idc_any.sv
+rtl/idc/esk_idc_tree.sv
 rtl/idc/esk_idc_dom.sv
 rtl/idc/esk_idc.sv
