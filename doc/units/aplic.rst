@@ -56,9 +56,14 @@ module                function
                       ``csp`` port, the outputs, the interface assertions
 ``esk_aplic_axi``     AXI4 slave front end: one transaction at a time, beats split into 32-bit
                       register accesses, region and status page decode, DECERR and SLVERR
-``esk_aplic_regs``    register access pipeline: decode, per-source read, ownership and
-                      delegation rules, WARL fields, registered operations, the ``idc`` port
+``esk_aplic_regs``    register access pipeline: per-source read, ownership and delegation
+                      rules, WARL fields, registered operations, the ``idc`` port
+``esk_aplic_decode``  the register decode of an access: register, index, range check
+                      (combinational, at the accept)
 ``esk_aplic_srccfg``  the sourcecfg read value and write decision (combinational, in Exec)
+``esk_aplic_rdval``   the read value of the registers outside the target RAM, the stored form
+                      of a written target and the read form of a stored one (combinational,
+                      in Exec and RamData)
 ``esk_aplic_src``     per-source state in flops, pending rules of both delivery modes,
                       ``msi_pend_o`` and ``idc_pend_o``, the first level of the per-source read
                       multiplexer
@@ -307,8 +312,7 @@ the state read in Select (only register operations change owner and SM, and one 
 flight, so the state cannot change in between) and applied as a "configure" operation: new owner,
 new SM, whether pending and enable are cleared, whether the SM or owner changes.
 
-sourcecfg rules as implemented (register specification, section "Interpretations", items 1-3
-and 15-17): the write is ignored unless the source number is 1..NumSources and the access's
+sourcecfg rules as implemented (register specification, section "Interpretations"): the write is ignored unless the source number is 1..NumSources and the access's
 domain is the owner or on the chain above it. D is taken from bit 10 only if the domain has
 children; in a leaf domain a write with bit 10 set is taken as the value 0 (SM Inactive, so the
 register is left 0 with the rules of a change to Inactive). With D = 1, a child index that
@@ -394,9 +398,15 @@ states what software sees.
 AXI slave behaviour
 ===================
 
-``esk_aplic_axi`` takes one transaction at a time. In Idle it takes AW or AR; when both wait, the
-channel that did not win last time wins (reads and writes alternate). W is taken only while the
-write burst waits for its next beat; B and R come from registers.
+``esk_aplic_axi`` takes one transaction at a time. In Idle it offers ready to one of AW and AR,
+the one an offer flop names; every ready of the slave is a decode of flops, so no path runs from
+an input port of the block to an output port (architecture specification, unit-boundary
+timing). The offer of the next cycle follows this cycle's valids: the channel with a waiting
+address; when both wait, the one that did not win last time (reads and writes alternate); when
+none waits, the offer stays. An address that first appears while the other channel is offered
+is taken one cycle later than it would be by a ready decoded from the valids; an address that
+waits while the previous transaction ends is taken in the first Idle cycle. W is taken only
+while the write burst waits for its next beat; B and R come from registers.
 
 * Region decode, per beat: the beat address lies in domain d's region when its bits 63:15
   equal ``(AplicBase >> 15) + d`` for some d below NumDomains (one comparator per domain), and
@@ -414,8 +424,7 @@ write burst waits for its next beat; B and R come from registers.
   bits wide (the page offset; bits 63:12 stay the start address's, since AXI keeps a burst in
   one 4 KiB page), registered into the beat address when the burst moves on. A carry out of
   bit 11 marks the rest of the burst as having left the page: those beats answer SLVERR and have
-  no effect. The add replaced a 64-bit one on the same register; no cycle was added, so every
-  latency above is unchanged.
+  no effect.
 * A beat covers the register in byte lanes 0..3 when its address bit 2 is 0, and the register in
   lanes 4..7 when bit 2 is 1 or the size is 8 bytes; the lower register is accessed first and its
   effects are complete before the upper one is accessed.

@@ -1,5 +1,7 @@
 rtl/aplic/esk_aplic_axi.sv
 rtl/aplic/esk_aplic_srccfg.sv
+rtl/aplic/esk_aplic_decode.sv
+rtl/aplic/esk_aplic_rdval.sv
 rtl/aplic/esk_aplic_regs.sv
 rtl/aplic/esk_aplic_dom.sv
 rtl/aplic/esk_aplic_src.sv

@@ -14,9 +14,10 @@
 // Latency: per beat, one decode cycle (reads) or the W handshake (writes), then per register
 // access the latency of the access port; R and B are registered. The next-beat address is a
 // 12-bit add (the page offset), registered with the beat.
-// Handshakes: AXI4 valid/ready on all channels; AW and AR are taken only in Idle, W only while
-// a write burst waits for its next beat. acc valid/ready, one access in flight, finished by
-// acc_rsp_valid_i. AxLOCK, AxCACHE, AxPROT and AxQOS are ignored.
+// Handshakes: AXI4 valid/ready; every ready is a decode of flops (no input-to-output path). In
+// Idle ready goes to the one of AW and AR that the offer flop names; W only while a write burst
+// waits for its next beat. acc valid/ready, one access in flight, finished by acc_rsp_valid_i.
+// AxLOCK, AxCACHE, AxPROT and AxQOS are ignored.
 module esk_aplic_axi #(
     parameter  esk_pkg::esk_cfg_t Cfg        = esk_pkg::EskCfgTensorArray,
     parameter  type               axi_req_t  = esk_pkg::axi_req_t,
@@ -71,8 +72,10 @@ module esk_aplic_axi #(
 
   state_e                 state_d;
   state_e                 state_q;
-  logic                   prio_wr_d;  // the write channel wins the next tie
-  logic                   prio_wr_q;
+  logic                   last_wr_d;  // the last transaction taken was a write
+  logic                   last_wr_q;
+  logic                   offer_wr_d;  // Idle offers ready to AW (1) or to AR (0)
+  logic                   offer_wr_q;
   logic    [         7:0] len_d;  // beats left after the current one
   logic    [         7:0] len_q;
   logic                   burst_ok_d;  // INCR with a size up to the bus width
@@ -157,6 +160,8 @@ module esk_aplic_axi #(
   // ---------------------------------------------------------------------------------------------
   // Transaction state machine
   // ---------------------------------------------------------------------------------------------
+  logic aw_offer;  // AW ready: Idle and the offer flop names the write channel
+  logic ar_offer;
   logic take_wr;
   logic take_rd;
   logic w_hs;
@@ -171,8 +176,10 @@ module esk_aplic_axi #(
   logic dom_en;
   logic rdata_en;
 
-  assign take_wr   = (state_q == StIdle) & axi_req_i.aw_valid & (~axi_req_i.ar_valid | prio_wr_q);
-  assign take_rd   = (state_q == StIdle) & axi_req_i.ar_valid & ~take_wr;
+  assign aw_offer  = (state_q == StIdle) & offer_wr_q;
+  assign ar_offer  = (state_q == StIdle) & ~offer_wr_q;
+  assign take_wr   = aw_offer & axi_req_i.aw_valid;
+  assign take_rd   = ar_offer & axi_req_i.ar_valid;
   assign w_hs      = (state_q == StWrData) & axi_req_i.w_valid;
   assign r_hs      = (state_q == StRdData) & axi_req_i.r_ready;
   assign b_hs      = (state_q == StWrResp) & axi_req_i.b_ready;
@@ -183,7 +190,6 @@ module esk_aplic_axi #(
 
   always_comb begin : p_state_next
     state_d    = state_q;
-    prio_wr_d  = prio_wr_q;
     len_d      = len_q;
     burst_ok_d = burst_ok_q;
     incr_d     = incr_q;
@@ -199,7 +205,6 @@ module esk_aplic_axi #(
     unique case (state_q)
       StIdle: begin
         if (take_wr || take_rd) begin
-          prio_wr_d = take_rd;
           len_d = take_wr ? axi_req_i.aw.len : axi_req_i.ar.len;
           burst_ok_d = take_wr ?
               (axi_req_i.aw.burst == AxiBurstIncr) && (axi_req_i.aw.size <= 3'd3) :
@@ -293,6 +298,30 @@ module esk_aplic_axi #(
     end
   end
 
+  // Offer of the next cycle, from this cycle's valids (AXI holds a valid until its handshake):
+  // the channel with a waiting address; when both wait, the one that did not win last time
+  // (reads and writes alternate); when none waits, the offer stays. A ready never depends on a
+  // valid of its own cycle, so an address that first appears while the other channel is offered
+  // waits one cycle.
+  logic aw_wait;
+  logic ar_wait;
+
+  assign aw_wait = axi_req_i.aw_valid & ~take_wr;
+  assign ar_wait = axi_req_i.ar_valid & ~take_rd;
+
+  always_comb begin : p_offer_next
+    last_wr_d = last_wr_q;
+    if (take_wr || take_rd) begin
+      last_wr_d = take_wr;
+    end
+    offer_wr_d = offer_wr_q;
+    if (aw_wait && ar_wait) begin
+      offer_wr_d = ~last_wr_d;
+    end else if (aw_wait || ar_wait) begin
+      offer_wr_d = aw_wait;
+    end
+  end
+
   // Read data of the beat: cleared at its decode, each half filled by its response.
   always_comb begin : p_rdata_next
     rdata_d = rdata_q;
@@ -310,7 +339,8 @@ module esk_aplic_axi #(
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_ctrl_reg
     if (!rst_ni) begin
       state_q    <= StIdle;
-      prio_wr_q  <= 1'b1;
+      last_wr_q  <= 1'b0;
+      offer_wr_q <= 1'b1;
       len_q      <= '0;
       burst_ok_q <= 1'b0;
       incr_q     <= 1'b0;
@@ -323,7 +353,8 @@ module esk_aplic_axi #(
       csp_q      <= 1'b0;
     end else begin
       state_q    <= state_d;
-      prio_wr_q  <= prio_wr_d;
+      last_wr_q  <= last_wr_d;
+      offer_wr_q <= offer_wr_d;
       len_q      <= len_d;
       burst_ok_q <= burst_ok_d;
       incr_q     <= incr_d;
@@ -385,8 +416,8 @@ module esk_aplic_axi #(
   // ---------------------------------------------------------------------------------------------
   always_comb begin : p_axi_rsp
     axi_rsp_o          = '0;
-    axi_rsp_o.aw_ready = take_wr;
-    axi_rsp_o.ar_ready = take_rd;
+    axi_rsp_o.aw_ready = aw_offer;
+    axi_rsp_o.ar_ready = ar_offer;
     axi_rsp_o.w_ready  = state_q == StWrData;
     axi_rsp_o.b_valid  = state_q == StWrResp;
     axi_rsp_o.b.id     = id_q;
@@ -431,6 +462,17 @@ module esk_aplic_axi #(
   // A status page access names no domain and lies in the page's 1024 words.
   a_csp_access :
   assert property (acc_valid_o && acc_csp_o |-> (acc_dom_o == '0) && (acc_off_o[12:10] == '0));
+  // Address channels: at most one ready, only in Idle; an address waiting alone on the channel
+  // that is not offered is offered in the next cycle.
+  a_one_offer :
+  assert property (!(axi_rsp_o.aw_ready && axi_rsp_o.ar_ready));
+  a_offer_idle :
+  assert property ((axi_rsp_o.aw_ready || axi_rsp_o.ar_ready) |-> state_q == StIdle);
+  a_offer_follows_aw :
+  assert property (axi_req_i.aw_valid && !axi_req_i.ar_valid && !offer_wr_q |=> offer_wr_q);
+  a_offer_follows_ar :
+  assert property (axi_req_i.ar_valid && !axi_req_i.aw_valid && offer_wr_q && !take_wr
+                   |=> !offer_wr_q);
   // A beat past the start page never reaches a register.
   a_crossed_no_access :
   assert property (crossed_q && (state_q == StRdDecode || w_hs) |=> !lo_q && !hi_q);

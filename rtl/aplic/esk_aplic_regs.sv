@@ -2,8 +2,9 @@
 // esk_aplic_regs: register access pipeline of the APLIC domain block.
 //
 // Function: takes one 32-bit register access at a time (domain, word offset, read or write),
-// decodes it, reads the state of the source or source word it names, applies the register
-// specification's rules (ownership, delegation, SM, WARL fields) and answers with the read data.
+// decodes it (esk_aplic_decode), reads the state of the source or source word it names, applies
+// the register specification's rules (ownership, delegation, SM, WARL fields: esk_aplic_srccfg,
+// esk_aplic_rdval) and answers with the read data.
 // Writes become one registered operation for esk_aplic_src, a write strobe for esk_aplic_dom, or
 // a target RAM access through esk_aplic_target, or an access of the IDC register port.
 // Pipeline (one access in flight, no throughput target): Idle (accept and decode, registered),
@@ -109,64 +110,10 @@ module esk_aplic_regs #(
   import esk_pkg::*;
 
   // ---------------------------------------------------------------------------------------------
-  // Register decode
+  // Register decode (esk_aplic_decode)
   // ---------------------------------------------------------------------------------------------
-  typedef enum logic [4:0] {
-    RegReserved,
-    RegDomaincfg,
-    RegSourcecfg,
-    RegMmsiaddrcfg,
-    RegMmsiaddrcfgh,
-    RegSmsiaddrcfg,
-    RegSmsiaddrcfgh,
-    RegSetip,
-    RegSetipnum,
-    RegInClrip,
-    RegClripnum,
-    RegSetie,
-    RegSetienum,
-    RegClrie,
-    RegClrienum,
-    RegSetipnumLe,
-    RegSetipnumBe,
-    RegGenmsi,
-    RegTarget,
-    RegIdc
-  } reg_e;
-
-  // Word offsets (byte offset bits 14:2) of the register map.
-  localparam logic [12:0] WDomaincfg = AplicDomaincfg[14:2];
-  localparam logic [12:0] WMmsiaddrcfg = AplicMmsiaddrcfg[14:2];
-  localparam logic [12:0] WMmsiaddrcfgh = AplicMmsiaddrcfgh[14:2];
-  localparam logic [12:0] WSmsiaddrcfg = AplicSmsiaddrcfg[14:2];
-  localparam logic [12:0] WSmsiaddrcfgh = AplicSmsiaddrcfgh[14:2];
-  localparam logic [12:0] WSetipnum = AplicSetipnum[14:2];
-  localparam logic [12:0] WClripnum = AplicClripnum[14:2];
-  localparam logic [12:0] WSetienum = AplicSetienum[14:2];
-  localparam logic [12:0] WClrienum = AplicClrienum[14:2];
-  localparam logic [12:0] WSetipnumLe = AplicSetipnumLe[14:2];
-  localparam logic [12:0] WSetipnumBe = AplicSetipnumBe[14:2];
-  localparam logic [12:0] WGenmsi = AplicGenmsi[14:2];
-  // Arrays of 32 words: the word offset without its low five bits.
-  localparam logic [7:0] WSetipBlk = AplicSetip[14:7];
-  localparam logic [7:0] WInClripBlk = AplicInClrip[14:7];
-  localparam logic [7:0] WSetieBlk = AplicSetie[14:7];
-  localparam logic [7:0] WClrieBlk = AplicClrie[14:7];
-  // Arrays of 1023 per-source words: the word offset without its low ten bits.
-  localparam logic [2:0] WSourcecfgBlk = AplicDomaincfg[14:12];
-  localparam logic [2:0] WTargetBlk = AplicGenmsi[14:12];
-
-  // Register field positions.
-  localparam int unsigned TgtHartLsb = 18;
-  localparam int unsigned TgtGuestLsb = 12;
-  localparam int unsigned MsiLockBit = 31;
-  localparam int unsigned GenmsiBusyBit = 12;
-  localparam logic [7:0] DomaincfgTop = 8'h80;
-  // Implemented bits of a direct-mode IPRIO.
-  localparam logic [7:0] IprioMask = 8'((1 << Cfg.IprioBits) - 1);
   // IDC structures: hart index bits of the word offset, and the registers that exist.
   localparam int unsigned IdcHartLsb = 3;
-  localparam int unsigned IdcHartMsb = 11;
   localparam logic [7:0] IdcWords = 8'b1100_0111;  // idelivery, iforce, ithreshold, topi, claimi
 
   // The configuration reads only its domain and IDC fields here.
@@ -186,58 +133,6 @@ module esk_aplic_regs #(
 
   localparam logic [MaxDomains-1:0][MaxHarts-1:0] IsIdcHart = idc_table(Cfg);
 
-  // Direct-mode IPRIO: the implemented bits of the value; zero becomes 1.
-  function automatic logic [7:0] iprio_warl(logic [7:0] v);
-    return ((v & IprioMask) == '0) ? 8'd1 : (v & IprioMask);
-  endfunction
-
-  // A target as the domain's current delivery mode shows it. The RAM holds the value stored
-  // under the mode of its write; in direct mode bits 17:8 read zero and IPRIO as the IDC uses
-  // it (so a target stored in MSI mode, or never written, reads a legal IPRIO).
-  function automatic logic [31:0] target_view(logic [31:0] v, logic msi_mode);
-    return msi_mode ? v : {v[31:18], 10'd0, iprio_warl(v[7:0])};
-  endfunction
-
-  // The register of a word offset. The order of the tests matters where ranges overlap:
-  // domaincfg is word 0 of the sourcecfg block's range, genmsi word 0 of the target block's.
-  function automatic reg_e decode(logic [12:0] w);
-    reg_e r;
-    if (w == WDomaincfg) r = RegDomaincfg;
-    else if (w[12:10] == WSourcecfgBlk) r = RegSourcecfg;
-    else if (w == WMmsiaddrcfg) r = RegMmsiaddrcfg;
-    else if (w == WMmsiaddrcfgh) r = RegMmsiaddrcfgh;
-    else if (w == WSmsiaddrcfg) r = RegSmsiaddrcfg;
-    else if (w == WSmsiaddrcfgh) r = RegSmsiaddrcfgh;
-    else if (w[12:5] == WSetipBlk) r = RegSetip;
-    else if (w == WSetipnum) r = RegSetipnum;
-    else if (w[12:5] == WInClripBlk) r = RegInClrip;
-    else if (w == WClripnum) r = RegClripnum;
-    else if (w[12:5] == WSetieBlk) r = RegSetie;
-    else if (w == WSetienum) r = RegSetienum;
-    else if (w[12:5] == WClrieBlk) r = RegClrie;
-    else if (w == WClrienum) r = RegClrienum;
-    else if (w == WSetipnumLe) r = RegSetipnumLe;
-    else if (w == WSetipnumBe) r = RegSetipnumBe;
-    else if (w == WGenmsi) r = RegGenmsi;
-    else if (w[12:10] == WTargetBlk) r = RegTarget;
-    else if (w[12]) r = RegIdc;
-    else r = RegReserved;
-    return r;
-  endfunction
-
-  function automatic logic [31:0] byte_swap(logic [31:0] v);
-    return {v[7:0], v[15:8], v[23:16], v[31:24]};
-  endfunction
-
-  function automatic logic is_num_reg(reg_e r);
-    return (r == RegSetipnum) || (r == RegClripnum) || (r == RegSetienum) ||
-        (r == RegClrienum) || (r == RegSetipnumLe) || (r == RegSetipnumBe);
-  endfunction
-
-  function automatic logic is_word_reg(reg_e r);
-    return (r == RegSetip) || (r == RegInClrip) || (r == RegSetie) || (r == RegClrie);
-  endfunction
-
   // ---------------------------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------------------------
@@ -254,56 +149,44 @@ module esk_aplic_regs #(
     StRsp       // response; operations are applied in this cycle
   } state_e;
 
-  state_e             state_d;
-  state_e             state_q;
+  state_e                    state_d;
+  state_e                    state_q;
   // Access registers (Idle): datapath, loaded at the accept
-  logic    [DomW-1:0] dom_q;
-  logic               we_q;
-  reg_e               cls_q;
+  logic           [DomW-1:0] dom_q;
+  logic                      we_q;
+  esk_aplic_reg_e            cls_q;
   // Source number, word index k of a word register, or {hart index, register word} of an IDC.
-  logic    [     9:0] idx_q;
-  logic               ok_q;  // source number or word index in range
-  logic    [    31:0] wdata_q;
+  logic           [     9:0] idx_q;
+  logic                      ok_q;  // source number or word index in range
+  logic           [    31:0] wdata_q;
   // Select registers: datapath, loaded in Select
-  logic    [DomW-1:0] sel_owner_q;
-  esk_sm_e            sel_sm_q;
-  logic    [    31:0] view_q;
+  logic           [DomW-1:0] sel_owner_q;
+  esk_sm_e                   sel_sm_q;
+  logic           [    31:0] view_q;
   // Exec outputs
-  logic    [    31:0] rdata_q;
-  logic               ram_we_q;
-  logic    [    31:0] ram_wdata_q;
+  logic           [    31:0] rdata_q;
+  logic                      ram_we_q;
+  logic           [    31:0] ram_wdata_q;
 
-  logic               accept;
-  reg_e               acc_cls;
-  logic    [    31:0] acc_num;
-  logic    [     9:0] acc_idx;
-  logic               acc_ok;
+  logic                      accept;
+  esk_aplic_reg_e            acc_cls;
+  logic           [     9:0] acc_idx;
+  logic                      acc_ok;
 
   assign acc_ready_o = state_q == StIdle;
   assign accept      = acc_valid_i & acc_ready_o;
 
-  always_comb begin : p_acc_decode
-    acc_cls = decode(acc_off_i);
-    acc_num = (acc_cls == RegSetipnumBe) ? byte_swap(acc_wdata_i) : acc_wdata_i;
-    acc_idx = '0;
-    acc_ok  = 1'b1;
-    if (acc_cls == RegSourcecfg || acc_cls == RegTarget) begin
-      acc_idx = acc_off_i[9:0];
-      acc_ok  = 32'(acc_off_i[9:0]) <= NumSources;
-    end else if (is_word_reg(acc_cls)) begin
-      acc_idx = {5'b0, acc_off_i[4:0]};
-      acc_ok  = 32'(acc_off_i[4:0]) < NumWords;
-    end else if (is_num_reg(acc_cls)) begin
-      acc_idx = acc_num[9:0];
-      acc_ok  = (acc_num != '0) && (acc_num <= 32'(NumSources));
-    end else if (acc_cls == RegIdc) begin
-      // An IDC structure exists for the IDC harts in the domain's hart set; its reserved words
-      // and every other structure read zero here.
-      acc_idx = acc_off_i[9:0];
-      acc_ok  = (32'(acc_off_i[IdcHartMsb:IdcHartLsb]) < Cfg.NumIdcHarts) &&
-          IsIdcHart[DomIdxW'(acc_dom_i)][acc_off_i[IdcHartLsb+:5]] && IdcWords[acc_off_i[2:0]];
-    end
-  end
+  esk_aplic_decode #(
+      .Cfg      (Cfg),
+      .IsIdcHart(IsIdcHart)
+  ) i_decode (
+      .dom_i  (acc_dom_i),
+      .off_i  (acc_off_i),
+      .wdata_i(acc_wdata_i),
+      .reg_o  (acc_cls),
+      .idx_o  (acc_idx),
+      .ok_o   (acc_ok)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_acc_ctrl_reg
     if (!rst_ni) begin
@@ -331,7 +214,7 @@ module esk_aplic_regs #(
   logic [31:0] view_d;
 
   assign src_rd_en_o   = state_q == StFetch;
-  assign src_rd_word_o = is_word_reg(cls_q) ? idx_q[WordW-1:0] : idx_q[5+:WordW];
+  assign src_rd_word_o = aplic_reg_is_word(cls_q) ? idx_q[WordW-1:0] : idx_q[5+:WordW];
 
   always_comb begin : p_select
     for (int unsigned j = 0; j < 32; j++) begin
@@ -389,89 +272,34 @@ module esk_aplic_regs #(
   assign visible = ok_q & owned & (sel_sm_q != SmInactive);
 
   // ---------------------------------------------------------------------------------------------
-  // Exec: read values of the registers outside the target RAM
+  // Exec: read values of the registers outside the target RAM, the stored target form
+  // (esk_aplic_rdval)
   // ---------------------------------------------------------------------------------------------
   logic [31:0] read_value;
-  logic        dom_is_root;
-  logic        dom_is_machine;
-
-  assign dom_is_root    = dom_q == '0;
-  assign dom_is_machine = Cfg.DomainIsMachine[esk_pkg::DomIdxW'(dom_q)];
-
-  always_comb begin : p_read_value
-    read_value = '0;
-    unique case (cls_q)
-      RegDomaincfg: begin
-        read_value[31:24] = DomaincfgTop;
-        read_value[8]     = dom_ie_i[dom_q];
-        read_value[2]     = dom_dm_i[dom_q];
-      end
-      RegSourcecfg: read_value = srccfg_value;
-      RegMmsiaddrcfg: begin
-        if (dom_is_machine) begin
-          read_value = msi_addr_cfg_i.m_ppn[31:0];
-        end
-      end
-      RegMmsiaddrcfgh: begin
-        if (dom_is_machine) begin
-          // A machine-level child reads L as 1 (it cannot write the registers).
-          read_value[MsiLockBit] = msi_lock_i | ~dom_is_root;
-          read_value[28:24]      = msi_addr_cfg_i.hhxs;
-          read_value[22:20]      = msi_addr_cfg_i.m_lhxs;
-          read_value[18:16]      = msi_addr_cfg_i.hhxw;
-          read_value[15:12]      = msi_addr_cfg_i.lhxw;
-          read_value[11:0]       = msi_addr_cfg_i.m_ppn[43:32];
-        end
-      end
-      // The supervisor registers are the root's; a machine-level child reads them, a
-      // supervisor-level domain has none of the four.
-      RegSmsiaddrcfg: begin
-        if (dom_is_machine) begin
-          read_value = msi_addr_cfg_i.s_ppn[31:0];
-        end
-      end
-      RegSmsiaddrcfgh: begin
-        if (dom_is_machine) begin
-          read_value[22:20] = msi_addr_cfg_i.s_lhxs;
-          read_value[11:0]  = msi_addr_cfg_i.s_ppn[43:32];
-        end
-      end
-      RegSetip, RegInClrip, RegSetie: begin
-        if (ok_q) begin
-          read_value = view_q;
-        end
-      end
-      // genmsi belongs to MSI delivery mode: it reads zero while the domain is in direct mode.
-      RegGenmsi: begin
-        if (dom_dm_i[dom_q]) begin
-          read_value[31:TgtHartLsb] = genmsi_hart_i[dom_q];
-          read_value[GenmsiBusyBit] = genmsi_busy_i[dom_q];
-          read_value[EiidW-1:0]     = genmsi_eiid_i[dom_q];
-        end
-      end
-      default:      read_value = '0;
-    endcase
-  end
-
-  // Target value as stored: the fields of the domain's delivery mode at the time of the write
-  // (MSI: Hart Index, Guest Index in a supervisor-level domain, EIID; direct: Hart Index and
-  // bits 7:0).
   logic [31:0] target_value;
+  logic [31:0] ram_view;
 
-  always_comb begin : p_target_value
-    target_value                = '0;
-    target_value[31:TgtHartLsb] = wdata_q[31:TgtHartLsb];
-    if (dom_dm_i[dom_q]) begin
-      if (!dom_is_machine) begin
-        target_value[TgtGuestLsb+:GuestIndexW] = wdata_q[TgtGuestLsb+:GuestIndexW];
-      end
-      target_value[EiidW-1:0] = wdata_q[EiidW-1:0];
-    end else begin
-      // Bits 7:0 are kept as written (0 as 1); reads and the IDCs see them through the IPRIO
-      // rule (target_view), so the unimplemented IPRIO bits never show in direct mode.
-      target_value[7:0] = (wdata_q[7:0] == 8'd0) ? 8'd1 : wdata_q[7:0];
-    end
-  end
+  esk_aplic_rdval #(
+      .Cfg(Cfg)
+  ) i_rdval (
+      .reg_i         (cls_q),
+      .dom_i         (dom_q),
+      .ok_i          (ok_q),
+      .wdata_i       (wdata_q),
+      .word_view_i   (view_q),
+      .srccfg_i      (srccfg_value),
+      .dom_ie_i      (dom_ie_i),
+      .dom_dm_i      (dom_dm_i),
+      .msi_addr_cfg_i(msi_addr_cfg_i),
+      .msi_lock_i    (msi_lock_i),
+      .genmsi_busy_i (genmsi_busy_i),
+      .genmsi_hart_i (genmsi_hart_i),
+      .genmsi_eiid_i (genmsi_eiid_i),
+      .rdata_o       (read_value),
+      .target_o      (target_value),
+      .ram_rdata_i   (ram_rdata_i),
+      .ram_view_o    (ram_view)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Exec: next state and the registered operations
@@ -552,7 +380,7 @@ module esk_aplic_regs #(
         (state_q == StCfgOp);
     op_word_sel_d = '0;
     op_mask_d = '0;
-    if (is_word_reg(cls_q)) begin
+    if (aplic_reg_is_word(cls_q)) begin
       op_word_sel_d[idx_q[WordW-1:0]] = 1'b1;
       op_mask_d                       = wdata_q;
     end else begin
@@ -613,7 +441,7 @@ module esk_aplic_regs #(
     if (exec) begin
       rdata_q <= read_value;
     end else if (state_q == StRamData) begin
-      rdata_q <= target_view(ram_rdata_i, dom_dm_i[dom_q]);
+      rdata_q <= ram_view;
     end else if (state_q == StIdcData && idc_rsp_valid_i) begin
       rdata_q <= idc_rsp_rdata_i;
     end

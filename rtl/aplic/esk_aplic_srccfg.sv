@@ -2,8 +2,8 @@
 // esk_aplic_srccfg: sourcecfg rules of the APLIC domain block.
 //
 // Function: from the access's domain, the written value and the source's owner and SM, the
-// sourcecfg value the domain reads and the decision for a write (register specification,
-// section "Interpretations", items 1-3 and 15-17). The domain tree enters as constant tables
+// sourcecfg value the domain reads and the decision for a write, by the rules below (register
+// specification, section "Interpretations"). The domain tree enters as constant tables
 // computed at elaboration from DomainParent: ancestor relation, next domain on the path down to
 // a descendant, number of children, k-th child, child index.
 // Read: the owner reads D = 0 and the SM; a domain on the delegation chain above the owner reads

@@ -60,6 +60,8 @@ module esk_aplic_target #(
   localparam int unsigned Depth = IsPow2 ? NumSources : NumSources + 1;
   localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1;
   localparam int unsigned GuardW = $clog2(GuardCycles + 1);
+  // One target register per row.
+  localparam int unsigned TargetW = 32;
 
   logic              sweep_d;
   logic              sweep_q;  // 1 while the reset sweep runs
@@ -129,7 +131,7 @@ module esk_aplic_target #(
 
   esk_ram_sp #(
       .Depth(Depth),
-      .Width(32)
+      .Width(TargetW)
   ) i_ram (
       .clk_i  (clk_i),
       .req_i  (ram_req),

@@ -325,6 +325,38 @@ package esk_pkg;
   localparam logic [14:0] AplicSetipnumBe = 15'h2004;
   localparam logic [14:0] AplicGenmsi = 15'h3000;
   localparam logic [14:0] AplicTarget = 15'h3004;  // target[i] at 0x3004 + 4 * (i - 1)
+  // The register a word offset of a domain region names (APLIC register access pipeline)
+  typedef enum logic [4:0] {
+    RegReserved,
+    RegDomaincfg,
+    RegSourcecfg,
+    RegMmsiaddrcfg,
+    RegMmsiaddrcfgh,
+    RegSmsiaddrcfg,
+    RegSmsiaddrcfgh,
+    RegSetip,
+    RegSetipnum,
+    RegInClrip,
+    RegClripnum,
+    RegSetie,
+    RegSetienum,
+    RegClrie,
+    RegClrienum,
+    RegSetipnumLe,
+    RegSetipnumBe,
+    RegGenmsi,
+    RegTarget,
+    RegIdc
+  } esk_aplic_reg_e;
+  // The by-number registers (the source number is the written value) and the 32-source word
+  // registers (the word index is the low five bits of the word offset).
+  function automatic logic aplic_reg_is_num(esk_aplic_reg_e r);
+    return (r == RegSetipnum) || (r == RegClripnum) || (r == RegSetienum) ||
+        (r == RegClrienum) || (r == RegSetipnumLe) || (r == RegSetipnumBe);
+  endfunction
+  function automatic logic aplic_reg_is_word(esk_aplic_reg_e r);
+    return (r == RegSetip) || (r == RegInClrip) || (r == RegSetie) || (r == RegClrie);
+  endfunction
   // IDC registers, offsets within one hart's 32-byte IDC structure
   localparam logic [4:0] IdcIdelivery = 5'h00;
   localparam logic [4:0] IdcIforce = 5'h04;
