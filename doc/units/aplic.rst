@@ -471,7 +471,8 @@ Concurrent assertions at the end of each module, under ``default disable iff (!r
   most one of the page and the register pipeline answers in a cycle, and at most one of the
   page, the register pipeline and the IDC port is requested (one-hot).
 * Front end (``esk_aplic_axi``): a status page access names domain 0 and a word of the page; a
-  beat past the start page reaches no register.
+  beat past the start page reaches no register; at most one of AW and AR is ready, only in Idle;
+  an address waiting alone on the channel that is not offered is offered in the next cycle.
 * Direct mode (``esk_aplic_src``, ``esk_aplic``, ``esk_aplic_dom``, ``esk_aplic_target``): a
   source eligible for an IDC in at most one domain, never also eligible for an MSI, only while
   the domain's DM is 0, and only while pending and enabled; DM never 0 in a domain that cannot

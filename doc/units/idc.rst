@@ -167,7 +167,8 @@ Word engine and pipeline
 No loop searches a RAM and no stage compares more than eight candidates: the 513 source bits of
 a domain are cut into NumWords 64-bit words (word w holds sources 64w..64w+63; bit 0 of word 0,
 source 0, and the padding above NumSources are never eligible), and one word per cycle passes a
-three-stage pipeline whose result is merged into every cache of the domain by a minimum.
+three-stage pipeline (``esk_idc_tree``; the issue stage and the merge are in ``esk_idc_dom``)
+whose result is merged into every cache of the domain by a minimum.
 
 ============  ==================================================================  ================
 stage         logic                                                               register
