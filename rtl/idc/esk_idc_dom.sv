@@ -4,8 +4,9 @@
 // Function: per IDC hart k of the domain a cached top, the (IPRIO, source) minimum over the
 // sources eligible for k (idc_pend set and idc_hart = k), independent of ithreshold; idelivery,
 // iforce, ithreshold; topi, the topi/claimi read wait and the next value of k's line. A word
-// engine feeds the caches, one 64-bit source word per cycle through a three-stage min-tree: words
-// with a rising eligibility bit are merged into every cache by a minimum; a trigger of k (claim,
+// engine feeds the caches, one 64-bit source word per cycle through a three-stage min-tree
+// (esk_idc_tree): words with a rising eligibility bit (against the eligibility of the previous
+// cycle in any direct-mode domain) are merged into every cache by a minimum; a trigger of k (claim,
 // loss of the cached top, configuration pulse) empties k's cache, and a circular walk over the
 // words refills it: k is exact once NumWords words issued after its trigger have merged. A read
 // that finds merge work outstanding refreshes k by the same walk without emptying the cache. No
