@@ -39,7 +39,7 @@ module esk_idc_dom #(
     input  logic [  NumSrc:0][ IdcW-1:0] hart_i,
     input  logic [  NumSrc:0][PrioW-1:0] prio_i,
     // Eligibility of every source in any direct-mode domain in the previous cycle (registered in
-    // esk_idc): a source that becomes eligible here was not eligible in the previous cycle
+    // esk_idc): a source eligible here now and not in this vector is a rise
     input  logic [  NumSrc:0]            pend_prev_i,
     // domaincfg.IE of the domain (and not DM)
     input  logic                         ie_i,
