@@ -312,17 +312,17 @@ the state read in Select (only register operations change owner and SM, and one 
 flight, so the state cannot change in between) and applied as a "configure" operation: new owner,
 new SM, whether pending and enable are cleared, whether the SM or owner changes.
 
-sourcecfg rules as implemented (register specification, section "Interpretations"): the write is ignored unless the source number is 1..NumSources and the access's
-domain is the owner or on the chain above it. D is taken from bit 10 only if the domain has
-children; in a leaf domain a write with bit 10 set is taken as the value 0 (SM Inactive, so the
-register is left 0 with the rules of a change to Inactive). With D = 1, a child index that
-names no child is ignored; naming the child the source
-is already delegated to changes nothing; otherwise the source moves to that child with SM
+sourcecfg rules as implemented (register specification, section "Interpretations"): the write is
+ignored unless the source number is 1..NumSources and the access's domain is the owner or on the
+chain above it. D is taken from bit 10 only if the domain has children; in a leaf domain a write
+with bit 10 set is taken as the value 0 (SM Inactive, so the register is left 0 with the rules of a
+change to Inactive). With D = 1, a child index that names no child is ignored; naming the child the
+source is already delegated to changes nothing; otherwise the source moves to that child with SM
 Inactive, pending, enable and target cleared. With D = 0 in the owner, reserved SM values 2 and 3
 become Inactive; an SM change clears pending, and a change to Inactive also clears enable and
-target (so that they do not reappear when the source is made active again); other SM changes
-keep enable and target. With D = 0 in a domain above the owner, the domain takes the source back
-with the SM written and pending, enable and target cleared. Every taken write pulses
+target (so that they do not reappear when the source is made active again); other SM changes keep
+enable and target. With D = 0 in a domain above the owner, the domain takes the source back with
+the SM written and pending, enable and target cleared. Every taken write pulses
 ``src_cfg_wr_valid_o``, also when it changes nothing (it lifts the notifier's route-check mask).
 
 Target RAM arbitration

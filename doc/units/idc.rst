@@ -199,15 +199,15 @@ of this unit alone exists in the project yet.
 
 Incremental update. ``esk_idc`` keeps ``pend_prev_q``, the OR over the direct-mode domains of
 ``idc_pend`` in the previous cycle (a source is eligible in one domain at most), and each domain
-takes ``rise = idc_pend[d] & ~pend_prev_q``: the sources that became eligible (an edge, a setip or setie
-write, a level input rising, a domain's DM written to 0). A word with a rise is dirty until it is
-issued; its issue reads the live inputs, so every source eligible then reaches the caches, and a
-rise in the issued word in the issue cycle itself is covered. A source that stops being eligible
-needs nothing unless it is a cache's source (below): the minimum of the others is unchanged or
-higher, and the cache keeps a lower bound that is still right. A source that moves from another
-domain's eligibility to d's in one cycle shows no rise in d, but its owner change comes with a
-``src_cfg_wr`` pulse in that cycle or the one before (input requirements), which rescans every IDC:
-the walk reads the word after the move.
+takes ``rise = idc_pend[d] & ~pend_prev_q``: the sources that became eligible (an edge, a setip or
+setie write, a level input rising, a domain's DM written to 0). A word with a rise is dirty until
+it is issued; its issue reads the live inputs, so every source eligible then reaches the caches,
+and a rise in the issued word in the issue cycle itself is covered. A source that stops being
+eligible needs nothing unless it is a cache's source (below): the minimum of the others is
+unchanged or higher, and the cache keeps a lower bound that is still right. A source that moves
+from another domain's eligibility to d's in one cycle shows no rise in d, but its owner change
+comes with a ``src_cfg_wr`` pulse in that cycle or the one before (input requirements), which
+rescans every IDC: the walk reads the word after the move.
 
 Rescan triggers of IDC k in cycle T (``raw_trig``):
 
