@@ -1,8 +1,8 @@
 `default_nettype none
 // esk_file_bank: the interrupt file bank: eip and eie of every interrupt file in NumBanks
 // single-port SRAM banks, each with its own read-modify-write pipeline (esk_file_bank_bank).
-// Function: after reset a sweep writes zero to every row of both arrays of all banks in
-// parallel (bank_depth cycles); then init_done_o rises and the ports become ready. Each request
+// Function: after reset a sweep writes zero to every row of every RAM of all banks in
+// parallel (esk_pkg::bank_ram_rows cycles); then init_done_o rises and the ports become ready. Each request
 // goes to the bank of its row (esk_pkg::row_bank of esk_pkg::row_key). Port 0 comes as one
 // port per bank (the MSI ingress's per-bank queues) and pushes into that bank's port-0 queue;
 // port 1 is credited and goes through the direct FIFO
@@ -79,8 +79,9 @@ module esk_file_bank #(
 );
 
   localparam int unsigned BankW = $clog2(NumBanks);
-  localparam int unsigned Depth = esk_pkg::bank_depth(Cfg);
-  localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1;
+  // The sweep clears every row of the banks' RAMs (esk_file_bank_ram).
+  localparam int unsigned RamRows = esk_pkg::bank_ram_rows(Cfg);
+  localparam int unsigned RamAddrW = $clog2(RamRows);
   localparam int unsigned HartW = esk_pkg::hart_w(Cfg);
   localparam int unsigned FileW = esk_pkg::file_w(Cfg);
   localparam int unsigned RowW = esk_pkg::row_w(Cfg);
@@ -107,19 +108,19 @@ module esk_file_bank #(
   // ---------------------------------------------------------------------------------------------
   // Post-reset clear sweep
   // ---------------------------------------------------------------------------------------------
-  logic             init_active_d;
-  logic             init_active_q;
-  logic [AddrW-1:0] init_addr_d;
-  logic [AddrW-1:0] init_addr_q;
+  logic                init_active_d;
+  logic                init_active_q;
+  logic [RamAddrW-1:0] init_addr_d;
+  logic [RamAddrW-1:0] init_addr_q;
 
   always_comb begin : p_init_next
     init_active_d = init_active_q;
     init_addr_d   = init_addr_q;
     if (init_active_q) begin
-      if (init_addr_q == AddrW'(Depth - 1)) begin
+      if (init_addr_q == RamAddrW'(RamRows - 1)) begin
         init_active_d = 1'b0;
       end else begin
-        init_addr_d = init_addr_q + AddrW'(1);
+        init_addr_d = init_addr_q + RamAddrW'(1);
       end
     end
   end

@@ -28,8 +28,8 @@ module esk_file_bank_bank #(
     parameter  type               row_evt_t      = logic,
     parameter  type               rescan_req_t   = logic,
     // Derived, do not override.
-    localparam int unsigned       Depth          = esk_pkg::bank_depth(Cfg),
-    localparam int unsigned       AddrW          = (Depth > 1) ? $clog2(Depth) : 1,
+    // Bits of the sweep's RAM row (esk_file_bank_ram).
+    localparam int unsigned       InitW          = $clog2(esk_pkg::bank_ram_rows(Cfg)),
     localparam int unsigned       TagW           = esk_pkg::set_tag_w(Cfg),
     localparam int unsigned       HartW          = esk_pkg::hart_w(Cfg)
 ) (
@@ -40,7 +40,7 @@ module esk_file_bank_bank #(
     /* verilator lint_on SYNCASYNCNET */
     // Post-reset clear sweep, driven by the top for all banks at once
     input  logic                      init_i,
-    input  logic          [AddrW-1:0] init_addr_i,
+    input  logic          [InitW-1:0] init_addr_i,
     // Port-0 set queue push
     input  logic                      set0_valid_i,
     output logic                      set0_ready_o,

@@ -23,6 +23,7 @@ module esk_file_bank_rmw #(
     // Derived, do not override.
     localparam int unsigned       Depth     = esk_pkg::bank_depth(Cfg),
     localparam int unsigned       AddrW     = (Depth > 1) ? $clog2(Depth) : 1,
+    localparam int unsigned       RamAddrW  = $clog2(esk_pkg::bank_ram_rows(Cfg)),
     localparam int unsigned       HartW     = esk_pkg::hart_w(Cfg),
     localparam int unsigned       FileW     = esk_pkg::file_w(Cfg),
     localparam int unsigned       RowW      = esk_pkg::row_w(Cfg),
@@ -35,9 +36,9 @@ module esk_file_bank_rmw #(
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // Post-reset clear sweep: write zero to both arrays at init_addr_i
+    // Post-reset clear sweep: write zero to row init_addr_i of every RAM of the bank
     input logic init_i,
-    input logic [AddrW-1:0] init_addr_i,
+    input logic [RamAddrW-1:0] init_addr_i,
     // S1: the operation issued this cycle
     input logic issue_i,
     input logic issue_csr_i,  // CSR row operation
@@ -360,24 +361,21 @@ module esk_file_bank_rmw #(
   // ---------------------------------------------------------------------------------------------
   // Write-back register and the RAM port
   // ---------------------------------------------------------------------------------------------
-  logic               wb_valid_d;
-  logic               wb_dirty_eip_d;
-  logic               wb_dirty_eie_d;
-  logic               wb_write;
-  logic               eip_req;
-  logic               eip_we;
-  logic               eie_req;
-  logic               eie_we;
-  logic [  AddrW-1:0] ram_addr;
-  logic [RowBits-1:0] eip_wdata;
-  logic [RowBits-1:0] eie_wdata;
+  logic wb_valid_d;
+  logic wb_dirty_eip_d;
+  logic wb_dirty_eie_d;
+  logic wb_write;
+  logic wr_eip;
+  logic wr_eie;
 
   // The dirty row is written in every cycle without an issue: an eviction (slot_free_o low) or an
   // idle cycle of the port. Only the arrays that an operation changed since the last write are
   // written.
   assign wb_write = ~init_i & ~issue_i & wb_dirty;
+  assign wr_eip   = wb_write & wb_dirty_eip_q;
+  assign wr_eie   = wb_write & wb_dirty_eie_q;
 
-  // A writing operation leaving S2 replaces the register (its row, or the same row combined).
+  // A writing operation at the end of S2 replaces the register (its row, or the same row combined).
   // When it is another row, that row is written in this cycle (s2_evict_q, no issue).
   always_comb begin : p_wb_next
     wb_valid_d     = wb_valid_q;
@@ -394,44 +392,24 @@ module esk_file_bank_rmw #(
     end
   end
 
-  // One access per cycle and RAM: the sweep, else the S1 read of both rows, else the write-back.
-  always_comb begin : p_ram_ctrl
-    eip_we    = init_i | (wb_write & wb_dirty_eip_q);
-    eie_we    = init_i | (wb_write & wb_dirty_eie_q);
-    eip_req   = eip_we | issue_i;
-    eie_req   = eie_we | issue_i;
-    ram_addr  = issue_i ? s1_addr : wb_addr_q;
-    eip_wdata = wb_eip_q;
-    eie_wdata = wb_eie_q;
-    if (init_i) begin
-      ram_addr  = init_addr_i;
-      eip_wdata = '0;
-      eie_wdata = '0;
-    end
-  end
-
-  esk_ram_sp #(
-      .Depth(Depth),
-      .Width(RowBits)
-  ) i_eip_ram (
-      .clk_i  (clk_i),
-      .req_i  (eip_req),
-      .we_i   (eip_we),
-      .addr_i (ram_addr),
-      .wdata_i(eip_wdata),
-      .rdata_o(eip_rdata)
-  );
-
-  esk_ram_sp #(
-      .Depth(Depth),
-      .Width(RowBits)
-  ) i_eie_ram (
-      .clk_i  (clk_i),
-      .req_i  (eie_req),
-      .we_i   (eie_we),
-      .addr_i (ram_addr),
-      .wdata_i(eie_wdata),
-      .rdata_o(eie_rdata)
+  // One access per cycle on the bank's RAMs: the sweep, else the S1 read of both rows, else the
+  // write-back of the register's dirty arrays.
+  esk_file_bank_ram #(
+      .Cfg(Cfg)
+  ) i_ram (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .init_i       (init_i),
+      .init_addr_i  (init_addr_i),
+      .rd_i         (issue_i),
+      .rd_addr_i    (s1_addr),
+      .wr_eip_i     (wr_eip),
+      .wr_eie_i     (wr_eie),
+      .wr_addr_i    (wb_addr_q),
+      .wr_eip_data_i(wb_eip_q),
+      .wr_eie_data_i(wb_eie_q),
+      .eip_rdata_o  (eip_rdata),
+      .eie_rdata_o  (eie_rdata)
   );
 
   always_comb begin : p_row_evt
@@ -487,7 +465,7 @@ module esk_file_bank_rmw #(
   end
 
   // Datapath registers: no reset; each holds unless its stage loads (see the _d blocks).
-  // The write-back row, loaded by a writing operation leaving S2.
+  // The write-back row, loaded by a writing operation at the end of S2.
   always_ff @(posedge clk_i) begin : p_wb_regs
     if (s2_loads_wb) begin
       wb_addr_q <= s2_addr_q;
@@ -531,7 +509,7 @@ module esk_file_bank_rmw #(
 
   // One access per cycle on the bank port: no read while the sweep or an eviction writes.
   a_no_read_and_write :
-  assert property (!(issue_i && (init_i || eip_we || eie_we)));
+  assert property (!(issue_i && (init_i || wr_eip || wr_eie)));
   // An eviction is a write of the dirty row in the S2 cycle of a writing operation of another
   // row, and such an operation always evicts: a dirty row is never replaced unwritten.
   a_evict_is_write :
@@ -543,7 +521,7 @@ module esk_file_bank_rmw #(
   a_dirty_valid :
   assert property (wb_dirty |-> wb_valid_q);
   a_write_back_changed :
-  assert property (wb_write |-> eip_we || eie_we);
+  assert property (wb_write |-> wr_eip || wr_eie);
   // Forwarding: S2 takes the register exactly when the register holds S2's row.
   a_forward_select :
   assert property (s2_valid_q |-> s2_fwd_q == (wb_valid_q && (wb_addr_q == s2_addr_q)));
@@ -580,9 +558,9 @@ module esk_file_bank_rmw #(
       {slot_free_o, csr_in_s2_o, row_evt_valid_o, done_valid_o, claim_done_o, rsp_valid_o, busy_o}
   ));
   a_known_ram_ctrl :
-  assert property (!$isunknown({eip_req, eie_req}));
+  assert property (!$isunknown({wr_eip, wr_eie}));
   a_known_ram_addr :
-  assert property (eip_req || eie_req |-> !$isunknown(ram_addr));
+  assert property (issue_i |-> !$isunknown(s1_addr));
   a_known_evt :
   assert property (row_evt_valid_o |-> !$isunknown(row_evt_o));
   a_known_done :

@@ -248,8 +248,75 @@ package esk_pkg;
     end
     return bank;
   endfunction
+  // Address of a row within its bank. When the row field has at least BankW bits, the address
+  // is {file, hart, row without its lowest BankW bits}: the file field on top, so that the rows
+  // of a bank fill addresses 0..bank_rows-1 without a gap whatever the number of files per hart
+  // (six at tensor-array, of eight file codes). Otherwise it is the key without its lowest BankW
+  // bits. Either way the address is a permutation of every key bit but the lowest BankW, so
+  // (row_bank, row_addr) is still a bijection of the key.
   function automatic int unsigned row_addr(esk_cfg_t cfg, int unsigned key);
-    return key >> $clog2(cfg.NumBanks);
+    int unsigned bank_bits;
+    int unsigned hart_bits;
+    int unsigned row_hi_w;
+    int unsigned row_hi;
+    int unsigned file;
+    int unsigned hart;
+    bank_bits = $clog2(cfg.NumBanks);
+    hart_bits = (cfg.NumHarts <= 1) ? 0 : $clog2(cfg.NumHarts);
+    if (row_pad_w(cfg) < bank_bits) return key >> bank_bits;
+    row_hi_w = row_pad_w(cfg) - bank_bits;
+    row_hi   = (key & ((32'd1 << row_pad_w(cfg)) - 32'd1)) >> bank_bits;
+    file     = (key >> row_pad_w(cfg)) & ((32'd1 << file_w(cfg)) - 32'd1);
+    hart     = key >> (row_pad_w(cfg) + file_w(cfg));
+    return (((file << hart_bits) | hart) << row_hi_w) | row_hi;
+  endfunction
+  // Addresses in use per bank: every address of a row that exists is below this.
+  function automatic int unsigned bank_rows(esk_cfg_t cfg);
+    int unsigned hart_bits;
+    hart_bits = (cfg.NumHarts <= 1) ? 0 : $clog2(cfg.NumHarts);
+    if (row_pad_w(cfg) < $clog2(cfg.NumBanks)) return bank_depth(cfg);
+    return files_per_hart(cfg) << (hart_bits + row_pad_w(cfg) - $clog2(cfg.NumBanks));
+  endfunction
+
+  // RAMs of a bank. The bank_rows addresses are cut into groups of bank_group_rows (a power of
+  // two), group g holding addresses g * bank_group_rows and up. The bank has bank_rams RAMs of
+  // 2 * bank_group_rows rows (at least two RAMs): RAM i holds the eip rows of group i in its
+  // lower half and the eie rows of group i + 1 (group 0 for the last RAM) in its upper half, so
+  // the eip and eie rows of one address are always in two different RAMs and are read in one
+  // cycle. The group size keeps the unused rows fewest, the larger size on a tie, among the
+  // sizes that give RAMs of at least BankRamMinRows rows where the bank has that many: the RAM
+  // wrapper keeps arrays of up to 4,096 bits in flops and maps larger ones onto macros of 128
+  // or 256 rows. Tensor-array: 192 addresses, groups of 64, three RAMs of 128 x 64 per bank.
+  localparam int unsigned BankRamMinRows = 128;
+  function automatic int unsigned bank_group_rows(esk_cfg_t cfg);
+    int unsigned used;
+    int unsigned best;
+    int unsigned best_words;
+    bit          big_fits;
+    used       = bank_rows(cfg);
+    // A group size of at least BankRamMinRows / 2 that still gives two groups.
+    big_fits   = used > BankRamMinRows / 2;
+    best       = 1;
+    best_words = 0;
+    for (int unsigned size = 1; size < used; size = size * 2) begin
+      int unsigned words;
+      words = ((used + size - 1) / size) * 2 * size;
+      if (!big_fits || 2 * size >= BankRamMinRows) begin
+        if (best_words == 0 || words <= best_words) begin
+          best       = size;
+          best_words = words;
+        end
+      end
+    end
+    return best;
+  endfunction
+  function automatic int unsigned bank_rams(esk_cfg_t cfg);
+    int unsigned n;
+    n = (bank_rows(cfg) + bank_group_rows(cfg) - 1) / bank_group_rows(cfg);
+    return (n < 2) ? 2 : n;
+  endfunction
+  function automatic int unsigned bank_ram_rows(esk_cfg_t cfg);
+    return 2 * bank_group_rows(cfg);
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
