@@ -13,12 +13,12 @@
 // t + 1, event and done in t + 3, credit in t + 1. Claim captured in t: S1 in t + 1, event and
 // claim done in t + 3. Rescan offered in t: S1 in t, event in t + 2. CSR accepted in t: S1 in
 // t + 1, event and CSR response in t + 3.
-// Handshakes: set0[b] valid/ready per bank, ready from registers; rescan valid/ready, ready of the
-// request's bank (registers through the bank multiplexer); both low until init_done_o. A claim is sent only while claim_ready_o of its bank
-// is high (registers), so it is captured in its cycle. csr[b] valid/ready per bank. Port 1 is
-// credited: one credit pulse per entry leaving the direct FIFO. Dones, row events and CSR
-// responses are valid-only. clk_req_o from registered terms only: the previous cycle's need,
-// the valids of the set, CSR and rescan ports and the cluster busy levels (covering claims).
+// Handshakes: set0[b] valid/ready per bank, ready from registers; rescan valid/ready, ready
+// from a register (the rescan skid register is empty); both low until init_done_o. A claim is
+// sent only while claim_ready_o of its bank is high (registers), so it is captured in its
+// cycle. csr[b] valid/ready per bank. Port 1 is credited: one credit pulse per entry popped
+// from the direct FIFO. Dones, row events and CSR responses are valid-only. No path from an input to an
+// output: clk_req_o is the previous cycle's need, registered; the top level adds the inputs.
 module esk_file_bank #(
     parameter  esk_pkg::esk_cfg_t Cfg            = esk_pkg::EskCfgTensorArray,
     parameter  type               set_req_t      = logic,
@@ -74,7 +74,8 @@ module esk_file_bank #(
     // Status
     output logic                                init_done_o,
     output logic                                idle_o,
-    // Clock request for the unit's clock gate, from registered terms only
+    // Clock request for the unit's clock gate for the work it holds: a register (the top level
+    // adds the input valids of the cycle)
     output logic                                clk_req_o
 );
 
@@ -152,6 +153,42 @@ module esk_file_bank #(
   assign claim_bank  = bank_of(claim_req_i.hart, claim_req_i.file, set_row(claim_req_i.id));
   assign rescan_bank = bank_of(rescan_req_i.hart, rescan_req_i.file, rescan_req_i.row);
 
+  // Rescan port. rescan_ready_o is a register, so that no path runs from the request to the
+  // ready: the port takes a read whenever its skid register is empty. The read goes to its bank
+  // in the same cycle; a bank whose holding register is busy does not take it, and the read
+  // then waits in the skid register, which offers it to the bank until taken and holds the
+  // port's ready low meanwhile. The top-identity engine offers a read only to a bank whose
+  // rescan_free_o bit was high when it loaded the read, so with that sender every read is taken
+  // in its cycle and the skid register stays empty.
+  rescan_req_t             rescan_skid_d;
+  rescan_req_t             rescan_skid_q;
+  logic                    rescan_skid_valid_d;
+  logic                    rescan_skid_valid_q;
+  logic        [BankW-1:0] rescan_skid_bank_d;
+  logic        [BankW-1:0] rescan_skid_bank_q;
+  rescan_req_t             rescan_offer_req;
+  logic        [BankW-1:0] rescan_offer_bank;
+  logic                    rescan_offer_valid;
+  logic                    rescan_offer_taken;
+
+  assign rescan_offer_valid = init_done_o & (rescan_skid_valid_q | rescan_valid_i);
+  assign rescan_offer_req   = rescan_skid_valid_q ? rescan_skid_q : rescan_req_i;
+  assign rescan_offer_bank  = rescan_skid_valid_q ? rescan_skid_bank_q : rescan_bank;
+  assign rescan_offer_taken = rescan_offer_valid & bank_rescan_ready[rescan_offer_bank];
+
+  always_comb begin : p_rescan_skid_next
+    rescan_skid_valid_d = rescan_skid_valid_q;
+    rescan_skid_d       = rescan_skid_q;
+    rescan_skid_bank_d  = rescan_skid_bank_q;
+    if (rescan_skid_valid_q) begin
+      rescan_skid_valid_d = ~rescan_offer_taken;
+    end else if (rescan_offer_valid && !rescan_offer_taken) begin
+      rescan_skid_valid_d = 1'b1;
+      rescan_skid_d       = rescan_req_i;
+      rescan_skid_bank_d  = rescan_bank;
+    end
+  end
+
   esk_file_bank_direct #(
       .Cfg      (Cfg),
       .set_req_t(set_req_t)
@@ -170,7 +207,7 @@ module esk_file_bank #(
   // Ready is the target bank's queue or holding register state: a multiplexer of registers.
   assign set0_ready_o   = {NumBanks{init_done_o}} & bank_set0_ready;
   assign head_ready     = init_done_o & bank_set1_ready[head_bank];
-  assign rescan_ready_o = init_done_o & bank_rescan_ready[rescan_bank];
+  assign rescan_ready_o = init_done_o & ~rescan_skid_valid_q;
   assign rescan_free_o  = {NumBanks{init_done_o}} & bank_rescan_ready;
   // Per bank, from registers: the sender picks the claims it may send with these.
   assign claim_ready_o  = {NumBanks{init_done_o}} & bank_claim_ready;
@@ -182,7 +219,7 @@ module esk_file_bank #(
       bank_set1_valid[b]   = init_done_o & head_valid & (head_bank == BankW'(b));
       bank_claim_valid[b]  = init_done_o & claim_valid_i & (claim_bank == BankW'(b));
       bank_csr_valid[b]    = init_done_o & csr_valid_i[b];
-      bank_rescan_valid[b] = init_done_o & rescan_valid_i & (rescan_bank == BankW'(b));
+      bank_rescan_valid[b] = rescan_offer_valid & (rescan_offer_bank == BankW'(b));
     end
   end
 
@@ -231,7 +268,7 @@ module esk_file_bank #(
         .csr_rsp_gnt_i    (bank_rsp_gnt[b]),
         .rescan_valid_i   (bank_rescan_valid[b]),
         .rescan_ready_o   (bank_rescan_ready[b]),
-        .rescan_req_i     (rescan_req_i),
+        .rescan_req_i     (rescan_offer_req),
         .row_evt_o        (row_evt_o[b]),
         .row_evt_valid_o  (row_evt_valid_o[b]),
         .done_valid_o     (bank_done_valid[b]),
@@ -294,23 +331,21 @@ module esk_file_bank #(
   assign csr_rsp_o       = bank_rsp[rsp_idx];
 
   // Registers only: a request accepted in this cycle shows in idle_o from the next cycle.
-  assign idle_o          = init_done_o & direct_empty & (&bank_idle);
+  assign idle_o          = init_done_o & direct_empty & ~rescan_skid_valid_q & (&bank_idle);
 
   // Clock request. The unit needs its clock in a cycle with an input valid and in every cycle in
-  // which anything is queued, held or in flight (the sweep, the direct FIFO, a bank). Timing:
-  // the request reaches the gate's latch through a few gate levels, so it is built from
-  // registered terms only.
-  // * busy_q is that need registered: busy_d is the full condition (every input valid, idle_o),
-  //   with a whole cycle to settle. Work present in cycle t was present in t - 1 or arrived in
-  //   t - 1, so busy_q covers it; the clock runs one cycle longer than the work.
-  // * The valids of set ports 0 (the ingress's per-bank queue heads) and 1, the CSR ports and the rescan port come from registers of
-  //   their senders (a flop or an AND of flops) and open the gate in their own cycle, so a
-  //   request to a gated bank loses no cycle.
-  // * claim_valid_i comes from the claim port's round-robin arbitration over every hart and the
-  //   banks' claim readies, too deep for the gate. It is replaced by the CSR channel's cluster
-  //   idle levels: a claim leaves an engine that has been busy for at least one cycle, so its
-  //   cluster's idle bit, registered from the engine's state, is low in every cycle with a
-  //   claim (a_claim_cluster_busy here; the top level checks the gate on the ungated clock).
+  // which anything is queued, held or in flight (the sweep, the direct FIFO, the rescan skid
+  // register, a bank). clk_req_o is the second part, registered: busy_d is the full need (every
+  // input valid, idle_o low), with a whole cycle to settle. Work present in cycle t was present
+  // in t - 1 or arrived in t - 1, so busy_q covers it; the clock runs one cycle longer than the
+  // work. The first part, the input valids of the cycle, does not pass through the unit (no
+  // path from an input to an output): the top level ORs the senders' valid registers (set ports
+  // 0 and 1, the CSR ports, the rescan port) and, for claims, the CSR channel's cluster busy
+  // levels into the gate's enable, so a request to a gated bank opens the gate in its own cycle.
+  // claim_valid_i itself comes from the claim port's round-robin arbitration, too deep for the
+  // gate; a claim leaves an engine that has been busy for at least one cycle, so its cluster's
+  // idle bit, registered from the engine's state, is low in every cycle with a claim
+  // (a_claim_cluster_busy here; the top level checks the gate on the ungated clock).
   logic any_valid;
   logic busy_d;
   logic busy_q;
@@ -318,22 +353,29 @@ module esk_file_bank #(
   assign any_valid = (|set0_valid_i) | set1_valid_i | claim_valid_i | (|csr_valid_i) |
       rescan_valid_i;
   assign busy_d = any_valid | ~idle_o;
-  assign clk_req_o = busy_q | (|set0_valid_i) | set1_valid_i | (|csr_valid_i) | rescan_valid_i |
-      ~(&cluster_idle_i);
+  assign clk_req_o = busy_q;
 
   // ---------------------------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_ctrl_regs
     if (!rst_ni) begin
-      init_active_q <= 1'b1;
-      init_addr_q   <= '0;
-      busy_q        <= 1'b1;
+      init_active_q       <= 1'b1;
+      init_addr_q         <= '0;
+      busy_q              <= 1'b1;
+      rescan_skid_valid_q <= 1'b0;
     end else begin
-      init_active_q <= init_active_d;
-      init_addr_q   <= init_addr_d;
-      busy_q        <= busy_d;
+      init_active_q       <= init_active_d;
+      init_addr_q         <= init_addr_d;
+      busy_q              <= busy_d;
+      rescan_skid_valid_q <= rescan_skid_valid_d;
     end
+  end
+
+  // Datapath registers: no reset; loaded with the read that waits.
+  always_ff @(posedge clk_i) begin : p_data_regs
+    rescan_skid_q      <= rescan_skid_d;
+    rescan_skid_bank_q <= rescan_skid_bank_d;
   end
 
   initial begin : p_param_check
@@ -498,15 +540,20 @@ module esk_file_bank #(
   a_clk_req_covers :
   assert property (!clk_req_o |-> !csr_rsp_valid_o && set0_done_o == '0 && set1_done_o == '0
                    && claim_done_o == '0 && !set1_credit_o);
-  // The clock request covers the work of the unit: every input valid, and every cycle that is
-  // not idle (the registered request of the previous cycle covers the latter).
-  a_clk_req_valids :
-  assert property (any_valid |-> clk_req_o);
+  // The registered clock request covers every cycle that is not idle (the input valids of the
+  // cycle are the top level's part of the request).
   a_clk_req_busy :
-  assert property (!idle_o |-> busy_q);
+  assert property (!idle_o |-> clk_req_o);
   // The environment rule behind the claim term: a claim only while its cluster is busy.
   a_claim_cluster_busy :
   assert property (claim_valid_i |-> !(&cluster_idle_i));
+  // A read that waits in the rescan skid register is offered to its bank until taken.
+  a_rescan_skid_stable :
+  assert property (rescan_skid_valid_q && !rescan_offer_taken |=> rescan_skid_valid_q && $stable(
+      rescan_skid_q
+  ) && $stable(
+      rescan_skid_bank_q
+  ));
   a_init_done_stays :
   assert property (init_done_o |=> init_done_o);
   // One-hot routing of the shared ports (port 0 is one port per bank: several may be valid).

@@ -226,6 +226,7 @@ module esk_aia_top #(
   // Power hooks of the file bank and the CSR channel: clock requests, gated clocks, the cluster
   // quiesce handshake and the fabric-domain SGEIP of each hart for the wake rule.
   logic bank_clk_req;
+  logic bank_clk_busy;  // the file bank's registered clock need
   logic [Cfg.NumClusters-1:0] clk_cluster;
   logic [Cfg.NumClusters-1:0] cluster_clk;  // the power controller's gated cluster clocks
   logic [Cfg.NumClusters-1:0] cluster_clk_req;
@@ -413,8 +414,14 @@ module esk_aia_top #(
       .cluster_idle_i (cluster_idle),
       .init_done_o    (bank_init_done),
       .idle_o         (bank_idle),
-      .clk_req_o      (bank_clk_req)
+      .clk_req_o      (bank_clk_busy)
   );
+
+  // The file bank's clock request: its registered need, and the valid registers of its senders
+  // (set ports 0 and 1, the CSR ports, the rescan port) and the CSR channel's cluster busy
+  // levels, which stand for its claims; a request opens the gate in its own cycle.
+  assign bank_clk_req = bank_clk_busy | (|bank_set0_valid) | direct_set_valid |
+      (|bank_csr_valid) | rescan_valid | ~(&cluster_idle);
 
   for (genvar b = 0; b < NumBanks; b++) begin : gen_row_evt
     assign row_evt_packed[b]       = row_evt[b];
