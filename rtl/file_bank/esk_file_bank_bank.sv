@@ -16,7 +16,7 @@
 // t is read at t + 1 at the earliest; its row event, and its CSR response unless another bank's
 // response is taken first, leave at t + 3.
 // Handshakes: pushes and captures are valid/ready with ready from registers only (queue not
-// full, holding register free; claim_ready_o also low while a starvation guard is owed); the
+// full, holding register free; claim_ready_o also low while a starvation guard is active); the
 // row event, the dones and the CSR response are valid-only; csr_rsp_gnt_i takes the offered
 // response in that cycle.
 module esk_file_bank_bank #(
@@ -102,15 +102,21 @@ module esk_file_bank_bank #(
   set_req_t                 q1_head;
   logic     [QueueCntW-1:0] q1_count;
 
-  // Bypassed when empty: a push is at the head, and can issue, in its own cycle.
+  // Bypassed when empty: a push is at the head, and can issue, in its own cycle. The queues are
+  // never flushed: a request in them is always applied.
+  localparam bit SetQueueBypass = 1'b1;
+  logic set_queue_flush;
+
+  assign set_queue_flush = 1'b0;
+
   esk_fifo #(
       .Depth      (QueueDepth),
       .data_t     (set_req_t),
-      .FallThrough(1'b1)
+      .FallThrough(SetQueueBypass)
   ) i_set0_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
+      .flush_i     (set_queue_flush),
       .push_valid_i(set0_valid_i),
       .push_ready_o(set0_ready_o),
       .push_data_i (set0_req_i),
@@ -123,11 +129,11 @@ module esk_file_bank_bank #(
   esk_fifo #(
       .Depth      (QueueDepth),
       .data_t     (set_req_t),
-      .FallThrough(1'b1)
+      .FallThrough(SetQueueBypass)
   ) i_set1_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
+      .flush_i     (set_queue_flush),
       .push_valid_i(set1_valid_i),
       .push_ready_o(set1_ready_o),
       .push_data_i (set1_req_i),
@@ -148,7 +154,7 @@ module esk_file_bank_bank #(
   logic          claim_busy_d;
   logic          claim_busy_q;
   logic          claim_capture;
-  logic          guard_owed;
+  logic          guard_active;
   // CSR: busy from capture until the operation leaves S2, pending from capture until issued.
   bank_csr_req_t csr_hold_d;
   bank_csr_req_t csr_hold_q;
@@ -183,7 +189,7 @@ module esk_file_bank_bank #(
   logic          gnt_csr;
   logic          s1_issue;
 
-  assign claim_ready_o  = ~claim_busy_q & ~guard_owed;
+  assign claim_ready_o  = ~claim_busy_q & ~guard_active;
   assign claim_capture  = claim_valid_i & claim_ready_o;
   assign csr_ready_o    = ~csr_busy_q;
   assign rescan_ready_o = ~rescan_busy_q;
@@ -271,7 +277,7 @@ module esk_file_bank_bank #(
       .gnt_set1_o    (gnt_set1),
       .gnt_csr_o     (gnt_csr),
       .issue_o       (s1_issue),
-      .guard_owed_o  (guard_owed)
+      .guard_active_o(guard_active)
   );
 
   assign q0_pop = gnt_set0;
@@ -464,7 +470,7 @@ module esk_file_bank_bank #(
   assert property (csr_busy_q && !csr_release |=> $stable(csr_hold_q));
   // The guard makes the operation urgent after CsrWaitLimit cycles; then it waits at most for
   // the response buffer (the top's round-robin over NumBanks banks), a claim already held (no
-  // new one is captured while the guard is owed) and eviction slots.
+  // new one is captured while the guard is active) and eviction slots.
   a_csr_wait_bounded :
   assert property (32'(csr_age_q) <= CsrWaitLimit + Cfg.NumBanks + 6);
   // A rescan grant takes the held read, or else the offered one (bypass); an offered read is

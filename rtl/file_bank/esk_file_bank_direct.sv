@@ -3,12 +3,12 @@
 //
 // Function: a FIFO of DirectDepth set requests, written by the credited direct channel (no
 // ready: the sender holds DirectDepth credits after reset and sends only with a credit). Its head
-// moves into the port-1 queue of the head's bank when that queue has room; each entry leaving
+// moves into the port-1 queue of the head's bank when that queue has room; each entry popped from
 // the FIFO returns one credit (credit_o, one pulse per entry). Since the FIFO has as many
 // entries as the sender has credits, it never overflows; entries sent during the post-reset
 // sweep wait here until the banks accept them.
 // Latency: a request written in cycle t is at the head in cycle t + 1 (registered FIFO); its
-// credit returns in the cycle it leaves.
+// credit returns in the cycle it is popped.
 // Handshakes: set1_valid_i is a credited push; head_valid_o/head_ready_i is valid/ready, with
 // head_valid_o and head_req_o from registers.
 module esk_file_bank_direct #(
@@ -35,17 +35,21 @@ module esk_file_bank_direct #(
   localparam int unsigned DirectDepth = Cfg.DirectDepth;
   localparam int unsigned CntW = $clog2(DirectDepth + 1);
 
+  // Registered outputs, so the head's bank decode starts from flops; never flushed (every
+  // request sent with a credit is applied).
+  localparam bit DirectBypass = 1'b0;
+  logic            fifo_flush;
   logic            push_ready;
   logic [CntW-1:0] count;
 
   esk_fifo #(
       .Depth      (DirectDepth),
       .data_t     (set_req_t),
-      .FallThrough(1'b0)
+      .FallThrough(DirectBypass)
   ) i_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
+      .flush_i     (fifo_flush),
       .push_valid_i(set1_valid_i),
       .push_ready_o(push_ready),
       .push_data_i (set1_req_i),
@@ -55,8 +59,9 @@ module esk_file_bank_direct #(
       .count_o     (count)
   );
 
-  assign credit_o = head_valid_o & head_ready_i;
-  assign empty_o  = count == '0;
+  assign fifo_flush = 1'b0;
+  assign credit_o   = head_valid_o & head_ready_i;
+  assign empty_o    = count == '0;
 
   initial begin : p_param_check
     if (DirectDepth < 1) begin

@@ -10,7 +10,7 @@
 // among the sets of its row is fixed when the bank captures it (the claim issues from the next
 // cycle).
 // A CSR operation is eligible only while csr_allowed_i is high (the bank's response buffer is
-// free); its wait counter runs while it is pending, eligible or not. guard_owed_o (a guard has
+// free); its wait counter runs while it is pending, eligible or not. guard_active_o (a guard has
 // fired) tells the bank to capture no new claim until the guarded operation has issued.
 // Latency: grants are combinational from the requests and three registers (the round-robin
 // pointer and the two wait counters): a few gate levels from a request to the RAM address.
@@ -42,46 +42,47 @@ module esk_file_bank_sched #(
     output logic gnt_csr_o,
     output logic issue_o,
     // A starvation guard has fired: capture no new claim
-    output logic guard_owed_o
+    output logic guard_active_o
 );
 
   localparam int unsigned WaitW = $clog2(CsrWaitLimit + 1);
+  localparam int unsigned NumSetPorts = 2;  // port 0 (aperture) and port 1 (direct channel)
   localparam int unsigned SetWaitW = $clog2(SetWaitLimit + 1);
 
-  logic [   WaitW-1:0] csr_wait_d;
-  logic [   WaitW-1:0] csr_wait_q;
-  logic [SetWaitW-1:0] set_wait_d;
-  logic [SetWaitW-1:0] set_wait_q;
-  logic                csr_ready;
-  logic                csr_urgent;
-  logic                set_owed;
-  logic                set_any;
-  logic                set_ok;
-  logic                set_take;
-  logic [         1:0] set_req;
-  logic [         1:0] set_gnt;
+  logic [      WaitW-1:0] csr_wait_d;
+  logic [      WaitW-1:0] csr_wait_q;
+  logic [   SetWaitW-1:0] set_wait_d;
+  logic [   SetWaitW-1:0] set_wait_q;
+  logic                   csr_ready;
+  logic                   csr_urgent;
+  logic                   set_urgent;
+  logic                   set_any;
+  logic                   set_eligible;
+  logic                   set_issue;
+  logic [NumSetPorts-1:0] set_req;
+  logic [NumSetPorts-1:0] set_gnt;
 
-  assign csr_ready    = csr_valid_i & csr_allowed_i;
+  assign csr_ready      = csr_valid_i & csr_allowed_i;
   // The counters saturate at their limits, so these are compares against constants.
-  assign csr_urgent   = csr_ready & (csr_wait_q == WaitW'(CsrWaitLimit));
-  assign set_any      = set0_valid_i | set1_valid_i;
+  assign csr_urgent     = csr_ready & (csr_wait_q == WaitW'(CsrWaitLimit));
+  assign set_any        = set0_valid_i | set1_valid_i;
   // From the register alone (a set that has waited is still queued: only a grant pops it), so
   // the bank's claim ready depends on no input valid.
-  assign set_owed     = set_wait_q == SetWaitW'(SetWaitLimit);
-  assign guard_owed_o = set_owed | csr_urgent;
+  assign set_urgent     = set_wait_q == SetWaitW'(SetWaitLimit);
+  assign guard_active_o = set_urgent | csr_urgent;
   // Sets wait behind a held claim.
-  assign set_ok       = set_any & ~claim_valid_i;
+  assign set_eligible   = set_any & ~claim_valid_i;
 
   always_comb begin : p_grant
     gnt_claim_o = slot_free_i & claim_valid_i;
     gnt_csr_o    = slot_free_i & ~claim_valid_i & csr_ready
-                 & (csr_urgent | ~(rescan_valid_i | set_ok));
-    set_take = slot_free_i & ~claim_valid_i & ~csr_urgent & set_ok & (set_owed | ~rescan_valid_i);
+                 & (csr_urgent | ~(rescan_valid_i | set_eligible));
+    set_issue = slot_free_i & ~claim_valid_i & ~csr_urgent & set_eligible & (set_urgent | ~rescan_valid_i);
     gnt_rescan_o = slot_free_i & ~claim_valid_i & ~csr_urgent & rescan_valid_i
-                 & ~(set_ok & set_owed);
-    gnt_set0_o = set_take & set_gnt[0];
-    gnt_set1_o = set_take & set_gnt[1];
-    issue_o = gnt_claim_o | gnt_csr_o | gnt_rescan_o | set_take;
+                 & ~(set_eligible & set_urgent);
+    gnt_set0_o = set_issue & set_gnt[0];
+    gnt_set1_o = set_issue & set_gnt[1];
+    issue_o = gnt_claim_o | gnt_csr_o | gnt_rescan_o | set_issue;
   end
 
   assign set_req = {set1_valid_i, set0_valid_i};
@@ -90,12 +91,12 @@ module esk_file_bank_sched #(
   // index and valid outputs are not needed; the house style leaves unused outputs open.
   /* verilator lint_off PINCONNECTEMPTY */
   esk_rr_arb #(
-      .N(2)
+      .N(NumSetPorts)
   ) i_set_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (set_req),
-      .ack_i      (set_take),
+      .ack_i      (set_issue),
       .gnt_o      (set_gnt),
       .gnt_idx_o  (),
       .gnt_valid_o()
@@ -115,7 +116,7 @@ module esk_file_bank_sched #(
   // Cycles set traffic has waited without a set issuing, saturating at the limit.
   always_comb begin : p_set_wait_next
     set_wait_d = set_wait_q;
-    if (!set_any || set_take) begin
+    if (!set_any || set_issue) begin
       set_wait_d = '0;
     end else if (set_wait_q != SetWaitW'(SetWaitLimit)) begin
       set_wait_d = set_wait_q + SetWaitW'(1);
@@ -156,7 +157,7 @@ module esk_file_bank_sched #(
                    and (gnt_csr_o |-> csr_valid_i && csr_allowed_i));
   // A free slot is never left unused while something eligible waits.
   a_work_conserving :
-  assert property (slot_free_i && (claim_valid_i || rescan_valid_i || set_ok || csr_ready)
+  assert property (slot_free_i && (claim_valid_i || rescan_valid_i || set_eligible || csr_ready)
                    |-> issue_o);
   // Priority: a held claim first; no set while a claim is held; the guards before a rescan;
   // a rescan before young set traffic, which goes before a young CSR operation.
@@ -165,18 +166,18 @@ module esk_file_bank_sched #(
   a_no_set_while_claim_held :
   assert property (claim_valid_i |-> !gnt_set0_o && !gnt_set1_o);
   a_rescan_before_young_set :
-  assert property (rescan_valid_i && !csr_urgent && !set_owed |-> !gnt_set0_o && !gnt_set1_o);
+  assert property (rescan_valid_i && !csr_urgent && !set_urgent |-> !gnt_set0_o && !gnt_set1_o);
   a_set_before_young_csr :
-  assert property (set_ok && !csr_urgent |-> !gnt_csr_o);
+  assert property (set_eligible && !csr_urgent |-> !gnt_csr_o);
   a_urgent_csr_first :
   assert property (slot_free_i && csr_urgent && !claim_valid_i |-> gnt_csr_o);
-  a_owed_set_queued :
-  assert property (set_owed |-> set_any);
+  a_urgent_set_queued :
+  assert property (set_urgent |-> set_any);
   a_wait_in_range :
   assert property (32'(csr_wait_q) <= CsrWaitLimit && 32'(set_wait_q) <= SetWaitLimit);
   a_known_after_reset :
   assert property (!$isunknown(
-      {gnt_claim_o, gnt_rescan_o, gnt_set0_o, gnt_set1_o, gnt_csr_o, issue_o, guard_owed_o}
+      {gnt_claim_o, gnt_rescan_o, gnt_set0_o, gnt_set1_o, gnt_csr_o, issue_o, guard_active_o}
   ));
 `endif
 
