@@ -58,8 +58,8 @@ clock               what runs on it                                   reset
                     the Q-channel and the wake pairs
 ==================  ================================================  ==================
 
-After reset the file bank and the APLIC target array clear every RAM row (one row per bank per
-cycle) before their ports become ready; every interrupt file and target reads zero after reset.
+After reset the file bank and the APLIC target array clear every RAM row (one row of every RAM
+per cycle) before their ports become ready; every interrupt file and target reads zero after reset.
 
 The three are asynchronous to one another. Every reset input is asserted asynchronously and
 released through ``esk_rst_sync`` in its own domain. Every signal that crosses between domains
@@ -173,7 +173,8 @@ Rescan port (top-identity engine to file bank)
 ``esk_rescan_req_t {hart, file, row}`` valid/ready: read one row and produce a row event with
 ``rescan`` set. ``rescan_free[b]`` (per bank, registers) tells the engine which banks' rescan
 holding registers are free; the engine offers a read only to such a bank, so the port never
-waits for a busy bank. A rescan read has priority over set traffic in its bank (one slot per claim, eie
+waits for a busy bank. ``rescan_ready`` is a register of the file bank (its rescan skid register
+is empty): a read offered to a busy bank all the same waits in that register. A rescan read has priority over set traffic in its bank (one slot per claim, eie
 clear or eip clear).
 
 Claim notice (CSR engine to top-identity engine)
@@ -341,8 +342,10 @@ Power and quiesce interfaces
   cycle. While it is low, every valid-only output of the unit is low and every ready and status
   output is stable; an input valid or pulse raises it in the same cycle, so a gated unit takes
   a request at the same edge as a running one and light idle adds no cycle to any budget of
-  section "Latency budgets". The file bank's and the notifier's requests are built from
-  registered terms only (a few gate levels to the gate's latch): a register of the unit's need
+  section "Latency budgets". The file bank's request is the OR, in the top level, of the unit's
+  ``clk_req`` (a register of its need in the previous cycle) and the terms below, so that no path
+  runs through the unit from an input to an output. The file bank's and the notifier's requests
+  are built from registered terms only (a few gate levels to the gate's latch): a register of the unit's need
   in the previous cycle, the valids of the inputs that come from registers of their senders,
   and, for an input decoded too late for the gate, a registered level of its sender that
   precedes it: the CSR channel's ``cluster_idle`` for the file bank's claims, the APLIC's
@@ -412,7 +415,8 @@ domains                root M (all harts); S1 harts  root M, S1 (both harts)
                        0-15; S2 16-23; S3 24-31
 IDC harts              4                             1
 hart XLEN              64                            32
-file-bank banks        8 (256 rows each)             2 (4 rows each)
+file-bank banks        8 (192 rows each, three       2 (4 rows each, two
+                       128 x 64 RAMs)                4 x 64 RAMs)
 write buffer           16                            2
 direct channel         4 credits                     2 credits
 messages in flight     8                             2
@@ -467,14 +471,19 @@ Banking
 
 The rows of all files are spread over NumBanks banks (8 at tensor-array) by the row key
 ``{hart, file, row}``: the bank is the XOR of all 3-bit fields of the key, bank = key[2:0] XOR
-key[5:3] XOR key[8:6] XOR key[10:9], and the address is key >> 3 (``esk_pkg::row_bank`` and
-``row_addr``); for a fixed address key[2:0] takes each value once, so the mapping is a
-bijection. At tensor-array this is row XOR file XOR hart[2:0] XOR hart[4:3]: every key field
+key[5:3] XOR key[8:6] XOR key[10:9], and the address within the bank is ``{file, hart}`` =
+``{key[5:3], key[10:6]}``, the other key bits with the file field on top (``esk_pkg::row_bank``
+and ``row_addr``); for a fixed address key[2:0] takes each value once, so the mapping is a
+bijection, and the six files fill addresses 0 to 191 of each bank. At tensor-array this is row XOR file XOR hart[2:0] XOR hart[4:3]: every key field
 reaches the bank. The eight rows of one file fall in eight different banks, and so does one row
 of the files of one hart; the same row of the same file kind falls in eight different banks on
 harts 0 to 7 and in each bank on four of the 32 harts; row 0 of some file lies in every bank.
-Each bank has an eip RAM and an eie RAM of the same depth (256 x 64 at tensor-array), read
-together, written separately.
+Each bank holds its eip and eie rows on three single-port RAMs of 128 x 64 at tensor-array (two
+of 4 x 64 at bring-up): the addresses form groups of 64, RAM i holds the eip rows of group i and
+the eie rows of group i + 1 (group 0 for the last RAM), so the eip and eie rows of an address are
+in two different RAMs, read together and written separately (file bank unit page, section "RAM
+layout"). Every macro row is addressable: 24 macros of 128 x 64 instead of 16 of 256 x 64 of
+which a quarter was never addressed.
 
 Pipeline and bank slots
 -----------------------

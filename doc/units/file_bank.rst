@@ -28,8 +28,9 @@ Overview
 module                      function
 ==========================  ======================================================================
 ``esk_file_bank``           top: post-reset clear sweep, request routing to banks, the direct
-                            FIFO, the banks, the per-port done masks, the claim done mask, the
-                            CSR response arbiter, idle, the clock request
+                            FIFO, the rescan skid register, the banks, the per-port done masks,
+                            the claim done mask, the CSR response arbiter, idle, the clock
+                            request
 ``esk_file_bank_direct``    direct-channel FIFO (DirectDepth entries) in front of the banks'
                             port-1 queues; one credit pulse per entry leaving it
 ``esk_file_bank_bank``      one bank: port-0 and port-1 set queues, the claim, CSR and rescan
@@ -38,8 +39,9 @@ module                      function
 ``esk_file_bank_sched``     issue choice of one bank: held claim, the two starvation guards,
                             rescan, set round-robin, CSR
 ``esk_file_bank_rmw``       S1 read, S2 forward and modify, S3 outputs, the write-back register
-                            that combines updates of one row and writes it back; the bank's eip and
-                            eie RAMs
+                            that combines updates of one row and writes it back
+``esk_file_bank_ram``       the bank's eip and eie arrays on ``bank_rams`` single-port RAMs
+                            (section "RAM layout")
 ==========================  ======================================================================
 
 File list: ``rtl/file_bank/file_bank.f``. It needs ``rtl/pkg`` and the common cells
@@ -73,12 +75,15 @@ CSR starvation limit (32 cycles) and the set starvation limit (8 cycles) are con
 value                                  tensor-array    bring-up
 =====================================  ==============  ==============
 banks                                  8               2
-rows per bank (``bank_depth``)         256             4
+bank addresses (``bank_depth``)        256             4
+addresses in use (``bank_rows``)       192             4
 row key bits ``{hart, file, row}``     5 + 3 + 3       1 + 2 + 0
 set queue entries per bank and port    2               2
 direct FIFO entries (credits)          4               2
 set tags per port (``set_tags``)       16              2
-RAMs                                   16 x 256 x 64   4 x 4 x 64
+RAMs per bank (``bank_rams``)          3               2
+RAM rows (``bank_ram_rows``)           128             4
+RAMs in all                            24 x 128 x 64   4 x 4 x 64
 =====================================  ==============  ==============
 
 Ports
@@ -114,8 +119,9 @@ port                    dir    meaning
 ``csr_rsp_valid_o``     out    response valid, one per CSR operation; no backpressure
 ``rescan_req_i``        in     rescan read ``{hart, file, row}``
 ``rescan_valid_i``      in     rescan valid; held with a stable payload until ready
-``rescan_ready_o``      out    the target bank's rescan holding register is free; a read
-                               offered then issues in that cycle when granted (bypass)
+``rescan_ready_o``      out    the rescan skid register is empty and the sweep is over (a
+                               register); a read offered then goes to its bank in that cycle and
+                               issues there when granted (bypass)
 ``rescan_free_o[b]``    out    bank b's rescan holding register is free (and the sweep is
                                over); registers: the top-identity engine offers a read only
                                to a bank whose bit was high when it loaded the read
@@ -124,21 +130,26 @@ port                    dir    meaning
 ``row_evt_valid_o[b]``  out    row event valid, one per operation in S3; no backpressure
 ``cluster_idle_i[c]``   in     the CSR channel's ``cluster_idle_o``: no access of cluster c
                                in flight (a register there); a claim comes only while the bit
-                               of the claiming hart's cluster is low (section "Clock request")
+                               of the claiming hart's cluster is low (section "Clock request");
+                               read by the assertion ``a_claim_cluster_busy`` only
 ``init_done_o``         out    the post-reset sweep is over; stays high until reset
 ``idle_o``              out    sweep over, direct FIFO empty, every bank idle (registers only)
-``clk_req_o``           out    the unit needs its clock in this cycle, from registered terms
-                               only (section "Clock request"); while low, every valid-only
-                               output is low and every ready and status output is stable
+``clk_req_o``           out    the unit needs its clock in this cycle for work it holds or took
+                               in the previous cycle: a register (section "Clock request"; the
+                               top level adds the input valids of the cycle); while low and no
+                               input is valid, every valid-only output is low and every ready
+                               and status output is stable
 ======================  =====  ==============================================================
 
 ``clk_i`` is the unit's clock as the power controller gates it (architecture specification,
-"Clock requests"): the light-idle gate of the file bank, whose enable is ``clk_req_o`` while
-light idle is enabled.
+"Clock requests"): the light-idle gate of the file bank, whose enable is the file bank's clock
+request (``clk_req_o`` and the input valids, section "Clock request") while light idle is
+enabled.
 
-Every ready comes from registers: for the rescan port through the bank multiplexer (the
-request's bank is an XOR of key bits of the request, no adder); the set port-0, claim and CSR
-readies are per bank. No ready depends on a valid.
+Every ready comes from registers: the set port-0, claim and CSR readies per bank, the rescan
+ready from the skid register. No ready depends on a valid or a request, and no output depends
+combinationally on an input: ``make pnr`` lays the unit out alone with half the clock period
+as input and output delay on every port, which leaves no time for such a path.
 
 Banking
 =======
@@ -148,8 +159,13 @@ The row key of identity i of file f of hart h is ``{h, f, i >> 6}``. The file fi
 power of two. A file of one row, as in bring-up, has no row field. The bank is the XOR of all
 ``log2(NumBanks)``-bit fields of the key, from the lowest to the top one (narrower when the
 width does not divide the key) (``esk_pkg::row_bank``). The address within the bank is the key
-without its lowest ``log2(NumBanks)`` bits (``esk_pkg::row_addr``). For a fixed address the low
-key bits take every value once and the other fields are fixed, so the mapping is a bijection.
+made of every key bit except the lowest ``log2(NumBanks)`` (``esk_pkg::row_addr``): when the row
+field has at least ``log2(NumBanks)`` bits, as at tensor-array, it is ``{file, hart, row without
+its lowest log2(NumBanks) bits}``, the file field on top, so that the rows of the existing files
+fill addresses 0 to ``bank_rows - 1`` without a gap although only six of the eight file codes
+exist; otherwise, as at bring-up, it is the key without its lowest ``log2(NumBanks)`` bits. For
+a fixed address the low key bits take every value once and the other fields are fixed, so the
+mapping is a bijection.
 
 At tensor-array the key is 11 bits, ``{hart[4:0], file[2:0], row[2:0]}``, and the bank is
 ``row XOR file XOR hart[2:0] XOR {0, hart[4:3]}``:
@@ -164,19 +180,57 @@ At tensor-array the key is 11 bits, ``{hart[4:0], file[2:0], row[2:0]}``, and th
 
 At bring-up the key is 3 bits, ``{hart, file[1:0]}``, and the bank is the XOR of all three. The
 bank is one XOR tree of four inputs per bank bit at tensor-array (three at bring-up) from the
-request's registers, in front of the bank multiplexer of the readies.
+request's registers, in front of the bank routing of the requests.
 
-Each bank has one eip RAM and one eie RAM (``esk_ram_sp``, single port, no write mask) of
-``bank_depth`` 64-bit rows. Both are read together for every operation. Only the addressed
-array is written back, except in the sweep, which writes both.
+At tensor-array the address is ``{file[2:0], hart[4:0]}``: the three row bits all go into the
+bank, and files 0 to 5 take addresses 0 to 191. Addresses 192 to 255 (file codes 6 and 7) name
+no row.
+
+RAM layout
+==========
+
+``esk_file_bank_ram`` holds a bank's eip and eie arrays on ``bank_rams`` single-port RAMs
+(``esk_ram_sp``, no write mask) of ``bank_ram_rows`` 64-bit rows each (``esk_pkg``,
+``bank_group_rows``, ``bank_rams`` and ``bank_ram_rows``). The ``bank_rows`` addresses in use
+are cut into groups of ``bank_group_rows`` addresses (a power of two, so the group is the
+address's top bits and the offset its low bits). RAM i holds the eip rows of group i in its
+lower half and the eie rows of group i + 1 (group 0 for the last RAM) in its upper half:
+
+=========  ======================  ======================  ======================
+tensor     RAM 0                   RAM 1                   RAM 2
+=========  ======================  ======================  ======================
+rows 0-63  eip, addresses 0-63     eip, addresses 64-127   eip, addresses 128-191
+rows 64+   eie, addresses 64-127   eie, addresses 128-191  eie, addresses 0-63
+=========  ======================  ======================  ======================
+
+The eip and eie rows of one address are therefore always in two different RAMs: an operation
+reads both in its S1 cycle (two of the RAMs, the third idle), and a write-back writes the dirty
+arrays of the write-back register's address, one RAM each, in one cycle, as with one RAM per
+array. The group decode is a compare of the address's two top bits with constants, ahead of the
+RAM address; the read data of each array pass one AND-OR of the RAM outputs with the read's
+RAM selects (registered in S1), in front of the forwarding multiplexer in S2.
+
+The group size is the one that leaves the fewest RAM rows unused (the larger on a tie), among
+the sizes that make RAMs of at least 128 rows where the bank has that many addresses
+(``BankRamMinRows``): the RAM wrapper keeps an array of up to 4,096 bits in flops and tiles a
+larger one onto the ASAP7 platform's macros of 128 or 256 rows (``rtl/common/esk_ram_sp.sv``).
+
+Macros at tensor-array, from the platform's LEF sizes (not a synthesis or layout figure): with
+one 256 x 64 RAM per array and bank, the bank held 16 ``fakeram_256x64`` macros of
+16.720 x 42.000 um (702.24 um2 each), 11,235.8 um2, of which a quarter of every macro (the
+addresses of file codes 6 and 7) was never addressed. The layout above takes 24
+``fakeram7_128x64`` macros of 16.720 x 21.600 um (361.15 um2 each), 8,667.6 um2, with every
+macro row addressable: 2,568.2 um2 (23%) less, 0.088 instead of 0.115 um2 per identity (98,112
+identities) for the RAMs. The two macros have the same timing in the platform's libraries
+(218 ps from clock to read data). At bring-up every RAM is 4 x 64 and stays in flops, as before.
 
 Reset sweep
 ===========
 
-After reset ``init_active`` is set and a shared address counter runs from 0 to
-``bank_depth - 1``. In each of those cycles every bank writes zero to that row of both of its
-RAMs. ``init_done_o`` rises when the last row is written, so the sweep takes ``bank_depth``
-cycles (256 at tensor-array, 4 at bring-up). During the sweep ``set0_ready_o``, ``csr_ready_o``
+After reset ``init_active`` is set and a shared RAM row counter runs from 0 to
+``bank_ram_rows - 1``. In each of those cycles every bank writes zero to that row of every one of
+its RAMs. ``init_done_o`` rises when the last row is written, so the sweep takes
+``bank_ram_rows`` cycles (128 at tensor-array, 4 at bring-up), and clears every eip and eie row. During the sweep ``set0_ready_o``, ``csr_ready_o``
 and ``rescan_ready_o`` are low. The direct FIFO still takes port-1 pushes, because the sender
 holds its credits from reset. Its head is not moved into a bank before ``init_done_o``, so no
 credit returns during the sweep (``a_closed_in_sweep``).
@@ -188,19 +242,21 @@ Pipeline
 
    port 0[b] ------------------------------------> bank b's port-0 queue (2, fall-through) --+
    port 1 --> direct FIFO (DirectDepth, registered) --> per-bank port-1 queue (2, fall-thr.) -+
-                  |  credit pulse per entry leaving                                          |
+                  |  credit pulse per entry popped                                           |
    claim  ---------------------------------------> per-bank claim holding register ----------+
    CSR[b] ---------------------------------------> bank b's CSR holding register ------------+
-   rescan ---------------------------------------> per-bank rescan holding register (bypass) +
+   rescan --> skid register (bypass) ------------> per-bank rescan holding register (bypass) +
                                                                                              |
                                                      scheduler (slot free? priority, RR) <---+
                                                                    |
    ---------- S1 (cycle t) ----------------------------------------v-----------------------
-    grant -> operation's {hart, file, row} -> bank address -> eip and eie RAM read
+    grant -> operation's {hart, file, row} -> bank address -> group decode -> read of the
+    eip and eie rows (two RAMs of the bank); the RAM selects registered into S2
     forward flag: S1 address == address of the write-back register in the next cycle (the
     writing operation now in S2, else the register's row), registered into S2; evict flag:
     S1 writes, that register will be dirty and holds another row (registered into S2)
    ---------- S2 (t + 1) ------------------------------------------------------------------
+    RAM data = AND-OR of the RAM outputs with the registered selects, per array
     old rows = forward flag ? write-back register : RAM data
     evict flag: the RAM port writes the register's dirty row in this cycle (no issue)
     operand: set one bit | claim: clear one bit | CSR Write, Set, Clear under mask |
@@ -222,9 +278,17 @@ Stage by stage:
   issue then. A port-1 request goes into the direct FIFO. The FIFO has registered outputs, so
   its head appears one cycle later and moves into its bank's port-1 queue (also fall-through)
   when that queue has room. One credit pulse goes out in that cycle. A CSR request is captured in
-  its bank's holding register and can issue from the next cycle. A rescan read offered while
-  its bank's holding register is empty can issue in the same cycle; it is captured only when it
-  is not granted then (the holding register is bypassed, like an empty set queue). A claim is
+  its bank's holding register and can issue from the next cycle. A rescan read is taken by the
+  port while its skid register is empty (``rescan_ready_o``, a register) and goes to its bank in
+  the same cycle. When the bank's holding register is empty the read can issue in that cycle; it
+  is captured only when it is not granted then (the holding register is bypassed, like an empty
+  set queue). When the bank's holding register is busy, the read waits in the skid register,
+  which offers it to the bank in every later cycle until taken and keeps ``rescan_ready_o`` low
+  meanwhile. The top-identity engine offers a read only to a bank whose ``rescan_free_o`` bit
+  was high when it loaded the read, so with that sender the skid register stays empty (the top
+  level asserts that every offered read is ready) and a read loses no cycle; the skid register
+  exists so that the ready is a register, not a multiplexer of the banks' readies selected by
+  the request. A claim is
   captured in its bank's claim holding register and can issue from the next cycle; from its
   capture until it issues, no set issues in the bank.
 * S1 (``esk_file_bank_sched``, ``esk_file_bank_rmw``). When the bank's port is free, the
@@ -390,25 +454,28 @@ CSR engine has at most one operation outstanding per hart and routes each respon
 Clock request
 =============
 
-The power controller's light-idle gate passes ``clk_i`` in a cycle only when ``clk_req_o`` is
-high in that cycle (the gate's latch takes the enable at the rising edge). The request is built
-from registered terms only, so that its path to the gate's latch is a few gate levels:
+The power controller's light-idle gate passes ``clk_i`` in a cycle only when the file bank's
+clock request is high in that cycle (the gate's latch takes the enable at the rising edge). The
+request is built from registered terms only, so that its path to the gate's latch is a few gate
+levels. The unit drives only the first term, ``clk_req_o``; the others are its inputs, and the top
+level ORs them with ``clk_req_o`` (``bank_clk_req`` in ``esk_aia_top``), so that no path runs
+from an input of the unit to an output:
 
 =====================================  ========================================================
 term                                   why it is there, and where it comes from
 =====================================  ========================================================
-``busy_q``                             the unit's full need of the previous cycle, registered:
+``busy_q`` (``clk_req_o``)             the unit's full need of the previous cycle, registered:
                                        ``busy_d`` = any input valid (the five ports, the claim
                                        included) or ``idle_o`` low. Set by reset, so the sweep
                                        is clocked
-``|set0_valid_i``                      the MSI ingress's per-bank set queues: per bank a count
+``|set0_valid``                        the MSI ingress's per-bank set queues: per bank a count
                                        register, or the set stage's register and its bank
                                        decode (fall-through), ORed over the banks
-``set1_valid_i``                       the delivery router's set register (a flop)
-``csr_valid_i[b]``                     the CSR channel's bank port registers (flops)
-``rescan_valid_i``                     the top-identity engine's rescan register (a flop)
-``~&cluster_idle_i``                   the CSR channel's cluster idle registers; stands for
-                                       ``claim_valid_i``
+``set1_valid``                         the delivery router's set register (a flop)
+``csr_valid[b]``                       the CSR channel's bank port registers (flops)
+``rescan_valid``                       the top-identity engine's rescan register (a flop)
+``~&cluster_idle``                     the CSR channel's cluster idle registers; stands for
+                                       the claim valid
 =====================================  ========================================================
 
 Why ``busy_q`` covers the unit's state: the unit leaves idle only through an input, so when
@@ -437,11 +504,11 @@ without an issue), the gate closes two cycles later: one cycle for ``idle_o`` to
 ``busy_q`` to follow. A bank with a dirty write-back register is not idle, so no row is held
 only in a register when the clock stops or the unit's domain is reset for deep idle.
 
-Checks: ``a_clk_req_valids`` (every input valid raises the request), ``a_clk_req_busy``
-(``idle_o`` low implies ``busy_q``), ``a_claim_cluster_busy`` and ``a_clk_req_covers`` (no
-valid-only output while the request is low) run on ``clk_i``, so they see only clocked cycles.
-The top level checks, on the ungated fabric clock, that no input valid reaches the unit and the
-unit is never busy while its gate's enable is low (``a_bank_gate_open`` in ``esk_aia_top``).
+Checks: ``a_clk_req_busy`` (``idle_o`` low implies ``clk_req_o``), ``a_claim_cluster_busy`` and
+``a_clk_req_covers`` (no valid-only output while ``clk_req_o`` is low) run on ``clk_i``, so they
+see only clocked cycles. The top level checks, on the ungated fabric clock, that no input valid
+reaches the unit and the unit is never busy while its gate's enable is low
+(``a_bank_gate_open`` in ``esk_aia_top``), which covers the input terms the top level adds.
 
 Assertions
 ==========
@@ -453,7 +520,8 @@ Assertions
   ``init_done_o`` stays; one-hot bank routing of set port 1, claims and rescans (port 0 is per
   bank); one-hot response grant; per port and
   tag: no reuse before done, done only in flight, done within 256 cycles after the sweep, one
-  source per done bit; the clock request's terms (section "Clock request"); known outputs.
+  source per done bit; the clock request's terms (section "Clock request"); a read in the rescan
+  skid register held stable until its bank takes it; known outputs.
 * ``esk_file_bank_direct``: send only with a credit, no overflow, credits within DirectDepth,
   credits plus entries equal DirectDepth, a credit pulse only with a pop, head stable, known
   outputs.
@@ -465,7 +533,7 @@ Assertions
   stable while waiting, known outputs.
 * ``esk_file_bank_sched``: one-hot grants, issue is their OR, grants only with a slot and a
   request, work conservation, a held claim first, no set while a claim is held, an urgent CSR
-  operation next, rescan before young set traffic, set before a young CSR operation, an owed
+  operation next, rescan before young set traffic, set before a young CSR operation, an urgent
   set is queued, wait counters in range.
 * ``esk_file_bank_rmw``: one RAM access per cycle, no read of the row being written, the
   forwarding flag equals "the write-back register holds the S2 address", an eviction writes the
@@ -474,6 +542,9 @@ Assertions
   that do not write neither evict nor change the register, the register is clean in the sweep,
   a claim writes eip, the claimed bit pending and enabled before the claim, identity 0
   never set, known RAM control and payloads.
+* ``esk_file_bank_ram``: no read with a write or in the sweep, no write in the sweep, every
+  address accessed is one in use, a read reads two RAMs (one-hot eip and eie selects, never the
+  same RAM), a write reaches one RAM per written array, known controls and addresses.
 
 Places where the RTL and the architecture specification differ
 ===============================================================
@@ -498,6 +569,12 @@ where the text is ambiguous:
   event for every operation, including CSR operations on eie rows and CSR Reads. The event
   carries the ``csr`` field, which the specification's next sentence does describe. An event
   always reports ``eip & eie`` of the row after the operation.
+* RAMs. The specification gives each bank an eip RAM and an eie RAM; the RTL spreads both
+  arrays of a bank over three RAMs at tensor-array (section "RAM layout"), read and written as
+  one eip and one eie array.
+* Rescan ready. The ready is a register (the skid register is empty), not the target bank's
+  holding register state; with the top-identity engine's rule the two are the same in every
+  cycle with a read offered.
 * Forwarding compare. The specification has S2 compare its row with S3's. The RTL makes the
   compare one stage earlier (S1's address against the write-back register's address of the next
   cycle) and registers it.
@@ -517,9 +594,11 @@ The S2 path (RAM output, forwarding multiplexer, AND-OR, the 64-bit first-set tr
 unchanged by the claim; the claim's clear mask is a decode of a registered bit index that settles
 while the RAMs are read. It has not been split into a stage of its own: ``make synth
 CONFIG=bringup`` on this version reports it as the unit's worst register-to-register path, with
-+1251.8 ps of slack at the slow corner before placement (into S3's first-set register). Splitting
-it would add one cycle to the MSI budget (5 F + 2 H measured against 6 F + 3 H) and one to the
-next-top figure.
++1251.8 ps of slack at the slow corner before placement (into S3's first-set register), on the
+version before the RAM layout of section "RAM layout", which adds the read data's AND-OR of the
+RAM outputs (three at tensor-array, two at bring-up) in front of the forwarding multiplexer; the
+present version has not been through ``make synth``. Splitting it would add one cycle to the MSI
+budget (5 F + 2 H measured against 6 F + 3 H) and one to the next-top figure.
 
 Verification status
 ===================
