@@ -609,3 +609,10 @@ CSR stream, which its hookup routes to the per-bank CSR ports; it does not drive
 (claims are CSR Clears of one bit there), so the claim port, the claim's issue and the set guard are
 exercised only by the top-level tests. The timing statements on this page come from the
 logic's structure.
+
+Two checks of the testbench follow the earlier definitions of this page and fail on this
+version: it requires ``rescan_ready_o`` to equal the ``rescan_free_o`` bit of the offered read's
+bank in every cycle with a read offered (the ready is now the skid register's state, and the
+testbench offers reads to busy banks), and a sweep of at least ``bank_depth`` cycles (it now takes
+``bank_ram_rows``, 128 at tensor-array). The testbench stops at its first failure, so its other
+checks do not run on this version in ``make test``.
