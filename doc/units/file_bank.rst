@@ -596,9 +596,15 @@ while the RAMs are read. It has not been split into a stage of its own: ``make s
 CONFIG=bringup`` on this version reports it as the unit's worst register-to-register path, with
 +1251.8 ps of slack at the slow corner before placement (into S3's first-set register), on the
 version before the RAM layout of section "RAM layout", which adds the read data's AND-OR of the
-RAM outputs (three at tensor-array, two at bring-up) in front of the forwarding multiplexer; the
-present version has not been through ``make synth``. Splitting it would add one cycle to the MSI
-budget (5 F + 2 H measured against 6 F + 3 H) and one to the next-top figure.
+RAM outputs (three at tensor-array, two at bring-up) in front of the forwarding multiplexer. On
+the present version the bring-up netlist of the layout flow's synthesis step (the step ``make
+synth`` runs), with the unit's module timed alone by OpenSTA with ``syn/esk_aia.sdc`` at the slow
+corner before placement, gives +1236.1 ps into S3's first-set register; the unit's worst
+register-to-register path there, +1211.0 ps, runs from the rescan skid register's valid through
+the scheduler to a RAM write enable (the RAMs are flops at bring-up). ``make synth`` itself and
+the tensor-array configuration, with its macros, have not been run on this version. Splitting it
+would add one cycle to the MSI budget (5 F + 2 H measured against 6 F + 3 H) and one to the
+next-top figure.
 
 Verification status
 ===================
