@@ -174,8 +174,8 @@ Rescan port (top-identity engine to file bank)
 ``rescan`` set. ``rescan_free[b]`` (per bank, registers) tells the engine which banks' rescan
 holding registers are free; the engine offers a read only to such a bank, so the port never
 waits for a busy bank. ``rescan_ready`` is a register of the file bank (its rescan skid register
-is empty): a read offered to a busy bank all the same waits in that register. A rescan read has priority over set traffic in its bank (one slot per claim, eie
-clear or eip clear).
+is empty): a read offered to a busy bank all the same waits in that register. A rescan read has
+priority over set traffic in its bank (one slot per claim, eie clear or eip clear).
 
 Claim notice (CSR engine to top-identity engine)
 -----------------------------------------------
@@ -344,9 +344,9 @@ Power and quiesce interfaces
   a request at the same edge as a running one and light idle adds no cycle to any budget of
   section "Latency budgets". The file bank's request is the OR, in the top level, of the unit's
   ``clk_req`` (a register of its need in the previous cycle) and the terms below, so that no path
-  runs through the unit from an input to an output. The file bank's and the notifier's requests
-  are built from registered terms only (a few gate levels to the gate's latch): a register of the unit's need
-  in the previous cycle, the valids of the inputs that come from registers of their senders,
+  runs through the unit from an input to an output. The file bank's and the notifier's
+  requests are built from registered terms only (a few gate levels to the gate's latch): a
+  register of the unit's need in the previous cycle, the valids of the inputs that come from registers of their senders,
   and, for an input decoded too late for the gate, a registered level of its sender that
   precedes it: the CSR channel's ``cluster_idle`` for the file bank's claims, the APLIC's
   ``idle`` for the notifier's ``dom_cfg_wr`` (unit pages, section "Clock request"). Each unit
@@ -474,12 +474,12 @@ The rows of all files are spread over NumBanks banks (8 at tensor-array) by the 
 key[5:3] XOR key[8:6] XOR key[10:9], and the address within the bank is ``{file, hart}`` =
 ``{key[5:3], key[10:6]}``, the other key bits with the file field on top (``esk_pkg::row_bank``
 and ``row_addr``); for a fixed address key[2:0] takes each value once, so the mapping is a
-bijection, and the six files fill addresses 0 to 191 of each bank. At tensor-array this is row XOR file XOR hart[2:0] XOR hart[4:3]: every key field
-reaches the bank. The eight rows of one file fall in eight different banks, and so does one row
+bijection, and the six files fill addresses 0 to 191 of each bank. At tensor-array the bank is
+row XOR file XOR hart[2:0] XOR hart[4:3]: every key field reaches the bank. The eight rows of one file fall in eight different banks, and so does one row
 of the files of one hart; the same row of the same file kind falls in eight different banks on
 harts 0 to 7 and in each bank on four of the 32 harts; row 0 of some file lies in every bank.
 Each bank holds its eip and eie rows on three single-port RAMs of 128 x 64 at tensor-array (two
-of 4 x 64 at bring-up): the addresses form groups of 64, RAM i holds the eip rows of group i and
+of 4 x 64 at bring-up): the addresses form groups (of 64 at tensor-array), RAM i holds the eip rows of group i and
 the eie rows of group i + 1 (group 0 for the last RAM), so the eip and eie rows of an address are
 in two different RAMs, read together and written separately (file bank unit page, section "RAM
 layout"). Every macro row is addressable: 24 macros of 128 x 64 instead of 16 of 256 x 64 of
