@@ -346,9 +346,9 @@ Power and quiesce interfaces
   ``clk_req`` (a register of its need in the previous cycle) and the terms below, so that no path
   runs through the unit from an input to an output. The file bank's and the notifier's
   requests are built from registered terms only (a few gate levels to the gate's latch): a
-  register of the unit's need in the previous cycle, the valids of the inputs that come from registers of their senders,
-  and, for an input decoded too late for the gate, a registered level of its sender that
-  precedes it: the CSR channel's ``cluster_idle`` for the file bank's claims, the APLIC's
+  register of the unit's need in the previous cycle, the valids of the inputs that come from
+  registers of their senders, and, for an input decoded too late for the gate, a registered
+  level of its sender that precedes it: the CSR channel's ``cluster_idle`` for the file bank's claims, the APLIC's
   ``idle`` for the notifier's ``dom_cfg_wr`` (unit pages, section "Clock request"). Each unit
   keeps its clock one cycle longer than its work. The power controller opens a gate when its
   ``clk_req`` is high, when light idle is disabled in the control and status page, or when
@@ -475,14 +475,15 @@ key[5:3] XOR key[8:6] XOR key[10:9], and the address within the bank is ``{file,
 ``{key[5:3], key[10:6]}``, the other key bits with the file field on top (``esk_pkg::row_bank``
 and ``row_addr``); for a fixed address key[2:0] takes each value once, so the mapping is a
 bijection, and the six files fill addresses 0 to 191 of each bank. At tensor-array the bank is
-row XOR file XOR hart[2:0] XOR hart[4:3]: every key field reaches the bank. The eight rows of one file fall in eight different banks, and so does one row
-of the files of one hart; the same row of the same file kind falls in eight different banks on
-harts 0 to 7 and in each bank on four of the 32 harts; row 0 of some file lies in every bank.
+row XOR file XOR hart[2:0] XOR hart[4:3]: every key field reaches the bank. The eight rows of
+one file fall in eight different banks, and so does one row of the files of one hart; the same
+row of the same file kind falls in eight different banks on harts 0 to 7 and in each bank on
+four of the 32 harts; row 0 of some file lies in every bank.
 Each bank holds its eip and eie rows on three single-port RAMs of 128 x 64 at tensor-array (two
-of 4 x 64 at bring-up): the addresses form groups (of 64 at tensor-array), RAM i holds the eip rows of group i and
-the eie rows of group i + 1 (group 0 for the last RAM), so the eip and eie rows of an address are
-in two different RAMs, read together and written separately (file bank unit page, section "RAM
-layout"). Every macro row is addressable: 24 macros of 128 x 64 instead of 16 of 256 x 64 of
+of 4 x 64 at bring-up): the addresses form groups (of 64 at tensor-array), RAM i holds the eip
+rows of group i and the eie rows of group i + 1 (group 0 for the last RAM), so the eip and eie
+rows of an address are in two different RAMs, read together and written separately (file bank
+unit page, section "RAM layout"). Every macro row is addressable: 24 macros of 128 x 64 instead of 16 of 256 x 64 of
 which a quarter was never addressed.
 
 Pipeline and bank slots
