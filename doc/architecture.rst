@@ -348,8 +348,9 @@ Power and quiesce interfaces
   requests are built from registered terms only (a few gate levels to the gate's latch): a
   register of the unit's need in the previous cycle, the valids of the inputs that come from
   registers of their senders, and, for an input decoded too late for the gate, a registered
-  level of its sender that precedes it: the CSR channel's ``cluster_idle`` for the file bank's claims, the APLIC's
-  ``idle`` for the notifier's ``dom_cfg_wr`` (unit pages, section "Clock request"). Each unit
+  level of its sender that precedes it: the CSR channel's ``cluster_idle`` for the file bank's
+  claims, the APLIC's ``idle`` for the notifier's ``dom_cfg_wr`` (unit pages, section "Clock
+  request"). Each unit
   keeps its clock one cycle longer than its work. The power controller opens a gate when its
   ``clk_req`` is high, when light idle is disabled in the control and status page, or when
   ``test_en_i`` is set.
@@ -483,8 +484,8 @@ Each bank holds its eip and eie rows on three single-port RAMs of 128 x 64 at te
 of 4 x 64 at bring-up): the addresses form groups (of 64 at tensor-array), RAM i holds the eip
 rows of group i and the eie rows of group i + 1 (group 0 for the last RAM), so the eip and eie
 rows of an address are in two different RAMs, read together and written separately (file bank
-unit page, section "RAM layout"). Every macro row is addressable: 24 macros of 128 x 64 instead of 16 of 256 x 64 of
-which a quarter was never addressed.
+unit page, section "RAM layout"). Every macro row is addressable: 24 macros of 128 x 64
+instead of 16 of 256 x 64 of which a quarter was never addressed.
 
 Pipeline and bank slots
 -----------------------
