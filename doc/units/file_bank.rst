@@ -227,13 +227,14 @@ identities) for the RAMs. The two macros have the same timing in the platform's 
 Reset sweep
 ===========
 
-After reset ``init_active`` is set and a shared RAM row counter runs from 0 to ``bank_ram_rows -
-1``. In each of those cycles every bank writes zero to that row of every one of its RAMs.
-``init_done_o`` rises when the last row is written, so the sweep takes ``bank_ram_rows`` cycles (128
-at tensor-array, 4 at bring-up), and clears every eip and eie row. During the sweep
-``set0_ready_o``, ``csr_ready_o`` and ``rescan_ready_o`` are low. The direct FIFO still takes port-1
-pushes, because the sender holds its credits from reset. Its head is not moved into a bank before
-``init_done_o``, so no credit returns during the sweep (``a_closed_in_sweep``).
+After reset ``init_active`` is set and a shared RAM row counter runs from 0 to
+``bank_ram_rows - 1``. In each of those cycles every bank writes zero to that row of every one
+of its RAMs. ``init_done_o`` rises when the last row is written, so the sweep takes
+``bank_ram_rows`` cycles (128 at tensor-array, 4 at bring-up) and clears every eip and eie row.
+During the sweep ``set0_ready_o``, ``csr_ready_o`` and ``rescan_ready_o`` are low. The direct
+FIFO still takes port-1 pushes, because the sender holds its credits from reset. Its head is not
+moved into a bank before ``init_done_o``, so no credit returns during the sweep
+(``a_closed_in_sweep``).
 
 Pipeline
 ========
