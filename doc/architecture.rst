@@ -138,12 +138,14 @@ The identity is always 1..NumIds: the sender drops identity 0 and identities abo
 CSR row port (CSR engine to file bank)
 --------------------------------------
 
-One port per bank: ``esk_bank_csr_req_t {hart, file, row, eie, func, data, mask}`` valid/ready
-on port b carries only rows of bank b (the CSR channel routes by ``esk_pkg::row_bank``), so a
-busy bank holds only the harts that wait for it. ``esk_bank_csr_rsp_t {hart, rdata}`` valid only,
-one port for all banks (the engine always accepts). ``rdata`` is the row before the operation,
-``func`` one of Read, Write, Set, Clear applied under ``mask``. Responses return in request order
-per bank; the engine has at most one operation outstanding per hart, so the ``hart`` field
+One port per bank: ``esk_bank_csr_req_t {hart, file, row, eie, func, data, half_en}`` valid/ready on
+port b carries only rows of bank b (the CSR channel routes by ``esk_pkg::row_bank``), so a busy bank
+holds only the harts that wait for it. ``esk_bank_csr_rsp_t {hart, rdata}`` valid only, one port for
+all banks (the engine always accepts). ``rdata`` is the row before the operation, ``func`` one of
+Read, Write, Set, Clear applied to the row operand under the row mask: ``data`` is one HartXlen-bit
+register, repeated over the 64-bit row at HartXlen 32, and ``half_en[i]`` lets the operation change
+row bits 32i+31:32i (both at HartXlen 64, the register's half at 32). Responses return in request
+order per bank; the engine has at most one operation outstanding per hart, so the ``hart`` field
 routes the response.
 
 Claim port (CSR channel to file bank)

@@ -50,7 +50,7 @@ module                 function
                        machine, claim, row and interrupt-register operations, hgeie, sgeip,
                        response data
 ``esk_csr_decode``     combinational decode of one access: class, file, row operation with its
-                       bank function, data and mask; the engine registers its result
+                       bank function and data; the engine registers its result
 ``esk_csr_arb_port``   round-robin arbitration of the engines onto one registered valid/ready
                        port with a "new request" flag (used for each bank's row port and, with
                        ready tied high, the interrupt-register port)
@@ -312,8 +312,10 @@ A reset without the quiesce (``rst_hart_ni[c]`` at any moment; the fabric halves
 fabric clock to enter their reset, and the hart halves stay in reset until then): an engine that
 had started an operation finishes it (a claim's bank operation, a row operation, an interrupt-register access,
 including its wait for top_busy), sees that the fabric half no longer owes a response
-(``rsp_ready_i`` low) and drops the answer; an access still in its decode or execute cycle is
-abandoned without effect; an owed claim is rolled back. No claim is lost and no access is
+(``rsp_ready_i`` low) and drops the answer; an access still in its decode or execute cycle, and a
+row or interrupt-register operation not yet taken by its port (the engine withdraws it, since the
+crossing's held payload, which it reads, may change from then on), is abandoned without effect;
+an owed claim is rolled back. No claim is lost and no access is
 half-applied. The rule for the power controller is in the architecture specification, "Power and
 quiesce interfaces"; the directed tests of these resets belong to the power controller's tests
 and are not in the test list yet.
@@ -323,9 +325,17 @@ The crossing and the claim latency
 
 One ``esk_cdc_req_rsp`` per hart, ``SyncStages`` 2, source in ``clk_hart_i[c]``, destination in
 ``clk_i``. Its timing constraints (datapath-only max delays on the held payloads and the toggles)
-are those of the cell. The engine registers the request payload at the request handshake (the
-payload is only read while the request is valid, and ``req_q`` is the only flop that loads it), so
-no logic of the channel sits on the asynchronous data path.
+are those of the cell. The engine keeps no copy of the request: the source half holds the payload
+from its request toggle until the hart takes the answer and issues its next access, so the
+payload is stable from the engine's accept until the engine sends the answer, or until a crossing
+reset, which lowers ``rsp_ready_i`` at the same fabric edge (the hart half stays in reset until the
+fabric half has been reset and released, so the payload cannot change before that edge). The
+engine reads the payload in the decode cycle (decode register) and, for the operand of a row
+write, an interrupt-register write or hgeie, until the operation is taken by its port or answered,
+and withdraws a row or interrupt-register operation that no port has taken when ``rsp_ready_i``
+falls. The decode and the operand multiplexers therefore sit on the asynchronous data path, timed
+by the cell's data-path-only maximum delay of one fabric period; the payload has been stable for
+the request toggle's synchronizer latency before any of it is loaded.
 
 Pipeline of one access in the fabric clock (A is the engine's accept cycle):
 
@@ -333,11 +343,11 @@ Pipeline of one access in the fabric clock (A is the engine's accept cycle):
 cycle       logic in the cycle                                                  registered at
                                                                                 its end
 =========== =================================================================== ================
-A           request valid from the crossing, engine idle: handshake (on the     ``req_q``,
-            free-running clock; the cluster's clock request rises for A + 1)    decode flag
-A + 1       decode of ``req_q`` (``esk_csr_decode``): isel and vgein compares,  decode register
-            class priority, file; bank function, data and mask                  (class, file,
-                                                                                row, mask),
+A           request valid from the crossing, engine idle: handshake (on the     decode flag
+            free-running clock; the cluster's clock request rises for A + 1)
+A + 1       decode of the crossing's held payload (``esk_csr_decode``): isel    decode register
+            and vgein compares, class priority, file; bank function; the data   (class, file,
+            is wiring of wdata                                                  row, half, op),
                                                                                 state
 A + 2       execute: 1-of-FilesPerHart multiplexer of ``top_id_i`` and          crossing's
             ``top_busy_i`` by the registered file, nonzero test, answer         response
@@ -419,10 +429,10 @@ The per-hart engine
 state            meaning and exit
 ================ =================================================================================
 ``StIdle``       unless a rollback is due, an access is being decoded or the cluster is quiesced,
-                 request ready; a request handshake loads the request register and sets the
-                 decode flag (both on the free-running clock). With the flag set (the cycle after
-                 the handshake, the decode cycle): decode the request register into the decode
-                 register; a row access goes to ``StBankReq``, an eidelivery or eithreshold
+                 request ready; a request handshake sets the decode flag (on the free-running
+                 clock). With the flag set (the cycle after the handshake, the decode cycle):
+                 decode the crossing's held payload into the decode register; a row access goes
+                 to ``StBankReq``, an eidelivery or eithreshold
                  access to ``StIregReq``, every other class to ``StExec``; if the crossing was
                  reset since the handshake (``rsp_ready_i`` low) the access is abandoned (stays
                  in ``StIdle``). Else a due rollback goes to ``StBankReq``.
@@ -435,13 +445,15 @@ state            meaning and exit
                  ``StClaimRsp``
 ``StClaimRsp``   waiting for the claim's done (its row written), then ``StBankDone``
 ``StBankReq``    row operation or a rollback's Set offered to its bank's port until taken, then
-                 ``StBankRsp``
+                 ``StBankRsp``; a row operation (not a rollback) is withdrawn and the access
+                 abandoned (``StIdle``) if ``rsp_ready_i`` falls before it is taken
 ``StBankRsp``    waiting for the bank response of this hart; a row access answers with it (a
                  rollback does not). Then ``StBankDone`` after a rollback or a write, else
                  ``StIdle``
 ``StBankDone``   waiting for top_busy of the file to be low, then ``StIdle``
 ``StIregReq``    interrupt-register access offered to the ireg port until taken, then
-                 ``StIregRsp``
+                 ``StIregRsp``; withdrawn and abandoned (``StIdle``) if ``rsp_ready_i`` falls
+                 before it is taken (a first read of a Set or Clear has no effect)
 ``StIregRsp``    waiting for the ireg response; Read and Write answer with it (old value); the
                  first access of a Set or Clear stores the old value and goes back to
                  ``StIregReq`` for the write of ``old | wdata`` or ``old & ~wdata``, whose
@@ -450,13 +462,17 @@ state            meaning and exit
 
 Registers: state, the decode flag, the class bits of the decode register, the rollback flag, the
 owed and rollback-due flags, the phase of a Set/Clear interrupt-register access and hgeie are
-control state with reset; the request register and the decode flag are on the free-running
-clock, everything else on the gated cluster clock; the request register, the
-operands of the decode register (file, interrupt register, row, eie, half, identity-0 flag, bank
-function, mask), the claimed identity and the stored old value are datapath registers loaded by
-their enables only. The bank data is the decode's wiring of ``req_q.wdata``. The response data is
-a multiplexer by state into the crossing's response register; the bank and ireg requests are
-formed from registers and registered again in the shared ports.
+control state with reset; the decode flag is on the free-running clock, everything else on the gated
+cluster clock; the operands of the decode register (file, interrupt register, row, eie, half,
+identity-0 flag, bank function, op), the claimed identity and the stored old value are datapath
+registers loaded by their enables only. The bank data is the decode's wiring of the held payload's
+wdata; the half enables follow from the registered half (both at HartXlen 64). The stored old value
+of a Set or Clear of eidelivery or eithreshold keeps only the bits that those registers can read as
+nonzero (bit 30, the 0x40000000 of eidelivery, and bits IdW-1:0; register specification, section
+"Hart CSR port"), IdW + 1 flops instead of 32, and the write value and the answer are formed from
+them (``a_ireg_old_bits`` checks every old value read). The response data is a multiplexer by state
+into the crossing's response register; the bank and ireg requests are formed from registers and
+registered again in the shared ports.
 
 Only this hart's engine accesses this hart's files' eidelivery and eithreshold, so the read and
 the write of a Set or Clear cannot be separated by another write.
@@ -492,17 +508,25 @@ Hgeie           any                                   hgeie
 Row operation of register k (row ``k / 2``): the function follows the op (Read, Write, Set,
 Clear map to the bank functions of the same names).
 
+The request (``esk_bank_csr_req_t``) carries the register's XLEN bits and one enable per 32-bit
+half of the row (``half_en``); the file bank repeats a 32-bit operand over both halves and forms
+the row mask from the two enables (the file bank's two consumer lines), so neither a 64-bit mask
+nor, at HartXlen 32, a 64-bit operand is carried or registered per hart and per bank port.
+
 ============== ====================================== =======================================
-HartXlen       data                                   mask
+HartXlen       data (XLEN bits)                       ``half_en``
 ============== ====================================== =======================================
-64 (k even)    wdata                                  all ones
-32, k even     ``{wdata[31:0], wdata[31:0]}``         low half
-32, k odd      ``{wdata[31:0], wdata[31:0]}``         high half
+64 (k even)    ``wdata[63:0]``                        ``2'b11`` (the whole row)
+32, k even     ``wdata[31:0]``                        ``2'b01`` (low half)
+32, k odd      ``wdata[31:0]``                        ``2'b10`` (high half)
 ============== ====================================== =======================================
 
-In row 0 the mask bit of identity 0 is cleared and the answer's bit of identity 0 is forced to
-zero, so that bit is read-only zero whatever the bank holds. The answer is the row (HartXlen 64)
-or the addressed half (HartXlen 32) of the bank's old value, upper 32 bits zero at HartXlen 32.
+In row 0 the operand bit of identity 0 is cleared (with it at zero, Write, Set and Clear leave that
+bit at zero; the file bank also never sets it) and the answer's bit of identity 0 is forced to zero,
+so that bit is read-only zero whatever the bank holds. A rollback's Set carries the claimed bit
+within its half: at HartXlen 32 ``1 << id[4:0]`` with the half of ``id[5]``. The answer is the row
+(HartXlen 64) or the addressed half (HartXlen 32) of the bank's old value, upper 32 bits zero at
+HartXlen 32.
 
 Claim sequence and atomicity
 ----------------------------
@@ -557,6 +581,18 @@ ready, the claims leave one per cycle. Row
 operations of other harts never delay a claim, and a busy bank holds only the row operations
 addressed to it.
 
+Every hart claiming in the same cycle: the claims leave the claim port one per fabric cycle (one
+port for all banks), while each bank takes one claim per two cycles (its claim holding register is
+free again the cycle after the claim issues), so with eight banks the port is the bottleneck: the
+32 claims of tensor-array take 32 fabric cycles, and the last hart's answer comes about 29 hart
+cycles (at 2.0 / 2.22 ns) after the first one's 7: the 34 to 35 hart cycles that the perf scenario
+``perf_claim_all`` measures, against the requirements' 8. One claim port per bank would leave the
+bank's rate: a broadcast identity's rows of the 32 machine files fall 4 to a bank, 8 fabric cycles,
+about 7 hart cycles on top of one claim response, still past 8. Meeting 8 hart cycles with 32
+simultaneous claims needs a bank that captures several claims in one cycle (a claim queue per
+bank that keeps each claim's place among the sets of its row) and one claim port per bank: a
+change of the file bank's claim interface, not made here.
+
 hgeie and sgeip
 ---------------
 
@@ -598,7 +634,7 @@ Stages at the 2 ns fabric period (ASAP7 slow corner, about one adder or comparat
 stage):
 
 * Decode (A + 1): the 12-bit isel compares and the vgein range compare, the class priority, the
-  3-bit file add; data and mask are one gate level. One comparator level.
+  3-bit file add; the data is wiring and one gate level. One comparator level.
 * Execute (A + 2): a 1-of-FilesPerHart multiplexer (three levels at six files) of the registered
   ``top_id_i`` and ``top_busy_i``, the nonzero test of IdW bits, the answer multiplexer and the
   crossing's response-register enable and toggle. Nothing here depends on other harts: the claim
@@ -616,6 +652,42 @@ stage):
 
 These are structural counts; no layout or timing report of this unit is part of the project's
 results yet (make synth).
+
+Area
+----
+
+Per hart the channel keeps the crossing (the hart half's held request, the fabric half's held
+answer), the line synchronizers and one engine; per bank one row port. The engine holds no copy of
+the request (section "The crossing and the claim latency"): its decode register (class, file, row,
+half, op, bank function), the claimed identity, hgeie and the IdW + 1 bits of a Set or Clear's old
+value. The row request carries the register's XLEN bits and two half enables instead of a 64-bit
+operand and a 64-bit mask, so each bank port multiplexes and registers HartW + FileW + RowW + 5 +
+HartXlen bits (80 at tensor-array) instead of HartW + FileW + RowW + 131 (142).
+
+One engine per hart is kept: an engine shared by the harts of a cluster would serialize their
+accesses, and with every hart of a cluster claiming at once the later claims would wait for the
+earlier ones' execute and capture cycles on top of the 7 to 8 hart cycles of one claim response,
+against the requirements' 8.
+
+Unit-boundary paths
+-------------------
+
+OpenSTA's unconstrained search from every input port to every output port of the unit-alone
+netlist (``find_timing_paths -from [all_inputs] -to [all_outputs] -unconstrained``) finds 18
+paths, all from ``claim_ready_i`` to ``claim_req_valid_o`` and ``claim_req_o``, in the netlist of
+the design before the area change: the claim port's round robin over the harts whose bank is ready. No other input
+reaches an output (``cluster_clk_req_o`` is a flop of ``clk_i``). The path stays (the unit layout of an
+earlier design by ``make pnr``, half-period delays on every port, failed on it by 168.1 ps at the
+slow corner): the claim port's contract with the file
+bank is that a claim is sent only to a bank whose ``claim_ready_i`` is high and is captured in its
+cycle, and the bank's claim ready can fall without a claim (a starvation guard that fires), so
+the channel cannot choose a claim from its own flops alone. Removing the path needs one change in
+the file bank: a claim ready that falls only by a capture (the holding register's busy flag; a
+fired guard then orders the guarded operation before the held claim instead of refusing the
+capture). The channel would then register the bank readies and send a claim only to a bank that
+was ready in the previous cycle and was not captured in it, which is ready now; an isolated claim
+keeps its latency (its bank's ready has long been registered) and a bank takes one claim per three
+cycles instead of two, which the one-claim-per-cycle port does not notice with eight banks.
 
 Assertions
 ----------
@@ -638,7 +710,9 @@ port is closed; one access outstanding (no ready and no second request while one
 outstanding, no response without one); the request-active flop low after a cycle with the port
 closed by the quiesce (disabled only in the cluster's own reset); known outputs after reset.
 
-``esk_csr_engine``: bank, claim and ireg requests held until taken; one bank and one ireg
+``esk_csr_engine``: bank, claim and ireg requests held until taken (a row or interrupt-register
+operation may instead be withdrawn when ``rsp_ready_i`` falls, a rollback never); the stored old
+value of a Set or Clear has no bit outside bit 30 and bits IdW-1:0; one bank and one ireg
 operation outstanding, no response without one, no request accepted while one is owed; takes
 only with requests; the decode names exactly one class and an existing file; a claim only while
 top_busy is low and top_id is not 0, naming the identity read; a claim's answer only in its
@@ -660,11 +734,13 @@ the request; acknowledged only with the reset asserted and seen and every engine
 
 ``esk_csr_arb_port``: output valid and payload held until ready; ``out_new_o`` only with valid
 and never in a cycle after a stalled one; taken signals one-hot and only for requesters; each
-requester holds its request until taken; known outputs after reset.
+known outputs after reset. A requester may withdraw a request that has not been taken (the
+grant is formed from the cycle's requests); each requester's hold rule is checked by the
+requester (the engine).
 
 ``esk_csr_decode`` (deferred immediate assertions, the module has no clock): exactly one class per
-access; the file index names an existing file; a row operation names an existing row; the mask
-never covers identity 0.
+access; the file index names an existing file; a row operation names an existing row; the operand
+bit of identity 0 is zero in the register that holds it.
 
 The payload stability checks use explicit previous-value registers instead of ``$stable``, which
 Verilator 5.052 evaluates wrongly in generate loops after the first iteration.

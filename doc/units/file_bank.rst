@@ -62,7 +62,9 @@ parameter           default                 meaning
 
 Elaboration checks: the configuration is legal; the identity and tag widths of ``set_req_t``
 and the row widths of ``bank_csr_req_t`` and ``rescan_req_t`` match the configuration;
-``bank_csr_req_t`` data and mask are 64 bits; ``row_evt_t.first`` is 6 bits.
+``bank_csr_req_t`` data is 32 or 64 bits (HartXlen) of a 64-bit row; ``row_evt_t.first`` is 6
+bits. A CSR operation's row operand is its data repeated over the row, its mask
+``{{32{half_en[1]}}, {32{half_en[0]}}}``.
 
 Configuration fields used: ``NumBanks``, ``BankQueueDepth``, ``DirectDepth``, ``NumHarts``,
 ``NumGuests``, ``NumIds``, and through ``set_tags`` ``WriteBufDepth`` and ``MsiInFlight``. The
@@ -106,8 +108,8 @@ port                    dir    meaning
                                is owed (and the sweep is over); registers only
 ``claim_done_o[h]``     out    hart h's claim is in its row (S3 of the claim: the row in the
                                write-back register, which every later read of the row takes)
-``csr_req_i[b]``        in     CSR row operation ``{hart, file, row, eie, func, data, mask}`` of a
-                               row of bank b
+``csr_req_i[b]``        in     CSR row operation ``{hart, file, row, eie, func, data, half_en}``
+                               of a row of bank b
 ``csr_valid_i[b]``      in     CSR valid; held with a stable payload until ready
 ``csr_ready_o[b]``      out    bank b's CSR holding register is free (and the sweep is over)
 ``csr_rsp_o``           out    ``{hart, rdata}``: the addressed array's row before the operation

@@ -7,7 +7,8 @@
 // Latency: one cycle from a request to out_valid_o (when the register is free); one request per
 // cycle when out_ready_i stays high. A requester holding its request is taken within N loads.
 // out_new_o (registered) is high in the first cycle of each request in the output register.
-// Handshakes: each requester holds req_valid_i and req_i until req_taken_o (one-hot0). Output
+// Handshakes: each requester holds req_valid_i and req_i until req_taken_o (one-hot0), or
+// withdraws it before it is taken (the grant is formed from the cycle's requests). Output
 // valid/ready: out_valid_o and out_req_o come from registers and hold until out_ready_i; for a
 // valid-only port tie out_ready_i high.
 module esk_csr_arb_port #(
@@ -125,18 +126,9 @@ module esk_csr_arb_port #(
   assert property ($onehot0(req_taken_o));
   a_taken_requested :
   assert property ((req_taken_o & ~req_valid_i) == '0);
-  // A requester holds its request until it is taken. The previous value is an explicit register,
-  // since the project's simulator (Verilator 5.052) evaluates $stable wrongly inside generate
-  // loops after the first iteration.
-  for (genvar i = 0; i < N; i++) begin : gen_req_held
-    logic [ReqW-1:0] req_prev_q;
-    always_ff @(posedge clk_i) begin : p_prev_reg
-      req_prev_q <= req_bits[i];
-    end
-    a_req_held :
-    assert property (req_valid_i[i] && !req_taken_o[i]
-                     |=> req_valid_i[i] && req_bits[i] == req_prev_q);
-  end
+  // A requester may withdraw a request that has not been taken (the grant is formed from the
+  // requests of the cycle), so the hold rule of each requester is checked where it is made: in
+  // the CSR engine, which withdraws only an access abandoned by a crossing reset.
   a_new_is_valid :
   assert property (out_new_o |-> out_valid_o);
   a_new_after_load :

@@ -106,6 +106,8 @@ module esk_csr_channel #(
   localparam int unsigned RowPadW = esk_pkg::row_pad_w(Cfg);
   localparam int unsigned KeyW = esk_pkg::row_key_w(Cfg);
   localparam int unsigned RowIdW = 6;  // identity bits within a row
+  // esk_bank_csr_req_t: hart, file, row, eie, func, XLEN-bit data, two half enables.
+  localparam int unsigned BankReqW = HartW + FileW + RowW + 1 + 2 + Cfg.HartXlen + 2;
 
   // Bank of a row of hart h's file f (the file bank's mapping, esk_pkg::row_bank).
   function automatic logic [BankW-1:0] bank_of(int unsigned hart, logic [FileW-1:0] file,
@@ -734,7 +736,7 @@ module esk_csr_channel #(
     if (esk_pkg::cfg_error(Cfg) != "") begin
       $fatal(1, "esk_csr_channel %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
     end
-    if ($bits(bank_csr_req_t) != HartW + FileW + esk_pkg::row_w(Cfg) + 1 + 2 + 64 + 64) begin
+    if ($bits(bank_csr_req_t) != BankReqW) begin
       $fatal(1, "esk_csr_channel %m: bank_csr_req_t is not esk_bank_csr_req_t of Cfg");
     end
     if ($bits(claim_req_t) != HartW + FileW + IdW) begin

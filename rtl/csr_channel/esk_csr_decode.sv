@@ -6,14 +6,14 @@
 // the interrupt-register port, eip/eie row operation, eip/eie register without identities, topei,
 // hgeip, hgeie), selects the interrupt file (M: 0, S: 1, VS: 1 + vgein) and forms the row
 // operation of an eip/eie access: row k/2, eip or eie, the half for HartXlen 32, whether the
-// register holds identity 0, the bank function from the op, and the bank data and mask.
+// register holds identity 0, the bank function from the op, and the bank data.
 // Errors: priv 3; VS with vgein 0 or above NumGuests (Ireg, Topei); an isel other than 0x70,
 // 0x72 and 0x80..0xFF; an odd eip/eie register at HartXlen 64; a write op to hgeip.
 // Registers beyond the file's rows (identities above NumIds) are class "row_zero": they read zero,
 // ignore writes and need no bank access.
 // Latency: combinational. The class and file take the isel and vgein compares and a priority
-// select (one comparator level); data and mask are wiring and one gate level from the op, isel
-// bits 5:0 and wdata. The engine feeds it from its request register and registers the result.
+// select (one comparator level); the data is wiring and one gate level from isel bits 5:0 and
+// wdata. The engine feeds it from its request register and registers the result.
 // Handshakes: none. Outputs other than the class bits are don't-care for the other classes;
 // file_o is 0 where no file is named, so that it always indexes an existing file.
 module esk_csr_decode #(
@@ -21,7 +21,8 @@ module esk_csr_decode #(
     parameter  type               csr_req_t = esk_pkg::csr_req_t,
     // Derived, do not override.
     localparam int unsigned       FileW     = esk_pkg::file_w(Cfg),
-    localparam int unsigned       RowW      = esk_pkg::row_w(Cfg)
+    localparam int unsigned       RowW      = esk_pkg::row_w(Cfg),
+    localparam int unsigned       XlenW     = Cfg.HartXlen
 ) (
     // The access, from the engine's request register
     input  csr_req_t                            req_i,
@@ -42,8 +43,7 @@ module esk_csr_decode #(
     output logic                                row_upper_o,  // HartXlen 32: upper half of the row
     output logic                                row_first_o,  // holds identity 0 (read-only zero)
     output esk_pkg::esk_bank_func_e             bank_func_o,
-    output logic                    [     63:0] bank_data_o,  // row-aligned operand
-    output logic                    [     63:0] bank_mask_o   // bits the operation may change
+    output logic                    [XlenW-1:0] bank_data_o   // the register's operand
 );
 
   localparam int unsigned NumGuests = Cfg.NumGuests;
@@ -52,7 +52,6 @@ module esk_csr_decode #(
   // eip/eie register k: isel 0x80 + k (eip) or 0xC0 + k (eie), k = isel[5:0]; the whole range
   // 0x080..0x0FF shares isel[11:7].
   localparam logic [4:0] IselRowHigh = esk_pkg::IselEip0[11:7];
-  localparam int unsigned HalfW = 32;  // bits of an eip/eie register at HartXlen 32
 
   // Select decode
   logic       priv_ok;
@@ -149,18 +148,14 @@ module esk_csr_decode #(
     endcase
   end
 
-  // Data: HartXlen 64 the operand as it is; HartXlen 32 the low word in both halves, so the mask
-  // alone selects the half. Mask: the register's bits of the row, without the bit of identity 0
-  // (read-only zero), so no operation can make identity 0 pending or enabled.
+  // Data: the XLEN-bit operand; the file bank repeats it over the row at HartXlen 32, and the
+  // engine's half enables (from row_upper_o) select the register's half (both halves at HartXlen
+  // 64). The bit of identity 0 is cleared in the operand of the register that holds it (read-only
+  // zero): with it at zero, Write, Set and Clear leave that bit at zero, so no operation can make
+  // identity 0 pending or enabled.
   always_comb begin : p_bank_operand
-    if (Xlen64) begin
-      bank_data_o = req_i.wdata;
-      bank_mask_o = '1;
-    end else begin
-      bank_data_o = {req_i.wdata[HalfW-1:0], req_i.wdata[HalfW-1:0]};
-      bank_mask_o = row_upper_o ? {{HalfW{1'b1}}, {HalfW{1'b0}}} : {{HalfW{1'b0}}, {HalfW{1'b1}}};
-    end
-    bank_mask_o[0] = bank_mask_o[0] && !row_first_o;
+    bank_data_o    = req_i.wdata[XlenW-1:0];
+    bank_data_o[0] = req_i.wdata[0] && !row_first_o;
   end
 
   initial begin : p_param_check
@@ -189,7 +184,7 @@ module esk_csr_decode #(
       a_one_class :
       assert final ($onehot({error_o, ireg_o, row_o, row_zero_o, topei_o, hgeip_o, hgeie_o}));
       a_file_exists : assert final (32'(file_o) < esk_pkg::files_per_hart(Cfg));
-      a_mask_no_id0 : assert final (!(row_first_o && bank_mask_o[0]));
+      a_data_no_id0 : assert final (!(row_first_o && bank_data_o[0]));
       a_row_exists : assert final (!row_o || 32'(row_idx_o) < RowsPerFile);
     end
   end

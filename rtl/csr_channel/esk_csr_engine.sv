@@ -1,9 +1,9 @@
 `default_nettype none
 // esk_csr_engine: fabric-side CSR engine of one hart.
-// Function: takes one access from the fabric half of the hart's crossing into a request register
-// (cycle A, on the free-running clock, so a gated cluster clock costs no cycle), decodes it
-// (esk_csr_decode) into the decode register (A + 1, on the gated clock, which the accept has
-// requested) and performs it: errors, registers without identities, hgeip, hgeie (a flop here)
+// Function: accepts one access from the fabric half of the hart's crossing (cycle A, on the
+// free-running clock, so a gated cluster clock costs no cycle), decodes the crossing's held
+// payload (esk_csr_decode) into the decode register (A + 1, on the gated clock, which the accept
+// has requested) and performs it: errors, registers without identities, hgeip, hgeie (a flop here)
 // and topei reads answer in A + 2; eip/eie become one CSR row operation, eidelivery/eithreshold
 // one or two interrupt-register accesses, offered from A + 2. A claim (topei write, top_id != 0)
 // offers the read-and-clear to the claim port from A + 3; its answer leaves in the cycle the file
@@ -14,8 +14,10 @@
 // hold_i (cluster quiesce) stops new accesses.
 // Latency: topei reads, hgeip, hgeie and errors in A + 2 (topei waits while top_busy); a claim at
 // its capture, A + 3 at the earliest; row and ireg accesses the cycle their response arrives.
-// Handshakes: req valid/ready; rsp_valid_o only with rsp_ready_i. rsp_ready_i low during an access
-// means the crossing was reset: the answer is dropped (an access not yet executed is abandoned).
+// Handshakes: req valid/ready; req_i is read until the answer is sent (the crossing holds it);
+// rsp_valid_o only with rsp_ready_i. rsp_ready_i low during an access means the crossing was
+// reset: the answer is dropped, and an access not yet executed (its operation not yet taken by a
+// port) is abandoned, since req_i may change from then on.
 // bank, ireg and claim requests held until taken. Every control input changes only at a rising
 // edge of the fabric clock (the crossing's fabric half is reset in that clock).
 module esk_csr_engine #(
@@ -92,6 +94,10 @@ module esk_csr_engine #(
   localparam bit Xlen64 = Cfg.HartXlen == 64;
   localparam int unsigned RowIdW = 6;  // identity bits within a row
   localparam int unsigned TopeiIdW = 11;  // identity field of a topei value (bits 26:16, 10:0)
+  localparam int unsigned XlenW = Cfg.HartXlen;
+  // eidelivery 0x40000000 (the APLIC's direct-mode hand-off) and the IdW bits of eithreshold.
+  localparam int unsigned EideliveryAplicBit = 30;
+  localparam int unsigned IregOldW = IdW + 1;
 
   typedef enum logic [3:0] {
     StIdle,      // waiting for an access, decoding one (dec_pend_q), or sending a rollback
@@ -105,94 +111,98 @@ module esk_csr_engine #(
     StIregRsp    // interrupt-register access issued, waiting for its response
   } state_e;
 
-  state_e                              state_d;
-  state_e                              state_q;
-  // Access being performed (datapath, loaded on the request handshake) and the flag that it is
-  // to be decoded in this cycle, both on the free-running clock.
-  csr_req_t                            req_q;
-  logic                                dec_pend_q;
+  state_e                                 state_d;
+  state_e                                 state_q;
+  // The flag that the access accepted in the previous cycle is to be decoded now (free-running
+  // clock). The access itself is not copied: the crossing holds req_i from the request until the
+  // answer, or until a crossing reset, which drops rsp_ready_i at the same edge.
+  logic                                   dec_pend_q;
 
-  // Combinational decode of req_q (used in the decode cycle)
-  logic                                dec_error;
-  logic                                dec_ireg;
-  logic                                dec_row;
-  logic                                dec_row_zero;
-  logic                                dec_topei;
-  logic                                dec_hgeip;
-  logic                                dec_hgeie;
-  logic                                dec_write;
-  logic                    [FileW-1:0] dec_file;
-  esk_pkg::esk_ireg_e                  dec_ireg_sel;
-  logic                    [ RowW-1:0] dec_row_idx;
-  logic                                dec_row_eie;
-  logic                                dec_row_upper;
-  logic                                dec_row_first;
-  esk_pkg::esk_bank_func_e             dec_bank_func;
-  logic                    [     63:0] dec_bank_data;
-  logic                    [     63:0] dec_bank_mask;
+  // Combinational decode of req_i (used in the decode cycle)
+  logic                                   dec_error;
+  logic                                   dec_ireg;
+  logic                                   dec_row;
+  logic                                   dec_row_zero;
+  logic                                   dec_topei;
+  logic                                   dec_hgeip;
+  logic                                   dec_hgeie;
+  logic                                   dec_write;
+  logic                    [   FileW-1:0] dec_file;
+  esk_pkg::esk_ireg_e                     dec_ireg_sel;
+  logic                    [    RowW-1:0] dec_row_idx;
+  logic                                   dec_row_eie;
+  logic                                   dec_row_upper;
+  logic                                   dec_row_first;
+  esk_pkg::esk_bank_func_e                dec_bank_func;
+  logic                    [   XlenW-1:0] dec_bank_data;
 
   // Decode register, loaded in the decode cycle. The class bits steer the state machine and are
   // reset; the operands are datapath, read only in the states after it. A register without
   // identities needs no class bit: it is the execute-cycle answer of zero without error.
-  logic                                cls_error_q;
-  logic                                cls_topei_q;
-  logic                                cls_hgeip_q;
-  logic                                cls_hgeie_q;
-  logic                                cls_write_q;
-  logic                    [FileW-1:0] file_q;
-  esk_pkg::esk_ireg_e                  ireg_sel_q;
-  logic                    [ RowW-1:0] row_idx_q;
-  logic                                row_eie_q;
-  logic                                row_upper_q;
-  logic                                row_first_q;
-  esk_pkg::esk_bank_func_e             bank_func_q;
-  logic                    [     63:0] bank_mask_q;
+  logic                                   cls_error_q;
+  logic                                   cls_topei_q;
+  logic                                   cls_hgeip_q;
+  logic                                   cls_hgeie_q;
+  logic                                   cls_write_q;
+  logic                    [   FileW-1:0] file_q;
+  esk_pkg::esk_ireg_e                     ireg_sel_q;
+  logic                    [    RowW-1:0] row_idx_q;
+  logic                                   row_eie_q;
+  logic                                   row_upper_q;
+  logic                                   row_first_q;
+  esk_pkg::esk_bank_func_e                bank_func_q;
+  esk_pkg::esk_csr_op_e                   op_q;
 
   // The current row operation is a rollback's Set (nothing is answered).
-  logic                                roll_d;
-  logic                                roll_q;
+  logic                                   roll_d;
+  logic                                   roll_q;
   // The claim's answer is in the crossing and the hart has not taken it; a rollback is due.
-  logic                                owed_d;
-  logic                                owed_q;
-  logic                                roll_pend_d;
-  logic                                roll_pend_q;
-  logic                                claim_capture;
+  logic                                   owed_d;
+  logic                                   owed_q;
+  logic                                   roll_pend_d;
+  logic                                   roll_pend_q;
+  logic                                   claim_capture;
   // Identity claimed (datapath, loaded with the claim).
-  logic                    [  IdW-1:0] claim_id_q;
-  logic                    [ RowW-1:0] claim_row;
-  logic                    [     63:0] claim_bit;
+  logic                    [     IdW-1:0] claim_id_q;
+  logic                    [    RowW-1:0] claim_row;
+  logic                    [   XlenW-1:0] claim_bit;
+  logic                    [         1:0] claim_half;
+  logic                    [         1:0] row_half;  // halves of the decoded row operation
   // Set/Clear of eidelivery/eithreshold: 0 while reading the old value, 1 while writing.
-  logic                                ireg_wr_d;
-  logic                                ireg_wr_q;
-  // Old value read by the first access of a Set/Clear (datapath).
-  logic                    [     31:0] ireg_old_q;
+  logic                                   ireg_wr_d;
+  logic                                   ireg_wr_q;
+  // Old value read by the first access of a Set/Clear (datapath): only the bits that eidelivery
+  // and eithreshold can hold (bit 30 and bits IdW-1:0, register specification, section "Hart CSR
+  // port"); the others read zero.
+  logic                    [IregOldW-1:0] ireg_old_q;
+  logic                    [        31:0] ireg_old;
   // hgeie bits 1..HgeW (architectural state, kept across resets of the crossing)
-  logic                    [ HgeW-1:0] hgeie_d;
-  logic                    [ HgeW-1:0] hgeie_q;
+  logic                    [    HgeW-1:0] hgeie_d;
+  logic                    [    HgeW-1:0] hgeie_q;
 
   // Conditions
-  logic                                req_accept;
-  logic                                in_decode;
-  logic                                in_exec;
-  logic                                top_busy;
-  logic                    [  IdW-1:0] top_id;
-  logic                                claim_win;  // a claim answers now
-  logic                                claim_follow;  // a waiting claim takes the current top
-  logic                                exec_fire;  // the access answers in the execute cycle
-  logic                                ireg_rmw;  // Set or Clear: read first, then write
-  logic                                ireg_old_load;
-  logic                                bank_rsp_fire;
-  logic                                ireg_rsp_fire;
-  logic                    [     63:0] rsp_rdata;
-  logic                    [     63:0] row_rdata;
-  logic                    [     31:0] ireg_new;
-  logic                    [ HgeW-1:0] hgeie_wdata;
+  logic                                   req_accept;
+  logic                                   in_decode;
+  logic                                   in_exec;
+  logic                                   top_busy;
+  logic                    [     IdW-1:0] top_id;
+  logic                                   claim_win;  // a claim answers now
+  logic                                   claim_follow;  // a waiting claim takes the current top
+  logic                                   exec_fire;  // the access answers in the execute cycle
+  logic                                   ireg_rmw;  // Set or Clear: read first, then write
+  logic                                   ireg_old_load;
+  logic                                   bank_rsp_fire;
+  logic                                   ireg_rsp_fire;
+  logic                    [        63:0] rsp_rdata;
+  logic                    [        63:0] row_rdata;
+  logic                    [        31:0] ireg_new;
+  logic                    [    HgeW-1:0] hgeie_wdata;
 
   esk_csr_decode #(
       .Cfg      (Cfg),
       .csr_req_t(csr_req_t)
   ) i_decode (
-      .req_i      (req_q),
+      .req_i      (req_i),
       .error_o    (dec_error),
       .ireg_o     (dec_ireg),
       .row_o      (dec_row),
@@ -208,8 +218,7 @@ module esk_csr_engine #(
       .row_upper_o(dec_row_upper),
       .row_first_o(dec_row_first),
       .bank_func_o(dec_bank_func),
-      .bank_data_o(dec_bank_data),
-      .bank_mask_o(dec_bank_mask)
+      .bank_data_o(dec_bank_data)
   );
 
   // No new access while one is being decoded, while a rollback is due (it goes first) or while
@@ -226,7 +235,7 @@ module esk_csr_engine #(
   // 1-of-FilesPerHart multiplexer level here.
   assign top_busy = top_busy_i[file_q];
   assign top_id = top_id_i[file_q];
-  assign ireg_rmw = (req_q.op == esk_pkg::CsrOpSet) || (req_q.op == esk_pkg::CsrOpClear);
+  assign ireg_rmw = (op_q == esk_pkg::CsrOpSet) || (op_q == esk_pkg::CsrOpClear);
 
   // Execute cycle. A topei access waits while the file's top is being recomputed. Without
   // rsp_ready_i the crossing was reset since the handshake: nothing is done.
@@ -290,8 +299,11 @@ module esk_csr_engine #(
         end
       end
       StBankReq: begin
+        // Abandoned on a crossing reset before the port takes it (a rollback is never).
         if (bank_taken_i) begin
           state_d = StBankRsp;
+        end else if (!roll_q && !rsp_ready_i) begin
+          state_d = StIdle;
         end
       end
       StBankRsp: begin
@@ -305,8 +317,11 @@ module esk_csr_engine #(
         end
       end
       StIregReq: begin
+        // Abandoned on a crossing reset before the port takes it (a first read has no effect).
         if (ireg_taken_i) begin
           state_d = StIregRsp;
+        end else if (!rsp_ready_i) begin
+          state_d = StIdle;
         end
       end
       StIregRsp: begin
@@ -364,12 +379,12 @@ module esk_csr_engine #(
   end
 
   // hgeie: WARL, bits 1..HgeW writable; Read leaves it.
-  assign hgeie_wdata = req_q.wdata[HgeW:1];
+  assign hgeie_wdata = req_i.wdata[HgeW:1];
 
   always_comb begin : p_hgeie_next
     hgeie_d = hgeie_q;
     if (exec_fire && cls_hgeie_q) begin
-      unique case (req_q.op)
+      unique case (op_q)
         esk_pkg::CsrOpWrite: hgeie_d = hgeie_wdata;
         esk_pkg::CsrOpSet:   hgeie_d = hgeie_q | hgeie_wdata;
         esk_pkg::CsrOpClear: hgeie_d = hgeie_q & ~hgeie_wdata;
@@ -414,21 +429,14 @@ module esk_csr_engine #(
     end
   end
 
-  // Accept stage on the free-running clock: the request register (datapath, loaded only on the
-  // request handshake: it is the only flop that reads the crossing's held payload) and the decode
-  // flag, high for the one cycle after each accept. The accept raises the cluster's clock request
-  // for that cycle, so the decode always finds the gated clock running.
+  // Accept stage on the free-running clock: the decode flag, high for the one cycle after each
+  // accept. The accept raises the cluster's clock request for that cycle, so the decode always
+  // finds the gated clock running.
   always_ff @(posedge clk_free_i or negedge rst_ni) begin : p_dec_pend_reg
     if (!rst_ni) begin
       dec_pend_q <= 1'b0;
     end else begin
       dec_pend_q <= req_accept;
-    end
-  end
-
-  always_ff @(posedge clk_free_i) begin : p_req_reg
-    if (req_accept) begin
-      req_q <= req_i;
     end
   end
 
@@ -441,7 +449,7 @@ module esk_csr_engine #(
       row_upper_q <= dec_row_upper;
       row_first_q <= dec_row_first;
       bank_func_q <= dec_bank_func;
-      bank_mask_q <= dec_bank_mask;
+      op_q        <= req_i.op;
     end
   end
 
@@ -453,8 +461,14 @@ module esk_csr_engine #(
 
   always_ff @(posedge clk_i) begin : p_ireg_old_reg
     if (ireg_old_load) begin
-      ireg_old_q <= ireg_rsp_rdata_i;
+      ireg_old_q <= {ireg_rsp_rdata_i[EideliveryAplicBit], ireg_rsp_rdata_i[IdW-1:0]};
     end
+  end
+
+  always_comb begin : p_ireg_old
+    ireg_old                     = '0;
+    ireg_old[IdW-1:0]            = ireg_old_q[IdW-1:0];
+    ireg_old[EideliveryAplicBit] = ireg_old_q[IdW];
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -468,7 +482,9 @@ module esk_csr_engine #(
   // ---------------------------------------------------------------------------------------------
   // Bank row operation: the decoded eip/eie operation, or the rollback's Set of the claimed bit
   // ---------------------------------------------------------------------------------------------
-  assign bank_valid_o  = state_q == StBankReq;
+  // Withdrawn when the crossing is reset before the port takes it (not for a rollback, which
+  // follows a crossing reset): the access has not been executed and req_i may change.
+  assign bank_valid_o  = (state_q == StBankReq) && (roll_q || rsp_ready_i);
 
   // Row of the claimed identity: its bits above the 6 bits within a row (none with one row).
   if (IdW > RowIdW) begin : gen_claim_row
@@ -476,25 +492,36 @@ module esk_csr_engine #(
   end else begin : gen_claim_row_zero
     assign claim_row = '0;
   end
-  assign claim_bit = 64'd1 << claim_id_q[RowIdW-1:0];
+  // The claimed bit as an XLEN-bit operand and its half of the row (the bank repeats a 32-bit
+  // operand over both halves).
+  if (Xlen64) begin : gen_claim_bit64
+    assign claim_bit  = XlenW'(1) << claim_id_q[RowIdW-1:0];
+    assign claim_half = 2'b11;
+    assign row_half   = 2'b11;
+  end else begin : gen_claim_bit32
+    assign claim_bit  = XlenW'(1) << claim_id_q[RowIdW-2:0];
+    assign claim_half = claim_id_q[RowIdW-1] ? 2'b10 : 2'b01;
+    assign row_half   = row_upper_q ? 2'b10 : 2'b01;
+  end
 
-  // The row operand is the decode's data (wiring from req_q.wdata) under the registered mask.
+  // The row operand is the decode's data (wiring from the crossing's held wdata); the half enables
+  // follow from the registered half. The rollback sets the claimed bit in its half.
   always_comb begin : p_bank_req
     bank_req_o      = '0;
     bank_req_o.hart = HartW'(HartIdx);
     bank_req_o.file = file_q;
     if (roll_q) begin
-      bank_req_o.row  = claim_row;
-      bank_req_o.eie  = 1'b0;
-      bank_req_o.func = esk_pkg::BankFuncSet;
-      bank_req_o.data = claim_bit;
-      bank_req_o.mask = claim_bit;
+      bank_req_o.row     = claim_row;
+      bank_req_o.eie     = 1'b0;
+      bank_req_o.func    = esk_pkg::BankFuncSet;
+      bank_req_o.data    = claim_bit;
+      bank_req_o.half_en = claim_half;
     end else begin
-      bank_req_o.row  = row_idx_q;
-      bank_req_o.eie  = row_eie_q;
-      bank_req_o.func = bank_func_q;
-      bank_req_o.data = dec_bank_data;
-      bank_req_o.mask = bank_mask_q;
+      bank_req_o.row     = row_idx_q;
+      bank_req_o.eie     = row_eie_q;
+      bank_req_o.func    = bank_func_q;
+      bank_req_o.data    = dec_bank_data;
+      bank_req_o.half_en = row_half;
     end
   end
 
@@ -502,17 +529,17 @@ module esk_csr_engine #(
   // Interrupt-register access: Read and Write in one access (the response is the old value), Set
   // and Clear as a read, then a write of the new value (only this engine writes these registers).
   // ---------------------------------------------------------------------------------------------
-  assign ireg_valid_o = state_q == StIregReq;
-  assign ireg_new = (req_q.op == esk_pkg::CsrOpSet) ? (ireg_old_q | req_q.wdata[31:0])
-                                                    : (ireg_old_q & ~req_q.wdata[31:0]);
+  assign ireg_valid_o = (state_q == StIregReq) && rsp_ready_i;
+  assign ireg_new = (op_q == esk_pkg::CsrOpSet) ? (ireg_old | req_i.wdata[31:0])
+                                                : (ireg_old & ~req_i.wdata[31:0]);
 
   always_comb begin : p_ireg_req
     ireg_req_o       = '0;
     ireg_req_o.hart  = HartW'(HartIdx);
     ireg_req_o.file  = file_q;
     ireg_req_o.sel   = ireg_sel_q;
-    ireg_req_o.we    = ireg_wr_q || (req_q.op == esk_pkg::CsrOpWrite);
-    ireg_req_o.wdata = ireg_wr_q ? ireg_new : req_q.wdata[31:0];
+    ireg_req_o.we    = ireg_wr_q || (op_q == esk_pkg::CsrOpWrite);
+    ireg_req_o.wdata = ireg_wr_q ? ireg_new : req_i.wdata[31:0];
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -536,7 +563,7 @@ module esk_csr_engine #(
         rsp_rdata = row_rdata;
       end
       StIregRsp: begin
-        rsp_rdata = {32'h0, ireg_wr_q ? ireg_old_q : ireg_rsp_rdata_i};
+        rsp_rdata = {32'h0, ireg_wr_q ? ireg_old : ireg_rsp_rdata_i};
       end
       StClaimReq: begin
         // {identity, 5'b0, identity}: the identity in bits 26:16, its priority in bits 10:0.
@@ -631,13 +658,18 @@ module esk_csr_engine #(
   a_decode_in_idle :
   assert property (dec_pend_q |-> state_q == StIdle && !req_accept);
 
-  // Requests held until taken, valid and payload.
+  // Requests held until taken, valid and payload, or withdrawn when a crossing reset abandons
+  // the access (the payload read from the crossing may change only after that).
   a_bank_valid_held :
-  assert property (bank_valid_o && !bank_taken_i |=> bank_valid_o
-                   && bank_req_bits == bank_req_prev_q);
+  assert property (bank_valid_o && !bank_taken_i |=> (bank_valid_o
+                   && bank_req_bits == bank_req_prev_q) || (!roll_q && !rsp_ready_i));
   a_ireg_valid_held :
-  assert property (ireg_valid_o && !ireg_taken_i |=> ireg_valid_o
-                   && ireg_req_bits == ireg_req_prev_q);
+  assert property (ireg_valid_o && !ireg_taken_i |=> (ireg_valid_o
+                   && ireg_req_bits == ireg_req_prev_q) || !rsp_ready_i);
+  // The old value of a Set/Clear holds only the bits the two registers can read as nonzero.
+  a_ireg_old_bits :
+  assert property (ireg_old_load |-> (ireg_rsp_rdata_i & ~(32'(1) << EideliveryAplicBit)
+                   & ~((32'(1) << IdW) - 32'(1))) == '0);
   // One operation outstanding: no new operation while one is owed, no response without one.
   a_one_bank_op :
   assert property (bank_valid_o |-> !bank_owed_q);
@@ -664,8 +696,10 @@ module esk_csr_engine #(
   a_rollback_set_onehot :
   assert property (bank_valid_o && roll_q |-> bank_req_o.func == esk_pkg::BankFuncSet
                    && !bank_req_o.eie && $onehot(
-      bank_req_o.mask
-  ) && bank_req_o.data == bank_req_o.mask);
+      bank_req_o.data
+  ) && (Xlen64 ? (bank_req_o.half_en == 2'b11) : $onehot(
+      bank_req_o.half_en
+  )));
   a_claim_clears_answer :
   assert property (claim_win |=> claim_id_q == $past(top_id));
   // Atomic claim: the answer of a claim leaves only in the cycle its bank captures the claim.
@@ -687,7 +721,8 @@ module esk_csr_engine #(
   a_owed_one_claim :
   assert property (claim_capture |-> !owed_q);
   a_no_identity_zero :
-  assert property (bank_valid_o && bank_req_o.row == '0 |-> !bank_req_o.mask[0]);
+  assert property (bank_valid_o && bank_req_o.row == '0 && bank_req_o.half_en[0]
+                   |-> !bank_req_o.data[0]);
   a_rsp_needs_ready :
   assert property (rsp_valid_o |-> rsp_ready_i);
   a_error_no_data :

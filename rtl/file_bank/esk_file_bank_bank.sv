@@ -318,6 +318,14 @@ module esk_file_bank_bank #(
   logic               rmw_busy;
   logic [  HartW-1:0] s3_rsp_hart;
   logic [RowBits-1:0] s3_rsp_rdata;
+  // The CSR operand over the row: the XLEN-bit data repeated, the mask from the half enables.
+  logic [RowBits-1:0] csr_row_data;
+  logic [RowBits-1:0] csr_row_mask;
+
+  assign csr_row_data = {(RowBits / $bits(csr_hold_q.data)) {csr_hold_q.data}};
+  assign csr_row_mask = {
+    {(RowBits / 2) {csr_hold_q.half_en[1]}}, {(RowBits / 2) {csr_hold_q.half_en[0]}}
+  };
 
   esk_file_bank_rmw #(
       .Cfg      (Cfg),
@@ -342,8 +350,8 @@ module esk_file_bank_bank #(
       .slot_free_o    (slot_free),
       .csr_in_s2_o    (csr_release),
       .csr_func_i     (csr_hold_q.func),
-      .csr_data_i     (csr_hold_q.data),
-      .csr_mask_i     (csr_hold_q.mask),
+      .csr_data_i     (csr_row_data),
+      .csr_mask_i     (csr_row_mask),
       .row_evt_o      (row_evt_o),
       .row_evt_valid_o(row_evt_valid_o),
       .done_valid_o   (done_valid_o),
@@ -398,8 +406,8 @@ module esk_file_bank_bank #(
     if (esk_pkg::cfg_error(Cfg) != "") begin
       $fatal(1, "esk_file_bank_bank %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
     end
-    if ($bits(csr_hold_q.data) != RowBits || $bits(csr_hold_q.mask) != RowBits) begin
-      $fatal(1, "esk_file_bank_bank %m: bank_csr_req_t data and mask must be %0d bits", RowBits);
+    if (RowBits != 64 || ($bits(csr_hold_q.data) != 32 && $bits(csr_hold_q.data) != 64)) begin
+      $fatal(1, "esk_file_bank_bank %m: bank_csr_req_t data must be 32 or 64 bits of a 64-bit row");
     end
   end
 

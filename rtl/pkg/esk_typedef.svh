@@ -14,15 +14,16 @@
     logic [esk_pkg::id_w(CFG)-1:0]      id; \
     logic [esk_pkg::set_tag_w(CFG)-1:0] tag; \
   } esk_set_req_t; \
-  /* One row operation of the CSR path on an eip or eie row. */ \
+  /* One row operation of the CSR path on an eip or eie row: data is one XLEN-bit register, */ \
+  /* repeated over the 64-bit row at XLEN 32; half_en[i] lets it change bits 32i+31:32i. */ \
   typedef struct packed { \
     logic [esk_pkg::hart_w(CFG)-1:0] hart; \
     logic [esk_pkg::file_w(CFG)-1:0] file; \
     logic [esk_pkg::row_w(CFG)-1:0]  row; \
     logic                            eie; \
     esk_pkg::esk_bank_func_e         func; \
-    logic [63:0]                     data; \
-    logic [63:0]                     mask; \
+    logic [(CFG).HartXlen-1:0]       data; \
+    logic [1:0]                      half_en; \
   } esk_bank_csr_req_t; \
   typedef struct packed { \
     logic [esk_pkg::hart_w(CFG)-1:0] hart; \

@@ -128,6 +128,15 @@ module tb_esk_csr_channel;
   // (claim_valid_o, the cycle after the capture) is checked here against the capture.
   localparam int NumBanks = int'(Cfg.NumBanks);
   localparam int RowW = int'(esk_pkg::row_w(Cfg));
+
+  // The row operand and mask of a CSR row request: the XLEN-bit data repeated over the row at
+  // XLEN 32, the mask from the two half enables.
+  function automatic logic [63:0] req_row_data(esk_bank_csr_req_t r);
+    return (Xlen == 32) ? {2{32'(r.data)}} : 64'(r.data);
+  endfunction
+  function automatic logic [63:0] req_row_mask(esk_bank_csr_req_t r);
+    return {{32{r.half_en[1]}}, {32{r.half_en[0]}}};
+  endfunction
   esk_bank_csr_req_t dut_bank_req[NumBanks];
   logic [NumBanks-1:0] dut_bank_valid;
   logic [NumBanks-1:0] dut_bank_ready;
@@ -159,17 +168,17 @@ module tb_esk_csr_channel;
     claim_file     = '0;
     dut_bank_ready = '0;
     if (hk_sel == NumBanks) begin
-      bank_valid    = 1'b1;
-      bank_req.hart = hk_claim.hart;
-      bank_req.file = hk_claim.file;
-      bank_req.row  = RowW'(32'(hk_claim.id) / 64);
-      bank_req.eie  = 1'b0;
-      bank_req.func = esk_pkg::BankFuncClear;
-      bank_req.data = 64'd1 << (32'(hk_claim.id) % 64);
-      bank_req.mask = 64'd1 << (32'(hk_claim.id) % 64);
-      claim_valid   = hk_first;
-      claim_hart    = hk_claim.hart;
-      claim_file    = hk_claim.file;
+      bank_valid       = 1'b1;
+      bank_req.hart    = hk_claim.hart;
+      bank_req.file    = hk_claim.file;
+      bank_req.row     = RowW'(32'(hk_claim.id) / 64);
+      bank_req.eie     = 1'b0;
+      bank_req.func    = esk_pkg::BankFuncClear;
+      bank_req.data    = Xlen'(64'd1 << (32'(hk_claim.id) % Xlen));
+      bank_req.half_en = (Xlen == 64) ? 2'b11 : ((32'(hk_claim.id) % 64 >= 32) ? 2'b10 : 2'b01);
+      claim_valid      = hk_first;
+      claim_hart       = hk_claim.hart;
+      claim_file       = hk_claim.file;
     end else if (hk_sel >= 0) begin
       bank_valid             = dut_bank_valid[hk_sel];
       bank_req               = dut_bank_req[hk_sel];
@@ -905,7 +914,7 @@ module tb_esk_csr_channel;
           fail("claim notice names another file than the Clear on bank_req_o");
         if (bank_req.func != esk_pkg::BankFuncClear || bank_req.eie)
           fail("claim notice with a request that is not an eip Clear");
-        dm = bank_req.data & bank_req.mask;
+        dm = req_row_data(bank_req) & req_row_mask(bank_req);
         if (dm == 0 || (dm & (dm - 1)) != 0) fail("claim Clear is not one eip bit");
         if (busy_drv[h][f]) fail("claim notice while top_busy of the file is high");
         t = filt(lowest_id(s_eip[h][f] & s_eie[h][f]), s_thr[h][f]);
@@ -934,8 +943,8 @@ module tb_esk_csr_channel;
         op.row   = int'(bank_req.row);
         op.eie   = bank_req.eie;
         op.func  = bank_req.func;
-        op.data  = bank_req.data;
-        op.mask  = bank_req.mask;
+        op.data  = req_row_data(bank_req);
+        op.mask  = req_row_mask(bank_req);
         op.claim = bank_entry_claim;
         if (op.hart >= NumHarts || op.file >= Fph || op.row >= NumRows)
           fail("bank request names no row");

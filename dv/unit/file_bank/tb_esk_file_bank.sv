@@ -642,14 +642,19 @@ module tb_esk_file_bank;
 
   function automatic op_t make_csr(int unsigned idx, esk_pkg::esk_bank_func_e func, bit eie,
                                    logic [63:0] data, logic [63:0] mask);
-    op_t op;
+    op_t        op;
+    logic [1:0] half_en;
+    // The CSR row request carries an XLEN-bit operand, repeated over the row at XLEN 32, and an
+    // enable per 32-bit half: the operation is made one that the request can carry.
+    half_en = {|mask[63:32], |mask[31:0]};
+    if (Cfg.HartXlen == 32) data = {data[31:0], data[31:0]};
     op      = '0;
     op.kind = OpCsr;
     op.idx  = idx;
     op.func = func;
     op.eie  = eie;
     op.data = data;
-    op.mask = legal_mask(idx, mask);
+    op.mask = legal_mask(idx, {{32{half_en[1]}}, {32{half_en[0]}}});
     return op;
   endfunction
 
@@ -722,13 +727,13 @@ module tb_esk_file_bank;
 
   function automatic esk_bank_csr_req_t csr_req_of(op_t op);
     esk_bank_csr_req_t r;
-    r.hart = HartW'(hart_of(op.idx));
-    r.file = FileW'(file_of(op.idx));
-    r.row  = RowW'(row_of(op.idx));
-    r.eie  = op.eie;
-    r.func = op.func;
-    r.data = op.data;
-    r.mask = op.mask;
+    r.hart    = HartW'(hart_of(op.idx));
+    r.file    = FileW'(file_of(op.idx));
+    r.row     = RowW'(row_of(op.idx));
+    r.eie     = op.eie;
+    r.func    = op.func;
+    r.data    = $bits(r.data)'(op.data);
+    r.half_en = {|op.mask[63:32], |op.mask[31:0]};
     return r;
   endfunction
 
