@@ -53,18 +53,18 @@ Overview
    qacceptn_o <----- | esk_power_aon  |                    | esk_power_fab  | <-- unit idles,
    qdeny_o    <----- | Q-channel FSM, | <--sync-- acc,     | quiesce FSM,   |     req_pending
    qactive_o  <----- | QACTIVE flop,  |   deny x3, resumed | settle/timeout | --> gw_resume_o
-                     | exit sequence  |   fab_busy, fresh  |                | <-- gw_wait_resume_i,
+                     | exit sequence  |  fab_busy, rstflag |                | <-- gw_wait_resume_i,
    gw_arm_o   <----- |                | --sync--> status   | status filter  |     gw_resume_done_i
    gw_freeze_o <---- |                |   (8 bits)         +----------------+ --> pwrstatus
-   gw_activity_next_i, gw_recording_i ->                        ^ rest    | recovering
-   axi valids --sync-->  recover |                         +-------------------+
+   gw_activity_next_i, gw_recording_i ->                        ^ rest    | rst release pending
+   axi valids --sync--> rst rel. |                         +-------------------+
    hart_req_active --sync--+     v                         | esk_power_cluster | <-- clctrl write
         (masked by ASLEEP) +---->+-----------------+ <-sync-| clctrl write      | --> SLEEP read
                      | esk_power_sleep | set/clr req,      | requests, line    | <-- meip/seip/
                      | SLEEP, sleep FSM| quiesce_ack, line | register          |     sgeip
                      | per cluster     | --sync--> wr_ack, +-------------------+
                      +-----------------+   SLEEP, quiesce_req --> cluster_quiesce_req_o,
-                        | want                ASLEEP, WAKE      clstatus
+                        | wake_cond           ASLEEP, WAKE      clstatus
                      +----------------+
    wake_req_o[c] <-- | esk_power_wake |
    wake_ack_i[c] --> | 4-phase per c  |
@@ -72,12 +72,12 @@ Overview
                                         clk_req, pwrctrl --> esk_clk_gate x (2 + NumClusters)
 
 Every signal between the two halves is a flop of one half read by the other through a two-flop
-``esk_sync``; the sub-modules each run on one clock and one reset, and no signal of another
-reset domain reaches a next-state term except through a synchronizer (the CSR channel's
-``hart_req_active``, the wake acknowledges and QREQn through ``esk_sync`` into the always-on
-clock; the CSR channel's quiesce acknowledge, ``cluster_idle`` and ``cluster_clk_req`` are flops
-of the ungated fabric clock and the fabric reset by that unit's contract). Multi-bit values that cross (the power
-status) are quasi-static and filtered at the receiver (section "Crossings").
+``esk_sync``; the sub-modules each run on one clock and one reset, and no signal of another reset
+domain reaches a next-state term except through a synchronizer (the CSR channel's
+``hart_req_active``, the wake acknowledges and QREQn through ``esk_sync`` into the always-on clock;
+the CSR channel's quiesce acknowledge, ``cluster_idle`` and ``cluster_clk_req`` are flops of the
+ungated fabric clock and the fabric reset by that unit's contract). Multi-bit values that cross (the
+power status) are quasi-static and filtered at the receiver (section "Crossings").
 
 
 Parameters
@@ -103,9 +103,11 @@ constant              value    meaning
 ``QuiesceTimeout``    1024     fabric cycles the fabric waits in its decision for the units to
                                become idle before it denies (cause Busy)
 ``ArmGap``            4        always-on cycles between the fall of the gateway's arm and its
-                               next rise (gateway rule 1)
+                               next rise (gateway rule 1; ``ArmLowCycles`` in ``esk_power``)
 ``ArmMinAge``         3        always-on cycles the gateway stays armed before the exit
-                               sequence may start (gateway rules 2 and 4)
+                               sequence may start (gateway rules 2 and 4; ``ArmHighCycles``)
+``SyncWaitCycles``    2        fabric cycles after a fabric reset until ``pq_req_s`` shows a
+                               value sampled after it (the stages of its synchronizer)
 ====================  =======  ================================================================
 
 
@@ -243,7 +245,7 @@ engaged has nothing to undo.
 Deny terms, checked in every Q_REQUEST cycle, with the cause recorded (first match in this
 order, ``esk_pkg::esk_qdeny_e``):
 
-#. ``QDenyBusy``: the fabric half is recovering from a fabric reset (section "Fabric reset
+#. ``QDenyBusy``: the fabric half's reset release is pending (section "Fabric reset
    during a handshake");
 #. the fabric denied: ``QDenyAxiImsic`` or ``QDenyAxiAplic`` (a new AW or AR waited at that held
    port), ``QDenyBusy`` (the units did not become idle within ``QuiesceTimeout``);
@@ -290,9 +292,9 @@ QACTIVE. ``qactive_o`` is one flop, loaded every always-on cycle with the OR of:
 ``gw_activity_next_i`` (the D input of the gateway's own activity flop, so that the two rise at
 the same edge), the four synchronized raw AXI valids, the synchronized ``hart_req_active`` of
 the harts whose cluster is not ASLEEP (the mask of ``QDenyCsr``), the
-synchronized fabric busy level, the wake-in-progress term of the deny list, and the recovery
+synchronized fabric busy level, the wake-in-progress term of the deny list, and the reset-release
 term of section "Fabric reset during a handshake" (the fabric needs its clock to leave its
-reset and finish the recovery). It is glitch-free
+reset and finish its release). It is glitch-free
 (a flop) in every state. While the block is idle in Q_RUN it is low, so the clock controller may
 ask for a quiesce; in Q_STOPPED it is the device's request to leave.
 
@@ -308,43 +310,42 @@ the APLIC's source modes are Inactive and its pending bits clear after a fabric 
 always-on half learns of it through a level of its own handshake and abandons what the fabric
 half can no longer complete:
 
-* ``fresh`` is a fabric flop that the fabric reset sets asynchronously. It falls when the fabric
-  sees the always-on acknowledge ``fresh_ack`` high; ``fresh_ack`` is an always-on flop loaded
-  every cycle with the synchronized ``fresh``. The pair is a four-phase handshake: ``fresh``
-  rises (reset), ``fresh_ack`` rises, ``fresh`` falls, ``fresh_ack`` falls. Because ``fresh`` is
-  set by the reset's asynchronous assertion, the always-on half sees it within 3 always-on
-  cycles of the assertion, however short the reset pulse is and whether or not the fabric clock
-  runs.
-* Recovery, always-on: ``recover`` = synchronized ``fresh`` OR ``fresh_ack``. While ``recover``
-  is high the always-on half does not engage. Outside Q_STOPPED an engaged request is abandoned
-  at once: ``pq_req``, the gateway's arm and its freeze fall in one edge (whatever step the exit
-  sequence had reached, and without the age rule); in Q_REQUEST the deny term ``QDenyBusy``
-  holds. Q_EXIT and Q_CONTINUE then finish at once (the arm is low, and every fabric level is
-  low once the reset has cleared it); Q_DENIED waits for ``qreqn_i`` as always. In Q_STOPPED the
-  engagement stays (``pq_req`` and the arm high, the freeze low): the fabric half decides the
-  request again after its recovery and the exit then runs the normal resume; if ``qreqn_i`` rises
-  while ``recover`` is still high, the request is abandoned in Q_EXIT. ``recover`` is a term of
-  QACTIVE.
-* Recovery, fabric: ``recovering`` = ``fresh`` OR the synchronized ``fresh_ack``. While it is
-  high PIdle does not take a quiesce request, so a ``pq_req`` that is still high from before the
-  reset (the always-on half has not yet seen ``fresh``) never starts a decision; a request that
-  engages after the recovery, or the one kept in Q_STOPPED, is taken when the synchronized
-  ``fresh_ack`` has fallen. The port hold is high in reset (its reset value) and in the first two
-  cycles after it, until ``pq_req_s`` shows a value sampled after the reset; during the recovery
-  it then stays high while ``pq_req_s`` is high, which after a fabric reset alone means the
-  request kept in Q_STOPPED; then in every state but PIdle as always. So in Q_STOPPED the slave
-  ports stay held across the fabric reset without a gap (no AW or AR is taken while the channel
-  is stopped), and after a reset of the whole block (``pq_req`` low) the ports are free two
+* ``rst_flag`` is a fabric flop that the fabric reset sets asynchronously. It falls when the fabric
+  sees the always-on acknowledge ``reset_ack`` high; ``reset_ack`` is an always-on flop loaded every
+  cycle with the synchronized ``rst_flag``. The pair is a four-phase handshake: ``rst_flag`` rises
+  (reset), ``reset_ack`` rises, ``rst_flag`` falls, ``reset_ack`` falls. Because ``rst_flag`` is set
+  by the reset's asynchronous assertion, the always-on half sees it within 3 always-on cycles of the
+  assertion, however short the reset pulse is and whether or not the fabric clock runs.
+* Reset release, always-on: ``rst_release_pending`` = synchronized ``rst_flag`` OR ``reset_ack``.
+  While ``rst_release_pending`` is high the always-on half does not engage. Outside Q_STOPPED an
+  engaged request is abandoned at once: ``pq_req``, the gateway's arm and its freeze fall in one
+  edge (whatever step the exit sequence had reached, and without the age rule); in Q_REQUEST the
+  deny term ``QDenyBusy`` holds. Q_EXIT and Q_CONTINUE then finish at once (the arm is low, and
+  every fabric level is low once the reset has cleared it); Q_DENIED waits for ``qreqn_i`` as
+  always. In Q_STOPPED the engagement stays (``pq_req`` and the arm high, the freeze low): the
+  fabric half decides the request again after its reset release and the exit then runs the normal
+  resume; if ``qreqn_i`` rises while ``rst_release_pending`` is still high, the request is abandoned
+  in Q_EXIT. ``rst_release_pending`` is a term of QACTIVE.
+* Reset release, fabric: ``rst_release_pending`` = ``rst_flag`` OR the synchronized ``reset_ack``.
+  While it is high PIdle does not take a quiesce request, so a ``pq_req`` that is still high from
+  before the reset (the always-on half has not yet seen ``rst_flag``) never starts a decision; a
+  request that engages after the reset release, or the one kept in Q_STOPPED, is taken when the
+  synchronized ``reset_ack`` has fallen. The port hold is high in reset (its reset value) and in the
+  first two cycles after it, until ``pq_req_s`` shows a value sampled after the reset; while the
+  release is pending it then stays high while ``pq_req_s`` is high, which after a fabric reset alone
+  means the request kept in Q_STOPPED; then in every state but PIdle as always. So in Q_STOPPED the
+  slave ports stay held across the fabric reset without a gap (no AW or AR is taken while the
+  channel is stopped), and after a reset of the whole block (``pq_req`` low) the ports are free two
   cycles after the reset.
 
 Every handshake therefore completes after a fabric reset: a request in Q_REQUEST is denied
 (``QDenyBusy``) within about 4 always-on cycles of the reset's assertion, an exit in Q_EXIT or
-Q_CONTINUE returns to Q_RUN within about 6; in Q_DENIED the controller's QREQn rise leads to
-Q_RUN at once; in Q_STOPPED the fabric half, once out of reset and recovered, holds the ports,
-decides the kept request again (accept, or a deny level that the always-on half ignores in
-Q_STOPPED) and the exit after the QREQn rise is the normal one; a request made while the fabric
-half is still recovering is denied. After the reset has been released and ``fresh_ack`` has
-fallen, the next request is handled as from reset.
+Q_CONTINUE returns to Q_RUN within about 6; in Q_DENIED the controller's QREQn rise leads to Q_RUN
+at once; in Q_STOPPED the fabric half, once out of reset and released, holds the ports, decides the
+kept request again (accept, or a deny level that the always-on half ignores in Q_STOPPED) and the
+exit after the QREQn rise is the normal one; a request made while the fabric half's reset release is
+still pending is denied. After the reset has been released and ``reset_ack`` has fallen, the next
+request is handled as from reset.
 
 The gateway: the abandonment lowers ``aon_arm_i`` without the resume and the done pulse. The
 always-on slice drops its counts (StIdle); the fabric slice, reset or seeing the disarm, returns
@@ -358,7 +359,7 @@ change loads the gateway's reference, a level source that is high is pending at 
 source sees every edge from the configuration on). MSIs: the slave ports' register slices are
 reset with the fabric; an MSI that arrives after the reset waits at its port until the units
 have cleared their RAMs and the hold, if any, is released, and none is taken and then dropped by
-the recovery (a write taken before the reset goes with the rest of the interrupt state, as in
+the reset release (a write taken before the reset goes with the rest of the interrupt state, as in
 any fabric reset). The wake pairs, clctrl.SLEEP and the cluster sleep state machines run on in
 the always-on clock and keep their state; what the fabric reset does to a cluster's handshake
 is in section "Cluster sleep and wake", "Fabric reset".
@@ -375,9 +376,9 @@ Quiesce decision (fabric)
 =============  ================================================================================
 state          behaviour
 =============  ================================================================================
-PIdle          no hold (except in reset, two cycles after it, and while ``recovering`` with
-               ``pq_req_s`` high); accept, deny and resumed levels low. ``pq_req_s`` high and
-               ``recovering`` low: PHold
+PIdle          no hold (except in reset, ``SyncWaitCycles`` after it, and while
+               ``rst_release_pending`` with ``pq_req_s`` high); accept, deny and resumed levels
+               low. ``pq_req_s`` high and ``rst_release_pending`` low: PHold
 PHold          ports held. Each cycle, first match: ``pq_req_s`` low: PResume; a held port
                reports a waiting request: deny level of that port (IMSIC first), PDecided; the
                settle counter reaches ``QuiesceSettle``: accept level, PDecided; the timeout
@@ -419,24 +420,24 @@ and the page reads ASLEEP, WAKE and SLEEP as they are. The fabric half keeps onl
 rebuilt from the fabric's own state: the clctrl write requests in flight, the registered line OR
 and the rest level (``esk_power_cluster``).
 
-clctrl writes (fabric to always-on, four-phase). A page write of clctrl[c] arrives as a
-one-cycle pulse with the SLEEP bit (``sleep_wr_i[c]``, ``sleep_wdata_i``, page flops) and is kept
-as pending in ``esk_power_cluster``; a later write replaces the pending value (the last write
-wins). Once cluster c has no request up, the synchronized acknowledge is low and the fabric half
-is not recovering from a fabric reset (``recovering``, section "Fabric reset during a
-handshake"), the pending value becomes one request level, ``set_req[c]`` for SLEEP = 1 or
-``clr_req[c]`` for SLEEP = 0: the value is which wire is high, so no data register has to stay
-stable across the crossing and a fabric reset can only cut a request, never change its value.
-The always-on half takes a request when its acknowledge ``wr_ack[c]`` is low (SLEEP and the
-acknowledge change at that edge), and lowers the acknowledge when both request wires are low;
-the fabric lowers the request when it sees the acknowledge, and starts the next one only after it
-has seen the acknowledge low again. A write is "in flight" from the pulse until the fabric sees
-the acknowledge low. A fabric reset clears the fabric's request and pending value: a write
-within a few cycles before a fabric reset either took effect or did not, with its own value.
-No request starts during the recovery, which lasts until the always-on half has seen the reset
-(3 always-on cycles at most) and the fabric has seen its acknowledge fall: by then a request cut
-by the reset has been taken or dropped, and a raised acknowledge is visible to the fabric, so a
-new request is never answered by the acknowledge of an old one.
+clctrl writes (fabric to always-on, four-phase). A page write of clctrl[c] arrives as a one-cycle
+pulse with the SLEEP bit (``sleep_wr_i[c]``, ``sleep_wdata_i``, page flops) and is kept as pending
+in ``esk_power_cluster``; a later write replaces the pending value (the last write wins). Once
+cluster c has no request up, the synchronized acknowledge is low and the fabric half has no reset
+release pending (``rst_release_pending``, section "Fabric reset during a handshake"), the pending
+value becomes one request level, ``set_req[c]`` for SLEEP = 1 or ``clr_req[c]`` for SLEEP = 0: the
+value is which wire is high, so no data register has to stay stable across the crossing and a fabric
+reset can only cut a request, never change its value. The always-on half takes a request when its
+acknowledge ``wr_ack[c]`` is low (SLEEP and the acknowledge change at that edge), and lowers the
+acknowledge when both request wires are low; the fabric lowers the request when it sees the
+acknowledge, and starts the next one only after it has seen the acknowledge low again. A write is
+"in flight" from the pulse until the fabric sees the acknowledge low. A fabric reset clears the
+fabric's request and pending value: a write within a few cycles before a fabric reset either took
+effect or did not, with its own value. No request starts while the reset release is pending, which
+lasts until the always-on half has seen the reset (3 always-on cycles at most) and the fabric has
+seen its acknowledge fall: by then a request cut by the reset has been taken or dropped, and a
+raised acknowledge is visible to the fabric, so a new request is never answered by the acknowledge
+of an old one.
 
 clctrl.SLEEP reads (``cl_sleep_o``): while cluster c's write is in flight, the last written value;
 otherwise the always-on SLEEP through ``esk_sync`` (it changed at least two always-on cycles
@@ -445,18 +446,21 @@ cycle of the page's pulse the page returns the written value itself. A read ther
 the last written value from the cycle after the write on, and the always-on value after a fabric
 reset.
 
-Sleep state machine, per cluster, always-on (``esk_power_sleep``), on the synchronized
-acknowledge ``ack_s`` of the CSR channel's ``cluster_quiesce_ack[c]`` and the always-on half's
-``recover`` (synchronized ``fresh`` or ``fresh_ack``, section "Fabric reset during a handshake"):
+Sleep state machine, per cluster, always-on (``esk_power_sleep``), on the synchronized acknowledge
+``ack_s`` of the CSR channel's ``cluster_quiesce_ack[c]`` and the always-on half's
+``rst_release_pending`` (synchronized ``rst_flag`` or ``reset_ack``, section "Fabric reset during a
+handshake"):
 
 =============  ================================================================================
 state          behaviour
 =============  ================================================================================
-ClAwake        quiesce request low. SLEEP = 1, ``ack_s`` low and not ``recover``: ClQuiesce
-ClQuiesce      request high; ``ack_s`` high and not ``recover``: ClAsleep
-ClAsleep       request high; ASLEEP. SLEEP = 0, ``ack_s`` high and not ``recover``: ClRelease
-ClRelease      request low; ASLEEP. ``recover``: ClQuiesce (below). ``ack_s`` low in this and
-               the previous cycle and not ``recover``: ClAwake
+ClAwake        quiesce request low. SLEEP = 1, ``ack_s`` low and not ``rst_release_pending``:
+               ClQuiesce
+ClQuiesce      request high; ``ack_s`` high and not ``rst_release_pending``: ClAsleep
+ClAsleep       request high; ASLEEP. SLEEP = 0, ``ack_s`` high and not ``rst_release_pending``:
+               ClRelease
+ClRelease      request low; ASLEEP. ``rst_release_pending``: ClQuiesce (below). ``ack_s`` low in
+               this and the previous cycle and not ``rst_release_pending``: ClAwake
 =============  ================================================================================
 
 The request is an always-on flop; its ``esk_sync`` in the fabric clock drives
@@ -474,18 +478,18 @@ Fabric reset. The CSR channel's quiesce sequence is reset with the fabric; the r
 synchronizer output, is low in the reset and for two cycles after it, then shows the always-on
 request again. In ClQuiesce and ClAsleep the CSR channel therefore quiesces the cluster once more
 (with a stopped hart clock its stop time-out ends that quiesce) and acknowledges again; no
-transition is taken on the acknowledge while ``recover`` is high, so an acknowledge cleared by the
-reset is never taken for a release and a stale high one never for a completed quiesce. In
-ClRelease a fallen acknowledge can come from the reset rather than from both halves leaving
-reset; the two facts reach the always-on half at most one cycle apart (each through its own
+transition is taken on the acknowledge while ``rst_release_pending`` is high, so an acknowledge
+cleared by the reset is never taken for a release and a stale high one never for a completed
+quiesce. In ClRelease a fallen acknowledge can come from the reset rather than from both halves
+leaving reset; the two facts reach the always-on half at most one cycle apart (each through its own
 synchronizer, from one reset assertion), which is why ClAwake needs the acknowledge low in two
-consecutive cycles with ``recover`` low. On ``recover`` the cluster returns to ClQuiesce instead
-(ASLEEP stays high) and releases again after the new acknowledge, so leaving the sleep still waits
-for both halves to leave reset.
+consecutive cycles with ``rst_release_pending`` low. On ``rst_release_pending`` the cluster returns
+to ClQuiesce instead (ASLEEP stays high) and releases again after the new acknowledge, so leaving
+the sleep still waits for both halves to leave reset.
 
 Wake condition: ``line[c]`` is the OR over the cluster's harts of ``fab_meip_i``, ``fab_seip_i`` and
 ``fab_sgeip_i``, registered in the fabric (``cl_pending_o[c]``, clstatus.PENDING) and synchronized
-into the always-on clock. ``want[c]`` = ASLEEP and ``line[c]``, combinational from always-on
+into the always-on clock. ``wake_cond[c]`` = ASLEEP and ``line[c]``, combinational from always-on
 flops. ASLEEP covers every state in which the cluster may be down: ClAsleep, ClRelease (a cluster
 whose SLEEP was cleared while its hart clock is stopped waits there for its halves to leave
 reset, which needs the hart clock; the wake is the exit of that wait) and a ClQuiesce that
@@ -496,13 +500,13 @@ needs none; one that is still deliverable at ASLEEP raises the wake then. With t
 already stopped, the CSR channel's stop time-out ends the quiesce (its unit page), so the wait
 for ASLEEP is bounded.
 
-Wake state machine, per cluster, always-on (``esk_power_wake``), on ``want`` and the synchronized
-acknowledge ``wack_s``:
+Wake state machine, per cluster, always-on (``esk_power_wake``), on ``wake_cond`` and the
+synchronized acknowledge ``wack_s``:
 
 =============  ================================================================================
 state          behaviour
 =============  ================================================================================
-WIdle          ``wake_req_o`` low; ``want`` high and ``wack_s`` low: WReq
+WIdle          ``wake_req_o`` low; ``wake_cond`` high and ``wack_s`` low: WReq
 WReq           ``wake_req_o`` high; ``wack_s`` high: WAck
 WAck           ``wake_req_o`` low; ``wack_s`` low: WIdle
 =============  ================================================================================
@@ -516,11 +520,12 @@ saw the request fall.
 
 A new wake after each acknowledge. The wake is a level condition served by handshakes: after each
 handshake, when the acknowledge has been seen low, the state machine starts a new request if
-``want`` is still high. So an interrupt that arrives after a wake was acknowledged, with the
+``wake_cond`` is still high. So an interrupt that arrives after a wake was acknowledged, with the
 cluster powered down again before software wrote SLEEP = 0, is signalled; and while a cluster is
-powered and still ASLEEP with an interrupt deliverable, its power controller sees one request
-after the other (at most one per about four always-on cycles plus its own answer times) until
-software writes SLEEP = 0 and ASLEEP falls, or the interrupt is no longer deliverable. A request in progress when ``want`` falls completes its handshake.
+powered and still ASLEEP with an interrupt deliverable, its power controller sees one request after
+the other (at most one per about four always-on cycles plus its own answer times) until software
+writes SLEEP = 0 and ASLEEP falls, or the interrupt is no longer deliverable. A request in progress
+when ``wake_cond`` falls completes its handshake.
 
 Deep idle: the sleep and wake state machines run in the always-on clock; the line register is a
 fabric flop, static while the fabric clock is stopped. A wake whose condition was set before the
@@ -560,17 +565,18 @@ idle block                                  and recording (A4 to A5 after the ar
                                             done (about 5 F), ``resumed`` low, arm low, levels low
 interrupt line to ``wake_req_o[c]``         1 F + 3 A: the line register (F1), the first always-on
 (cluster ASLEEP, run)                       edge after F1 (within one A), the second synchronizer
-                                            flop (``want`` is combinational from it and the sleep
-                                            state), the ``wake_req_o`` flop; + 1 A with a late
+                                            flop (``wake_cond`` is combinational from it and the
+                                            sleep state), the ``wake_req_o`` flop; + 1 A with a late
                                             synchronizer. Budget: 1 F + 4 A, unchanged by the
-                                            always-on sleep state (the fabric ``want`` flop it
+                                            always-on sleep state (the fabric ``wake_cond`` flop it
                                             replaces sat at the same place as the line register)
 MSI handshake to ``wake_req_o[c]``          6 F + 4 A at tensor-array: the line at F5 (the
 (sleeping cluster, run, idle bank)          architecture's MSI budget), the line register at F6,
                                             then as above. This is the ``PERF`` figure for the
                                             wake
-acknowledge seen low to the next request    1 A: with ``want`` still high, WIdle starts the next
-                                            request in the cycle after WAck saw the acknowledge low
+acknowledge seen low to the next request    1 A: with ``wake_cond`` still high, WIdle starts the
+                                            next request in the cycle after WAck saw the
+                                            acknowledge low
 clctrl write to always-on SLEEP             1 F (page pulse) + 1 F (request flop), then 2 A (+ 1
                                             A late) to the edge that sets SLEEP, the acknowledge
                                             and, for SLEEP = 1, the quiesce request; the write is
@@ -603,8 +609,8 @@ instance                clock       signals, and why the crossing is safe
                                     bit used alone (masked by ASLEEP and ORed after the sync)
 ``i_sync_wake_ack``     always-on   ``wake_ack_i``, each bit its own handshake
 ``i_sync_fab``          always-on   fabric flops: accept, three deny levels, resumed, busy,
-                                    ``fresh``; each a level held for the whole handshake phase
-                                    (``fresh`` until the acknowledge is seen); the accept is
+                                    ``rst_flag``; each a level held for the whole handshake phase
+                                    (``rst_flag`` until the acknowledge is seen); the accept is
                                     used only after two cycles
 ``i_sync_cluster``      always-on   per cluster: the fabric's clctrl write requests
                                     ``set_req`` and ``clr_req`` (one wire per value, never both
@@ -612,9 +618,9 @@ instance                clock       signals, and why the crossing is safe
                                     channel's quiesce acknowledge (a fabric flop, a four-phase
                                     level) and the registered line OR (a level; a change seen
                                     one cycle late only delays the wake by one cycle)
-``i_sync_pq_req``       fabric      ``pq_req`` and ``fresh_ack`` (always-on flops), each a level;
-                                    PIdle reads ``pq_req`` only with ``fresh_ack`` seen low, and
-                                    ``pq_req`` fell no later than ``fresh_ack`` rose
+``i_sync_pq_req``       fabric      ``pq_req`` and ``reset_ack`` (always-on flops), each a level;
+                                    PIdle reads ``pq_req`` only with ``reset_ack`` seen low, and
+                                    ``pq_req`` fell no later than ``reset_ack`` rose
 ``i_sync_status``       fabric      the 8-bit power status (state, denied, cause), always-on
                                     flops that change at most once per always-on cycle; the fabric
                                     register takes a value only when it was the same in two
@@ -679,9 +685,9 @@ Known limits
   meanwhile its quiesce handshake is not at rest, so the block does not accept a quiesce request
   (the requests end in a deny with cause Busy). Software clears SLEEP after the cluster has
   powered up, as the register specification says.
-* While a powered cluster is still ASLEEP (software has not yet written SLEEP = 0, or ASLEEP has
-  not yet fallen) and an interrupt is deliverable to it, the wake pair runs one handshake after the other, and each
-  is a QACTIVE and ``QDenyWake`` term, so the block does not enter deep idle then.
+* While a powered cluster is still ASLEEP (software has not yet written SLEEP = 0, or ASLEEP has not
+  yet fallen) and an interrupt is deliverable to it, the wake pair runs one handshake after the
+  other, and each is a QACTIVE and ``QDenyWake`` term, so the block does not enter deep idle then.
 
 
 Assertions
@@ -694,22 +700,22 @@ Always-on (``esk_power_aon``, ``esk_power_sleep``, ``esk_power_wake``):
   is low and from Q_REQUEST, falls only while ``qreqn_s`` is high; ``qacceptn_o`` low and
   ``qdeny_o`` high never together; the outputs match the state (table above); ``qreqn_s`` does
   not rise in Q_REQUEST (the controller's rule: no withdrawal of a request before the answer).
-* Gateway protocol: freeze only while armed; the arm rises only after ``ArmGap`` cycles low,
-  with every fabric level low and not while recovering; the arm falls only with the freeze and
-  after the synchronized resumed fell, or on a recovery; ``pq_req`` rises only with the arm and
-  falls only once the arm is ``ArmMinAge`` cycles old, or on a recovery.
-* Fabric reset: ``fresh_ack`` follows the synchronized ``fresh``; no engagement while
-  ``recover``; abandonment outside Q_STOPPED, ``pq_req`` and the arm unchanged in Q_STOPPED;
-  ``a_response_bounded``: Q_REQUEST, Q_EXIT and Q_CONTINUE each last at most
-  ``QuiesceTimeout`` + 64 always-on cycles (simulation check; it assumes the clock rule of
-  section "Fabric reset during a handshake").
+* Gateway protocol: freeze only while armed; the arm rises only after ``ArmGap`` cycles low, with
+  every fabric level low and not while a reset release is pending; the arm falls only with the
+  freeze and after the synchronized resumed fell, or on a fabric reset; ``pq_req`` rises only with
+  the arm and falls only once the arm is ``ArmMinAge`` cycles old, or on a fabric reset.
+* Fabric reset: ``reset_ack`` follows the synchronized ``rst_flag``; no engagement while
+  ``rst_release_pending``; abandonment outside Q_STOPPED, ``pq_req`` and the arm unchanged in
+  Q_STOPPED; ``a_response_bounded``: Q_REQUEST, Q_EXIT and Q_CONTINUE each last at most
+  ``QuiesceTimeout`` + 64 always-on cycles (simulation check; it assumes the clock rule of section
+  "Fabric reset during a handshake").
 * Wake: the request rises only while the synchronized acknowledge is low and only on the wake
   condition; it stays until the acknowledge was seen high and falls only then; it is low in WAck;
   the condition in WIdle with the acknowledge low raises it in the next cycle.
-* Sleep (``esk_power_sleep``): never both clctrl request wires; the write acknowledge rises only
-  on a request and falls only with both low; SLEEP changes only with a write taken; cluster
-  quiesce four-phase order (the request rises only with the acknowledge seen low or after a
-  fabric reset, falls only after the acknowledge was seen high and not while recovering); ASLEEP
+* Sleep (``esk_power_sleep``): never both clctrl request wires; the write acknowledge rises only on
+  a request and falls only with both low; SLEEP changes only with a write taken; cluster quiesce
+  four-phase order (the request rises only with the acknowledge seen low or after a fabric reset,
+  falls only after the acknowledge was seen high and not while a reset release is pending); ASLEEP
   rises only on the acknowledge and falls only in ClAwake; the wake condition only while ASLEEP.
 * Known outputs after reset.
 
@@ -717,11 +723,12 @@ Fabric (``esk_power_fab``, ``esk_power_cluster``, ``esk_power``):
 
 * At most one of accept and the three deny levels; each stays until the done; ``gw_resume_o`` a
   single pulse per engagement, only while ``gw_wait_resume_i``; hold high in every state but PIdle.
-* ``fresh`` only in PIdle; PIdle takes no request while recovering; the hold high in every state
-  but PIdle and while recovering with ``pq_req_s`` high, low only in PIdle.
-* clctrl write requests (``esk_power_cluster``): one wire at a time; a request rises only with
-  the acknowledge seen low and not while recovering, holds until the acknowledge and falls only
-  on it; a write is kept (pending, with its value) from the cycle after its pulse.
+* ``rst_flag`` only in PIdle; PIdle takes no request while the reset release is pending; the hold
+  high in every state but PIdle and while the release is pending with ``pq_req_s`` high, low only in
+  PIdle.
+* clctrl write requests (``esk_power_cluster``): one wire at a time; a request rises only with the
+  acknowledge seen low and not while a reset release is pending, holds until the acknowledge and
+  falls only on it; a write is kept (pending, with its value) from the cycle after its pulse.
 * Each clock gate's latched enable is stable while its clock is high (checked at every change
   of the latched enable: the ungated clock is then low); each gate's enable changes only in the
   time step of a rising edge of the fabric clock or with the fabric reset's assertion
@@ -742,25 +749,24 @@ each beat of a burst and of an MSI stream, deep idle under wired and CSR traffic
 QACTIVE figure of 3 always-on cycles, cluster sleep and wake through the page, a cluster reset in
 each stage of a claim, a cluster sleep at each fabric-cycle offset of a claim's crossing); at
 tensor-array ``pwr_deep`` and ``pwr_deep_wired`` fail their own reach check as the README's known
-issues say. The unit testbench
-``tb_esk_power`` (test plan, "Unit testbenches") drives this unit with the real gateway: the
-fabric reset alone at every fabric-cycle offset of a quiesce handshake, with short and long
-pulses and the fabric clock running or stopped in Q_STOPPED; and cluster sleep through the
-clctrl write pulse, with the testbench as the CSR channel's quiesce side (acknowledge after a
-drain, or after a time-out with the hart clock stopped; release only with the hart clock
-running) and as the clusters' power controllers: ASLEEP, a sleeping cluster's port activity
-raising neither QACTIVE nor a deny, a new wake after each acknowledge while the interrupt stays
-deliverable, a fabric reset in deep idle with the fabric clock stopped keeping SLEEP and ASLEEP
-and the first interrupt after it waking the cluster, SLEEP = 0 with the hart clock stopped
-keeping ASLEEP until the wake. Four deliberate faults, each applied to a copy of the unit and
-not kept (the wake state machine waiting after an acknowledge while the condition holds, the
-wake condition without ClRelease, the sleep state reset by the fabric reset, the CSR activity
-unmasked), each fail it; so does an enable term of another reset domain
-(``a_gate_en_from_fabric_flops``). The top-level tests ``pwr_wake``, ``pwr_claim_sleep`` and
-``pwr_status`` and the reference model follow this page's wake rule (a new request after each
-acknowledge while the cluster is ASLEEP with an interrupt deliverable); the directed tests
-``pwr_rst_sweep``, ``pwr_sleep_reset``, ``pwr_wake_stopped``, ``pwr_qreq_quiesce``,
-``pwr_rsp_hold``, ``pwr_sleep_valid``, ``pwr_claim_stop`` and ``pwr_burst_wake`` judge the
-reset-domain, sleep-state, liveness, Q-channel and port rules at the ports (test plan). Light idle is enabled from reset
-(pwrctrl), so the gates open and close by the units' clock requests in every top-level test; no
-test reads pwrstatus (its light-idle bit and denial cause) or writes pwrctrl.
+issues say. The unit testbench ``tb_esk_power`` (test plan, "Unit testbenches") drives this unit
+with the real gateway: the fabric reset alone at every fabric-cycle offset of a quiesce handshake,
+with short and long pulses and the fabric clock running or stopped in Q_STOPPED; and cluster sleep
+through the clctrl write pulse, with the testbench as the CSR channel's quiesce side (acknowledge
+after a drain, or after a time-out with the hart clock stopped; release only with the hart clock
+running) and as the clusters' power controllers: ASLEEP, a sleeping cluster's port activity raising
+neither QACTIVE nor a deny, a new wake after each acknowledge while the interrupt stays deliverable,
+a fabric reset in deep idle with the fabric clock stopped keeping SLEEP and ASLEEP and the first
+interrupt after it waking the cluster, SLEEP = 0 with the hart clock stopped keeping ASLEEP until
+the wake. Four deliberate faults, each applied to a copy of the unit and not kept (the wake state
+machine waiting after an acknowledge while the condition holds, the wake condition without
+ClRelease, the sleep state reset by the fabric reset, the CSR activity unmasked), each fail it; so
+does an enable term of another reset domain (``a_gate_en_from_fabric_flops``). The top-level tests
+``pwr_wake``, ``pwr_claim_sleep`` and ``pwr_status`` and the reference model follow this page's wake
+rule (a new request after each acknowledge while the cluster is ASLEEP with an interrupt
+deliverable); the directed tests ``pwr_rst_sweep``, ``pwr_sleep_reset``, ``pwr_wake_stopped``,
+``pwr_qreq_quiesce``, ``pwr_rsp_hold``, ``pwr_sleep_valid``, ``pwr_claim_stop`` and
+``pwr_burst_wake`` judge the reset-domain, sleep-state, liveness, Q-channel and port rules at the
+ports (test plan). Light idle is enabled from reset (pwrctrl), so the gates open and close by the
+units' clock requests in every top-level test; no test reads pwrstatus (its light-idle bit and
+denial cause) or writes pwrctrl.

@@ -99,6 +99,11 @@ module esk_csr_channel #(
 
   localparam int unsigned HartsPerCluster = Cfg.HartsPerCluster;
   localparam int unsigned SyncStages = 2;
+  // The cluster quiesce (esk_csr_quiesce): fabric cycles the stop waits for the hart ports to
+  // close (a stopped hart clock never closes them), and fabric cycles from their closing to the
+  // crossing reset (the last take is confirmed meanwhile).
+  localparam int unsigned QuiesceStopTimeout = 128;
+  localparam int unsigned QuiesceSettleCycles = 4;
   localparam int unsigned LineW = NumGuests + 3;  // {sgeip, geip, seip, meip}
   localparam int unsigned HgeW = (NumGuests < Cfg.HartXlen) ? NumGuests : Cfg.HartXlen - 1;
   localparam int unsigned BankW = $clog2(NumBanks);
@@ -558,8 +563,8 @@ module esk_csr_channel #(
     // the owed claims, acknowledge; release on the request's fall.
     esk_csr_quiesce #(
         .NumEngines  (HartsPerCluster),
-        .StopTimeout (128),
-        .SettleCycles(4)
+        .StopTimeout (QuiesceStopTimeout),
+        .SettleCycles(QuiesceSettleCycles)
     ) i_quiesce (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),

@@ -11,7 +11,7 @@
 // clocks have no cycle of delay.
 // Handshakes: Q-channel (AMBA Low Power Interface) on qreqn_i/qacceptn_o/qdeny_o/qactive_o;
 // four-phase wake_req_o/wake_ack_i, cluster_quiesce_req_o/_ack_i and the clctrl write per
-// cluster; the gateway hand-over. A fabric reset alone may come at any moment: the fresh level
+// cluster; the gateway hand-over. A fabric reset alone may come at any moment: the reset flag
 // and its acknowledge end an engaged request, so every handshake completes.
 // Constraints: the inputs marked async are false paths into their synchronizers; the
 // flop-to-flop crossings between the slices need a datapath-only max delay of one receiving
@@ -107,6 +107,15 @@ module esk_power #(
   // Fixed constants of the quiesce decision (unit page, section "Parameters").
   localparam int unsigned QuiesceSettle = 8;
   localparam int unsigned QuiesceTimeout = 1024;
+  // Always-on cycles the gateway arm stays low before it rises again, and stays high before the
+  // exit may release it (esk_power_aon).
+  localparam int unsigned ArmLowCycles = 4;
+  localparam int unsigned ArmHighCycles = 3;
+  // Simulation check only: always-on cycles of margin over the fabric's quiesce time-out for the
+  // longest stay in Q_REQUEST, Q_EXIT or Q_CONTINUE.
+  localparam int unsigned ResponseMargin = 64;
+  // Flops of every synchronizer between the slices.
+  localparam int unsigned SyncStages = 2;
 
   // ---------------------------------------------------------------------------------------------
   // Always-on side of the crossings
@@ -121,9 +130,9 @@ module esk_power #(
   logic                                   aon_fab_deny_busy;
   logic                                   aon_fab_resumed;
   logic                                   aon_fab_busy;
-  logic                                   aon_fab_fresh;
-  logic                                   aon_fresh_ack;
-  logic                                   aon_recover;
+  logic                                   aon_fab_rst_flag;
+  logic                                   aon_rst_flag_ack;
+  logic                                   aon_rst_release_pending;
   logic                 [NumClusters-1:0] aon_set_req;
   logic                 [NumClusters-1:0] aon_clr_req;
   logic                 [NumClusters-1:0] aon_wr_ack;
@@ -132,7 +141,7 @@ module esk_power #(
   logic                 [NumClusters-1:0] aon_quiesce_ack;
   logic                 [NumClusters-1:0] aon_line;
   logic                 [NumClusters-1:0] aon_asleep;
-  logic                 [NumClusters-1:0] aon_want;
+  logic                 [NumClusters-1:0] aon_wake_cond;
   logic                 [   NumHarts-1:0] aon_csr_awake;
   logic                                   aon_pq_req;
   logic                                   aon_wake_busy;
@@ -148,9 +157,9 @@ module esk_power #(
   logic                                   fab_deny_busy;
   logic                                   fab_resumed;
   logic                                   fab_busy;
-  logic                                   fab_fresh;
-  logic                                   fab_fresh_ack;
-  logic                                   fab_recovering;
+  logic                                   fab_rst_flag;
+  logic                                   fab_rst_flag_ack;
+  logic                                   fab_rst_release_pending;
   logic                 [NumClusters-1:0] fab_set_req;
   logic                 [NumClusters-1:0] fab_clr_req;
   logic                 [NumClusters-1:0] fab_wr_ack;
@@ -165,7 +174,7 @@ module esk_power #(
 
   esk_sync #(
       .Width     (1),
-      .Stages    (2),
+      .Stages    (SyncStages),
       .ResetValue(1'b1)
   ) i_sync_qreqn (
       .clk_i (clk_aon_i),
@@ -176,7 +185,7 @@ module esk_power #(
 
   esk_sync #(
       .Width     (4),
-      .Stages    (2),
+      .Stages    (SyncStages),
       .ResetValue('0)
   ) i_sync_axi (
       .clk_i (clk_aon_i),
@@ -187,7 +196,7 @@ module esk_power #(
 
   esk_sync #(
       .Width     (NumHarts),
-      .Stages    (2),
+      .Stages    (SyncStages),
       .ResetValue('0)
   ) i_sync_csr (
       .clk_i (clk_aon_i),
@@ -198,7 +207,7 @@ module esk_power #(
 
   esk_sync #(
       .Width     (NumClusters),
-      .Stages    (2),
+      .Stages    (SyncStages),
       .ResetValue('0)
   ) i_sync_wake_ack (
       .clk_i (clk_aon_i),
@@ -207,19 +216,19 @@ module esk_power #(
       .q_o   (aon_wake_ack)
   );
 
-  // Fabric levels, each held for a whole handshake phase (fresh until its acknowledge is seen).
+  // Fabric levels, each held for a whole handshake phase (the reset flag until its acknowledge is seen).
   esk_sync #(
       .Width     (7),
-      .Stages    (2),
+      .Stages    (SyncStages),
       .ResetValue('0)
   ) i_sync_fab (
       .clk_i(clk_aon_i),
       .rst_ni(rst_aon_ni),
       .d_i({
-        fab_fresh, fab_busy, fab_resumed, fab_deny_busy, fab_deny_aplic, fab_deny_imsic, fab_acc
+        fab_rst_flag, fab_busy, fab_resumed, fab_deny_busy, fab_deny_aplic, fab_deny_imsic, fab_acc
       }),
       .q_o({
-        aon_fab_fresh,
+        aon_fab_rst_flag,
         aon_fab_busy,
         aon_fab_resumed,
         aon_fab_deny_busy,
@@ -233,7 +242,7 @@ module esk_power #(
   // CSR channel's quiesce acknowledge (a fabric flop) and the registered interrupt line OR.
   esk_sync #(
       .Width     (4 * NumClusters),
-      .Stages    (2),
+      .Stages    (SyncStages),
       .ResetValue('0)
   ) i_sync_cluster (
       .clk_i (clk_aon_i),
@@ -245,22 +254,22 @@ module esk_power #(
   // ---------------------------------------------------------------------------------------------
   // Fabric side of the crossings
   // ---------------------------------------------------------------------------------------------
-  // Quiesce request and the acknowledge of fresh, two independent levels.
+  // Quiesce request and the acknowledge of the reset flag, two independent levels.
   esk_sync #(
       .Width     (2),
-      .Stages    (2),
+      .Stages    (SyncStages),
       .ResetValue('0)
   ) i_sync_pq_req (
       .clk_i (clk_fabric_i),
       .rst_ni(rst_fabric_ni),
-      .d_i   ({aon_fresh_ack, aon_pq_req}),
-      .q_o   ({fab_fresh_ack, fab_pq_req})
+      .d_i   ({aon_rst_flag_ack, aon_pq_req}),
+      .q_o   ({fab_rst_flag_ack, fab_pq_req})
   );
 
   // Quasi-static always-on flops; esk_power_fab filters a value whose bits arrive apart.
   esk_sync #(
       .Width     (StatusW),
-      .Stages    (2),
+      .Stages    (SyncStages),
       .ResetValue('0)
   ) i_sync_status (
       .clk_i (clk_fabric_i),
@@ -279,7 +288,7 @@ module esk_power #(
   // handshake has ended (esk_power_cluster), two or more always-on cycles after it changed.
   esk_sync #(
       .Width     (5 * NumClusters),
-      .Stages    (2),
+      .Stages    (SyncStages),
       .ResetValue('0)
   ) i_sync_sleep (
       .clk_i (clk_fabric_i),
@@ -292,54 +301,54 @@ module esk_power #(
   // Always-on slices
   // ---------------------------------------------------------------------------------------------
   esk_power_aon #(
-      .ArmGap       (4),
-      .ArmMinAge    (3),
-      .ResponseBound(QuiesceTimeout + 64)
+      .ArmGap       (ArmLowCycles),
+      .ArmMinAge    (ArmHighCycles),
+      .ResponseBound(QuiesceTimeout + ResponseMargin)
   ) i_aon (
-      .clk_i             (clk_aon_i),
-      .rst_ni            (rst_aon_ni),
-      .qreqn_s_i         (aon_qreqn),
-      .qacceptn_o        (qacceptn_o),
-      .qdeny_o           (qdeny_o),
-      .qactive_o         (qactive_o),
-      .fab_acc_s_i       (aon_fab_acc),
-      .fab_deny_imsic_s_i(aon_fab_deny_imsic),
-      .fab_deny_aplic_s_i(aon_fab_deny_aplic),
-      .fab_deny_busy_s_i (aon_fab_deny_busy),
-      .fab_resumed_s_i   (aon_fab_resumed),
-      .fab_busy_s_i      (aon_fab_busy),
-      .fab_fresh_s_i     (aon_fab_fresh),
-      .fresh_ack_o       (aon_fresh_ack),
-      .recover_o         (aon_recover),
-      .pq_req_o          (aon_pq_req),
-      .axi_imsic_s_i     (|aon_axi[1:0]),
-      .axi_aplic_s_i     (|aon_axi[3:2]),
-      .csr_req_s_i       (|aon_csr_awake),
-      .wake_busy_i       (aon_wake_busy),
-      .gw_arm_o          (gw_arm_o),
-      .gw_freeze_o       (gw_freeze_o),
-      .gw_activity_next_i(gw_activity_next_i),
-      .gw_recording_i    (gw_recording_i),
-      .qstate_o          (aon_qstate),
-      .denied_o          (aon_denied),
-      .deny_cause_o      (aon_cause)
+      .clk_i                (clk_aon_i),
+      .rst_ni               (rst_aon_ni),
+      .qreqn_s_i            (aon_qreqn),
+      .qacceptn_o           (qacceptn_o),
+      .qdeny_o              (qdeny_o),
+      .qactive_o            (qactive_o),
+      .fab_acc_s_i          (aon_fab_acc),
+      .fab_deny_imsic_s_i   (aon_fab_deny_imsic),
+      .fab_deny_aplic_s_i   (aon_fab_deny_aplic),
+      .fab_deny_busy_s_i    (aon_fab_deny_busy),
+      .fab_resumed_s_i      (aon_fab_resumed),
+      .fab_busy_s_i         (aon_fab_busy),
+      .fab_rst_flag_s_i     (aon_fab_rst_flag),
+      .rst_flag_ack_o       (aon_rst_flag_ack),
+      .rst_release_pending_o(aon_rst_release_pending),
+      .pq_req_o             (aon_pq_req),
+      .axi_imsic_s_i        (|aon_axi[1:0]),
+      .axi_aplic_s_i        (|aon_axi[3:2]),
+      .csr_req_s_i          (|aon_csr_awake),
+      .wake_busy_i          (aon_wake_busy),
+      .gw_arm_o             (gw_arm_o),
+      .gw_freeze_o          (gw_freeze_o),
+      .gw_activity_next_i   (gw_activity_next_i),
+      .gw_recording_i       (gw_recording_i),
+      .qstate_o             (aon_qstate),
+      .denied_o             (aon_denied),
+      .deny_cause_o         (aon_cause)
   );
 
   esk_power_sleep #(
       .NumClusters(NumClusters)
   ) i_sleep (
-      .clk_i          (clk_aon_i),
-      .rst_ni         (rst_aon_ni),
-      .set_req_s_i    (aon_set_req),
-      .clr_req_s_i    (aon_clr_req),
-      .wr_ack_o       (aon_wr_ack),
-      .sleep_o        (aon_sleep),
-      .quiesce_req_o  (aon_quiesce_req),
-      .quiesce_ack_s_i(aon_quiesce_ack),
-      .recover_i      (aon_recover),
-      .line_s_i       (aon_line),
-      .asleep_o       (aon_asleep),
-      .want_o         (aon_want)
+      .clk_i                (clk_aon_i),
+      .rst_ni               (rst_aon_ni),
+      .set_req_s_i          (aon_set_req),
+      .clr_req_s_i          (aon_clr_req),
+      .wr_ack_o             (aon_wr_ack),
+      .sleep_o              (aon_sleep),
+      .quiesce_req_o        (aon_quiesce_req),
+      .quiesce_ack_s_i      (aon_quiesce_ack),
+      .rst_release_pending_i(aon_rst_release_pending),
+      .line_s_i             (aon_line),
+      .asleep_o             (aon_asleep),
+      .wake_cond_o          (aon_wake_cond)
   );
 
   // A cluster that is asleep never raises QACTIVE or the CSR deny cause with its request
@@ -356,7 +365,7 @@ module esk_power #(
   ) i_wake (
       .clk_i      (clk_aon_i),
       .rst_ni     (rst_aon_ni),
-      .want_i     (aon_want),
+      .wake_cond_i(aon_wake_cond),
       .ack_s_i    (aon_wake_ack),
       .wake_req_o (wake_req_o),
       .wake_busy_o(aon_wake_busy)
@@ -370,64 +379,64 @@ module esk_power #(
       .QuiesceSettle (QuiesceSettle),
       .QuiesceTimeout(QuiesceTimeout)
   ) i_fab (
-      .clk_i              (clk_fabric_i),
-      .rst_ni             (rst_fabric_ni),
-      .pq_req_s_i         (fab_pq_req),
-      .fresh_o            (fab_fresh),
-      .fresh_ack_s_i      (fab_fresh_ack),
-      .acc_o              (fab_acc),
-      .deny_imsic_o       (fab_deny_imsic),
-      .deny_aplic_o       (fab_deny_aplic),
-      .deny_busy_o        (fab_deny_busy),
-      .resumed_o          (fab_resumed),
-      .busy_o             (fab_busy),
-      .ingress_idle_i     (ingress_idle_i),
-      .aplic_idle_i       (aplic_idle_i),
-      .notifier_idle_i    (notifier_idle_i),
-      .router_idle_i      (router_idle_i),
-      .msi_master_idle_i  (msi_master_idle_i),
-      .bank_idle_i        (bank_idle_i),
-      .top_idle_i         (top_idle_i),
-      .idc_idle_i         (idc_idle_i),
-      .cluster_idle_i     (cluster_idle_i),
-      .cluster_rest_i     (fab_cluster_rest),
-      .recovering_o       (fab_recovering),
-      .hold_o             (hold_o),
-      .imsic_req_pending_i(imsic_req_pending_i),
-      .aplic_req_pending_i(aplic_req_pending_i),
-      .gw_resume_o        (gw_resume_o),
-      .gw_wait_resume_i   (gw_wait_resume_i),
-      .gw_resume_done_i   (gw_resume_done_i),
-      .aon_qstate_s_i     (fab_qstate),
-      .aon_denied_s_i     (fab_denied),
-      .aon_cause_s_i      (fab_cause),
-      .gates_closed_i     (gates_closed),
-      .pwr_qstate_o       (pwr_qstate_o),
-      .pwr_light_idle_o   (pwr_light_idle_o),
-      .pwr_denied_o       (pwr_denied_o),
-      .pwr_deny_cause_o   (pwr_deny_cause_o)
+      .clk_i                (clk_fabric_i),
+      .rst_ni               (rst_fabric_ni),
+      .pq_req_s_i           (fab_pq_req),
+      .rst_flag_o           (fab_rst_flag),
+      .rst_flag_ack_s_i     (fab_rst_flag_ack),
+      .acc_o                (fab_acc),
+      .deny_imsic_o         (fab_deny_imsic),
+      .deny_aplic_o         (fab_deny_aplic),
+      .deny_busy_o          (fab_deny_busy),
+      .resumed_o            (fab_resumed),
+      .busy_o               (fab_busy),
+      .ingress_idle_i       (ingress_idle_i),
+      .aplic_idle_i         (aplic_idle_i),
+      .notifier_idle_i      (notifier_idle_i),
+      .router_idle_i        (router_idle_i),
+      .msi_master_idle_i    (msi_master_idle_i),
+      .bank_idle_i          (bank_idle_i),
+      .top_idle_i           (top_idle_i),
+      .idc_idle_i           (idc_idle_i),
+      .cluster_idle_i       (cluster_idle_i),
+      .cluster_rest_i       (fab_cluster_rest),
+      .rst_release_pending_o(fab_rst_release_pending),
+      .hold_o               (hold_o),
+      .imsic_req_pending_i  (imsic_req_pending_i),
+      .aplic_req_pending_i  (aplic_req_pending_i),
+      .gw_resume_o          (gw_resume_o),
+      .gw_wait_resume_i     (gw_wait_resume_i),
+      .gw_resume_done_i     (gw_resume_done_i),
+      .aon_qstate_s_i       (fab_qstate),
+      .aon_denied_s_i       (fab_denied),
+      .aon_cause_s_i        (fab_cause),
+      .gates_closed_i       (gates_closed),
+      .pwr_qstate_o         (pwr_qstate_o),
+      .pwr_light_idle_o     (pwr_light_idle_o),
+      .pwr_denied_o         (pwr_denied_o),
+      .pwr_deny_cause_o     (pwr_deny_cause_o)
   );
 
   esk_power_cluster #(
       .Cfg(Cfg)
   ) i_cluster (
-      .clk_i        (clk_fabric_i),
-      .rst_ni       (rst_fabric_ni),
-      .wr_i         (sleep_wr_i),
-      .wdata_i      (sleep_wdata_i),
-      .sleep_o      (cl_sleep_o),
-      .set_req_o    (fab_set_req),
-      .clr_req_o    (fab_clr_req),
-      .wr_ack_s_i   (fab_wr_ack),
-      .sleep_s_i    (fab_sleep),
-      .recovering_i (fab_recovering),
-      .quiesce_req_i(cluster_quiesce_req_o),
-      .quiesce_ack_i(cluster_quiesce_ack_i),
-      .meip_i       (fab_meip_i),
-      .seip_i       (fab_seip_i),
-      .sgeip_i      (fab_sgeip_i),
-      .line_o       (fab_line),
-      .rest_o       (fab_cluster_rest)
+      .clk_i                (clk_fabric_i),
+      .rst_ni               (rst_fabric_ni),
+      .wr_i                 (sleep_wr_i),
+      .wdata_i              (sleep_wdata_i),
+      .sleep_o              (cl_sleep_o),
+      .set_req_o            (fab_set_req),
+      .clr_req_o            (fab_clr_req),
+      .wr_ack_s_i           (fab_wr_ack),
+      .sleep_s_i            (fab_sleep),
+      .rst_release_pending_i(fab_rst_release_pending),
+      .quiesce_req_i        (cluster_quiesce_req_o),
+      .quiesce_ack_i        (cluster_quiesce_ack_i),
+      .meip_i               (fab_meip_i),
+      .seip_i               (fab_seip_i),
+      .sgeip_i              (fab_sgeip_i),
+      .line_o               (fab_line),
+      .rest_o               (fab_cluster_rest)
   );
 
   // clstatus.PENDING: the registered line OR, a fabric flop.

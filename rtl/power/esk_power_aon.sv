@@ -13,7 +13,8 @@
 // Handshakes: every input except gw_activity_next_i and gw_recording_i comes through esk_sync
 // in esk_power. pq_req_o, acc and resumed form a four-phase request/acknowledge with the fabric
 // half; every fabric level is low before a new request engages. A fabric reset sets the fabric's
-// fresh level (four-phase with fresh_ack_o): while recovering, an engaged request is abandoned
+// reset flag (four-phase with rst_flag_ack_o): while its release is pending, an engaged request
+// is abandoned
 // outside Q_STOPPED (arm, freeze and pq_req fall at once), Q_REQUEST denies with cause Busy and
 // nothing engages; in Q_STOPPED the engagement stays and the fabric half decides it again.
 module esk_power_aon #(
@@ -40,11 +41,11 @@ module esk_power_aon #(
     input  logic                 fab_deny_busy_s_i,
     input  logic                 fab_resumed_s_i,
     input  logic                 fab_busy_s_i,
-    // Fabric half, synchronized: fresh from a fabric reset; its acknowledge (a flop)
-    input  logic                 fab_fresh_s_i,
-    output logic                 fresh_ack_o,
-    // The fabric half is recovering from a fabric reset (for the cluster sleep state machines)
-    output logic                 recover_o,
+    // Fabric half, synchronized: the reset flag of a fabric reset; its acknowledge (a flop)
+    input  logic                 fab_rst_flag_s_i,
+    output logic                 rst_flag_ack_o,
+    // The fabric half's reset release is pending (for the cluster sleep state machines)
+    output logic                 rst_release_pending_o,
     // Fabric half: quiesce request (a flop)
     output logic                 pq_req_o,
     // Requests waiting, synchronized: either AXI slave port, any hart CSR port
@@ -88,7 +89,7 @@ module esk_power_aon #(
   logic        [AgeW-1:0] age_cnt_d;
   logic        [AgeW-1:0] age_cnt_q;
   logic                   acc_seen_q;
-  logic                   fresh_ack_q;
+  logic                   reset_ack_q;
   logic                   denied_d;
   logic                   denied_q;
   esk_qdeny_e             cause_d;
@@ -100,12 +101,12 @@ module esk_power_aon #(
   esk_qdeny_e             deny_cause;
   logic                   deny_now;
   logic                   accept_ok;
-  // The fabric half is recovering from a fabric reset: its levels say nothing about this request.
-  logic                   recover;
+  // The fabric half's reset release is pending: its levels say nothing about this request.
+  logic                   rst_release_pending;
 
   always_comb begin : p_deny
-    recover = fab_fresh_s_i || fresh_ack_q;
-    if (recover) deny_cause = QDenyBusy;
+    rst_release_pending = fab_rst_flag_s_i || reset_ack_q;
+    if (rst_release_pending) deny_cause = QDenyBusy;
     else if (fab_deny_imsic_s_i) deny_cause = QDenyAxiImsic;
     else if (fab_deny_aplic_s_i) deny_cause = QDenyAxiAplic;
     else if (fab_deny_busy_s_i) deny_cause = QDenyBusy;
@@ -126,14 +127,14 @@ module esk_power_aon #(
   // ---------------------------------------------------------------------------------------------
   logic gap_done;  // the arm has been low ArmGap cycles
   logic age_done;  // the arm has been high ArmMinAge cycles
-  logic leaving;  // Q_EXIT, Q_DENIED or Q_CONTINUE
+  logic exit_phase;  // Q_EXIT, Q_DENIED or Q_CONTINUE
   logic fab_levels_low;
   logic seq_done;
 
   always_comb begin : p_seq_next
     gap_done = gap_cnt_q == GapW'(ArmGap);
     age_done = age_cnt_q == AgeW'(ArmMinAge);
-    leaving = (state_q == QExit) || (state_q == QDenied) || (state_q == QContinue);
+    exit_phase = (state_q == QExit) || (state_q == QDenied) || (state_q == QContinue);
     fab_levels_low = !(fab_acc_s_i || fab_deny_imsic_s_i || fab_deny_aplic_s_i ||
                        fab_deny_busy_s_i || fab_resumed_s_i);
     seq_done = !arm_q && fab_levels_low;
@@ -144,7 +145,7 @@ module esk_power_aon #(
       arm_d    = 1'b1;
       pq_req_d = 1'b1;
     end
-    if (leaving && arm_q) begin
+    if (exit_phase && arm_q) begin
       if (pq_req_q && age_done) pq_req_d = 1'b0;
       if (!pq_req_q && fab_resumed_s_i && !freeze_q) freeze_d = 1'b1;
       if (freeze_q && !fab_resumed_s_i) begin
@@ -155,9 +156,9 @@ module esk_power_aon #(
     // A fabric reset: the fabric half and the gateway's fabric slice have lost the engagement.
     // Outside Q_STOPPED it is abandoned at once (the gateway's always-on slice drops its counts).
     // In Q_STOPPED it stays: the fabric half, held from its reset on, takes the quiesce request
-    // again after the recovery, the gateway's fabric slice holds again on the arm, and the exit
+    // again after the reset release, the gateway's fabric slice holds again on the arm, and the exit
     // then runs the normal resume, so the ports take nothing while the channel is stopped.
-    if (recover && (state_q != QStopped)) begin
+    if (rst_release_pending && (state_q != QStopped)) begin
       arm_d    = 1'b0;
       pq_req_d = 1'b0;
       freeze_d = 1'b0;
@@ -199,7 +200,7 @@ module esk_power_aon #(
     qacceptn_d = !((state_d == QStopped) || (state_d == QExit));
     qdeny_d = (state_d == QDenied) || (state_d == QContinue);
     qactive_d  = gw_activity_next_i || axi_imsic_s_i || axi_aplic_s_i || csr_req_s_i ||
-                 fab_busy_s_i || wake_busy_i || recover;
+                 fab_busy_s_i || wake_busy_i || rst_release_pending;
   end
 
   always_comb begin : p_record_next
@@ -225,7 +226,7 @@ module esk_power_aon #(
       gap_cnt_q   <= GapW'(ArmGap);
       age_cnt_q   <= '0;
       acc_seen_q  <= 1'b0;
-      fresh_ack_q <= 1'b0;
+      reset_ack_q <= 1'b0;
       denied_q    <= 1'b0;
       cause_q     <= QDenyNone;
     end else begin
@@ -239,23 +240,23 @@ module esk_power_aon #(
       gap_cnt_q   <= gap_cnt_d;
       age_cnt_q   <= age_cnt_d;
       acc_seen_q  <= fab_acc_s_i;
-      fresh_ack_q <= fab_fresh_s_i;
+      reset_ack_q <= fab_rst_flag_s_i;
       denied_q    <= denied_d;
       cause_q     <= cause_d;
     end
   end
 
-  assign qacceptn_o   = qacceptn_q;
-  assign qdeny_o      = qdeny_q;
-  assign qactive_o    = qactive_q;
-  assign pq_req_o     = pq_req_q;
-  assign fresh_ack_o  = fresh_ack_q;
-  assign recover_o    = recover;
-  assign gw_arm_o     = arm_q;
-  assign gw_freeze_o  = freeze_q;
-  assign qstate_o     = state_q;
-  assign denied_o     = denied_q;
-  assign deny_cause_o = cause_q;
+  assign qacceptn_o            = qacceptn_q;
+  assign qdeny_o               = qdeny_q;
+  assign qactive_o             = qactive_q;
+  assign pq_req_o              = pq_req_q;
+  assign rst_flag_ack_o        = reset_ack_q;
+  assign rst_release_pending_o = rst_release_pending;
+  assign gw_arm_o              = arm_q;
+  assign gw_freeze_o           = freeze_q;
+  assign qstate_o              = state_q;
+  assign denied_o              = denied_q;
+  assign deny_cause_o          = cause_q;
 
   initial begin : p_param_check
     if (ArmGap < 4) $fatal(1, "esk_power_aon %m: ArmGap must be at least 4 (gateway rule 1)");
@@ -306,18 +307,25 @@ module esk_power_aon #(
   ) && $past(
       !fab_resumed_s_i
   )) || $past(
-      recover
+      rst_release_pending
   ));
   a_pq_fall_age :
-  assert property ($fell(pq_req_o) |-> $past(age_cnt_q == AgeW'(ArmMinAge)) || $past(recover));
-  // Fabric reset: the acknowledge follows the fresh level; nothing engages while recovering,
+  assert property ($fell(
+      pq_req_o
+  ) |-> $past(
+      age_cnt_q == AgeW'(ArmMinAge)
+  ) || $past(
+      rst_release_pending
+  ));
+  // Fabric reset: the acknowledge follows the reset flag; nothing engages while the release is
+  // pending,
   // and a new request engages only with every fabric level low.
-  a_fresh_ack :
-  assert property (fresh_ack_o == $past(fab_fresh_s_i));
-  a_no_engage_recover :
-  assert property ($rose(gw_arm_o) |-> $past(!recover && fab_levels_low));
+  a_rst_flag_ack :
+  assert property (rst_flag_ack_o == $past(fab_rst_flag_s_i));
+  a_no_engage_rst_pending :
+  assert property ($rose(gw_arm_o) |-> $past(!rst_release_pending && fab_levels_low));
   a_abandon :
-  assert property (recover && state_q != QStopped |=> !gw_arm_o && !pq_req_o && !gw_freeze_o);
+  assert property (rst_release_pending && state_q != QStopped |=> !gw_arm_o && !pq_req_o && !gw_freeze_o);
   a_keep_stopped :
   assert property (state_q == QStopped && state_d == QStopped |=> $stable(
       pq_req_o
@@ -346,8 +354,8 @@ module esk_power_aon #(
         qdeny_o,
         qactive_o,
         pq_req_o,
-        fresh_ack_o,
-        recover_o,
+        rst_flag_ack_o,
+        rst_release_pending_o,
         gw_arm_o,
         gw_freeze_o,
         qstate_o,

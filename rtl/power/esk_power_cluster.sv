@@ -3,8 +3,8 @@
 // controller: clctrl writes towards the always-on sleep state, the clctrl.SLEEP read value, the
 // interrupt line OR per cluster and the cluster handshakes' rest level for the quiesce decision.
 // Function: a clctrl[c] write (wr_i[c], wdata_i) is kept as pending; when cluster c has no
-// write in flight, the always-on acknowledge is low and the fabric is not recovering from a
-// fabric reset, it becomes one request level (set_req_o for SLEEP = 1, clr_req_o for 0), held
+// write in flight, the always-on acknowledge is low and the fabric's reset release is not
+// pending, it becomes one request level (set_req_o for SLEEP = 1, clr_req_o for 0), held
 // until the acknowledge is high. A later write replaces the pending value (the last write
 // wins). sleep_o[c] is the pending or in-flight value while a write is in flight, else the
 // always-on SLEEP as synchronized. line_o[c] registers the OR of meip, seip and sgeip of the
@@ -34,8 +34,8 @@ module esk_power_cluster #(
     output logic [NumClusters-1:0] clr_req_o,
     input  logic [NumClusters-1:0] wr_ack_s_i,
     input  logic [NumClusters-1:0] sleep_s_i,
-    // Recovering from a fabric reset (esk_power_fab)
-    input  logic                   recovering_i,
+    // The fabric half's reset release is pending (esk_power_fab)
+    input  logic                   rst_release_pending_i,
     // Cluster quiesce handshake as the CSR channel sees it
     input  logic [NumClusters-1:0] quiesce_req_i,
     input  logic [NumClusters-1:0] quiesce_ack_i,
@@ -71,11 +71,11 @@ module esk_power_cluster #(
   end
 
   // A request starts only with the acknowledge of the previous one seen low and, after a fabric
-  // reset, only once the always-on half has seen the reset (recovery ended): a request level
+  // reset, only once the always-on half has seen the reset (release no longer pending): a request level
   // cut by the reset has then been taken or dropped there, and its acknowledge has been seen.
   always_comb begin : p_write_next
     for (int unsigned c = 0; c < NumClusters; c++) begin
-      start[c]  = pend_q[c] && !set_q[c] && !clr_q[c] && !wr_ack_s_i[c] && !recovering_i;
+      start[c]  = pend_q[c] && !set_q[c] && !clr_q[c] && !wr_ack_s_i[c] && !rst_release_pending_i;
       pend_d[c] = (pend_q[c] && !start[c]) || wr_i[c];
       val_d[c]  = wr_i[c] ? wdata_i : val_q[c];
       set_d[c]  = set_q[c];
@@ -132,11 +132,15 @@ module esk_power_cluster #(
 
   for (genvar c = 0; c < NumClusters; c++) begin : gen_chk
     // One request wire at a time; it rises only with the acknowledge low and not while
-    // recovering, stays until the acknowledge and falls only then.
+    // the reset release is pending, stays until the acknowledge and falls only then.
     a_one_req :
     assert property (!(set_q[c] && clr_q[c]));
     a_req_rise :
-    assert property ($rose(set_q[c] || clr_q[c]) |-> $past(!wr_ack_s_i[c] && !recovering_i));
+    assert property ($rose(
+        set_q[c] || clr_q[c]
+    ) |-> $past(
+        !wr_ack_s_i[c] && !rst_release_pending_i
+    ));
     a_req_hold :
     assert property ((set_q[c] || clr_q[c]) && !wr_ack_s_i[c] |=> $stable({set_q[c], clr_q[c]}));
     a_req_fall :

@@ -11,8 +11,8 @@
 // output is a flop. The power status takes a synchronized always-on value only after it was the
 // same in two consecutive cycles.
 // Handshakes: four-phase with the always-on half (pq_req against accept/deny and resumed); one
-// gw_resume_o pulse per request, answered by one gw_resume_done_i pulse. fresh_o (set by the
-// fabric reset) against fresh_ack_s_i: until the acknowledge has come and gone, PIdle takes no
+// gw_resume_o pulse per request, answered by one gw_resume_done_i pulse. rst_flag_o (set by the
+// fabric reset) against rst_flag_ack_s_i: until the acknowledge has come and gone, PIdle takes no
 // request, so a pq_req left high from before the reset never starts a decision, and the ports
 // stay held (from the reset on), so none takes a request while the channel may be stopped.
 module esk_power_fab #(
@@ -30,9 +30,9 @@ module esk_power_fab #(
     /* verilator lint_on SYNCASYNCNET */
     // Always-on half: quiesce request (synchronized); the answer levels and busy (flops)
     input  logic                                   pq_req_s_i,
-    // Always-on half: fresh from a fabric reset (a flop) and its acknowledge (synchronized)
-    output logic                                   fresh_o,
-    input  logic                                   fresh_ack_s_i,
+    // Always-on half: the reset flag of a fabric reset (a flop) and its acknowledge (synchronized)
+    output logic                                   rst_flag_o,
+    input  logic                                   rst_flag_ack_s_i,
     output logic                                   acc_o,
     output logic                                   deny_imsic_o,
     output logic                                   deny_aplic_o,
@@ -51,8 +51,8 @@ module esk_power_fab #(
     input  logic                 [NumClusters-1:0] cluster_idle_i,
     // Every cluster quiesce handshake at rest and no clctrl write in flight (esk_power_cluster)
     input  logic                                   cluster_rest_i,
-    // Recovering from a fabric reset: fresh, or its acknowledge not yet seen low
-    output logic                                   recovering_o,
+    // Reset release pending: the reset flag, or its acknowledge not yet seen low
+    output logic                                   rst_release_pending_o,
     // Slave-port register slices: hold (a flop); a new AW or AR waits at the held port
     output logic                                   hold_o,
     input  logic                                   imsic_req_pending_i,
@@ -75,6 +75,10 @@ module esk_power_fab #(
 
   localparam int unsigned SettleW = $clog2(QuiesceSettle + 1);
   localparam int unsigned TimeoutW = $clog2(QuiesceTimeout);
+  // Cycles after the fabric reset until pq_req_s shows a value sampled after it (the stages of its
+  // synchronizer in esk_power; before that it shows the synchronizer's reset value).
+  localparam int unsigned SyncWaitCycles = 2;
+  localparam int unsigned SyncWaitW = $clog2(SyncWaitCycles + 1);
 
   typedef enum logic [2:0] {
     PIdle     = 3'd0,  // no request: ports free, every level low
@@ -91,48 +95,47 @@ module esk_power_fab #(
     esk_pkg::esk_qdeny_e  cause;
   } pwr_status_t;
 
-  fab_state_e                 state_d;
-  fab_state_e                 state_q;
-  logic                       hold_d;
-  logic                       hold_q;
-  logic                       acc_d;
-  logic                       acc_q;
-  logic                       deny_imsic_d;
-  logic                       deny_imsic_q;
-  logic                       deny_aplic_d;
-  logic                       deny_aplic_q;
-  logic                       deny_busy_d;
-  logic                       deny_busy_q;
-  logic                       resumed_d;
-  logic                       resumed_q;
-  logic                       resume_d;
-  logic                       resume_q;
-  logic                       busy_q;
-  logic                       fresh_d;
-  logic                       fresh_q;
-  logic                       recovering;
-  // Cycles since the fabric reset, up to the first in which pq_req_s shows a value sampled after
-  // it (the synchronizer's reset value before).
-  logic        [         1:0] warm_d;
-  logic        [         1:0] warm_q;
-  logic                       warm_done;
-  logic        [ SettleW-1:0] settle_cnt_d;
-  logic        [ SettleW-1:0] settle_cnt_q;
-  logic        [TimeoutW-1:0] timeout_cnt_d;
-  logic        [TimeoutW-1:0] timeout_cnt_q;
-  pwr_status_t                status_s;
-  pwr_status_t                status_prev_q;
-  pwr_status_t                status_d;
-  pwr_status_t                status_q;
-  logic                       light_idle_q;
+  fab_state_e                  state_d;
+  fab_state_e                  state_q;
+  logic                        hold_d;
+  logic                        hold_q;
+  logic                        acc_d;
+  logic                        acc_q;
+  logic                        deny_imsic_d;
+  logic                        deny_imsic_q;
+  logic                        deny_aplic_d;
+  logic                        deny_aplic_q;
+  logic                        deny_busy_d;
+  logic                        deny_busy_q;
+  logic                        resumed_d;
+  logic                        resumed_q;
+  logic                        resume_d;
+  logic                        resume_q;
+  logic                        busy_q;
+  logic                        rst_flag_d;
+  logic                        rst_flag_q;
+  logic                        rst_release_pending;
+  // Cycles since the fabric reset, up to SyncWaitCycles.
+  logic        [SyncWaitW-1:0] sync_wait_d;
+  logic        [SyncWaitW-1:0] sync_wait_q;
+  logic                        sync_settled;
+  logic        [  SettleW-1:0] settle_cnt_d;
+  logic        [  SettleW-1:0] settle_cnt_q;
+  logic        [ TimeoutW-1:0] timeout_cnt_d;
+  logic        [ TimeoutW-1:0] timeout_cnt_q;
+  pwr_status_t                 status_s;
+  pwr_status_t                 status_prev_q;
+  pwr_status_t                 status_d;
+  pwr_status_t                 status_q;
+  logic                        light_idle_q;
 
   // ---------------------------------------------------------------------------------------------
   // Idle, settle and timeout
   // ---------------------------------------------------------------------------------------------
-  logic                       all_idle;
-  logic                       settle_ok;
-  logic                       settle_done;
-  logic                       timeout;
+  logic                        all_idle;
+  logic                        settle_ok;
+  logic                        settle_done;
+  logic                        timeout;
 
   always_comb begin : p_idle
     all_idle = ingress_idle_i && aplic_idle_i && notifier_idle_i && router_idle_i &&
@@ -155,19 +158,19 @@ module esk_power_fab #(
   // ---------------------------------------------------------------------------------------------
   // Quiesce state machine and its levels
   // ---------------------------------------------------------------------------------------------
-  // Recovery from a fabric reset: fresh stays high until the always-on half acknowledges it, and
-  // no request is taken until that acknowledge has fallen again.
-  always_comb begin : p_fresh_next
-    fresh_d    = fresh_q && !fresh_ack_s_i;
-    recovering = fresh_q || fresh_ack_s_i;
-    warm_done  = warm_q == 2'd2;
-    warm_d     = warm_done ? warm_q : warm_q + 2'd1;
+  // Release from a fabric reset: the reset flag stays high until the always-on half acknowledges
+  // it, and no request is taken until that acknowledge has fallen again.
+  always_comb begin : p_rst_flag_next
+    rst_flag_d          = rst_flag_q && !rst_flag_ack_s_i;
+    rst_release_pending = rst_flag_q || rst_flag_ack_s_i;
+    sync_settled        = sync_wait_q == SyncWaitW'(SyncWaitCycles);
+    sync_wait_d         = sync_settled ? sync_wait_q : sync_wait_q + SyncWaitW'(1);
   end
 
   always_comb begin : p_state_next
     state_d = state_q;
     unique case (state_q)
-      PIdle:     if (pq_req_s_i && !recovering) state_d = PHold;
+      PIdle:     if (pq_req_s_i && !rst_release_pending) state_d = PHold;
       PHold: begin
         if (!pq_req_s_i) state_d = PResume;
         else if (imsic_req_pending_i || aplic_req_pending_i || settle_done || timeout) begin
@@ -202,9 +205,9 @@ module esk_power_fab #(
       deny_busy_d  = 1'b0;
       resumed_d    = 1'b0;
     end
-    // In reset and until pq_req_s is known the ports are held; during the recovery they stay
+    // In reset and until pq_req_s is known the ports are held; while the reset release is pending they stay
     // held while the always-on half keeps a quiesce request (it does so only in Q_STOPPED).
-    hold_d   = (state_d != PIdle) || ((fresh_d || fresh_ack_s_i) && (!warm_done || pq_req_s_i));
+    hold_d   = (state_d != PIdle) || ((rst_flag_d || rst_flag_ack_s_i) && (!sync_settled || pq_req_s_i));
     resume_d = (state_q == PResume) && (state_d == PWaitDone);
   end
 
@@ -230,8 +233,8 @@ module esk_power_fab #(
       resumed_q     <= 1'b0;
       resume_q      <= 1'b0;
       busy_q        <= 1'b0;
-      fresh_q       <= 1'b1;
-      warm_q        <= '0;
+      rst_flag_q    <= 1'b1;
+      sync_wait_q   <= '0;
       settle_cnt_q  <= '0;
       timeout_cnt_q <= '0;
       status_prev_q <= '{qstate: esk_pkg::QRun, denied: 1'b0, cause: esk_pkg::QDenyNone};
@@ -247,8 +250,8 @@ module esk_power_fab #(
       resumed_q     <= resumed_d;
       resume_q      <= resume_d;
       busy_q        <= !all_idle;
-      fresh_q       <= fresh_d;
-      warm_q        <= warm_d;
+      rst_flag_q    <= rst_flag_d;
+      sync_wait_q   <= sync_wait_d;
       settle_cnt_q  <= settle_cnt_d;
       timeout_cnt_q <= timeout_cnt_d;
       status_prev_q <= status_s;
@@ -257,20 +260,20 @@ module esk_power_fab #(
     end
   end
 
-  assign acc_o            = acc_q;
-  assign deny_imsic_o     = deny_imsic_q;
-  assign deny_aplic_o     = deny_aplic_q;
-  assign deny_busy_o      = deny_busy_q;
-  assign resumed_o        = resumed_q;
-  assign busy_o           = busy_q;
-  assign fresh_o          = fresh_q;
-  assign recovering_o     = recovering;
-  assign hold_o           = hold_q;
-  assign gw_resume_o      = resume_q;
-  assign pwr_qstate_o     = status_q.qstate;
-  assign pwr_denied_o     = status_q.denied;
-  assign pwr_deny_cause_o = status_q.cause;
-  assign pwr_light_idle_o = light_idle_q;
+  assign acc_o                 = acc_q;
+  assign deny_imsic_o          = deny_imsic_q;
+  assign deny_aplic_o          = deny_aplic_q;
+  assign deny_busy_o           = deny_busy_q;
+  assign resumed_o             = resumed_q;
+  assign busy_o                = busy_q;
+  assign rst_flag_o            = rst_flag_q;
+  assign rst_release_pending_o = rst_release_pending;
+  assign hold_o                = hold_q;
+  assign gw_resume_o           = resume_q;
+  assign pwr_qstate_o          = status_q.qstate;
+  assign pwr_denied_o          = status_q.denied;
+  assign pwr_deny_cause_o      = status_q.cause;
+  assign pwr_light_idle_o      = light_idle_q;
 
   initial begin : p_param_check
     if (esk_pkg::cfg_error(Cfg) != "") begin
@@ -310,18 +313,19 @@ module esk_power_fab #(
   assert property (gw_resume_o |-> gw_wait_resume_i ##1 !gw_resume_o);
   a_resume_once :
   assert property (gw_resume_o |-> state_q == PWaitDone && resumed_q);
-  // Fresh from reset only in PIdle (the reset's state); no request taken while recovering.
-  a_fresh_idle :
-  assert property (fresh_q |-> state_q == PIdle);
-  a_no_take_recovering :
-  assert property (state_q == PIdle && recovering |=> state_q == PIdle);
-  // The hold covers every state but PIdle, and the recovery from a fabric reset.
+  // The reset flag only in PIdle (the reset's state); no request taken while the release is
+  // pending.
+  a_rst_flag_idle :
+  assert property (rst_flag_q |-> state_q == PIdle);
+  a_no_take_rst_pending :
+  assert property (state_q == PIdle && rst_release_pending |=> state_q == PIdle);
+  // The hold covers every state but PIdle, and the release from a fabric reset.
   a_hold_state :
   assert property ((state_q != PIdle) |-> hold_o);
-  a_hold_recovering :
-  assert property (recovering && pq_req_s_i |=> hold_o);
+  a_hold_rst_pending :
+  assert property (rst_release_pending && pq_req_s_i |=> hold_o);
   a_hold_only :
-  assert property (hold_o |-> (state_q != PIdle) || $past(recovering));
+  assert property (hold_o |-> (state_q != PIdle) || $past(rst_release_pending));
   // Known outputs after reset.
   a_known :
   assert property (!$isunknown(
@@ -332,8 +336,8 @@ module esk_power_fab #(
         deny_busy_o,
         resumed_o,
         busy_o,
-        fresh_o,
-        recovering_o,
+        rst_flag_o,
+        rst_release_pending_o,
         hold_o,
         gw_resume_o,
         pwr_qstate_o,

@@ -5,16 +5,17 @@
 // from the fabric half (set_req_s_i or clr_req_s_i, answered by wr_ack_o); SLEEP runs the
 // cluster quiesce handshake with the CSR channel (ClAwake, ClQuiesce, ClAsleep, ClRelease);
 // ASLEEP from the acknowledge after SLEEP = 1 until the acknowledge falls after SLEEP = 0.
-// want_o[c]: the cluster is ASLEEP (in every state from the acknowledge until it is awake again)
+// wake_cond_o[c] (the wake condition): the cluster is ASLEEP (in every state from the acknowledge until it is awake again)
 // and one of its harts has an interrupt line high (line_s_i); asleep_o also masks the cluster's
 // CSR request activity.
 // Latency: every registered output is loaded from the next state: a write request seen at A0
-// sets SLEEP, the acknowledge and the quiesce request at A0; want_o is combinational from the
+// sets SLEEP, the acknowledge and the quiesce request at A0; wake_cond_o is combinational from the
 // state and the synchronized line, so the wake request flop follows one cycle later.
 // Handshakes: set/clr request against wr_ack_o, four-phase; quiesce_req_o against
 // quiesce_ack_s_i four-phase (rise only with the acknowledge low, fall only after it was high).
-// A fabric reset (recover_i) clears the CSR channel's side of the handshake: no transition is
-// taken on the acknowledge while recovering, and a release in progress is quiesced again.
+// A fabric reset (rst_release_pending_i) clears the CSR channel's side of the handshake: no
+// transition is taken on the acknowledge while its release is pending, and a release in progress
+// is quiesced again.
 module esk_power_sleep #(
     parameter int unsigned NumClusters = 1
 ) (
@@ -33,13 +34,13 @@ module esk_power_sleep #(
     // CSR channel, synchronized acknowledge; quiesce request (flops, synchronized there)
     output logic [NumClusters-1:0] quiesce_req_o,
     input  logic [NumClusters-1:0] quiesce_ack_s_i,
-    // Fabric half is recovering from a fabric reset (esk_power_aon)
-    input  logic                   recover_i,
+    // Fabric half is rst_release_pending from a fabric reset (esk_power_aon)
+    input  logic                   rst_release_pending_i,
     // Interrupt line OR of each cluster's harts, synchronized
     input  logic [NumClusters-1:0] line_s_i,
     // ASLEEP (flops); wake condition (combinational from flops)
     output logic [NumClusters-1:0] asleep_o,
-    output logic [NumClusters-1:0] want_o
+    output logic [NumClusters-1:0] wake_cond_o
 );
 
   typedef enum logic [1:0] {
@@ -60,8 +61,8 @@ module esk_power_sleep #(
   logic      [NumClusters-1:0] asleep_d;
   logic      [NumClusters-1:0] asleep_q;
   // The acknowledge was low in the previous cycle too: a fall caused by a fabric reset reaches
-  // this side at most one cycle before recover_i, so two cycles low with no recovery is a real
-  // release.
+  // this side at most one cycle before rst_release_pending_i, so two cycles low with no reset
+  // release pending is a real release.
   logic      [NumClusters-1:0] ack_low_q;
 
   // clctrl writes: one request at a time per cluster; the value is the request wire.
@@ -86,18 +87,18 @@ module esk_power_sleep #(
       state_d[c] = state_q[c];
       unique case (state_q[c])
         ClAwake: begin
-          if (sleep_d[c] && !quiesce_ack_s_i[c] && !recover_i) state_d[c] = ClQuiesce;
+          if (sleep_d[c] && !quiesce_ack_s_i[c] && !rst_release_pending_i) state_d[c] = ClQuiesce;
         end
-        ClQuiesce: if (quiesce_ack_s_i[c] && !recover_i) state_d[c] = ClAsleep;
+        ClQuiesce: if (quiesce_ack_s_i[c] && !rst_release_pending_i) state_d[c] = ClAsleep;
         // The request falls only after the acknowledge, also after a fabric reset repeated the
         // quiesce (the CSR channel's timeout ends it without a hart clock).
         ClAsleep: begin
-          if (!sleep_q[c] && quiesce_ack_s_i[c] && !recover_i) state_d[c] = ClRelease;
+          if (!sleep_q[c] && quiesce_ack_s_i[c] && !rst_release_pending_i) state_d[c] = ClRelease;
         end
         ClRelease: begin
-          // A fabric reset ends the CSR channel's release without its halves leaving reset:
+          // A fabric reset ends the CSR channel's release without its halves exit_phase reset:
           // quiesce again and release once more, so that the exit still waits for them.
-          if (recover_i) state_d[c] = ClQuiesce;
+          if (rst_release_pending_i) state_d[c] = ClQuiesce;
           else if (!quiesce_ack_s_i[c] && ack_low_q[c]) state_d[c] = ClAwake;
         end
         default:   state_d[c] = ClAwake;
@@ -109,9 +110,9 @@ module esk_power_sleep #(
     end
   end
 
-  always_comb begin : p_want
+  always_comb begin : p_wake_cond
     for (int unsigned c = 0; c < NumClusters; c++) begin
-      want_o[c] = asleep_q[c] && line_s_i[c];
+      wake_cond_o[c] = asleep_q[c] && line_s_i[c];
     end
   end
 
@@ -163,21 +164,29 @@ module esk_power_sleep #(
     assert property (!$stable(sleep_o[c]) |-> $rose(wr_ack_o[c]));
     // Cluster quiesce four-phase order.
     a_req_rise :
-    assert property ($rose(quiesce_req_o[c]) |-> $past(!quiesce_ack_s_i[c] || recover_i));
+    assert property ($rose(
+        quiesce_req_o[c]
+    ) |-> $past(
+        !quiesce_ack_s_i[c] || rst_release_pending_i
+    ));
     a_req_fall :
-    assert property ($fell(quiesce_req_o[c]) |-> $past(quiesce_ack_s_i[c] && !recover_i));
+    assert property ($fell(
+        quiesce_req_o[c]
+    ) |-> $past(
+        quiesce_ack_s_i[c] && !rst_release_pending_i
+    ));
     // ASLEEP only after an acknowledge; it ends only in ClAwake.
     a_asleep_rise :
     assert property ($rose(asleep_o[c]) |-> $past(quiesce_ack_s_i[c]));
     a_asleep_fall :
     assert property ($fell(asleep_o[c]) |-> state_q[c] == ClAwake);
     // The wake condition only while ASLEEP, never in ClAwake.
-    a_want_phase :
-    assert property (want_o[c] |-> asleep_o[c] && state_q[c] != ClAwake);
+    a_wake_cond_phase :
+    assert property (wake_cond_o[c] |-> asleep_o[c] && state_q[c] != ClAwake);
   end
 
   a_known :
-  assert property (!$isunknown({sleep_o, wr_ack_o, quiesce_req_o, asleep_o, want_o}));
+  assert property (!$isunknown({sleep_o, wr_ack_o, quiesce_req_o, asleep_o, wake_cond_o}));
 `endif
 
 endmodule

@@ -1,13 +1,13 @@
 `default_nettype none
 // esk_power_wake: the per-cluster wake request state machines of the power and quiesce
 // controller, in the always-on clock.
-// Function: for each cluster c, on the wake condition (want_i: the cluster ASLEEP and
+// Function: for each cluster c, on the wake condition (wake_cond_i: the cluster ASLEEP and
 // an interrupt deliverable to one of its harts, from esk_power_sleep) runs four-phase handshakes
 // on wake_req_o[c] / wake_ack_i[c] (ack_s_i synchronized): WIdle, WReq (request high until the
 // acknowledge is high), WAck (until it is low), then WIdle again, so that a new request follows
 // each acknowledge's fall for as long as the condition holds. wake_busy_o: a wake is in
 // progress or about to start.
-// Latency: wake_req_o[c] is a flop loaded from the next state: it rises one cycle after want_i
+// Latency: wake_req_o[c] is a flop loaded from the next state: it rises one cycle after wake_cond_i
 // is high with the acknowledge low.
 // Handshakes: four-phase; the request rises only while the acknowledge is seen low, falls only
 // after it was seen high, and does not rise again before the acknowledge was seen low.
@@ -21,7 +21,7 @@ module esk_power_wake #(
     input  logic                   rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // Sleep state machines: wake condition
-    input  logic [NumClusters-1:0] want_i,
+    input  logic [NumClusters-1:0] wake_cond_i,
     // Wake pairs: acknowledge (synchronized) and request (flops)
     input  logic [NumClusters-1:0] ack_s_i,
     output logic [NumClusters-1:0] wake_req_o,
@@ -45,14 +45,14 @@ module esk_power_wake #(
     for (int unsigned c = 0; c < NumClusters; c++) begin
       state_d[c] = state_q[c];
       unique case (state_q[c])
-        WIdle:   if (want_i[c] && !ack_s_i[c]) state_d[c] = WReq;
+        WIdle:   if (wake_cond_i[c] && !ack_s_i[c]) state_d[c] = WReq;
         WReq:    if (ack_s_i[c]) state_d[c] = WAck;
         WAck:    if (!ack_s_i[c]) state_d[c] = WIdle;
         default: state_d[c] = WIdle;
       endcase
       req_d[c] = state_d[c] == WReq;
       busy[c]  = (state_q[c] == WReq) || (state_q[c] == WAck) ||
-                 ((state_q[c] == WIdle) && want_i[c]);
+                 ((state_q[c] == WIdle) && wake_cond_i[c]);
     end
   end
 
@@ -91,10 +91,10 @@ module esk_power_wake #(
     a_no_rise_before_ack_low :
     assert property (state_q[c] == WAck |-> !wake_req_o[c]);
     // A request only on the wake condition; the condition with the acknowledge low starts one.
-    a_req_on_want :
-    assert property ($rose(wake_req_o[c]) |-> $past(want_i[c]));
-    a_want_served :
-    assert property (want_i[c] && state_q[c] == WIdle && !ack_s_i[c] |=> wake_req_o[c]);
+    a_req_on_wake_cond :
+    assert property ($rose(wake_req_o[c]) |-> $past(wake_cond_i[c]));
+    a_wake_cond_served :
+    assert property (wake_cond_i[c] && state_q[c] == WIdle && !ack_s_i[c] |=> wake_req_o[c]);
   end
 
   a_known :

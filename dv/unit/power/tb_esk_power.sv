@@ -387,7 +387,7 @@ module tb_esk_power;
   task automatic wait_fabric_idle(string what);
     int n;
     n = 0;
-    while (hold !== 1'b0 || i_dut.i_fab.recovering !== 1'b0 || rst_fab_n !== 1'b1) begin
+    while (hold !== 1'b0 || i_dut.i_fab.rst_release_pending !== 1'b0 || rst_fab_n !== 1'b1) begin
       @(posedge clk_aon);
       if (++n > WaitBound) fail({"the fabric half does not return to PIdle: ", what});
     end
