@@ -283,7 +283,7 @@ Ports (wrapper)
    ``src_idle_o``       out   logic     No transaction outstanding on the requester side.
    ``dst_clk_i``        in    logic     Responder clock.
    ``dst_rst_ni``       in    logic     Responder-side reset (from an ``esk_rst_sync``).
-   ``dst_req_o``        out   req_t     Request payload; meaningful only while valid.
+   ``dst_req_o``        out   req_t     Request payload; held from valid to the response.
    ``dst_req_valid_o``  out   logic     Request valid.
    ``dst_req_ready_i``  in    logic     Request ready.
    ``dst_rsp_i``        in    rsp_t     Response payload.
@@ -315,9 +315,13 @@ Handshake rules
      transfer. The crossing does so for ``src_rsp_o`` and ``dst_req_o``; it expects it of
      ``src_req_i`` and ``dst_rsp_i``.
    * ``src_req_ready_o`` is high only while idle, so there is at most one transaction in flight.
-   * ``dst_req_o`` is the source's held register seen through an unsynchronized path. Only flops
-     enabled by the request handshake may load it; a flop that loads it in other cycles can go
-     metastable while a new request is launched.
+   * ``dst_req_o`` is the source's held register seen through an unsynchronized path. It holds
+     from the toggle edge until the source has taken the response (or both halves were reset):
+     flops may load it, through logic, from the request handshake until the destination's
+     response handshake, and never after ``dst_rsp_ready_o`` has fallen without one (a reset of
+     the destination half) until the next request; a flop that loads it in other cycles can go
+     metastable while a new request is launched. The CSR channel's engine reads it in this way
+     and keeps no copy.
 
 Reset rule
    The two halves are reset together. The power controller (or whatever drives the resets)

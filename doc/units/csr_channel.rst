@@ -281,8 +281,9 @@ QsRelease      the reset and the stop are released in one edge; the acknowledge 
                the hart clock) have left reset: QsRun
 =============  ===================================================================================
 
-Constants (parameters of ``esk_csr_quiesce``, set by ``esk_csr_channel``; part of this
-specification): ``StopTimeout`` 128 fabric cycles, ``SettleCycles`` 4.
+Constants (parameters of ``esk_csr_quiesce``, set by ``esk_csr_channel`` from its
+``QuiesceStopTimeout`` and ``QuiesceSettleCycles``; part of this specification): ``StopTimeout``
+128 fabric cycles, ``SettleCycles`` 4.
 
 No duplicate on the quiesce path: the take toggle changes last at the hart edge where the port
 closes, so when QsSettle ends, owed is low exactly when the hart has taken the answer, and the
@@ -669,25 +670,44 @@ accesses, and with every hart of a cluster claiming at once the later claims wou
 earlier ones' execute and capture cycles on top of the 7 to 8 hart cycles of one claim response,
 against the requirements' 8.
 
+Unit-alone synthesis at tensor-array: the OpenROAD flow's synthesis step on ASAP7 with this
+repository's ``syn/config.mk`` (``make -C $FLOW_HOME DESIGN_CONFIG=syn/config.mk
+ESK_CFG=esk_pkg::EskCfgTensorArray ESK_CONFIG=tensor ESK_TOP=<wrapper> ESK_EXTRA_FILES=<wrapper
+file> NUM_CORES=2 synth``, the wrapper a module with the channel's ports that instantiates
+``esk_csr_channel`` with the structs of ``ESK_TYPEDEF_ALL``; not part of the repository), figures
+from the flow's ``synth_stat.txt``; no timing was run on these netlists.
+
+=========================================================== =========== ======== ========
+design                                                      area (um2)  cells    flops
+=========================================================== =========== ======== ========
+before: 64-bit operand and mask, a request copy per engine  13,197.7    96,957   12,950
+after: XLEN data and half enables, no request copy          8,838.1     64,359   8,958
+=========================================================== =========== ======== ========
+
+Yosys before mapping counts 3,984 fewer flop bits, per source file: 3,488 in the engines
+(the request copy, the 64-bit mask, the unused bits of the old value; 159 to 50 bits per hart) and
+496 in the bank ports (62 bits per port's output register). What remains per hart is mostly the
+crossing's held request and answer (about 90 and 65 bits) and the line synchronizers.
+
 Unit-boundary paths
 -------------------
 
-OpenSTA's unconstrained search from every input port to every output port of the unit-alone
-netlist (``find_timing_paths -from [all_inputs] -to [all_outputs] -unconstrained``) finds 18
-paths, all from ``claim_ready_i`` to ``claim_req_valid_o`` and ``claim_req_o``, in the netlist of
-the design before the area change: the claim port's round robin over the harts whose bank is ready. No other input
-reaches an output (``cluster_clk_req_o`` is a flop of ``clk_i``). The path stays (the unit layout of an
-earlier design by ``make pnr``, half-period delays on every port, failed on it by 168.1 ps at the
-slow corner): the claim port's contract with the file
-bank is that a claim is sent only to a bank whose ``claim_ready_i`` is high and is captured in its
-cycle, and the bank's claim ready can fall without a claim (a starvation guard that fires), so
-the channel cannot choose a claim from its own flops alone. Removing the path needs one change in
-the file bank: a claim ready that falls only by a capture (the holding register's busy flag; a
-fired guard then orders the guarded operation before the held claim instead of refusing the
-capture). The channel would then register the bank readies and send a claim only to a bank that
-was ready in the previous cycle and was not captured in it, which is ready now; an isolated claim
-keeps its latency (its bank's ready has long been registered) and a bank takes one claim per three
-cycles instead of two, which the one-claim-per-cycle port does not notice with eight banks.
+OpenSTA's unconstrained search from every input port to every output port of the unit-alone netlist
+(``find_timing_paths -from [all_inputs] -to [all_outputs] -unconstrained``) finds 18 paths, all from
+``claim_ready_i`` to ``claim_req_valid_o`` and ``claim_req_o``, in both netlists of the table above:
+the claim port's round robin over the harts whose bank is ready. No other input reaches an output
+(``cluster_clk_req_o`` is a flop of ``clk_i``). The path stays (the unit layout of an earlier design
+by ``make pnr``, half-period delays on every port, failed on it by 168.1 ps at the slow corner): the
+claim port's contract with the file bank is that a claim is sent only to a bank whose
+``claim_ready_i`` is high and is captured in its cycle, and the bank's claim ready can fall without
+a claim (a starvation guard that fires), so the channel cannot choose a claim from its own flops
+alone. Removing the path needs one change in the file bank: a claim ready that falls only by a
+capture (the holding register's busy flag; a fired guard then orders the guarded operation before
+the held claim instead of refusing the capture). The channel would then register the bank readies
+and send a claim only to a bank that was ready in the previous cycle and was not captured in it,
+which is ready now; an isolated claim keeps its latency (its bank's ready has long been registered)
+and a bank takes one claim per three cycles instead of two, which the one-claim-per-cycle port does
+not notice with eight banks.
 
 Assertions
 ----------

@@ -9,8 +9,10 @@
 // edge that captured it (one more if the first synchronizer flop resolves late). The response
 // toggle leaves the response's capture edge.
 // Handshakes: request when dst_req_valid_o && dst_req_ready_i; dst_req_valid_o and dst_req_o
-// hold until then. dst_req_o is only meaningful while dst_req_valid_o is high: flops loading it
-// must be enabled by the request handshake. Response when dst_rsp_valid_i && dst_rsp_ready_o;
+// hold until then. dst_req_o (the source's held register) holds from dst_req_valid_o until the
+// source has taken the response: flops may load it from the request handshake until the response
+// handshake, never after dst_rsp_ready_o fell without one. Response when dst_rsp_valid_i &&
+// dst_rsp_ready_o;
 // dst_rsp_ready_o is high from the request handshake until the response handshake. The
 // responder keeps dst_rsp_valid_i and dst_rsp_i stable until accepted.
 // Asynchronous signals: async_req_toggle_i (synchronized here), async_req_data_i (not
