@@ -99,6 +99,11 @@ module esk_csr_channel #(
 
   localparam int unsigned HartsPerCluster = Cfg.HartsPerCluster;
   localparam int unsigned SyncStages = 2;
+  // The cluster quiesce (esk_csr_quiesce): fabric cycles the stop waits for the hart ports to
+  // close (a stopped hart clock never closes them), and fabric cycles from their closing to the
+  // crossing reset (the last take is confirmed meanwhile).
+  localparam int unsigned QuiesceStopTimeout = 128;
+  localparam int unsigned QuiesceSettleCycles = 4;
   localparam int unsigned LineW = NumGuests + 3;  // {sgeip, geip, seip, meip}
   localparam int unsigned HgeW = (NumGuests < Cfg.HartXlen) ? NumGuests : Cfg.HartXlen - 1;
   localparam int unsigned BankW = $clog2(NumBanks);
@@ -106,6 +111,8 @@ module esk_csr_channel #(
   localparam int unsigned RowPadW = esk_pkg::row_pad_w(Cfg);
   localparam int unsigned KeyW = esk_pkg::row_key_w(Cfg);
   localparam int unsigned RowIdW = 6;  // identity bits within a row
+  // esk_bank_csr_req_t: hart, file, row, eie, func, XLEN-bit data, two half enables.
+  localparam int unsigned BankReqW = HartW + FileW + RowW + 1 + 2 + Cfg.HartXlen + 2;
 
   // Bank of a row of hart h's file f (the file bank's mapping, esk_pkg::row_bank).
   function automatic logic [BankW-1:0] bank_of(int unsigned hart, logic [FileW-1:0] file,
@@ -556,8 +563,8 @@ module esk_csr_channel #(
     // the owed claims, acknowledge; release on the request's fall.
     esk_csr_quiesce #(
         .NumEngines  (HartsPerCluster),
-        .StopTimeout (128),
-        .SettleCycles(4)
+        .StopTimeout (QuiesceStopTimeout),
+        .SettleCycles(QuiesceSettleCycles)
     ) i_quiesce (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
@@ -734,7 +741,7 @@ module esk_csr_channel #(
     if (esk_pkg::cfg_error(Cfg) != "") begin
       $fatal(1, "esk_csr_channel %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
     end
-    if ($bits(bank_csr_req_t) != HartW + FileW + esk_pkg::row_w(Cfg) + 1 + 2 + 64 + 64) begin
+    if ($bits(bank_csr_req_t) != BankReqW) begin
       $fatal(1, "esk_csr_channel %m: bank_csr_req_t is not esk_bank_csr_req_t of Cfg");
     end
     if ($bits(claim_req_t) != HartW + FileW + IdW) begin
