@@ -82,14 +82,16 @@ port                     dir   meaning
                                domain's SM of each source, from the APLIC's registers
 ``src_mode_chg_i``       in    ``[NumSources:0]``: first cycle of a new SM or owner (APLIC)
 ``rect_level_o``         out   ``[NumSources:0]``: rectified input; combinational from flops
+                               of the unit (no input port reaches it without a flop)
 ``rect_rise_o``          out   ``[NumSources:0]``: one-cycle pulse per rising rectified edge
-                               (or per take, see below); combinational from flops
+                               (or per take, see below); combinational from flops of the unit
 ``aon_arm_i``            in    always-on domain, power controller: record while armed
 ``aon_freeze_i``         in    always-on domain, power controller: stop recording and hold
 ``aon_activity_o``       out   always-on domain, registered: a transition of a source in an
                                edge or level mode was seen while armed
 ``aon_activity_next_o``  out   always-on domain, combinational from the always-on slice's flops
-                               and synchronizer: the next value of ``aon_activity_o`` (the
+                               and synchronizers only (not from ``aon_arm_i`` or
+                               ``aon_freeze_i``): the next value of ``aon_activity_o`` (the
                                power controller's QACTIVE flop takes it, see below)
 ``aon_recording_o``      out   always-on domain, from the state flop: the always-on slice
                                records (StStart or StRecord)
@@ -130,10 +132,15 @@ Level0             7          inverted input       input 1 to 0
 
 Edge detection compares the synchronized raw input with the raw reference ``ref_q`` (the
 previous sample): ``rise = rectified(now) & (now != ref_q)``. Both sides are rectified with the
-current mode, so a mode change alone never makes an edge. In the cycle in which
-``src_mode_chg_i`` is high the outputs of that source are rectified with the new mode against
-the old reference (the APLIC ignores them in that cycle) and ``ref_q`` is loaded with the
-current sample, so detection in the new mode starts from the input as it is.
+same mode, so a mode change alone never makes an edge. The fabric slice rectifies with its own
+register of the APLIC's mode (``mode_q``, loaded every cycle from ``src_mode_i``), so that no
+path runs from the ``src_mode_i`` port to ``rect_level_o`` or ``rect_rise_o`` (the unit-boundary
+rule of the integration guide, section "Layout"). In the cycle in which ``src_mode_chg_i`` is
+high the outputs of that source are therefore still rectified with the old mode (the APLIC
+ignores them in that cycle), and ``ref_q`` is loaded with the current sample; from the next
+cycle on the source is rectified with the new mode and detects against that sample, so
+detection in the new mode starts from the input as it was at the change. No cycle is added to
+the path from the input to the APLIC.
 
 
 Fabric pipeline
@@ -144,14 +151,17 @@ cycle       what happens (fabric clock running, detector not held)
 ==========  ===============================================================================
 F1          first synchronizer flop captures the input change
 F2          second flop; ``irq_sync`` shows the new level
-F2 to F3    ``rect_level_o`` and ``rect_rise_o`` (combinational: mode decode, XOR, AND)
+F2 to F3    ``rect_level_o`` and ``rect_rise_o`` (combinational from the registered mode,
+            the synchronizer and ``ref_q``: XOR, AND)
 F3          the APLIC's pending register takes the rise; ``ref_q`` takes the new sample
 ==========  ===============================================================================
 
 This is the F1 to F3 part of the architecture's 14-cycle budget (wired edge to IMSIC pending).
 A level held for two fabric cycles is sampled at least once and is seen. Everything between the
 synchronizer and the APLIC's pending flop is a few gate levels plus the fan-out of the hold
-signal (one bit to all sources).
+signal (one bit to all sources); in a unit laid out alone (make pnr) the gateway's share is the
+path from its flops to the ``rect_level_o`` and ``rect_rise_o`` ports, within half the fabric
+period.
 
 
 Always-on pipeline
@@ -170,16 +180,22 @@ This is the architecture's "deep idle to QACTIVE on a wired edge" of three alway
 power controller's QACTIVE flop takes ``aon_activity_next_o``, the D input of the activity flop,
 as one term of its own D input, so QACTIVE rises at the same edge A3 as ``aon_activity_o``: the
 two flops are one stage, duplicated so that the gateway's output keeps its meaning without the
-power controller's other terms. The OR over the sources (NumSources inputs, 512 at tensor-array)
-and the power controller's OR of a few more terms fit the 10 ns always-on period. Activity counts any
-transition, rising or falling, of a source whose mode is an edge or level mode (the fabric's
-registered mode bit, static while the fabric clock is stopped). Sources in Inactive, Detached or
-a reserved mode raise no activity. Activity stays high until the slice is disarmed.
+power controller's other terms. ``aon_activity_next_o`` is computed from the always-on slice's
+state flop, sample flop, flags and synchronizers only, not from ``aon_arm_i``: in a unit laid out
+alone (make pnr) it leaves the unit within half the always-on period (the OR over the sources,
+NumSources inputs, 512 at tensor-array), and the power controller's OR of a few more terms takes
+the other half. Activity counts any transition, rising or falling, of a source whose mode is an
+edge or level mode (the fabric's registered mode bit, static while the fabric clock is
+stopped). Sources in Inactive, Detached or a reserved mode raise no activity. Activity, once
+raised, stays high until the slice is disarmed, and falls one always-on cycle after the disarm
+(the cycle in which the state flop leaves StFrozen).
 
-Counts per source are a saturating 0, 1, 2-or-more in thermometer code (``cnt_one``,
-``cnt_two``). The first recording cycle (StStart) also counts a difference between the fabric's
-frozen sample and the first own sample, so the count is that of the sequence "fabric frozen
-sample, own samples".
+The slice keeps per source the last sample ``prev_q`` and one flag, ``cnt_two``: two or more
+transitions in the sequence "fabric frozen sample, own samples" (the first recording cycle,
+StStart, compares the fabric's frozen sample with the first own sample). One or more
+transitions is not stored: since an odd count changes the value and an even one keeps it, it is
+"last sample differs from the frozen sample, or two or more". The fabric slice forms it the same
+way at the take, from the always-on last sample and its own frozen ``ref_q``.
 
 
 Crossings
@@ -193,13 +209,15 @@ instance               width        signals, and when they are static
 ``i_aon_sync_fab``     2N + 1       fabric ``ref_q``, registered active-mode bits, held flag,
                                     into the always-on clock. ``ref_q`` stops changing one
                                     fabric cycle before the held flag rises and stays until
-                                    the take; the always-on slice reads it one cycle after the
+                                    the take (outside sources whose mode changed while held);
+                                    the always-on slice reads it from the cycle after the
                                     flag arrived. While the fabric clock is stopped all of
                                     them are constant.
-``i_fab_sync_aon``     3N + 2       always-on counts, last sample, armed and frozen flags,
-                                    into the fabric clock. Counts and last sample change last
-                                    at the edge where the frozen flag rises; the fabric reads
-                                    them only after it has seen the flag in two cycles.
+``i_fab_sync_aon``     2N + 2       always-on two-or-more flags, last sample, armed and
+                                    frozen flags, into the fabric clock. The flags and last
+                                    sample change last at the edge where the frozen flag
+                                    rises; the fabric reads them only after it has seen the
+                                    frozen flag in two cycles.
 =====================  ===========  ======================================================
 
 N is NumSources. Each crossing is a bank of independent two-flop synchronizers, so bits of one
@@ -237,20 +255,29 @@ Always-on slice (``esk_gateway_aon``):
 =============  ==============================================================================
 state          meaning
 =============  ==============================================================================
-StIdle         disarmed, counts zero, ``prev_q`` follows the fabric's sample; leaves for
+StIdle         disarmed, ``cnt_two`` zero, ``prev_q`` follows the fabric's sample; leaves for
                StWait when armed and the fabric's held flag is low
-StWait         armed, waiting for the held flag; counts zero; ``prev_q`` follows the fabric's
-               sample, and takes the first own sample in the cycle the flag arrives
-StStart        first recording cycle: counts the fabric-to-own and own-to-own differences
-StRecord       recording: counts own transitions; the cycle in which ``aon_freeze_i`` is first
-               seen still counts
-StFrozen       counts and last sample held for the fabric; back to StIdle when disarmed
+StWait         armed, waiting for the held flag; ``cnt_two`` zero; ``prev_q`` follows the
+               fabric's sample, and takes the first own sample in the cycle the flag arrives
+               (the fabric's sample when ``aon_freeze_i`` is high in that cycle)
+StStart        first recording cycle: the fabric-to-own and own-to-own differences
+StRecord       recording: own transitions; the cycle in which ``aon_freeze_i`` is first seen
+               still counts
+StFrozen       ``cnt_two`` and last sample held for the fabric; back to StIdle when disarmed
 =============  ==============================================================================
 
-A freeze before recording started (StWait) goes straight to StFrozen with zero counts; the take
-then changes nothing and the fabric resumes from its own frozen reference.
+A freeze before recording started (StWait) waits for the held flag and then goes to StFrozen
+with no transition recorded and the fabric's frozen sample as the last sample (the held flag and
+the sample cross in one synchronizer bank, so the sample seen with the flag is the frozen one);
+the take then changes nothing and the fabric resumes from its own frozen reference. Waiting for
+the flag matters because the fabric forms "one or more transitions" from the last sample and its
+own ``ref_q``: a last sample from before the hold would read as a transition.
 
 The take, per source in an edge or level mode whose mode did not change while held:
+
+One or more transitions is "the always-on last sample differs from ``ref_q``, or two or more";
+``ref_q`` is the frozen sample the always-on slice counted from (a source whose mode changed
+while held, whose ``ref_q`` moved, is left alone).
 
 * edge mode: a rise if two or more transitions were counted, or one ending at a rectified 1;
 * level mode: a rise if at least one transition was counted, the last always-on sample is a
@@ -388,20 +415,34 @@ Timing and area
 
 Fabric slice: the detection path (synchronizer flop, XOR, AND with the hold term, then the
 APLIC's pending logic) is a few gate levels plus a fan-out tree of the hold term over all
-sources. The take adds one AND-OR level. Flops per source: two synchronizer, ``ref_q``, the
-registered active bit, the changed-while-held bit and six synchronizer flops of the always-on
-values (about 11 per source, 5,600 at tensor-array). Always-on slice: two synchronizer flops,
-``prev_q``, two count bits and four synchronizer flops of the fabric values per source (about 9
-per source, 4,600 at tensor-array), and a NumSources-input OR tree into the activity flop at
-100 MHz. No synthesis, layout or timing report of this unit is part of the project's results yet.
+sources. The take adds one AND-OR level. Flops per source: two synchronizer, ``ref_q``, three of
+the registered mode (its active bit is the one exported), the changed-while-held bit and four
+synchronizer flops of the always-on values (11 per source, 5,632 at tensor-array). Always-on
+slice: two synchronizer flops, ``prev_q``, ``cnt_two`` and four synchronizer flops of the fabric
+values per source (8 per source, 4,096 at tensor-array), and a NumSources-input OR tree into the
+activity flop at 100 MHz.
+
+No port-to-port path: every output is a flop or logic on the unit's flops (the registered mode,
+``ref_q``, the synchronizers, the state flops). The mode register costs three flops per source
+and removes the separate registered active bit; the always-on count of one or more transitions
+and its two synchronizer flops, which the fabric now forms from the last sample and ``ref_q``,
+are gone (three flops per source), so the unit has one flop per source fewer than before.
+
+The crossings between the slices are still banks of two-flop synchronizers (``esk_sync``) on
+values that the protocol holds static while they are read: 8 flops per source at tensor-array
+(4,096). A crossing of a held payload with a synchronized flag and one capture flop per bit
+would halve that; the common cells have no such cell yet (section "Crossings").
+
+The unit's area at tensor-array is reported per unit by ``make synth CONFIG=tensor``.
 
 
 Assertions
 ----------
 
 ``esk_gateway`` (fabric clock unless stated): source 0 has mode Inactive and no change pulse;
-its outputs are zero; a rise only for an edge mode or a level mode with a high level; known
-outputs after reset in both domains.
+its outputs are zero; a rise only for an edge mode or a level mode with a high level (outside
+the cycle of a mode change, in which the outputs follow the old mode); known outputs after reset
+in both domains.
 
 ``esk_gateway_fab``: a rise only for an edge mode or a level mode with a high level; no rise
 while held outside sources whose mode changed; the take only from a frozen always-on slice, after
@@ -411,8 +452,9 @@ fabric reset on, rule 7); the done flag a single-cycle pulse;
 the held flag equals "state is not StRun"; the changed-while-held bits clear outside the hold;
 known outputs after reset.
 
-``esk_gateway_aon`` (always-on clock): counts in thermometer code and zero before recording;
-counts and last sample constant while frozen; flags follow the state; ``aon_freeze_i`` only while
+``esk_gateway_aon`` (always-on clock): ``cnt_two`` zero before recording; ``cnt_two`` and last
+sample constant while frozen; activity only after a recording cycle, and held while recording or
+frozen; flags follow the state; ``aon_freeze_i`` only while
 ``aon_arm_i``; the fabric detector holds within eight always-on cycles of the arming (the fabric
 clock ran, as rule 2 asks); known outputs after reset, and a known last sample while armed.
 

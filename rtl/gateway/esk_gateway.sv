@@ -4,9 +4,11 @@
 // fabric clock is stopped and hands them back to the fabric on resume. irq_i[k] is source k + 1;
 // bit 0 of every per-source output is zero (no source 0). Every input and every signal between
 // esk_gateway_fab (fabric clock) and esk_gateway_aon (always-on clock) crosses through esk_sync.
-// Latency: rect_level_o and rect_rise_o are combinational from flops: an input edge captured at
-// F1 and F2 is on rect_rise_o in the cycle after F2, so the APLIC sets pending at F3.
-// aon_activity_o rises at A3 after an input transition while armed (A1, A2 synchronizer).
+// Latency: rect_level_o and rect_rise_o are combinational from flops (no input port reaches
+// an output without a flop; the source mode is registered in the fabric slice and followed one
+// cycle after src_mode_chg_i): an edge captured at F1 and F2 is on rect_rise_o in the cycle after
+// F2, so the APLIC sets pending at F3. aon_activity_o rises at A3 after an input transition while
+// armed (A1, A2 synchronizer); aon_activity_next_o is its D input, from always-on flops only.
 // Handshakes (power controller): raise aon_arm_i while the fabric clock runs, at least four
 // always-on cycles after it last fell; the fabric detector holds within four fabric cycles of
 // the next always-on edge. From three always-on cycles after the arm the clock may stop. Once
@@ -70,7 +72,6 @@ module esk_gateway #(
   logic             [NumSources-1:0] fab_active;
   logic                              fab_held;
   logic             [NumSources-1:0] fab_aon_sample;
-  logic             [NumSources-1:0] fab_aon_cnt_one;
   logic             [NumSources-1:0] fab_aon_cnt_two;
   logic                              fab_aon_armed;
   logic                              fab_aon_frozen;
@@ -83,10 +84,16 @@ module esk_gateway #(
   logic             [NumSources-1:0] aon_fab_active;
   logic                              aon_fab_held;
   logic             [NumSources-1:0] aon_sample;
-  logic             [NumSources-1:0] aon_cnt_one;
   logic             [NumSources-1:0] aon_cnt_two;
   logic                              aon_armed;
   logic                              aon_frozen;
+
+  // Two-flop synchronizers everywhere; the crossings between the slices carry the fabric's
+  // held flag, sample and active bits, and the always-on frozen and armed flags, two-or-more
+  // flags and last sample.
+  localparam int unsigned SyncStages = 2;
+  localparam int unsigned FabToAonW = 2 * NumSources + 1;
+  localparam int unsigned AonToFabW = 2 * NumSources + 2;
 
   for (genvar j = 0; j < NumSources; j++) begin : gen_mode
     assign fab_mode[j] = src_mode_i[j+1];
@@ -96,7 +103,7 @@ module esk_gateway #(
   // Inputs into each clock domain.
   esk_sync #(
       .Width     (NumSources),
-      .Stages    (2),
+      .Stages    (SyncStages),
       .ResetValue('0)
   ) i_fab_sync_irq (
       .clk_i (clk_i),
@@ -107,7 +114,7 @@ module esk_gateway #(
 
   esk_sync #(
       .Width     (NumSources),
-      .Stages    (2),
+      .Stages    (SyncStages),
       .ResetValue('0)
   ) i_aon_sync_irq (
       .clk_i (clk_aon_i),
@@ -118,8 +125,8 @@ module esk_gateway #(
 
   // Fabric flops to the always-on slice: quasi-static while the detector is held.
   esk_sync #(
-      .Width     (2 * NumSources + 1),
-      .Stages    (2),
+      .Width     (FabToAonW),
+      .Stages    (SyncStages),
       .ResetValue('0)
   ) i_aon_sync_fab (
       .clk_i (clk_aon_i),
@@ -130,14 +137,14 @@ module esk_gateway #(
 
   // Always-on flops to the fabric slice: the counts and samples are static once frozen.
   esk_sync #(
-      .Width     (3 * NumSources + 2),
-      .Stages    (2),
+      .Width     (AonToFabW),
+      .Stages    (SyncStages),
       .ResetValue('0)
   ) i_fab_sync_aon (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .d_i   ({aon_frozen, aon_armed, aon_cnt_two, aon_cnt_one, aon_sample}),
-      .q_o   ({fab_aon_frozen, fab_aon_armed, fab_aon_cnt_two, fab_aon_cnt_one, fab_aon_sample})
+      .d_i   ({aon_frozen, aon_armed, aon_cnt_two, aon_sample}),
+      .q_o   ({fab_aon_frozen, fab_aon_armed, fab_aon_cnt_two, fab_aon_sample})
   );
 
   esk_gateway_fab #(
@@ -154,7 +161,6 @@ module esk_gateway #(
       .fab_active_o     (fab_active),
       .fab_held_o       (fab_held),
       .aon_sample_i     (fab_aon_sample),
-      .aon_cnt_one_i    (fab_aon_cnt_one),
       .aon_cnt_two_i    (fab_aon_cnt_two),
       .aon_armed_i      (fab_aon_armed),
       .aon_frozen_i     (fab_aon_frozen),
@@ -178,7 +184,6 @@ module esk_gateway #(
       .activity_next_o(aon_activity_next_o),
       .recording_o    (aon_recording_o),
       .aon_sample_o   (aon_sample),
-      .aon_cnt_one_o  (aon_cnt_one),
       .aon_cnt_two_o  (aon_cnt_two),
       .armed_o        (aon_armed),
       .frozen_o       (aon_frozen)
@@ -205,8 +210,11 @@ module esk_gateway #(
   assert property (!rect_level_o[0] && !rect_rise_o[0]);
   // A rise only for an edge mode, or for a level mode with a high rectified level.
   for (genvar k = 1; k <= NumSources; k++) begin : gen_chk_src
+    // In the cycle of a mode change the outputs still follow the old mode (the APLIC ignores
+    // that cycle).
     a_rise_mode :
-    assert property (rect_rise_o[k] |-> src_mode_i[k][2] && (!src_mode_i[k][1] || rect_level_o[k]));
+    assert property (rect_rise_o[k] && !src_mode_chg_i[k] |-> src_mode_i[k][2]
+                     && (!src_mode_i[k][1] || rect_level_o[k]));
   end
   // Known outputs after reset.
   a_known_fab :

@@ -5,16 +5,17 @@
 // Function: rect_level_o = the synchronized input rectified by the source mode (inverted for
 // Edge0/Level0, zero for Inactive, Detached and the reserved modes); rect_rise_o = a rising
 // rectified edge against the raw reference ref_q (the previous sample), both rectified with the
-// current mode. A mode change restarts the source from the current input (ref_q loaded), so it
-// never makes an edge. Handover: while the always-on slice is armed the detector holds (ref_q
-// frozen and exported, no rises); once a resume was asked for and the always-on slice is frozen,
-// one cycle (StTake) drives the rises recorded there and loads ref_q with the always-on last
-// sample; detection then resumes (StResumed) until the always-on slice is disarmed.
-// Latency: rect_level_o and rect_rise_o are combinational from flops (the synchronizer output,
-// ref_q, the APLIC's registered mode, the state register, the synchronized always-on values):
-// an input edge captured at F1 and F2 is on rect_rise_o in the cycle after F2, so the APLIC
-// sets pending at F3. StTake comes two cycles after the frozen flag is first seen (if the
-// resume was asked for by then); fab_resume_done_o pulses in the cycle after StTake.
+// mode registered here (mode_q, one cycle after the APLIC's). A mode change restarts the source
+// from the current input (ref_q loaded), so it never makes an edge. Handover: while the always-on
+// slice is armed the detector holds (ref_q frozen and exported, no rises); once a resume was asked
+// for and the always-on slice is frozen, one cycle (StTake) drives the rises recorded there and
+// loads ref_q with the always-on last sample; then detection resumes until the disarm.
+// Latency: rect_level_o and rect_rise_o are combinational from flops only (synchronizer, ref_q,
+// mode_q, state, the synchronized always-on values), never from an input port: an input edge
+// captured at F1 and F2 is on rect_rise_o in the cycle after F2, so the APLIC sets pending at
+// F3. In the cycle of mode_chg_i the outputs follow the old mode (the APLIC ignores it). StTake
+// comes two cycles after the frozen flag is first seen (if the resume was asked for by then);
+// fab_resume_done_o pulses in the cycle after StTake.
 // Handshakes: fab_resume_i is a pulse while held; fab_resume_done_o answers every pulse once
 // (at once, with nothing taken, when the detector is not held).
 module esk_gateway_fab #(
@@ -41,10 +42,9 @@ module esk_gateway_fab #(
     output logic             [NumSources-1:0] fab_sample_o,
     output logic             [NumSources-1:0] fab_active_o,
     output logic                              fab_held_o,
-    // From the always-on slice, through esk_sync: last sample, at least one and at least two
-    // transitions (thermometer code), armed, frozen
+    // From the always-on slice, through esk_sync: last sample, at least two transitions since
+    // the frozen sample ref_q, armed, frozen
     input  logic             [NumSources-1:0] aon_sample_i,
-    input  logic             [NumSources-1:0] aon_cnt_one_i,
     input  logic             [NumSources-1:0] aon_cnt_two_i,
     input  logic                              aon_armed_i,
     input  logic                              aon_frozen_i,
@@ -62,33 +62,41 @@ module esk_gateway_fab #(
     StResumed = 2'd3   // detecting, until the always-on slice is disarmed
   } fab_state_e;
 
-  fab_state_e                  state_d;
-  fab_state_e                  state_q;
-  logic                        held_d;
-  logic                        held_q;
-  logic                        req_d;
-  logic                        req_q;
-  logic                        done_d;
-  logic                        done_q;
-  logic                        frozen_q;
-  logic       [NumSources-1:0] ref_d;
-  logic       [NumSources-1:0] ref_q;
-  logic       [NumSources-1:0] active_q;
-  logic       [NumSources-1:0] chg_held_d;
-  logic       [NumSources-1:0] chg_held_q;
+  fab_state_e                        state_d;
+  fab_state_e                        state_q;
+  logic                              held_d;
+  logic                              held_q;
+  logic                              req_d;
+  logic                              req_q;
+  logic                              done_d;
+  logic                              done_q;
+  logic                              frozen_q;
+  logic             [NumSources-1:0] ref_d;
+  logic             [NumSources-1:0] ref_q;
+  // The APLIC's mode, registered here: no path runs from mode_i to the outputs.
+  esk_pkg::esk_sm_e [NumSources-1:0] mode_q;
+  logic             [NumSources-1:0] chg_held_d;
+  logic             [NumSources-1:0] chg_held_q;
 
   // ---------------------------------------------------------------------------------------------
-  // Source mode decode: bit 2 set for Edge1, Edge0, Level1, Level0; bit 1 level; bit 0 inverted
+  // Source mode decode of the registered mode: bit 2 set for Edge1, Edge0, Level1, Level0; bit 1
+  // level; bit 0 inverted. In the cycle of mode_chg_i the outputs still follow the old mode (the
+  // APLIC ignores that cycle); the reference restarts in that cycle, so from the next cycle on
+  // the source detects in the new mode from the input as it was at the change.
   // ---------------------------------------------------------------------------------------------
-  logic       [NumSources-1:0] mode_act;
-  logic       [NumSources-1:0] mode_lvl;
-  logic       [NumSources-1:0] mode_inv;
+  localparam int unsigned ModeActBit = 2;
+  localparam int unsigned ModeLvlBit = 1;
+  localparam int unsigned ModeInvBit = 0;
+
+  logic [NumSources-1:0] mode_act;
+  logic [NumSources-1:0] mode_lvl;
+  logic [NumSources-1:0] mode_inv;
 
   always_comb begin : p_mode
     for (int unsigned j = 0; j < NumSources; j++) begin
-      mode_act[j] = mode_i[j][2];
-      mode_lvl[j] = mode_i[j][1];
-      mode_inv[j] = mode_i[j][0];
+      mode_act[j] = mode_q[j][ModeActBit];
+      mode_lvl[j] = mode_q[j][ModeLvlBit];
+      mode_inv[j] = mode_q[j][ModeInvBit];
     end
   end
 
@@ -97,7 +105,7 @@ module esk_gateway_fab #(
   // ---------------------------------------------------------------------------------------------
   logic hold;  // held this cycle (no detection, except restarted sources)
   logic take;
-  logic go;  // a resume is asked for and the frozen counts have settled
+  logic take_ok;  // a resume is asked for and the frozen flags have settled
   logic take_next;
   logic in_hold_d;  // next state is StHeld or StTake
 
@@ -105,8 +113,8 @@ module esk_gateway_fab #(
   assign take      = state_q == StTake;
   // The frozen flag and the counts cross in separate synchronizer bits that may arrive one cycle
   // apart; the counts stopped changing when the flag was set, so two cycles of the flag suffice.
-  assign go        = (req_q || fab_resume_i) && aon_frozen_i && frozen_q;
-  assign take_next = (state_q == StHeld) && aon_armed_i && go;
+  assign take_ok   = (req_q || fab_resume_i) && aon_frozen_i && frozen_q;
+  assign take_next = (state_q == StHeld) && aon_armed_i && take_ok;
 
   always_comb begin : p_state_next
     state_d = state_q;
@@ -155,29 +163,32 @@ module esk_gateway_fab #(
     rise_run = run & rect_now & (irq_sync_i ^ ref_q);
   end
 
-  // Edge mode: two or more transitions, or one ending at a rectified 1. Level mode: the last
-  // sample is a rectified 1 and the frozen one was 0, or two or more transitions; since an odd
-  // count changes the level and an even one keeps it, that is a rectified 1 after at least one
-  // transition. A level that has fallen again since (rect_now) is not reported, as the APLIC
-  // would drop it. A source with no recorded transition takes nothing.
+  // The always-on slice counted the transitions of "ref_q (frozen), its own samples"; an odd
+  // count changes the value and an even one keeps it, so one or more transitions is
+  // (last sample != ref_q) or two or more. Edge mode: two or more transitions, or one ending at
+  // a rectified 1. Level mode: a rectified 1 after at least one transition (the frozen sample
+  // was 0, or two or more transitions). A level that has fallen again since (rect_now) is not
+  // reported, as the APLIC would drop it. A source with no recorded transition takes nothing.
+  logic [NumSources-1:0] aon_cnt_one;
+
   always_comb begin : p_take
-    rect_last  = aon_sample_i ^ mode_inv;
-    take_edge  = aon_cnt_two_i | (aon_cnt_one_i & rect_last);
-    take_level = aon_cnt_one_i & rect_last & rect_now;
-    take_sel   = (~mode_lvl & take_edge) | (mode_lvl & take_level);
-    rise_take  = {NumSources{take}} & ~chg_held_q & mode_act & take_sel;
+    aon_cnt_one = (aon_sample_i ^ ref_q) | aon_cnt_two_i;
+    rect_last   = aon_sample_i ^ mode_inv;
+    take_edge   = aon_cnt_two_i | (aon_cnt_one & rect_last);
+    take_level  = aon_cnt_one & rect_last & rect_now;
+    take_sel    = (~mode_lvl & take_edge) | (mode_lvl & take_level);
+    rise_take   = {NumSources{take}} & ~chg_held_q & mode_act & take_sel;
   end
 
   // A mode change restarts the source from the current input; one while held also lets the
   // source detect again at once, and the take then leaves it alone. The take loads the always-on
-  // last sample only where a transition was recorded (else the frozen ref_q is the same value,
-  // or the newer one when the always-on slice was frozen before it started recording).
+  // last sample where a transition was recorded (elsewhere it equals the frozen ref_q).
   always_comb begin : p_ref_next
     for (int unsigned j = 0; j < NumSources; j++) begin
       ref_d[j] = ref_q[j];
       if (mode_chg_i[j] || run[j]) begin
         ref_d[j] = irq_sync_i[j];
-      end else if (take && aon_cnt_one_i[j]) begin
+      end else if (take && aon_cnt_one[j]) begin
         ref_d[j] = aon_sample_i[j];
       end
     end
@@ -192,7 +203,7 @@ module esk_gateway_fab #(
       done_q     <= 1'b0;
       frozen_q   <= 1'b0;
       ref_q      <= '0;
-      active_q   <= '0;
+      mode_q     <= {NumSources{esk_pkg::SmInactive}};
       chg_held_q <= '0;
     end else begin
       state_q    <= state_d;
@@ -201,7 +212,7 @@ module esk_gateway_fab #(
       done_q     <= done_d;
       frozen_q   <= aon_frozen_i;
       ref_q      <= ref_d;
-      active_q   <= mode_act;
+      mode_q     <= mode_i;
       chg_held_q <= chg_held_d;
     end
   end
@@ -209,7 +220,7 @@ module esk_gateway_fab #(
   assign rect_level_o      = rect_now;
   assign rect_rise_o       = rise_run | rise_take;
   assign fab_sample_o      = ref_q;
-  assign fab_active_o      = active_q;
+  assign fab_active_o      = mode_act;
   assign fab_held_o        = held_q;
   assign fab_resume_done_o = done_q;
   assign fab_wait_resume_o = state_q == StHeld;
@@ -244,19 +255,23 @@ module esk_gateway_fab #(
   // After a fabric reset the detector may hold again on an arming that the power controller is
   // abandoning, whose resume and freeze came before the reset: the rule applies from the first
   // disarm seen once the synchronizers carry values sampled after the reset.
-  logic [1:0] chk_warm_q;
-  logic       chk_stale_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin : p_chk_stale
+  // chk_rst_cycles_q counts the cycles since the reset up to ChkSyncSettled, when every
+  // synchronizer holds values sampled after the reset; chk_arm_before_rst_q is set until a disarm
+  // is seen from then on.
+  localparam logic [1:0] ChkSyncSettled = 2'd3;
+  logic [1:0] chk_rst_cycles_q;
+  logic       chk_arm_before_rst_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin : p_chk_arm_before_rst
     if (!rst_ni) begin
-      chk_warm_q  <= '0;
-      chk_stale_q <= 1'b1;
+      chk_rst_cycles_q     <= '0;
+      chk_arm_before_rst_q <= 1'b1;
     end else begin
-      if (chk_warm_q != 2'd3) chk_warm_q <= chk_warm_q + 2'd1;
-      if ((chk_warm_q == 2'd3) && !aon_armed_i) chk_stale_q <= 1'b0;
+      if (chk_rst_cycles_q != ChkSyncSettled) chk_rst_cycles_q <= chk_rst_cycles_q + 2'd1;
+      if ((chk_rst_cycles_q == ChkSyncSettled) && !aon_armed_i) chk_arm_before_rst_q <= 1'b0;
     end
   end
   a_resume_first :
-  assert property (state_q == StHeld && aon_frozen_i && !frozen_q && !chk_stale_q
+  assert property (state_q == StHeld && aon_frozen_i && !frozen_q && !chk_arm_before_rst_q
                    |-> req_q || fab_resume_i);
   // Every resume is answered once.
   a_done_pulse :
