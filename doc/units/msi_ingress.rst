@@ -4,8 +4,9 @@ MSI ingress
 
 The MSI ingress is the AXI4 subordinate of the IMSIC aperture. It decodes every write beat to
 hart, interrupt file and identity, puts one set request per register written into the queue of
-its row's bank, from which it goes to that bank's port 0 of the interrupt file bank, holds each write in a write-buffer entry until every set request of that
-write has committed, and then answers B, in AW order per AXI ID. Reads return zero. The address
+its row's bank, from which it goes to that bank's port 0 of the interrupt file bank, holds
+each write in a write-buffer entry until every set request of that write has committed, and
+then answers B, in AW order per AXI ID. Reads return zero. The address
 map and the register rules are those of the architecture specification (section "Address map")
 and the register specification (section "IMSIC aperture"); this page describes how the unit
 implements them.
@@ -20,16 +21,15 @@ Overview
 module                          function
 ==============================  ==============================================================
 ``esk_msi_ingress``             top: AW and W queues, beat stage, set stage (decode register
-                                and set port), outputs, idle
+                                and its internal set port), the set queues, outputs, idle
 ``esk_msi_ingress_addr_dec``    combinational decoder: beat address to hole, word 0, hart,
                                 file
 ``esk_msi_ingress_wbuf``        write buffer: entries, per-ID dependency masks, set-request tag
                                 pool, B arbitration and the B register
 ``esk_msi_ingress_rd``          read channel: one AR at a time, one R beat per cycle
 ``esk_msi_ingress_bank_q``      per-bank set queues between the set stage and the file bank's
-                                per-bank port 0; instantiated beside ``esk_msi_ingress`` at the
-                                top level (``esk_aia_top``), which connects the set stage's
-                                port to its push side
+                                per-bank port 0; instantiated inside ``esk_msi_ingress``
+                                (``i_bank_q``), its push side on the set stage's registers
 ==============================  ==============================================================
 
 File list: ``rtl/msi_ingress/msi_ingress.f``. It needs ``rtl/pkg`` and the common cells
@@ -75,32 +75,40 @@ port             dir    meaning
 ``rst_ni``       in     fabric reset, active low, asynchronous assertion
 ``axi_req_i``    in     AXI4 manager side of the aperture: AW, W, B ready, AR, R ready
 ``axi_rsp_o``    out    AXI4 subordinate side: AW and W ready, B, AR ready, R
-``set_req_o``    out    set request ``{hart, file, id, tag}`` to the set queues, from a
-                        register
-``set_valid_o``  out    set request valid, from registers (never depends on ``set_ready_i``)
-``set_ready_i``  in     the set queue of the request's bank takes the request; depends on
-                        ``set_req_o`` (its bank)
+``bank_req_o``   out    unpacked ``[NumBanks]``: head ``{hart, file, id, tag}`` of bank b's
+                        set queue, to the file bank's ``set0_req_i[b]``
+``bank_valid_o`` out    ``[NumBanks]``: bank b's head valid, held with a stable payload
+                        until ``bank_ready_i[b]``
+``bank_ready_i`` in     ``[NumBanks]``: the file bank's ``set0_ready_o`` (its port-0 queue of
+                        bank b has room; registers there)
 ``set_done_i``   in     ``[set_tags-1:0]``: bit t high for one cycle when the request tagged
                         t has committed; several bits may be high in one cycle
 ``idle_o``       out    no write accepted and unanswered (AW or W beat taken, B not yet
                         taken) and no read in progress
 ===============  =====  ===================================================================
 
+No input port reaches an output port without a flop (the unit-boundary rule of the
+integration guide, section "Layout"): the bank ports are driven from the set stage's registers
+(through an empty queue) and the queues' registers, and ``bank_ready_i`` only moves the
+queues' pointers. The set queues were a unit of their own at the top level before; there the
+fall-through path from the set stage's port through an empty queue to the bank port, and the
+ready selected by the request's bank, ran from input to output ports of that unit. Inside the
+ingress the same paths start at the ingress's own flops, and the MSI path keeps its cycles.
+
 ``esk_msi_ingress_bank_q`` (parameters ``Cfg``, ``set_req_t``):
 
 ==================  =====  ================================================================
 port                dir    meaning
 ==================  =====  ================================================================
-``push_req_i``      in     the set stage's request (``set_req_o``)
-``push_valid_i``    in     its valid (``set_valid_o``)
-``push_ready_o``    out    the queue of the request's bank has room (``set_ready_i``): a
-                           multiplexer of the queues' count registers, selected by the
+``push_req_i``      in     the set stage's request (internal ``set_req``, from registers)
+``push_valid_i``    in     its valid (internal ``set_valid``)
+``push_ready_o``    out    the queue of the request's bank has room (internal ``set_ready``):
+                           a multiplexer of the queues' count registers, selected by the
                            request's bank (XORs of request bits)
-``bank_req_o[b]``   out    head of bank b's queue, to the file bank's ``set0_req_i[b]``
+``bank_req_o[b]``   out    head of bank b's queue (the ingress's ``bank_req_o[b]``)
 ``bank_valid_o``    out    ``[NumBanks]``: bank b's head valid, held with a stable payload
                            until ``bank_ready_i[b]``
-``bank_ready_i``    in     ``[NumBanks]``: the file bank's ``set0_ready_o`` (its port-0 queue
-                           of bank b has room; registers)
+``bank_ready_i``    in     ``[NumBanks]``: the ingress's ``bank_ready_i``
 ``empty_o``         out    every queue empty (registers)
 ==================  =====  ================================================================
 
@@ -127,7 +135,7 @@ Pipeline
                                                       v
                                             decode register: entry, last, resp, hart,
                                             file, identity (and the second identity),
-                                            tag  ----> set_req_o, set_valid_o
+                                            tag  ----> set_req, set_valid -> set queues
                                                       |        |
                                                       |        v  bank = row_bank(request)
                                                       |   per-bank set queues (BankQueueDepth,
@@ -151,7 +159,7 @@ Stage by stage:
 * Set stage (cycle t + 1, the decode register). It holds one beat and presents its requests
   one at a time: seteipnum_le first, then seteipnum_be when the beat writes both. Each request
   gets a tag from the pool when it becomes the head (at load, or when the first request is
-  taken); without a free tag it waits with ``set_valid_o`` low. The beat retires when its last
+  taken); without a free tag it waits with ``set_valid`` low. The beat retires when its last
   request is taken, or in its first cycle when it has no request; retiring passes its response
   and last-beat flag to the write buffer. A new beat loads in the cycle the previous one
   retires, so beats without requests cost no cycle.
@@ -227,7 +235,7 @@ Ordering and stalls
 * Throughput: one beat per cycle into the set stage and one set request per cycle. A
   single-beat write with one register written therefore takes one cycle; a beat writing both
   registers takes two cycles at the set port.
-* The unit stalls only on: a full set queue of the head request's bank (``set_ready_i`` low;
+* The unit stalls only on: a full set queue of the head request's bank (``set_ready`` low;
   the payload is held, as the handshake rule requires); a full write buffer (``aw_ready`` low);
   an empty tag pool (the head request waits); a full AW or W queue (its ready low). A busy bank
   therefore stalls the aperture only when its own set queue (BankQueueDepth entries) and its
@@ -268,7 +276,7 @@ owned           ``[set_tags]`` mask: tags handed out for this write's requests w
 * An entry is eligible for B when it is complete and its dependency mask is empty. A round-robin
   arbiter (``esk_rr_arb``) picks one eligible entry per cycle when the B register is empty or
   being emptied; its ID and response load the B register and the entry becomes free in the next
-  cycle. The bit of the leaving entry is cleared in every dependency mask in the same cycle.
+  cycle. The bit of the released entry is cleared in every dependency mask in the same cycle.
 * Why this gives AW order per ID: a younger entry of an ID names every older entry of that ID
   still in the buffer, so it cannot become eligible before all of them have left; entries leave
   through the single B register one per cycle, in the order they were picked. Writes of
@@ -280,7 +288,7 @@ owned           ``[set_tags]`` mask: tags handed out for this write's requests w
 Tags
 ----
 
-``set_req_o.tag`` names a request, not the entry: the tags are a pool of ``set_tags`` (16 at
+``set_req.tag`` names a request, not the entry: the tags are a pool of ``set_tags`` (16 at
 tensor-array, 2 at bring-up), taken lowest first from a free mask. The entry that owns a tag
 records it in its ``owned`` mask; the done bit clears the bit in every entry's mask and frees the
 tag. A tag is never reused before its done bit. Counting completions per entry with the entry as
@@ -379,7 +387,7 @@ At the end of each module, under ``default disable iff (!rst_ni)``:
   push payload stable while not ready; one-hot routing of a push to its bank's queue; each
   bank's head held with a stable payload while its bank is not ready; each head a row of its
   bank; queue counts within BankQueueDepth (the queues check their own pointers); outputs
-  known after reset. At the top level, ``a_ingress_queues_idle``: the queues are empty while
+  known after reset. In ``esk_msi_ingress``, ``a_queues_idle``: the queues are empty while
   the ingress is idle.
 
 ``esk_msi_ingress_addr_dec``

@@ -3,42 +3,46 @@
 //
 // Function: decodes every write beat to hart, file and identity (seteipnum_le from strobes 0..3,
 // seteipnum_be byte-swapped from strobes 4..7, both in that order when all eight are set) and
-// sends one set request per register written to port 0 of the file bank. Each write holds a
+// sends one set request per register written, through the per-bank set queues
+// (esk_msi_ingress_bank_q), to port 0 of the file bank's bank of its row. Each write holds a
 // write-buffer entry from its AW handshake until its B, which leaves only after every set
 // request of the write has committed, in AW order per AXI ID. Holes answer DECERR; WRAP, FIXED
 // and reserved bursts to mapped pages SLVERR; identity 0 or above NumIds changes nothing.
 // Reads return zero (esk_msi_ingress_rd). Unit page: "MSI ingress" in the unit documentation.
 // Latency: a write whose AW and W are both present in cycle t (t is the later handshake, AW and
-// W both pass empty queues without a register) has its set request valid in t + 1. One beat per
-// cycle, except that beat 1 of a burst waits one cycle. B is valid two cycles after the last
-// done bit of the write.
+// W both pass empty queues without a register) has its set request valid at its bank's port in
+// t + 1 (the set stage's register passes an empty bank queue). One beat per cycle, except that
+// beat 1 of a burst waits one cycle. B is valid two cycles after the last done bit of the write.
 // Handshakes: AXI4 valid/ready; aw_ready and w_ready come from registers (queue room, a free
-// write-buffer entry). Set port: set_valid_o and set_req_o come from registers and hold until
-// set_ready_i; set_done_i[t] pulses once per committed request tagged t. The only stalls are
-// set_ready_i, a full write buffer and an empty tag pool.
+// write-buffer entry). Bank ports: valid/ready, driven from the set stage's and the queues'
+// registers, held until ready; no port input reaches an output without a flop. set_done_i[t]
+// pulses once per committed request tagged t. The only stalls are a full bank queue, a full
+// write buffer and an empty tag pool.
 module esk_msi_ingress #(
     parameter esk_pkg::esk_cfg_t Cfg = esk_pkg::EskCfgTensorArray,
     parameter type axi_req_t = esk_pkg::axi_req_t,
     parameter type axi_rsp_t = esk_pkg::axi_rsp_t,
     parameter type set_req_t = logic,  // esk_set_req_t of `ESK_TYPEDEF_ALL(Cfg)
-    // Derived, do not override: the set port's tag space.
-    localparam int unsigned SetTags = esk_pkg::set_tags(Cfg)
+    // Derived, do not override: the set port's tag space, the file bank's banks.
+    localparam int unsigned SetTags = esk_pkg::set_tags(Cfg),
+    localparam int unsigned NumBanks = Cfg.NumBanks
 ) (
-    input  logic                   clk_i,
+    input  logic                    clk_i,
     // Also read by the assertions' disable iff, which Verilator counts as a synchronous use.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                   rst_ni,
+    input  logic                    rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // AXI4 subordinate: IMSIC aperture
-    input  axi_req_t               axi_req_i,
-    output axi_rsp_t               axi_rsp_o,
-    // File bank set port 0
-    output set_req_t               set_req_o,
-    output logic                   set_valid_o,
-    input  logic                   set_ready_i,  // may depend on set_req_o (its bank)
-    input  logic     [SetTags-1:0] set_done_i,   // bit t: the request tagged t has committed
-    // Status
-    output logic                   idle_o        // no write or read accepted and unanswered
+    input  axi_req_t                axi_req_i,
+    output axi_rsp_t                axi_rsp_o,
+    // File bank set port 0, per bank: the head of that bank's set queue
+    output set_req_t                bank_req_o  [NumBanks],
+    output logic     [NumBanks-1:0] bank_valid_o,
+    input  logic     [NumBanks-1:0] bank_ready_i,
+    // Bit t: the request tagged t has committed
+    input  logic     [ SetTags-1:0] set_done_i,
+    // Status: no write or read accepted and unanswered
+    output logic                    idle_o
 );
 
   localparam int unsigned Entries = Cfg.WriteBufDepth;
@@ -51,6 +55,9 @@ module esk_msi_ingress #(
   localparam int unsigned AwQueueDepth = 2;
   localparam int unsigned WQueueDepth = 2;
   localparam int unsigned AwCntW = $clog2(AwQueueDepth + 1);
+  // Both queues pass a push to the pop side while empty, and are never flushed.
+  localparam bit QueueFallThrough = 1'b1;
+  localparam logic QueueFlush = 1'b0;
   localparam int unsigned WCntW = $clog2(WQueueDepth + 1);
 
   // An accepted AW with its write-buffer entry.
@@ -87,11 +94,11 @@ module esk_msi_ingress #(
   esk_fifo #(
       .Depth      (AwQueueDepth),
       .data_t     (aw_entry_t),
-      .FallThrough(1'b1)
+      .FallThrough(QueueFallThrough)
   ) i_aw_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
+      .flush_i     (QueueFlush),
       .push_valid_i(axi_req_i.aw_valid && alloc_ready),
       .push_ready_o(aw_queue_ready),
       .push_data_i (aw_push),
@@ -116,11 +123,11 @@ module esk_msi_ingress #(
   esk_fifo #(
       .Depth      (WQueueDepth),
       .data_t     (esk_pkg::axi_w_chan_t),
-      .FallThrough(1'b1)
+      .FallThrough(QueueFallThrough)
   ) i_w_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
+      .flush_i     (QueueFlush),
       .push_valid_i(axi_req_i.w_valid),
       .push_ready_o(w_ready),
       .push_data_i (w_push),
@@ -152,7 +159,7 @@ module esk_msi_ingress #(
   logic                           cur_last;  // the beat is beat AxLEN of its burst
   logic                           cur_incr;  // INCR burst: registers take effect
   logic                           d_can_load;
-  logic                           beat_go;  // the beat enters the set stage
+  logic                           beat_fire;  // the beat enters the set stage
   logic                           dec_hole;
   logic                           dec_word0;
   logic               [HartW-1:0] dec_hart;
@@ -165,12 +172,12 @@ module esk_msi_ingress #(
   logic                           req_be;
   logic               [      1:0] beat_resp;
 
-  assign cur_addr = in_burst_q ? beat_addr_q : aw_head.addr;
-  assign cur_last = beat_cnt_q == aw_head.len;
-  assign cur_incr = aw_head.burst == esk_pkg::AxiBurstIncr;
-  assign beat_go  = aw_head_valid && w_head_valid && d_can_load && (!in_burst_q || addr_ready_q);
-  assign aw_pop   = beat_go && cur_last;
-  assign w_pop    = beat_go;
+  assign cur_addr  = in_burst_q ? beat_addr_q : aw_head.addr;
+  assign cur_last  = beat_cnt_q == aw_head.len;
+  assign cur_incr  = aw_head.burst == esk_pkg::AxiBurstIncr;
+  assign beat_fire = aw_head_valid && w_head_valid && d_can_load && (!in_burst_q || addr_ready_q);
+  assign aw_pop    = beat_fire && cur_last;
+  assign w_pop     = beat_fire;
 
   esk_msi_ingress_addr_dec #(
       .Cfg(Cfg)
@@ -215,7 +222,7 @@ module esk_msi_ingress #(
     in_burst_d   = in_burst_q;
     beat_cnt_d   = beat_cnt_q;
     addr_ready_d = addr_ready_q;
-    if (beat_go) begin
+    if (beat_fire) begin
       in_burst_d   = !cur_last;
       beat_cnt_d   = cur_last ? 8'd0 : beat_cnt_q + 8'd1;
       addr_ready_d = in_burst_q && !cur_last;
@@ -232,54 +239,58 @@ module esk_msi_ingress #(
   // Set stage: the decode register, one set request at a time at port 0
   // ---------------------------------------------------------------------------------------------
   // Control
-  logic              d_valid_d;
-  logic              d_valid_q;  // a beat is held
-  logic              d_req_d;
-  logic              d_req_q;  // its head request is not yet taken
-  logic              d_req2_d;
-  logic              d_req2_q;  // a second request (seteipnum_be) follows the head
-  logic              d_tag_valid_d;
-  logic              d_tag_valid_q;  // the head request holds a tag
+  logic                  d_valid_d;
+  logic                  d_valid_q;  // a beat is held
+  logic                  d_req_d;
+  logic                  d_req_q;  // its head request is not yet taken
+  logic                  d_req2_d;
+  logic                  d_req2_q;  // a second request (seteipnum_be) follows the head
+  logic                  d_tag_valid_d;
+  logic                  d_tag_valid_q;  // the head request holds a tag
   // Datapath
-  logic [EntryW-1:0] d_entry_q;
-  logic              d_last_q;
-  logic [       1:0] d_resp_q;
-  logic [ HartW-1:0] d_hart_q;
-  logic [ FileW-1:0] d_file_q;
-  logic [   IdW-1:0] d_id_d;
-  logic [   IdW-1:0] d_id_q;  // identity of the head request
-  logic [   IdW-1:0] d_id2_q;  // identity of the second request
-  logic [  TagW-1:0] d_tag_q;
+  logic     [EntryW-1:0] d_entry_q;
+  logic                  d_last_q;
+  logic     [       1:0] d_resp_q;
+  logic     [ HartW-1:0] d_hart_q;
+  logic     [ FileW-1:0] d_file_q;
+  logic     [   IdW-1:0] d_id_d;
+  logic     [   IdW-1:0] d_id_q;  // identity of the head request
+  logic     [   IdW-1:0] d_id2_q;  // identity of the second request
+  logic     [  TagW-1:0] d_tag_q;
 
-  logic              set_hs;
-  logic              d_retire;  // the held beat leaves the stage this cycle
-  logic              d_advance;  // the second request becomes the head
-  logic              d_wait_tag;  // the head request waits for a free tag
-  logic              tag_avail;
-  logic [  TagW-1:0] tag_free;
-  logic              tag_need;
-  logic              tag_take;
-  logic [EntryW-1:0] tag_entry;
+  // Set stage to the bank queues (internal port)
+  set_req_t              set_req;
+  logic                  set_valid;
+  logic                  set_ready;  // the request's bank queue has room (registers of the queues)
+  logic                  set_hs;
+  logic                  d_retire;  // the held beat leaves the stage this cycle
+  logic                  d_advance;  // the second request becomes the head
+  logic                  d_wait_tag;  // the head request waits for a free tag
+  logic                  tag_avail;
+  logic     [  TagW-1:0] tag_free;
+  logic                  tag_need;
+  logic                  tag_take;
+  logic     [EntryW-1:0] tag_entry;
 
-  assign set_valid_o = d_valid_q && d_req_q && d_tag_valid_q;
-  assign set_hs      = set_valid_o && set_ready_i;
-  assign d_retire    = d_valid_q && (!d_req_q || (set_hs && !d_req2_q));
-  assign d_advance   = set_hs && d_req2_q;
-  assign d_wait_tag  = d_valid_q && d_req_q && !d_tag_valid_q;
-  assign d_can_load  = !d_valid_q || d_retire;
+  assign set_valid  = d_valid_q && d_req_q && d_tag_valid_q;
+  assign set_hs     = set_valid && set_ready;
+  assign d_retire   = d_valid_q && (!d_req_q || (set_hs && !d_req2_q));
+  assign d_advance  = set_hs && d_req2_q;
+  assign d_wait_tag = d_valid_q && d_req_q && !d_tag_valid_q;
+  assign d_can_load = !d_valid_q || d_retire;
 
   // At most one of: a new beat with a request, the second request moving up, a head waiting for
   // a tag; so one tag is handed out per cycle at most.
-  assign tag_need    = (beat_go && (req_le || req_be)) || d_advance || d_wait_tag;
-  assign tag_take    = tag_need && tag_avail;
-  assign tag_entry   = beat_go ? aw_head.entry : d_entry_q;
+  assign tag_need   = (beat_fire && (req_le || req_be)) || d_advance || d_wait_tag;
+  assign tag_take   = tag_need && tag_avail;
+  assign tag_entry  = beat_fire ? aw_head.entry : d_entry_q;
 
   always_comb begin : p_set_stage_next
     d_valid_d     = d_valid_q;
     d_req_d       = d_req_q;
     d_req2_d      = d_req2_q;
     d_tag_valid_d = d_tag_valid_q;
-    if (beat_go) begin
+    if (beat_fire) begin
       d_valid_d     = 1'b1;
       d_req_d       = req_le || req_be;
       d_req2_d      = req_le && req_be;
@@ -300,7 +311,7 @@ module esk_msi_ingress #(
   // seteipnum_le goes first when a beat writes both registers.
   always_comb begin : p_set_id_next
     d_id_d = d_id2_q;
-    if (beat_go) begin
+    if (beat_fire) begin
       d_id_d = req_le ? IdW'(val_le) : IdW'(val_be);
     end
   end
@@ -327,14 +338,14 @@ module esk_msi_ingress #(
 
   // Datapath registers, loaded with their beat or request.
   always_ff @(posedge clk_i) begin : p_data_regs
-    if (beat_go || (in_burst_q && !addr_ready_q)) begin
+    if (beat_fire || (in_burst_q && !addr_ready_q)) begin
       beat_addr_q <= beat_addr_d;
     end
-    if (beat_go && !in_burst_q) begin
+    if (beat_fire && !in_burst_q) begin
       burst_size_q <= aw_head.size;
       burst_incr_q <= cur_incr;
     end
-    if (beat_go) begin
+    if (beat_fire) begin
       d_entry_q <= aw_head.entry;
       d_last_q  <= cur_last;
       d_resp_q  <= beat_resp;
@@ -342,7 +353,7 @@ module esk_msi_ingress #(
       d_file_q  <= dec_file;
       d_id2_q   <= IdW'(val_be);
     end
-    if (beat_go || d_advance) begin
+    if (beat_fire || d_advance) begin
       d_id_q <= d_id_d;
     end
     if (tag_take) begin
@@ -351,12 +362,34 @@ module esk_msi_ingress #(
   end
 
   always_comb begin : p_set_req
-    set_req_o      = '0;
-    set_req_o.hart = d_hart_q;
-    set_req_o.file = d_file_q;
-    set_req_o.id   = d_id_q;
-    set_req_o.tag  = d_tag_q;
+    set_req      = '0;
+    set_req.hart = d_hart_q;
+    set_req.file = d_file_q;
+    set_req.id   = d_id_q;
+    set_req.tag  = d_tag_q;
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // Per-bank set queues: fall-through, so a request passes an empty queue in the cycle after its
+  // beat; their inputs are the set stage's registers, so the path to the bank ports starts at
+  // flops of this unit.
+  // ---------------------------------------------------------------------------------------------
+  logic queues_empty;
+
+  esk_msi_ingress_bank_q #(
+      .Cfg      (Cfg),
+      .set_req_t(set_req_t)
+  ) i_bank_q (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_req_i  (set_req),
+      .push_valid_i(set_valid),
+      .push_ready_o(set_ready),
+      .bank_req_o  (bank_req_o),
+      .bank_valid_o(bank_valid_o),
+      .bank_ready_i(bank_ready_i),
+      .empty_o     (queues_empty)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Write buffer, tags and B
@@ -426,6 +459,8 @@ module esk_msi_ingress #(
   end
 
   // The AW and W queues are counted too: a W beat may be accepted before its AW.
+  // Every request in the bank queues belongs to a write in the write buffer, so an empty buffer
+  // covers them (checked below).
   assign idle_o = wbuf_empty && (aw_count == '0) && (w_count == '0) && !d_valid_q && rd_idle;
 
   // AW fields that do not change the answer; WLAST is implied by AxLEN (checked below).
@@ -464,23 +499,30 @@ module esk_msi_ingress #(
 
   // AXI handshakes: B and R check this subordinate's outputs; AW, W and AR check the manager
   // (AXI rules the design relies on).
+  localparam bit ChkManager = 1'b1;
+  localparam bit ChkSubordinate = 1'b1;
+  localparam bit ChkReadChannels = 1'b1;
+
   esk_axi_handshake_chk #(
       .axi_req_t       (axi_req_t),
       .axi_rsp_t       (axi_rsp_t),
-      .CheckManager    (1'b1),
-      .CheckSubordinate(1'b1),
-      .ReadChannels    (1'b1)
+      .CheckManager    (ChkManager),
+      .CheckSubordinate(ChkSubordinate),
+      .ReadChannels    (ChkReadChannels)
   ) i_axi_chk (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .axi_req_i(axi_req_i),
       .axi_rsp_i(axi_rsp_o)
   );
-  // Set port handshake
+  // Set stage handshake into the queues
   a_set_stable :
-  assert property (set_valid_o && !set_ready_i |=> set_valid_o && $stable(set_req_o));
+  assert property (set_valid && !set_ready |=> set_valid && $stable(set_req));
+  // Every request in the bank queues belongs to a write in the write buffer.
+  a_queues_idle :
+  assert property (idle_o |-> queues_empty);
   a_wlast_matches_len :
-  assert property (beat_go |-> w_head.last == cur_last);
+  assert property (beat_fire |-> w_head.last == cur_last);
   // Tags: a tag is reused only after its done bit; done bits only for issued tags
   a_set_tag_not_outstanding :
   assert property (set_hs |-> !chk_issued_q[d_tag_q]);
@@ -497,7 +539,7 @@ module esk_msi_ingress #(
   assert property (in_burst_q |-> aw_head_valid && beat_cnt_q != '0 && beat_cnt_q <= aw_head.len);
   // Latency: a beat that enters the set stage with a request and a tag is at the port next cycle
   a_set_next_cycle :
-  assert property (beat_go && tag_take |=> set_valid_o);
+  assert property (beat_fire && tag_take |=> set_valid);
   a_queue_bounds :
   assert property (32'(aw_count) <= AwQueueDepth && 32'(w_count) <= WQueueDepth);
   a_known_after_reset :
@@ -508,12 +550,12 @@ module esk_msi_ingress #(
         axi_rsp_o.b_valid,
         axi_rsp_o.ar_ready,
         axi_rsp_o.r_valid,
-        set_valid_o,
+        bank_valid_o,
         idle_o
       }
   ));
   a_set_req_known :
-  assert property (set_valid_o |-> !$isunknown(set_req_o));
+  assert property (set_valid |-> !$isunknown(set_req));
 `endif
 
 endmodule

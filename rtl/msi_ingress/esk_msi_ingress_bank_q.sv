@@ -39,6 +39,10 @@ module esk_msi_ingress_bank_q #(
   localparam int unsigned BankW = $clog2(NumBanks);
   localparam int unsigned Depth = Cfg.BankQueueDepth;
   localparam int unsigned CntW = $clog2(Depth + 1);
+  // Each queue passes a push to the bank while empty (no cycle added to an idle bank), and is
+  // never flushed.
+  localparam bit QueueFallThrough = 1'b1;
+  localparam logic QueueFlush = 1'b0;
   localparam int unsigned HartW = esk_pkg::hart_w(Cfg);
   localparam int unsigned FileW = esk_pkg::file_w(Cfg);
   localparam int unsigned IdW = esk_pkg::id_w(Cfg);
@@ -76,11 +80,11 @@ module esk_msi_ingress_bank_q #(
     esk_fifo #(
         .Depth      (Depth),
         .data_t     (set_req_t),
-        .FallThrough(1'b1)
+        .FallThrough(QueueFallThrough)
     ) i_queue (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .flush_i     (1'b0),
+        .flush_i     (QueueFlush),
         .push_valid_i(q_push[b]),
         .push_ready_o(q_ready[b]),
         .push_data_i (push_req_i),

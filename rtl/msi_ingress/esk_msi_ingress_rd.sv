@@ -50,14 +50,14 @@ module esk_msi_ingress_rd #(
   esk_pkg::axi_r_chan_t       r_q;
 
   logic                       ar_hs;
-  logic                       beat_go;  // the next beat enters the R register
+  logic                       beat_fire;  // the next beat enters the R register
   logic                       beat_last;
   logic                       beat_hole;
   esk_pkg::axi_addr_t         addr_next;  // addr_q advanced by one beat
 
   assign ar_ready_o = !active_q;
   assign ar_hs      = ar_valid_i && ar_ready_o;
-  assign beat_go    = active_q && (!r_valid_q || r_ready_i);
+  assign beat_fire  = active_q && (!r_valid_q || r_ready_i);
   assign beat_last  = cnt_q == len_q;
 
   // A read needs only the hole decision: the file fields are left open.
@@ -84,7 +84,7 @@ module esk_msi_ingress_rd #(
     active_d = active_q;
     if (ar_hs) begin
       active_d = 1'b1;
-    end else if (beat_go && beat_last) begin
+    end else if (beat_fire && beat_last) begin
       active_d = 1'b0;
     end
   end
@@ -101,7 +101,7 @@ module esk_msi_ingress_rd #(
 
   always_comb begin : p_r_next
     r_valid_d = r_valid_q;
-    if (beat_go) begin
+    if (beat_fire) begin
       r_valid_d = 1'b1;
     end else if (r_ready_i) begin
       r_valid_d = 1'b0;
@@ -136,14 +136,14 @@ module esk_msi_ingress_rd #(
       size_q <= ar_i.size;
       incr_q <= ar_i.burst == esk_pkg::AxiBurstIncr;
     end
-    if (ar_hs || beat_go) begin
+    if (ar_hs || beat_fire) begin
       addr_q <= addr_d;
       cnt_q  <= cnt_d;
     end
   end
 
   always_ff @(posedge clk_i) begin : p_r_reg
-    if (beat_go) begin
+    if (beat_fire) begin
       r_q <= r_d;
     end
   end

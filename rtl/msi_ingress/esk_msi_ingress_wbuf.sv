@@ -38,7 +38,7 @@ module esk_msi_ingress_wbuf #(
     output logic                 [  TagW-1:0] tag_o,
     input  logic                              tag_take_i,
     input  logic                 [EntryW-1:0] tag_entry_i,     // entry owning the tag taken
-    // Beats leaving the set stage, in order
+    // Beats that complete the set stage, in order
     input  logic                              retire_valid_i,
     input  logic                 [EntryW-1:0] retire_entry_i,
     input  logic                              retire_last_i,   // last beat of the write
@@ -89,7 +89,7 @@ module esk_msi_ingress_wbuf #(
   logic [EntryW-1:0] b_gnt_idx;
   logic b_gnt_valid;
   logic b_load;  // the B register takes the granted entry
-  logic [Entries-1:0] b_take;  // entry leaving the buffer this cycle
+  logic [Entries-1:0] b_take;  // entry released from the buffer this cycle
   logic [Tags-1:0] tag_onehot;
   logic [Tags-1:0] tag_take_sel;  // tag handed out this cycle
   logic [Entries-1:0] retire_sel;
@@ -137,7 +137,7 @@ module esk_msi_ingress_wbuf #(
 
   always_comb begin : p_select_decode
     for (int unsigned e = 0; e < Entries; e++) begin
-      // An entry leaving this cycle is no dependency: its bit would never be cleared.
+      // An entry released this cycle is no dependency: its bit would never be cleared.
       same_id[e]    = valid_q[e] && !b_take[e] && (id_q[e] == alloc_id_i);
       retire_sel[e] = retire_valid_i && (retire_entry_i == EntryW'(e));
     end

@@ -4,5 +4,5 @@ rtl/msi_ingress/esk_msi_ingress_addr_dec.sv
 rtl/msi_ingress/esk_msi_ingress_next_addr.sv
 rtl/msi_ingress/esk_msi_ingress_wbuf.sv
 rtl/msi_ingress/esk_msi_ingress_rd.sv
-rtl/msi_ingress/esk_msi_ingress.sv
 rtl/msi_ingress/esk_msi_ingress_bank_q.sv
+rtl/msi_ingress/esk_msi_ingress.sv

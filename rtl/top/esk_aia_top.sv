@@ -188,16 +188,12 @@ module esk_aia_top #(
   localparam int unsigned NumGuests = Cfg.NumGuests;
   localparam int unsigned MsiInFlight = Cfg.MsiInFlight;
 
-  // MSI ingress set stage to its per-bank queues, the queues to file bank port 0 (per bank)
-  esk_set_req_t ingress_set_req;
-  logic ingress_set_valid;
-  logic ingress_set_ready;
+  // MSI ingress (the heads of its per-bank set queues) to file bank port 0, per bank
   logic [SetTags-1:0] ingress_set_done;
   logic ingress_idle;
   esk_set_req_t bank_set0_req[NumBanks];
   logic [NumBanks-1:0] bank_set0_valid;
   logic [NumBanks-1:0] bank_set0_ready;
-  logic ingress_queues_empty;
 
   // Delivery router to file bank port 1 (direct channel)
   esk_set_req_t direct_set_req;
@@ -344,33 +340,15 @@ module esk_aia_top #(
       .axi_rsp_t(axi_rsp_t),
       .set_req_t(esk_set_req_t)
   ) i_msi_ingress (
-      .clk_i      (clk_fabric_i),
-      .rst_ni     (rst_fabric_n),
-      .axi_req_i  (imsic_axi_req),
-      .axi_rsp_o  (imsic_axi_rsp),
-      .set_req_o  (ingress_set_req),
-      .set_valid_o(ingress_set_valid),
-      .set_ready_i(ingress_set_ready),
-      .set_done_i (ingress_set_done),
-      .idle_o     (ingress_idle)
-  );
-
-  // The ingress's per-bank set queues: a request waits in its bank's queue, so requests to other
-  // banks pass a busy one. Every queued request belongs to a write still in the write buffer, so
-  // ingress_idle covers the queues.
-  esk_msi_ingress_bank_q #(
-      .Cfg      (Cfg),
-      .set_req_t(esk_set_req_t)
-  ) i_msi_ingress_bank_q (
       .clk_i       (clk_fabric_i),
       .rst_ni      (rst_fabric_n),
-      .push_req_i  (ingress_set_req),
-      .push_valid_i(ingress_set_valid),
-      .push_ready_o(ingress_set_ready),
+      .axi_req_i   (imsic_axi_req),
+      .axi_rsp_o   (imsic_axi_rsp),
       .bank_req_o  (bank_set0_req),
       .bank_valid_o(bank_set0_valid),
       .bank_ready_i(bank_set0_ready),
-      .empty_o     (ingress_queues_empty)
+      .set_done_i  (ingress_set_done),
+      .idle_o      (ingress_idle)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -962,10 +940,6 @@ module esk_aia_top #(
   a_rescan_taken :
   assert property (@(posedge clk_fabric_i) disable iff (!rst_fabric_n)
                    rescan_valid |-> rescan_ready);
-  // Every request in the ingress's bank queues belongs to a write in its write buffer.
-  a_ingress_queues_idle :
-  assert property (@(posedge clk_fabric_i) disable iff (!rst_fabric_n)
-                   ingress_idle |-> ingress_queues_empty);
   a_notifier_gate_open :
   assert property (@(posedge clk_fabric_i) disable iff (!rst_fabric_n)
                    notifier_work |-> notifier_gate_en);

@@ -13,7 +13,7 @@
 //   configuration writes src_cfg_wr_valid with its source, dom_cfg_wr per domain (the APLIC's
 //                        notices to the notifier of a sourcecfg/target and a domaincfg write);
 //   rectified levels     rect_level[NumSources:0] from the gateway to the APLIC;
-//   set port 0           ingress_set_valid / ingress_set_ready and hart, file, identity;
+//   set port 0           the ingress set stage's set_valid / set_ready and hart, file, identity;
 //   CSR row port         bank_csr_valid / bank_csr_ready and hart, file, row, function;
 //   row events           per bank: valid, hart, file, row, csr (a CSR row operation), rescan;
 //   claim notice         claim_valid with hart and file.
