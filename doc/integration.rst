@@ -276,8 +276,8 @@ Wired inputs ``irq_i`` (``esk_sync``)
 
 Gateway, fabric to always-on and back (``esk_sync``)
    The fabric's samples and active flags (static while the fabric clock is stopped) into the
-   always-on clock, and the frozen transition counts and samples (static while the fabric reads
-   them) into the fabric clock: one receiving period each.
+   always-on clock, and the frozen two-or-more transition flags and samples (static while the
+   fabric reads them) into the fabric clock: one receiving period each.
 
 ``qreqn_i`` and ``wake_ack_i`` (``esk_sync``)
    Asynchronous inputs into always-on synchronizers of the power controller.
@@ -395,8 +395,8 @@ Always-on reset ``rst_aon_ni``
    * Into the fabric: the power controller's always-on levels (the Q-channel quiesce request,
      the ``fresh`` acknowledge, the power status, the wake requests, and per cluster SLEEP,
      ASLEEP, the clctrl write acknowledge and the cluster quiesce request, whose synchronizer's
-     last flop is the CSR channel's ``cluster_quiesce_req``) and the gateway's always-on counts
-     and samples, each through ``esk_sync`` in the fabric clock.
+     last flop is the CSR channel's ``cluster_quiesce_req``) and the gateway's always-on
+     two-or-more flags and samples, each through ``esk_sync`` in the fabric clock.
    * Q-channel and wake outputs: always-on flops; the clock controller holds ``qreqn_i`` high
      through the always-on reset (section "Q-channel, cluster sleep, wake and power-down").
    * The bring-up order releases it with the fabric reset (section "Software bring-up order");

@@ -429,43 +429,43 @@ module esk_top_identity_file #(
   ));
 
   // Line rule, checked against a shadow of every row's state built from the same events (each
-  // event carries its row's nonempty and first): shd_pass is "an identity that is pending,
+  // event carries its row's nonempty and first): shadow_pass is "an identity that is pending,
   // enabled and passes eithreshold exists" as of the registers' cycle. The line never falls while
   // one exists, rises only when one exists, and is exact whenever top_busy_o will be low.
-  logic [NumRows-1:0]             shd_sum_q;
-  logic [NumRows-1:0][FirstW-1:0] shd_first_q;
-  logic                           shd_pass;
+  logic [NumRows-1:0]             shadow_sum_q;
+  logic [NumRows-1:0][FirstW-1:0] shadow_first_q;
+  logic                           shadow_pass;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_shadow_reg
     if (!rst_ni) begin
-      shd_sum_q   <= '0;
-      shd_first_q <= '0;
+      shadow_sum_q   <= '0;
+      shadow_first_q <= '0;
     end else begin
       for (int unsigned r = 0; r < NumRows; r++) begin
         if (evt_hit_i[r]) begin
-          shd_sum_q[r]   <= evt_nonempty_i[r];
-          shd_first_q[r] <= evt_first_i[r];
+          shadow_sum_q[r]   <= evt_nonempty_i[r];
+          shadow_first_q[r] <= evt_first_i[r];
         end
       end
     end
   end
 
   always_comb begin : p_shadow_pass
-    shd_pass = 1'b0;
+    shadow_pass = 1'b0;
     for (int unsigned r = 0; r < NumRows; r++) begin
-      if (shd_sum_q[r] && ((thr_q == '0) || ((r * esk_pkg::RowBits + 32'(shd_first_q[r]))
+      if (shadow_sum_q[r] && ((thr_q == '0) || ((r * esk_pkg::RowBits + 32'(shadow_first_q[r]))
                                              < 32'(thr_q)))) begin
-        shd_pass = 1'b1;
+        shadow_pass = 1'b1;
       end
     end
   end
 
   a_line_no_drop :
-  assert property (own_line_q && del_q && shd_pass |-> own_line_d);
+  assert property (own_line_q && del_q && shadow_pass |-> own_line_d);
   a_line_rise_real :
-  assert property (!own_line_q && own_line_d |-> shd_pass);
+  assert property (!own_line_q && own_line_d |-> shadow_pass);
   a_line_exact_not_busy :
-  assert property (!busy_d |-> own_line_d == (del_q && shd_pass));
+  assert property (!busy_d |-> own_line_d == (del_q && shadow_pass));
 `endif
 
 endmodule

@@ -33,7 +33,7 @@ module esk_top_identity_rescan #(
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                                   rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // Registered rescan requests of the files and the row each wants read
+    // Registered rescan requests of the files and the row each asks to have read
     input  logic        [NumHarts-1:0][FilesPerHart-1:0]           req_i,
     input  logic        [NumHarts-1:0][FilesPerHart-1:0][RowW-1:0] row_i,
     // The file's request was loaded into the issue register this cycle (one-hot or zero)
