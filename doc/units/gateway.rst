@@ -45,7 +45,7 @@ Overview
            │               │                  │                                 │
            │               │                  v                                 │
            │               └──── esk_gateway_aon <──────────────────────────────┘
-           │                     counts 0/1/2+, last sample, armed, frozen
+           │                     two-or-more flags, last sample, armed, frozen
            └─────────────────────────────────────────────────> aon_activity_o
 
 Each slice runs only on its own clock. The only signals between them are flops of one slice read
