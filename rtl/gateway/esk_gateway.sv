@@ -94,6 +94,10 @@ module esk_gateway #(
   localparam int unsigned SyncStages = 2;
   localparam int unsigned FabToAonW = 2 * NumSources + 1;
   localparam int unsigned AonToFabW = 2 * NumSources + 2;
+  // Every synchronizer resets to zero: inputs low, flags low, no transition, samples zero.
+  localparam logic [NumSources-1:0] IrqSyncReset = '0;
+  localparam logic [FabToAonW-1:0] FabToAonReset = '0;
+  localparam logic [AonToFabW-1:0] AonToFabReset = '0;
 
   for (genvar j = 0; j < NumSources; j++) begin : gen_mode
     assign fab_mode[j] = src_mode_i[j+1];
@@ -104,7 +108,7 @@ module esk_gateway #(
   esk_sync #(
       .Width     (NumSources),
       .Stages    (SyncStages),
-      .ResetValue('0)
+      .ResetValue(IrqSyncReset)
   ) i_fab_sync_irq (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -115,7 +119,7 @@ module esk_gateway #(
   esk_sync #(
       .Width     (NumSources),
       .Stages    (SyncStages),
-      .ResetValue('0)
+      .ResetValue(IrqSyncReset)
   ) i_aon_sync_irq (
       .clk_i (clk_aon_i),
       .rst_ni(rst_aon_ni),
@@ -127,7 +131,7 @@ module esk_gateway #(
   esk_sync #(
       .Width     (FabToAonW),
       .Stages    (SyncStages),
-      .ResetValue('0)
+      .ResetValue(FabToAonReset)
   ) i_aon_sync_fab (
       .clk_i (clk_aon_i),
       .rst_ni(rst_aon_ni),
@@ -135,11 +139,12 @@ module esk_gateway #(
       .q_o   ({aon_fab_held, aon_fab_active, aon_fab_sample})
   );
 
-  // Always-on flops to the fabric slice: the counts and samples are static once frozen.
+  // Always-on flops to the fabric slice: the two-or-more flags and samples are static once
+  // frozen.
   esk_sync #(
       .Width     (AonToFabW),
       .Stages    (SyncStages),
-      .ResetValue('0)
+      .ResetValue(AonToFabReset)
   ) i_fab_sync_aon (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
