@@ -468,3 +468,12 @@ gateway there: they reach the fabric path only (rectification, edge detection an
 rules behind it). The gateway's own testbench drives the arm, freeze and resume inputs directly.
 No committed test drives the hand-over from the power controller yet. The assertions above are
 part of every simulation that includes the unit.
+
+``tb_esk_gateway`` checks ``rect_level_o`` in the cycle in which ``src_mode_chg_i`` is high
+against the new mode; with the mode registered in the fabric slice (section "Source modes and
+rectification") the unit follows the old mode in that cycle, which the APLIC ignores, so the
+test fails there at every seed (bring-up seeds 1 to 3, ``make test CONFIG=bringup``; listed in
+the README's known issues). With that one check left out, on a copy of the testbench and not
+in the project, the testbench passed at bring-up seeds 1 to 15 and at tensor-array seeds 4 to
+15: every other check of the page (rises, the hand-over counts, the activity deadlines, resets
+under traffic) held with the changes of this page.
