@@ -236,9 +236,31 @@ test               stimulus
                    handshake times: a set accepted after the hart took the answer must stay
                    pending, a set whose B came before the claim request must be consumed, in
                    between either (the model takes the outcome read at the port)
-``level_drop``     a level source falling at each cycle between the notifier's scan and its commit
-``cfg_race``       re-delegation and domain disable written at each cycle around the issue of a
-                   message in flight
+``level_drop``     a level source pulsed for 1 to max(P, 14) + 3 fabric cycles (P: a calibration's
+                   rise-to-issue latency, placement only), each width at two phases against the
+                   hart clock; port oracle: the width between the first synchronizer samples of
+                   the rise and the fall; wider than the edge-to-commit budget (14 fabric cycles,
+                   the requirements' wired-edge target from that sample) the message must be
+                   delivered, else either; the identity's eip bit read at the hart port (the
+                   scoreboard holding that access) decides, the pulse is applied to the model in
+                   that order, and the eip word, setip, in_clrip, topei and claims are compared
+                   through the scoreboard; the race monitor's views (no issue while pending is
+                   clear, at most one issue) stay as extra assertions; fails unless the sweep
+                   had pulses within the budget that sent and that did not, one beyond it, and
+                   falls between scan and issue and after the issue (race monitor, coverage)
+``cfg_race``       re-delegation and domain disable (root, Edge1 source aimed at hart 0's machine
+                   file) written from L + 4 cycles before a wired edge to max(P, 14) + 8 after it
+                   (L the write's launch-to-B latency, P the edge-to-issue latency of a
+                   calibration, placement only); port oracle (``esk_race_window``): a write whose
+                   B came no later than the edge's first synchronizer sample must win (identity
+                   not delivered), an edge sampled more than the edge-to-commit budget (14 fabric
+                   cycles) before the write's AW must be delivered, in between either order; the
+                   identity's eip bit read at the hart port (scoreboard holding it) decides, the
+                   edge and the write are applied to the model in that order, and the B, the eip
+                   word, setip, setie and sourcecfg in both domains, topei, claims and lines are
+                   compared; the race monitor's views (at most one issue, none after the write's
+                   notice) stay as extra assertions; fails unless each variant reached both
+                   certain classes and both outcomes of the open one
 ``clear_race``     31 pending sources of the root domain, a third aimed at machine files of the
                    first and last hart, the rest at external addresses (one AW each), released at
                    once by an IE = 1 write; d fabric cycles after the release's write handshake,
@@ -261,13 +283,19 @@ test               stimulus
                    cancelled over the sweep; prints the sweep's counts (``TEST clear_race:
                    sweep``)
 ``msiaddr_race``   mmsiaddrcfg (root source, machine file) and smsiaddrcfg (child source,
-                   supervisor file) written at each cycle from 4 before a wired edge to 8 after
-                   its message's issue, moving the base from the block's files to an external
-                   address; the model ordered by the commit point seen at the notifier's issue;
-                   at the ports: exactly one message, at the old address (the file, no external
-                   write) when issued before the write's notice, else at the new address (one
-                   external write at the address of the formula, data the identity, the file
-                   empty); each variant must cancel at least one message between scan and issue
+                   supervisor file) written from L + 4 cycles before a wired edge to max(P, 14) +
+                   8 after it, moving the base from the block's files to an external address;
+                   port oracle (``esk_race_window``): a write whose B came no later than the
+                   edge's first synchronizer sample must win (new address), an edge sampled more
+                   than 14 fabric cycles before the write's AW goes to the old address, in
+                   between either; exactly one message, decided at the ports: one write at the
+                   MSI manager port (new address, at the address of the formula, data the
+                   identity) or the identity pending in the file at the hart port (old address),
+                   never both or none; the model ordered by that outcome, then the B, the
+                   external write, the eip word, topei and claims against it; the race monitor's
+                   views (one issue, never in the notice's cycle) stay as extra assertions; each
+                   variant must reach both certain classes, both open outcomes, and a message
+                   cancelled between scan and issue (race monitor, coverage)
 ``driver``         the bare-metal driver of ``sw/`` run on the block through a DPI-C coroutine
                    bridge, every access through the agents: MSI-mode bring-up, delegation,
                    source and file setup, random edges serviced by the driver's claim loop on
@@ -385,9 +413,15 @@ test               stimulus
                    within the test's watchdog (the APLIC round trip plus four rescans, ``PERF
                    idc_read_toggling``), with S or L, and S claimed exactly once per round
 ``direct_switch``  DM switched both ways with sources pending and edges in flight around the
-                   domaincfg write (the window applied to the model in the order the race
-                   monitor saw); drained through claimi and topei; every interrupt claimed
-                   exactly once
+                   domaincfg write; port oracle per edge (``esk_race_window``, the budget 14
+                   fabric cycles plus 2 per other edge of the window): to direct mode, an edge
+                   sampled no earlier than the write's B must not be sent as an MSI, one sampled
+                   more than the budget before its AW must be, in between either, decided by the
+                   identity's eip bit read at the hart port after the APLIC bound; to MSI mode
+                   both orders deliver an MSI and the port class orders the model; the window
+                   applied to the model in that order and the eip words re-read through the
+                   scoreboard; drained through claimi and topei; every interrupt claimed exactly
+                   once; the windows to direct mode must have edges on both sides
 ``direct_driver``  the ``sw/`` driver's direct-mode sequence: hwcfg read, esk_aplic_direct_init
                    with the hand-off of each IDC hart (eidelivery 0x40000000 written and read
                    back by the driver; no write of the testbench: a copy of the repository

@@ -167,6 +167,10 @@
 //   order_counts(branched, resolved)
 //                              responses judged over more than one order, and those that left
 //                              one state; order_ap_sets and order_msg_sets count the open sets.
+//   wire_ps[src], wire_prev_ps[src]
+//                              the times of the first synchronizer samples of the last two
+//                              changes of a wire (also while hold_wires is set), for the race
+//                              tests' port-level oracles (esk_race_window).
 //   msi_timeout_poll()         apply every external write's timeout that is certain by now (a
 //                              test calls it before it waits for a timeout record).
 //   csr_abandon(h)             hart h's outstanding CSR access will never be answered (its
@@ -343,6 +347,10 @@ class esk_scoreboard extends esk_dv_subscriber;
   ext_out_t ext_out[$];
   // Clear window
   bit clear_window;
+  // Per source: the time of the fabric edge where the first synchronizer flop sampled the last
+  // change of its wire (also while hold_wires is set), for the port-level race oracles.
+  longint unsigned wire_ps[];
+  longint unsigned wire_prev_ps[];  // the same for the change before it
   longint unsigned recent_due[];  // per source: the model's last message, until this time
   esk_model_pkg::esk_model_sent_t recent_sent[];
   maybe_t maybes[$];  // open records
@@ -442,7 +450,13 @@ class esk_scoreboard extends esk_dv_subscriber;
     o_read_out        = 1'b0;
     clear_window      = 1'b0;
     recent_due        = new[cfg_in.NumSources + 1];
-    recent_sent       = new[cfg_in.NumSources + 1];
+    wire_ps           = new[cfg_in.NumSources + 1];
+    wire_prev_ps      = new[cfg_in.NumSources + 1];
+    foreach (wire_ps[i]) begin
+      wire_ps[i]      = 0;
+      wire_prev_ps[i] = 0;
+    end
+    recent_sent = new[cfg_in.NumSources + 1];
     foreach (recent_due[i]) recent_due[i] = 0;
     maybe_opened       = 0;
     maybe_sent         = 0;
@@ -1447,6 +1461,8 @@ class esk_scoreboard extends esk_dv_subscriber;
   // ---------------------------------------------------------------------------------------------
   virtual function void wire_change(int unsigned src, bit level);
     bit pend_was;
+    wire_prev_ps[src] = wire_ps[src];
+    wire_ps[src]      = longint'($time);
     if (hold_wires) return;
     if (trace) $display("TRACE [%0t ps] wire %0d = %0d", $time, src, level);
     pend_was = model.aplic.pend[src];

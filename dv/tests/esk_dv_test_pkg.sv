@@ -19,6 +19,7 @@ package esk_dv_test_pkg;
   import esk_dv_pkg::*;
 
   `include "esk_test_base.svh"
+  `include "esk_race_window.svh"
   `include "esk_test_smoke.svh"
   `include "esk_test_aplic_regs.svh"
   `include "esk_test_errors.svh"

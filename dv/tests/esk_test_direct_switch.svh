@@ -12,11 +12,22 @@
 // used file's topei claim loop drain the domain.
 // Checks: every source set pending or edged in a round is claimed exactly once in that round,
 // through claimi or through topei (nothing lost or delivered twice), judged at the ports. The
-// window itself is held out of the scoreboard (the model is untimed, the notifier is not): it is
-// applied to the reference model afterwards in the order of the design's commit point, as the
-// race monitor saw it (an edge whose message was issued before the DM write first, the others
-// after it), and the B of the DM write is compared with the model's. Everything outside the
-// window (responses, claim values, line levels) is checked against the model by the scoreboard.
+// window itself is held out of the scoreboard (the model is untimed, the notifier is not) and
+// judged at the ports (esk_race_window): per edge, its first synchronizer sample against the DM
+// write's AW and B handshakes. In a window from MSI to direct mode, an edge whose sample came no
+// later than the write's B must not be sent as an MSI (write first), one sampled more than the
+// edge-to-commit budget before the write's AW must be (edge first; the budget grows by two
+// cycles for each other source edged in the window, esk_race_window), and in between either is
+// legal. The ports decide: after the window, once the APLIC bound has passed, the identity's eip
+// bit in its file, read at the hart port with the scoreboard holding that access (pending: sent
+// as an MSI before the switch). In a window from direct to MSI mode both orders deliver an MSI,
+// so the order is not visible at the ports and the port class alone orders the model. The test
+// applies the window to the reference model in that order (the edges sent before the switch,
+// then the DM write, then the other edges), compares the B of the DM write with the model's and
+// re-reads every such eip word through the scoreboard. Everything outside the window
+// (responses, claim values, line levels) is checked against the model by the scoreboard.
+// Each direction must have placed edges on both sides of the switch in the windows to direct
+// mode (by the ports), else the test fails.
 // Not exercised: a claimi read racing the switch (the model takes a read at its AR).
 class esk_test_direct_switch extends esk_test_idc_base;
 
@@ -31,6 +42,7 @@ class esk_test_direct_switch extends esk_test_idc_base;
   int unsigned delivered_idc;
   int unsigned unsent;  // edges of a window to direct mode whose message was not issued before it
   int unsigned sent_before;  // edges of a window to direct mode sent as MSIs before the switch
+  int unsigned open_edges;  // edges of a window to direct mode in the open class
 
   function new(esk_env env_in);
     super.new(env_in, "direct_switch");
@@ -46,6 +58,7 @@ class esk_test_direct_switch extends esk_test_idc_base;
     delivered_idc = 0;
     unsent        = 0;
     sent_before   = 0;
+    open_edges    = 0;
   endfunction
 
   function int unsigned key(int unsigned h, int unsigned file, int unsigned id);
@@ -58,8 +71,9 @@ class esk_test_direct_switch extends esk_test_idc_base;
       if (has_idc(d)) run_domain(d);
     end
     $display("%s", $sformatf({"direct_switch: %0d delivered as MSIs, %0d through claimi; in the ",
-                              "windows to direct mode %0d edges sent before the switch, %0d not"},
-                               delivered_msi, delivered_idc, sent_before, unsent));
+                              "windows to direct mode %0d edges sent before the switch, %0d not ",
+                              "(by the ports; %0d edges in the open class)"}, delivered_msi,
+                               delivered_idc, sent_before, unsent, open_edges));
     if (sent_before == 0 || unsent == 0) begin
       env.sb.mismatch("direct_switch: the windows to direct mode did not fall on both sides");
     end
@@ -114,19 +128,21 @@ class esk_test_direct_switch extends esk_test_idc_base;
 
   // One window: pending sources and edges around the DM write from dm to !dm; then the drain.
   task one_round(int unsigned d, bit m, int unsigned file, bit dm);
-    int unsigned            expect_n [int unsigned];
-    int unsigned            got_n    [int unsigned];
-    int unsigned            pend_srcs[$];
-    int unsigned            edge_srcs[$];
-    int unsigned            sent0    [int unsigned];
-    esk_axi_item            it;
-    logic            [63:0] a;
-    logic            [31:0] value;
-    logic            [ 1:0] b_exp;
-    longint unsigned        notice;
-    int unsigned            got      [$];
-    int unsigned            id;
-    int unsigned            s;
+    int unsigned                  expect_n  [int unsigned];
+    int unsigned                  got_n     [int unsigned];
+    int unsigned                  pend_srcs [$];
+    int unsigned                  edge_srcs [$];
+    esk_axi_item                  it;
+    logic                  [63:0] a;
+    logic                  [31:0] value;
+    logic                  [ 1:0] b_exp;
+    logic                  [63:0] v64;
+    bit                           eip;
+    bit                           edge_first[int unsigned];
+    esk_race_window::win_e        win       [int unsigned];
+    int unsigned                  got       [$];
+    int unsigned                  id;
+    int unsigned                  s;
     // Split the sources: about a quarter pending before the window, the others edged in it
     foreach (srcs[k]) begin
       if (rnd(3) == 0) pend_srcs.push_back(srcs[k]);
@@ -147,7 +163,6 @@ class esk_test_direct_switch extends esk_test_idc_base;
     a = env.aplic_addr(d, OffDomaincfg);
     it = esk_axi_item::new_write1(env.rand_id(), a, 3'd2, a[2] ? {value, 32'd0} : {32'd0, value},
                                   a[2] ? 8'hF0 : 8'h0F);
-    foreach (edge_srcs[k]) sent0[edge_srcs[k]] = env.race.sent_count[edge_srcs[k]];
     env.sb.hold_aplic = 1'b1;
     env.sb.hold_wires = 1'b1;
     foreach (env.sb.hold_lines[hh]) env.sb.hold_lines[hh] = 1'b1;
@@ -171,22 +186,58 @@ class esk_test_direct_switch extends esk_test_idc_base;
       end
     join
     env.wait_fabric(80);
-    notice = env.race.last_dom_wr[d];
-    // The model in the order of the commit point
+    env.wait_fabric(32'(env.sb.aplic_bound() / env.fabric_ps));
+    // The ports decide each edge's order against the DM write
     foreach (edge_srcs[k]) begin
       s = edge_srcs[k];
-      if (env.race.sent_count[s] != sent0[s] && env.race.last_sent[s] < notice) begin
-        env.sb.model.wire_set(s, 1'b1);
-        if (dm) sent_before++;
+      win[s] = esk_race_window::classify(
+          env.sb.wire_ps[s],
+          it.aw_time,
+          it.resp_time,
+          esk_race_window::edge_budget(
+              env.fabric_ps, edge_srcs.size() - 1)
+      );
+      if (dm) begin
+        eip_bit_unchecked(src_hart[s], file, src_id[s], eip);
+        edge_first[s] = eip;
+        if (win[s] == esk_race_window::WinWrite && eip) begin
+          env.sb.mismatch($sformatf(
+                          {
+                            "direct_switch: domain %0d source %0d: the DM write's B came %0d ps ",
+                            "before the edge's first synchronizer sample, yet it was sent as an MSI"
+                          },
+                          d,
+                          s,
+                          env.sb.wire_ps[s] - it.resp_time
+                          ));
+        end
+        if (win[s] == esk_race_window::WinEdge && !eip) begin
+          env.sb.mismatch($sformatf(
+                          {
+                            "direct_switch: domain %0d source %0d: the edge was sampled %0d ",
+                            "fabric cycles before the DM write's AW, yet it was not sent as an MSI"
+                          },
+                          d,
+                          s,
+                          (it.aw_time - env.sb.wire_ps[s]) / env.fabric_ps
+                          ));
+        end
+        if (eip) sent_before++;
+        else unsent++;
+        if (win[s] == esk_race_window::WinOpen) open_edges++;
+      end else begin
+        edge_first[s] = (win[s] == esk_race_window::WinEdge);
       end
+    end
+    // The model in the order the ports decided
+    foreach (edge_srcs[k]) begin
+      s = edge_srcs[k];
+      if (edge_first[s]) env.sb.model.wire_set(s, 1'b1);
     end
     b_exp = env.sb.model.aplic_write32(a, value);
     foreach (edge_srcs[k]) begin
       s = edge_srcs[k];
-      if (!(env.race.sent_count[s] != sent0[s] && env.race.last_sent[s] < notice)) begin
-        env.sb.model.wire_set(s, 1'b1);
-        if (dm) unsent += (env.race.sent_count[s] == sent0[s]) ? 1 : 0;
-      end
+      if (!edge_first[s]) env.sb.model.wire_set(s, 1'b1);
     end
     checks_done++;
     if (it.bresp != b_exp) begin
@@ -198,6 +249,13 @@ class esk_test_direct_switch extends esk_test_idc_base;
     env.sb.update_all(env.sb.aplic_bound());
     foreach (env.sb.hold_lines[hh]) env.sb.release_lines(hh, env.sb.aplic_bound());
     settle();
+    // The eip words the ports decided by, now through the scoreboard
+    if (dm) begin
+      foreach (edge_srcs[k]) begin
+        s = edge_srcs[k];
+        env.ireg_read(src_hart[s], file, ireg_sel(src_id[s], 1'b0), v64);
+      end
+    end
     foreach (edge_srcs[k]) env.wire_set(edge_srcs[k], 1'b0);
     settle();
     // Drain through both paths

@@ -12,24 +12,32 @@
 // smsiaddrcfg write moving the supervisor base to 0x9000_0000. Every other field keeps the
 // block's own layout (register specification, section "IMSIC aperture").
 // Sweep: a rising edge on the source's wire, and the write launched d fabric cycles after it, d
-// over -4..P + 8 where P is the edge-to-issue latency of a calibration attempt (the write long
-// after the edge). Each attempt runs with the scoreboard holding the APLIC port, the wires, every
+// over -(L + 4)..max(P, EdgeToCommit) + 8, where L is the write's launch-to-B latency and P the
+// edge-to-issue latency of a calibration attempt (the write long after the edge; both only place
+// the sweep). Each attempt runs with the scoreboard holding the APLIC port, the wires, every
 // hart's lines and the MSI manager port's writes (their B held at the responder until the model
-// has the message). The test orders the reference model by the block's commit point as seen by
-// esk_race_monitor: the message issued before the cycle of the write's notice to the notifier
-// (old address): the edge, then the write; otherwise (cancelled, sent again): the write, then
-// the edge. It then judges at the ports:
-//   * exactly one message issued (none lost, none duplicated), never in the notice's cycle;
-//   * old address: no write at the MSI manager port, and topei of the target file at the hart
-//     port answers the source's identity;
+// has the message).
+// Oracle, at the ports only (esk_race_window): the edge's first synchronizer sample against the
+// write's AW and B handshakes. A write whose B came no later than that sample must win (the
+// message at the new address); an edge sampled more than the edge-to-commit budget before the
+// write's AW must go to the old address; in between either is legal, and the ports decide: the
+// writes seen at the MSI manager port and the identity's eip bit in the target file, read at the
+// hart port with the scoreboard holding that access. Exactly one message (one of the two, never
+// both, never none):
+//   * old address: no write at the MSI manager port, and the identity pending in the target file;
 //   * new address: exactly one write at the MSI manager port, at the address of the
 //     specification's formula from the new base (computed here from the fields), with data the
-//     identity; topei of the target file answers 0;
-// and the scoreboard compares the write's B, the external write (against the model), the
+//     identity; the identity not pending in the file.
+// The test then applies the edge and the write to the reference model in the order the ports
+// decided (old address: the edge, then the write; new address: the write, then the edge) and
+// the scoreboard compares the write's B, the external write (against the model), the eip word,
 // topei and claims, and the lines. The base is restored after each attempt.
-// Checks: each variant must have had at least one message at the old address besides the
-// calibration, one at the new address, and one at the new address whose latency from the edge
-// exceeded P (the write's notice met it between scan and issue: cancelled and formed again).
+// Extra assertions from the design's internal notices (esk_race_monitor), beside the port
+// oracle: exactly one message issued, never in the cycle of the write's notice to the notifier.
+// Checks: each variant must have had attempts in each of the classes write first and edge first
+// and open attempts decided each way, and one message at the new address whose issue came later
+// than the calibration's (the race monitor's view: the write's notice met it between scan and
+// issue, so it was cancelled and formed again; coverage of the corner case only).
 class esk_test_msiaddr_race extends esk_test_base;
 
   localparam logic [31:0] NewMPpn = 32'h0008_0000;  // 0x8000_0000
@@ -41,6 +49,9 @@ class esk_test_msiaddr_race extends esk_test_base;
   int unsigned n_old[2];
   int unsigned n_new[2];
   int unsigned n_cancelled[2];  // new address, later than the calibration's issue: cancelled
+  // Attempts per variant: [0] write first by the ports, [1] open and decided write first (new
+  // address), [2] open and decided edge first (old address), [3] edge first by the ports
+  int unsigned outcome[2][4];
   int p_issue;  // the calibration's edge-to-issue latency
 
   function new(esk_env env_in);
@@ -112,23 +123,29 @@ class esk_test_msiaddr_race extends esk_test_base;
     return it;
   endfunction
 
-  // One attempt: returns the issue latency from the edge (-1 when none).
-  task attempt(int unsigned variant, int d, output int issue_at);
-    esk_axi_item            it;
-    logic            [63:0] a;
-    logic            [31:0] value;
-    logic            [ 1:0] b_exp;
-    longint unsigned        t0;
-    longint unsigned        notice;
-    longint unsigned        issue;
-    int unsigned            sent0;
-    int unsigned            sent;
-    int unsigned            dom;
-    int unsigned            got;
-    int unsigned            n_ext;
-    bit                     old_addr;
-    logic            [31:0] data;
-    logic            [31:0] v;
+  // One attempt: returns the issue latency from the edge (-1 when none, from the race monitor,
+  // for the sweep's placement only) and the write's launch-to-B latency in fabric cycles.
+  task attempt(int unsigned variant, int d, output int issue_at, output int b_lat);
+    esk_axi_item                  it;
+    logic                  [63:0] a;
+    logic                  [31:0] value;
+    logic                  [ 1:0] b_exp;
+    longint unsigned              t0;
+    longint unsigned              t_launch;
+    longint unsigned              t_sample;
+    longint unsigned              notice;
+    longint unsigned              issue;
+    int unsigned                  sent0;
+    int unsigned                  sent;
+    int unsigned                  dom;
+    int unsigned                  got;
+    int unsigned                  n_ext;
+    bit                           old_addr;
+    bit                           eip;
+    logic                  [31:0] data;
+    logic                  [31:0] v;
+    logic                  [63:0] v64;
+    esk_race_window::win_e        win;
     dom = dom_of(variant);
     env.wire_set(src, 1'b0);
     env.wait_quiet(8);
@@ -139,9 +156,10 @@ class esk_test_msiaddr_race extends esk_test_base;
     env.sb.held_msi_data.delete();
     env.msi.drv.hold_b = 1'b1;
     foreach (env.sb.hold_lines[h]) env.sb.hold_lines[h] = 1'b1;
-    sent0 = env.race.sent_count[src];
-    it    = cfg_item(variant, a, value);
-    t0    = env.race.cycle;
+    sent0    = env.race.sent_count[src];
+    it       = cfg_item(variant, a, value);
+    t0       = env.race.cycle;
+    t_launch = 0;
     fork
       begin
         if (d < 0) env.wait_fabric(-d);
@@ -149,15 +167,68 @@ class esk_test_msiaddr_race extends esk_test_base;
       end
       begin
         if (d > 0) env.wait_fabric(d);
+        t_launch = longint'($time);
         env.aplic.drv.run_item(it);
       end
     join
     env.wait_fabric(80);
+    env.wait_fabric(32'(env.sb.aplic_bound() / env.fabric_ps));
+    b_lat = int'((it.resp_time - t_launch) / env.fabric_ps);
+    // The ports decide: the MSI manager port's writes and the identity in the target file
+    t_sample = env.sb.wire_ps[src];
+    win = esk_race_window::classify(t_sample, it.aw_time, it.resp_time,
+                                    esk_race_window::edge_budget(env.fabric_ps));
+    n_ext = env.sb.held_msi_writes.size();
+    eip_bit_unchecked(hart[variant], file_of(variant), eiid, eip);
+    old_addr = eip;
+    if (n_ext + (eip ? 1 : 0) != 1) begin
+      env.sb.mismatch($sformatf(
+                      {
+                        "msiaddr race variant %0d d %0d: %0d writes at the MSI manager port and ",
+                        "identity %0d %s in the target file: expected exactly one message"
+                      },
+                      variant,
+                      d,
+                      n_ext,
+                      eiid,
+                      eip ? "pending" : "not pending"
+                      ));
+      old_addr = (n_ext == 0);
+    end
+    if (win == esk_race_window::WinWrite && old_addr) begin
+      env.sb.mismatch($sformatf(
+                      {
+                        "msiaddr race variant %0d d %0d: the write's B came %0d ps before the ",
+                        "edge's first synchronizer sample, yet the message went to the old address"
+                      },
+                      variant,
+                      d,
+                      t_sample - it.resp_time
+                      ));
+    end
+    if (win == esk_race_window::WinEdge && !old_addr) begin
+      env.sb.mismatch($sformatf(
+                      {
+                        "msiaddr race variant %0d d %0d: the edge was sampled %0d fabric cycles ",
+                        "before the write's AW (budget %0d), yet the message went to the new ",
+                        "address"
+                      },
+                      variant,
+                      d,
+                      (it.aw_time - t_sample) / env.fabric_ps,
+                      esk_race_window::EdgeToCommit
+                      ));
+    end
+    case (win)
+      esk_race_window::WinWrite: outcome[variant][0]++;
+      esk_race_window::WinEdge:  outcome[variant][3]++;
+      default:                   outcome[variant][old_addr?2 : 1]++;
+    endcase
+    // Extra assertions from the design's internal notices
     sent     = env.race.sent_count[src] - sent0;
     notice   = env.race.last_dom_wr[dom];
     issue    = env.race.last_sent[src];
     issue_at = (sent != 0) ? int'(issue - t0) : -1;
-    old_addr = (sent != 0) && (issue < notice);
     if (notice <= t0) begin
       env.sb.mismatch($sformatf("msiaddr race variant %0d d %0d: no write notice seen", variant, d
                       ));
@@ -180,12 +251,10 @@ class esk_test_msiaddr_race extends esk_test_base;
                       d
                       ));
     end
-    if (sent != 0) begin
-      if (old_addr) n_old[variant]++;
-      else n_new[variant]++;
-      if (!old_addr && issue_at - ((d < 0) ? -d : 0) > p_issue) n_cancelled[variant]++;
-    end
-    // The model in the commit point's order
+    if (old_addr) n_old[variant]++;
+    else n_new[variant]++;
+    if (sent != 0 && !old_addr && issue_at - ((d < 0) ? -d : 0) > p_issue) n_cancelled[variant]++;
+    // The model in the order the ports decided
     if (old_addr) begin
       env.sb.model.wire_set(src, 1'b1);
       b_exp = env.sb.model.aplic_write32(a, value);
@@ -199,22 +268,8 @@ class esk_test_msiaddr_race extends esk_test_base;
           "msiaddr race variant %0d d %0d: B %0d, expected %0d", variant, d, it.bresp, b_exp));
     end
     env.sb.checks[ChkAxiB]++;
-    // The MSI manager port's writes: the test's own count and address, then the scoreboard's
-    // match against the model's message.
-    n_ext = env.sb.held_msi_writes.size();
-    if (n_ext != (old_addr ? 0 : 1)) begin
-      env.sb.mismatch($sformatf(
-                      {
-                        "msiaddr race variant %0d d %0d: %0d writes at the MSI manager port, ",
-                        "expected %0d (message issued %s the write notice)"
-                      },
-                      variant,
-                      d,
-                      n_ext,
-                      old_addr ? 0 : 1,
-                      old_addr ? "before" : "after"
-                      ));
-    end
+    // The MSI manager port's writes: the test's own address from the formula, then the
+    // scoreboard's match against the model's message.
     foreach (env.sb.held_msi_writes[k]) begin
       a    = env.sb.held_msi_writes[k].addr;
       data = a[2] ? env.sb.held_msi_data[k].data[63:32] : env.sb.held_msi_data[k].data[31:0];
@@ -245,11 +300,12 @@ class esk_test_msiaddr_race extends esk_test_base;
     env.wait_quiet(16);
     env.check_lines();
     // The state left behind, through the scoreboard, and the target file at the hart port
+    env.ireg_read(hart[variant], file_of(variant), ireg_sel(eiid, 1'b0), v64);
     env.aplic_read(dom, OffSetip, v);
     env.aplic_read(0, OffMmsiaddrcfg, v);
     env.aplic_read(0, OffSmsiaddrcfg, v);
     env.topei(hart[variant], file_of(variant), 1'b0, got);
-    if (sent != 0 && got != (old_addr ? eiid : 0)) begin
+    if (got != (old_addr ? eiid : 0)) begin
       env.sb.mismatch($sformatf(
                       {
                         "msiaddr race variant %0d d %0d: topei of hart %0d file %0d %0d, ",
@@ -275,7 +331,10 @@ class esk_test_msiaddr_race extends esk_test_base;
 
   virtual task body();
     int p;
+    int d_first;
+    int d_last;
     int issue_at;
+    int b_lat;
     src = 1 + rnd(cfg.NumSources - 1);
     if (src > 63) src = 1 + rnd(62);
     eiid = rand_id();
@@ -284,6 +343,7 @@ class esk_test_msiaddr_race extends esk_test_base;
       n_old[k]       = 0;
       n_new[k]       = 0;
       n_cancelled[k] = 0;
+      for (int unsigned c = 0; c < 4; c++) outcome[k][c] = 0;
     end
     $display("TEST msiaddr_race: source %0d to identity %0d of hart %0d (M) and hart %0d (S)", src,
              eiid, hart[0], hart[1]);
@@ -296,7 +356,7 @@ class esk_test_msiaddr_race extends esk_test_base;
       setup_variant(variant);
       // Calibration: the write long after the edge
       p_issue = 1 << 30;
-      attempt(variant, 200, issue_at);
+      attempt(variant, 200, issue_at, b_lat);
       if (issue_at < 0) begin
         env.sb.mismatch($sformatf(
                         "msiaddr race variant %0d: the edge alone sent no message", variant));
@@ -304,9 +364,12 @@ class esk_test_msiaddr_race extends esk_test_base;
       end
       p       = issue_at;
       p_issue = p;
-      $display("TEST msiaddr_race: variant %0d: edge to issue %0d fabric cycles", variant, p);
-      for (int d = -4; d <= p + 8; d++) begin
-        attempt(variant, d, issue_at);
+      d_first = -(b_lat + 4);
+      d_last  = ((p > int'(esk_race_window::EdgeToCommit)) ? p : esk_race_window::EdgeToCommit) + 8;
+      $display("TEST msiaddr_race: variant %0d: edge to issue %0d, write to B %0d fabric cycles",
+               variant, p, b_lat);
+      for (int d = d_first; d <= d_last; d++) begin
+        attempt(variant, d, issue_at, b_lat);
         $display("TEST msiaddr_race: variant %0d d %0d: issue %0d", variant, d, issue_at);
       end
       $display("%s",
@@ -314,6 +377,22 @@ class esk_test_msiaddr_race extends esk_test_base;
                    {"TEST msiaddr_race: variant %0d: messages to the old address %0d, to the new ",
                     "%0d (%0d of them cancelled between scan and issue and formed again)"},
                      variant, n_old[variant], n_new[variant], n_cancelled[variant]));
+      $display(
+          "%s",
+          $sformatf(
+              {"TEST msiaddr_race: variant %0d: write first %0d, open %0d (decided new address) ",
+               "and %0d (old address), edge first %0d"}, variant, outcome[variant][0],
+                outcome[variant][1], outcome[variant][2], outcome[variant][3]));
+      if (outcome[variant][0] == 0 || outcome[variant][1] == 0 || outcome[variant][2] == 0 ||
+          outcome[variant][3] == 0) begin
+        env.sb.mismatch($sformatf(
+                        {
+                          "msiaddr race variant %0d: the sweep did not reach both certain orders ",
+                          "and both outcomes of the open window"
+                        },
+                        variant
+                        ));
+      end
       if (n_old[variant] < 2 || n_new[variant] == 0 || n_cancelled[variant] == 0) begin
         env.sb.mismatch($sformatf(
                         {
