@@ -188,6 +188,19 @@ and a line whose expected level changes before it reached the previous one is no
 the previous deadline. The hart clock
 period follows the seed (1.53 to 4.47 ns, unrelated to the 2 ns fabric clock) with a random phase.
 
+Two rules of the scoreboard hold in every top-level test. genmsi Busy, which the untimed model
+always reads as 0, is judged at the ports: a genmsi read whose AR came after the genmsi write's B
+must read Busy 1 while the genmsi's external write has not been answered at the MSI manager port
+(nor come within 8 cycles of msitimeout) at its R, and Busy 0 once the APLIC bound of the write has
+passed, no external MSI of the domain is predicted or unanswered and an external genmsi's B came
+16 fabric cycles before its AR (``GenmsiDoneSlack``). A source message the model sent that a later
+APLIC write within the APLIC bound would make ineligible is recorded (the clear window of
+``clear_race``, for internal messages in every test): when the line of its file at the hart port
+shows it (low at the write, and in the model high with the message and low without it), the
+scoreboard resolves it after ``ClearToLine`` past the write's B from the line (risen: sent; not:
+cancelled, so that a later rise is a line mismatch); otherwise it is taken as sent, as the model
+was before, and counted (``SCOREBOARD clear records`` line).
+
 =================  ================================================================================
 test               stimulus
 =================  ================================================================================
@@ -222,7 +235,17 @@ test               stimulus
                    writes that land during the rescan; on a race file of another hart, claims
                    racing MSIs of one identity at offsets of 0 to 12 fabric cycles either way,
                    judged by the scoreboard's claim oracle; the external target answers out of
-                   order, with long stalls and now and then SLVERR or DECERR. Size: a default per
+                   order, with long stalls and now and then SLVERR or DECERR. APLIC reads during
+                   the traffic are compared except the setip and in_clrip bits and the target
+                   registers of sources with an event in flight (the scoreboard's
+                   ``src_in_flight``: within the APLIC bound of a wire change, a message or the
+                   end of an external write of the source, or an external MSI of it predicted or
+                   unanswered); genmsi Busy is judged by the scoreboard's port rule (every test:
+                   1 while the AR came after the genmsi write's B and its external write is
+                   unanswered at the MSI manager port at the R, 0 once the APLIC bound of the
+                   write has passed, no external MSI of the domain is open and an external
+                   genmsi's B came 16 cycles before the AR); the run fails if no Busy bit was
+                   judged. Size: a default per
                    configuration, or ``+txns=<n>``. ``random_lines`` adds ``+strict_lines``: the
                    scoreboard's stable-line mode (a line at the model's level must stay there, also
                    through CSR writes and rescans) and the CSR hart's lines judged at every hart
@@ -261,8 +284,9 @@ test               stimulus
                    compared; the race monitor's views (at most one issue, none after the write's
                    notice) stay as extra assertions; fails unless each variant reached both
                    certain classes and both outcomes of the open one
-``clear_race``     31 pending sources of the root domain, a third aimed at machine files of the
-                   first and last hart, the rest at external addresses (one AW each), released at
+``clear_race``     31 pending sources of the root domain, a third aimed at machine files (the
+                   highest of them alone at the last hart's, the others at hart 0's), the rest at
+                   external addresses (one AW each), released at
                    once by an IE = 1 write; d fabric cycles after the release's write handshake,
                    d from 0 to the scoreboard's APLIC bound at the release plus 8, one clear per
                    attempt, every kind at every d (at tensor-array one kind per d, in turn,
@@ -274,14 +298,17 @@ test               stimulus
                    cancelled): an external cleared source sent at most once, its AW at the MSI
                    manager port at most ``ClearToAw`` (1) fabric cycles after the clear's B, else
                    cancelled in the model and any later write a mismatch; an internal one
-                   resolved from its eip bit read at the hart port; every other source sent
+                   resolved from its eip bit read at the hart port, and one whose file's line
+                   shows it (the last hart's file) and that was sent must have raised the line
+                   at the hart port within ``ClearToLine`` (12 F, plus 2 F per message tag and
+                   aperture write outstanding, plus 4 H) of the clear's B; every other source sent
                    exactly once; after restoring (setie, IE = 1, a new sourcecfg) setip, setie,
                    sourcecfg and target, claims, and a topei read once the scoreboard's bound of
                    the last send has passed (no second delivery) against the model. Fails when
                    no clear landed while a cleared source was eligible and not yet issued (race
                    monitor count, coverage only), or when no cleared source was sent or none was
-                   cancelled over the sweep; prints the sweep's counts (``TEST clear_race:
-                   sweep``)
+                   cancelled over the sweep, or when no internal record was judged by the line;
+                   prints the sweep's counts (``TEST clear_race: sweep``)
 ``msiaddr_race``   mmsiaddrcfg (root source, machine file) and smsiaddrcfg (child source,
                    supervisor file) written from L + 4 cycles before a wired edge to max(P, 14) +
                    8 after it, moving the base from the block's files to an external address;

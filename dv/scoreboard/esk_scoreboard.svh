@@ -8,8 +8,9 @@
 //     most severe over the beats and is compared when it arrives (per ID, in AW order);
 //   * reads are applied at the AR handshake; each R beat's response is compared, and for OKAY
 //     beats the data of the beat's active byte lanes (inactive lanes are not specified). genmsi
-//     Busy (bit 12) is not compared: the untimed model commits each MSI at once, so its Busy is
-//     always 0 (register specification, "Interpretations", genmsi and the route check);
+//     Busy (bit 12) is judged at the ports instead of against the model, whose Busy is always 0
+//     since it commits each MSI at once (register specification, "Interpretations", genmsi and
+//     the route check): section "genmsi Busy" below;
 //   * a CSR access is applied at its request handshake and its rdata and error are compared at
 //     the response handshake;
 //   * a wired input change is applied at the fabric edge where the first synchronizer flop
@@ -74,7 +75,11 @@
 //     it at that event, while the block may still hold it in the notifier and then cancels it by
 //     the commit-point rule; tests wait out aplic_bound() between such operations, or set
 //     clear_window (below), which judges the window;
-//     aplic_rdata_check = 0 makes such reads unchecked in data (responses still checked);
+//     aplic_rdata_check = 0 leaves uncompared only the read data of sources with an event in
+//     flight: their bits of setip and in_clrip and their target registers (src_in_flight: within
+//     the APLIC bound of a wire change of the source, of a message the model sent for it or of
+//     the end of an external write of it, or with an external MSI of it predicted or
+//     unanswered); every other register and bit, and every response, is still compared;
 //   * a level source that drops within the commit latency of its rise: the block may send
 //     nothing, the model has sent (the corner case of a level source dropping before commit);
 //     random tests hold levels for longer than the APLIC bound;
@@ -124,6 +129,18 @@
 // source eligible again first, or a record never resolved, is a mismatch. Target and
 // msiaddrcfg writes in the window (the block cancels and sends the message again, formed anew)
 // are not judged here: tests still keep them out of the window.
+// Internal records in every test: records of internal messages are opened in every test, with
+// clear_window set or not. An internal record whose message the file's line at the hart port
+// shows (the port line low at the write; in the model the line high with the message and low
+// without it) notes the first rise of that line after the write; a message issued no later than
+// the write took effect raises it by clear_to_line() after the write's B (ClearToLine below).
+// With clear_window set the test resolves the record from the eip bit as above, and a record
+// resolved as sent whose line rose after that bound is a mismatch (delivered after the write
+// took effect). Without clear_window the scoreboard resolves it itself when the bound has passed:
+// the line rose, sent; it did not, cancelled (the model as if not sent, so a later rise is a
+// line mismatch); a record whose line does not show it, or one whose source a later write makes
+// eligible again first, is taken as sent, as the model was before (maybe_unjudged counts them,
+// maybe_line_judged the records judged by the line).
 // Counts: checks[] per kind (ChkAxiB, ChkAxiR, ChkCsr, ChkMsiOut, ChkLine); mismatches.
 //
 // Public methods and knobs for tests (besides the subscriber's event methods):
@@ -143,7 +160,9 @@
 //                              deadline has passed; the sources of the open internal records;
 //                              resolve the internal record of src from the port (sent or not).
 //                              maybe_opened, maybe_sent, maybe_cancelled count the records,
-//                              maybe_sent_after_b the external ones sent after the write's B.
+//                              maybe_sent_after_b the external ones sent after the write's B,
+//                              maybe_line_judged and maybe_unjudged the internal ones judged by
+//                              the line at the hart port and those taken as sent.
 //   check_final(), summary(), reset(fabric_only)
 //                              end of test, its one-line summary, reset of the block.
 //   stable_lines (knob, +sb_stable_lines)
@@ -171,6 +190,7 @@
 //                              the times of the first synchronizer samples of the last two
 //                              changes of a wire (also while hold_wires is set), for the race
 //                              tests' port-level oracles (esk_race_window).
+//   gm_busy_checks             genmsi reads whose Busy bit was judged (section "genmsi Busy").
 //   msi_timeout_poll()         apply every external write's timeout that is certain by now (a
 //                              test calls it before it waits for a timeout record).
 //   csr_abandon(h)             hart h's outstanding CSR access will never be answered (its
@@ -236,9 +256,24 @@ class esk_scoreboard extends esk_dv_subscriber;
     bit                             b_seen;      // that write's B has arrived
     longint unsigned                due;         // external: the latest AW time of a sent message
     longint unsigned                t_write;     // the write's beat
+    // Internal: the file's line at the hart port shows the message (low at the write, and in
+    // the model high with the message and low without it); the first rise of that line after
+    // the write; the latest rise of a message issued before the write took effect.
+    bit                             shows;
+    longint unsigned                rise_ps;
+    longint unsigned                line_due;
   } maybe_t;
 
   localparam int unsigned MaxLines = esk_model_pkg::MMaxGuests + 3;
+
+  // A genmsi read beat whose Busy bit is judged at its R (section "genmsi Busy" below).
+  typedef struct {
+    esk_pkg::axi_id_t id;
+    int unsigned      beat;
+    int unsigned      dom;
+    bit               must0;     // Busy must read 0
+    bit               after_wb;  // the AR came after the genmsi write's B
+  } gm_chk_t;
 
   // Direct-mode line bounds, in fabric cycles unless named otherwise. Design values of the
   // specification, typed here, never taken from a measurement:
@@ -291,12 +326,25 @@ class esk_scoreboard extends esk_dv_subscriber;
   // the block's port in I + 3 through the register slice. So the AW comes at most
   // (R + 3) - (R + 2) = 1 cycle after the B.
   localparam int unsigned ClearToAw = 1;
+  // From the B of that write to the latest rise at the hart port of the line of an internal
+  // message issued no later than the write took effect (R as above, the B in R + 2 at the
+  // earliest): the router in I + 1, the file bank's three stages, the top-identity cache and
+  // line register in I + 6 (architecture specification, "Latency budgets"), then the hart's
+  // two-flop synchronizer (3 H, one more for the phase): 4 F + 4 H; generous here, in fabric
+  // cycles, with 2 F more for each internal message tag (MsiInFlight, messages that may queue
+  // ahead on the direct channel) and for each aperture write outstanding (a busy bank).
+  localparam int unsigned ClearToLine = 12;
   // Fabric cycles around msitimeout within which either outcome of a timeout is accepted (the
   // design may count from AW valid or handshake and registers the compare).
   localparam int unsigned TimeoutSlack = 8;
   // Fabric cycles after a change of a wake request in which clstatus WAKE may show either value:
   // the fabric synchronizer (2 to 3 F) and the page read's request-to-R pipeline, with margin.
   localparam int unsigned WakeReadSlack = 20;
+  // Fabric cycles from the B of an external genmsi write at the MSI manager port to a read whose
+  // AR handshake must see Busy clear: the port's register slice, the AXI master's B to the
+  // notifier, genmsi_done one cycle after the commit (MSI notifier unit page, section "Tags"),
+  // the APLIC's Busy register; generous.
+  localparam int unsigned GenmsiDoneSlack = 16;
 
   // The configuration is kept whole; only some of its fields are read here.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -351,10 +399,30 @@ class esk_scoreboard extends esk_dv_subscriber;
   // change of its wire (also while hold_wires is set), for the port-level race oracles.
   longint unsigned wire_ps[];
   longint unsigned wire_prev_ps[];  // the same for the change before it
+  // Per source: the end of its events in flight (a wire change, a message the model sent, the
+  // end of an external write), for the read mask under aplic_rdata_check = 0.
+  longint unsigned src_busy_until[];
+  // genmsi Busy, per domain: a genmsi the model took whose completion is not yet certain, its
+  // write's ID, whether its MSI is external, the earliest time Busy must be clear (the APLIC
+  // bound of its write), the time of its write's B and of its external write's B or time-out.
+  bit gm_on[];
+  esk_pkg::axi_id_t gm_wid[];
+  bit gm_ext[];
+  longint unsigned gm_due[];
+  longint unsigned gm_wb_ps[];
+  longint unsigned gm_end_ps[];
+  gm_chk_t gm_chk[$];
+  int unsigned gm_busy_checks;  // genmsi reads whose Busy was compared
   longint unsigned recent_due[];  // per source: the model's last message, until this time
   esk_model_pkg::esk_model_sent_t recent_sent[];
   maybe_t maybes[$];  // open records
   maybe_t cancelled_ext[$];  // external records resolved as cancelled (for the report)
+  // Records of internal messages resolved by the line at the hart port (maybe_line_judged), and
+  // those that the port could not show and that were taken as sent (maybe_unjudged), outside
+  // clear_window (every test).
+  int unsigned maybe_line_judged;
+  int unsigned maybe_unjudged;
+  logic [MaxLines-1:0] port_lines[];  // the lines of each hart at its last clock edge, held or not
   int unsigned maybe_opened;
   int unsigned maybe_sent;
   int unsigned maybe_cancelled;
@@ -452,6 +520,16 @@ class esk_scoreboard extends esk_dv_subscriber;
     recent_due        = new[cfg_in.NumSources + 1];
     wire_ps           = new[cfg_in.NumSources + 1];
     wire_prev_ps      = new[cfg_in.NumSources + 1];
+    src_busy_until    = new[cfg_in.NumSources + 1];
+    gm_on             = new[cfg_in.NumDomains];
+    gm_wid            = new[cfg_in.NumDomains];
+    gm_ext            = new[cfg_in.NumDomains];
+    gm_due            = new[cfg_in.NumDomains];
+    gm_wb_ps          = new[cfg_in.NumDomains];
+    gm_end_ps         = new[cfg_in.NumDomains];
+    foreach (gm_on[d]) gm_on[d] = 1'b0;
+    gm_busy_checks = 0;
+    foreach (src_busy_until[i]) src_busy_until[i] = 0;
     foreach (wire_ps[i]) begin
       wire_ps[i]      = 0;
       wire_prev_ps[i] = 0;
@@ -462,15 +540,19 @@ class esk_scoreboard extends esk_dv_subscriber;
     maybe_sent         = 0;
     maybe_cancelled    = 0;
     maybe_sent_after_b = 0;
-    wake_bound_ps      = 400 * fabric_ps_in + 16 * hart_ps_in;
-    wake_q             = new[cfg_in.NumClusters];
-    wake_exp_q         = new[cfg_in.NumClusters];
-    wake_raised        = new[cfg_in.NumClusters];
-    sleep_q            = new[cfg_in.NumClusters];
-    wake_exp_since     = new[cfg_in.NumClusters];
-    wake_exp_last      = new[cfg_in.NumClusters];
-    wake_change        = new[cfg_in.NumClusters];
-    wake_port_q        = new[cfg_in.NumClusters];
+    maybe_line_judged  = 0;
+    maybe_unjudged     = 0;
+    port_lines         = new[cfg_in.NumHarts];
+    foreach (port_lines[h]) port_lines[h] = '0;
+    wake_bound_ps  = 400 * fabric_ps_in + 16 * hart_ps_in;
+    wake_q         = new[cfg_in.NumClusters];
+    wake_exp_q     = new[cfg_in.NumClusters];
+    wake_raised    = new[cfg_in.NumClusters];
+    sleep_q        = new[cfg_in.NumClusters];
+    wake_exp_since = new[cfg_in.NumClusters];
+    wake_exp_last  = new[cfg_in.NumClusters];
+    wake_change    = new[cfg_in.NumClusters];
+    wake_port_q    = new[cfg_in.NumClusters];
     foreach (wake_port_q[c]) begin
       wake_port_q[c] = 1'b0;
       wake_change[c] = 0;
@@ -739,13 +821,15 @@ class esk_scoreboard extends esk_dv_subscriber;
     longint unsigned                now;
     int unsigned                    idx;
     if (aplic_osets.size() != 0) poll_osets();
-    if (!lines_armed || hold_lines[hart]) return;
     now    = longint'($time);
     dut    = '0;
     dut[0] = meip;
     dut[1] = seip;
     for (int unsigned k = 1; k <= num_guests; k++) dut[k+1] = geip[k-1];
     dut[num_guests+2] = sgeip;
+    port_lines[hart]  = dut;
+    if (maybes.size() != 0) maybe_line_poll(hart);
+    if (!lines_armed || hold_lines[hart]) return;
     if (trace && dut != line_last[hart]) begin
       $display("TRACE [%0t ps] hart %0d lines 0x%0h (expected 0x%0h)", $time, hart, dut,
                line_exp[hart]);
@@ -892,6 +976,8 @@ class esk_scoreboard extends esk_dv_subscriber;
     int unsigned                               d;
     logic                               [14:0] off;
     bit                                        trig;
+    int                                        gm_d;
+    bit                                        gm_take;
     if ((port == PortImsic && hold_imsic) || (port == PortAplic && hold_aplic)) begin
       if (n == 0) held_b[port].push_back(aw.id);
       return;
@@ -938,8 +1024,11 @@ class esk_scoreboard extends esk_dv_subscriber;
           return;
         end
         note_sends();
-        if (clear_window) clear_window_beat(aw.id, a, w, aw.burst);
-        resp = model.aplic_write(a, dq, sq, aw.burst, 0, 32'(aw.size));
+        clear_window_beat(aw.id, a, w, aw.burst);
+        gm_d    = genmsi_beat(a, aw.size, w.strb);
+        gm_take = gm_d >= 0 && aw.burst == esk_model_pkg::MBurstIncr && model.aplic.dm[gm_d];
+        resp    = model.aplic_write(a, dq, sq, aw.burst, 0, 32'(aw.size));
+        if (gm_take) genmsi_taken(gm_d, aw.id);
         note_sends();
         add_beat_resp(PortAplic, aw.id, n, resp);
         trig = model.aplic_decode(a, d, off) &&
@@ -1082,10 +1171,14 @@ class esk_scoreboard extends esk_dv_subscriber;
     end
     exp_b[port].delete(idx);
     if (port == PortAplic) begin
+      foreach (gm_on[d]) begin
+        if (gm_on[d] && gm_wb_ps[d] == 0 && gm_wid[d] == b.id) gm_wb_ps[d] = longint'($time);
+      end
       foreach (maybes[k]) begin
         if (!maybes[k].b_seen && maybes[k].b_id == b.id) begin
-          maybes[k].b_seen = 1'b1;
-          maybes[k].due    = longint'($time) + 64'(ClearToAw) * fabric_ps;
+          maybes[k].b_seen   = 1'b1;
+          maybes[k].due      = longint'($time) + 64'(ClearToAw) * fabric_ps;
+          maybes[k].line_due = longint'($time) + clear_to_line();
         end
       end
     end
@@ -1130,9 +1223,13 @@ class esk_scoreboard extends esk_dv_subscriber;
       e.data = dq[n];
       e.mask = lane_bits(esk_axi_item::active_lanes(a, ar.size));
       if (port == PortAplic) begin
-        if (!aplic_rdata_check) e.mask = '0;
-        if (model.aplic_decode(a, d, off) && {off[14:3], 3'b000} == esk_model_pkg::MOffGenmsi) begin
-          e.mask[12] = 1'b0;  // genmsi Busy
+        if (!aplic_rdata_check) e.mask = e.mask & ~inflight_mask(a, ar.size);
+        if (model.aplic_decode(
+                a, d, off
+            ) && {off[14:3], 3'b000} == esk_model_pkg::MOffGenmsi &&
+                (!a[2] || ar.size == 3'd3)) begin
+          e.mask[12] = 1'b0;  // genmsi Busy: judged at the R by genmsi_read_check
+          if (rq[n] == esk_model_pkg::MRespOkay && model.aplic.dm[d]) genmsi_read(ar.id, n, d);
         end
         if (model.aplic_decode(a, d, off) && off >= esk_model_pkg::MOffIdc) claims = 1'b1;
         // a beat that covers claimi: at its offset, or a 64-bit beat at topi
@@ -1256,6 +1353,7 @@ class esk_scoreboard extends esk_dv_subscriber;
           $sformatf(
           "%s: data 0x%016h, expected 0x%016h in the lanes 0x%016h", what, r.data, e.data, e.mask));
     end
+    if (port == PortAplic) genmsi_read_check(r.id, n, r.resp, r.data, what);
     checks[ChkAxiR]++;
     exp_r[port].delete(idx);
   endfunction
@@ -1468,6 +1566,7 @@ class esk_scoreboard extends esk_dv_subscriber;
     pend_was = model.aplic.pend[src];
     model.wire_set(src, level);
     note_sends();
+    src_busy(src);
     update_all(aplic_bound(), idc_bound(IdcEvWire), pend_was && !model.aplic.pend[src]);
   endfunction
 
@@ -1512,6 +1611,8 @@ class esk_scoreboard extends esk_dv_subscriber;
     o_read_out       = 1'b0;
     msierr_uncertain = 1'b0;
     ext_out.delete();
+    foreach (gm_on[d]) gm_on[d] = 1'b0;
+    gm_chk.delete();
     foreach (recent_due[i]) recent_due[i] = 0;
     maybes.delete();
     cancelled_ext.delete();
@@ -1563,6 +1664,10 @@ class esk_scoreboard extends esk_dv_subscriber;
       msierr_uncertain = 1'b1;  // the B came about when the timeout is due: either is right
     end
     model.ext_msi_done(ext_out[idx].msg, b.resp, 1'b0);
+    if (ext_out[idx].msg.genmsi) genmsi_end(ext_out[idx].msg.dom);
+    if (!ext_out[idx].msg.genmsi && ext_out[idx].msg.src <= cfg.NumSources) begin
+      src_busy(ext_out[idx].msg.src);
+    end
     note_sends();
     ext_out.delete(idx);
     update_all(aplic_bound());
@@ -1581,6 +1686,10 @@ class esk_scoreboard extends esk_dv_subscriber;
         if (age_cycles(ext_out[k].t_aw) > to + 64'(TimeoutSlack)) begin
           model.ext_msi_done(ext_out[k].msg, 2'b00, 1'b1);
           ext_out[k].timed_out = 1'b1;
+          if (ext_out[k].msg.genmsi) genmsi_end(ext_out[k].msg.dom);
+          if (!ext_out[k].msg.genmsi && ext_out[k].msg.src <= cfg.NumSources) begin
+            src_busy(ext_out[k].msg.src);
+          end
         end else if (age_cycles(ext_out[k].t_aw) + 64'(TimeoutSlack) >= to) begin
           msierr_uncertain = 1'b1;
         end
@@ -1701,6 +1810,188 @@ class esk_scoreboard extends esk_dv_subscriber;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
+  // genmsi Busy
+  // ---------------------------------------------------------------------------------------------
+  // The untimed model commits a genmsi at once, so its Busy always reads 0; the block's Busy is 1
+  // from the write until that MSI and every MSI of the domain issued before it have committed
+  // (register specification, section "genmsi"). The scoreboard judges Busy at the ports instead:
+  // per domain it follows the genmsi the model took (a write with DM = 1) and, at each genmsi
+  // read of the domain in MSI mode,
+  //   * Busy must read 1 when the read's AR came after the genmsi write's B and its MSI is
+  //     external and has not been answered (nor timed out, nor come within TimeoutSlack cycles of
+  //     msitimeout) at the MSI manager port by the read's R: it cannot have committed;
+  //   * Busy must read 0 when, at the read's AR, no genmsi of the domain is followed, or the APLIC
+  //     bound of the write has passed, no external MSI of the domain is predicted or unanswered,
+  //     and an external genmsi's B (or time-out) came at least GenmsiDoneSlack cycles before;
+  //   * either value otherwise.
+  // genmsi_busy_checks counts the reads so judged.
+
+  // The domain of a write beat at a (size sz, strobes st) that writes genmsi, or -1 (genmsi is
+  // 8-byte aligned: byte lanes 0..3).
+  function int genmsi_beat(logic [63:0] a, logic [2:0] sz, logic [7:0] st);
+    int unsigned        d;
+    logic        [14:0] off;
+    if (!model.aplic_decode(a, d, off) || {off[14:3], 3'b000} != esk_model_pkg::MOffGenmsi) begin
+      return -1;
+    end
+    if (a[2] && sz != 3'd3) return -1;  // the beat covers target[1] only
+    if (st[3:0] != 4'hF) return -1;
+    return int'(d);
+  endfunction
+
+  // The model took a genmsi write of domain d (write ID id): follow it.
+  function void genmsi_taken(int unsigned d, esk_pkg::axi_id_t id);
+    gm_on[d]     = 1'b1;
+    gm_wid[d]    = id;
+    gm_ext[d]    = 1'b0;
+    gm_due[d]    = longint'($time) + aplic_bound();
+    gm_wb_ps[d]  = 0;
+    gm_end_ps[d] = 0;
+    foreach (model.ext_msis[k]) begin
+      if (model.ext_msis[k].genmsi && model.ext_msis[k].dom == d) gm_ext[d] = 1'b1;
+    end
+  endfunction
+
+  // The external genmsi write of domain d was answered or timed out.
+  function void genmsi_end(int unsigned d);
+    if (gm_on[d] && gm_ext[d] && gm_end_ps[d] == 0) gm_end_ps[d] = longint'($time);
+  endfunction
+
+  // The external genmsi write of domain d is within TimeoutSlack cycles of msitimeout: the block
+  // may have retired it already.
+  function bit genmsi_timeout_near(int unsigned d);
+    if (model.csp.msi_timeout == '0) return 1'b0;
+    foreach (ext_out[k]) begin
+      if (ext_out[k].msg.genmsi && ext_out[k].msg.dom == d && age_cycles(
+              ext_out[k].t_aw
+          ) + 64'(TimeoutSlack) >= 64'(model.csp.msi_timeout)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // An external MSI of domain d is predicted by the model or unanswered at the port.
+  function bit dom_ext_open(int unsigned d);
+    foreach (model.ext_msis[k]) if (model.ext_msis[k].dom == d) return 1'b1;
+    foreach (ext_out[k]) if (ext_out[k].msg.dom == d && !ext_out[k].timed_out) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A genmsi read beat of domain d (MSI mode, OKAY) at its AR: what its R must show.
+  function void genmsi_read(esk_pkg::axi_id_t id, int unsigned beat, int unsigned d);
+    gm_chk_t         c;
+    longint unsigned now;
+    now        = longint'($time);
+    c.id       = id;
+    c.beat     = beat;
+    c.dom      = d;
+    c.after_wb = gm_on[d] && gm_wb_ps[d] != 0;
+    c.must0    = !gm_on[d];
+    if (gm_on[d] && now > gm_due[d] && !dom_ext_open(
+            d
+        ) && (!gm_ext[d] ||
+              (gm_end_ps[d] != 0 && now >= gm_end_ps[d] + 64'(GenmsiDoneSlack) * fabric_ps))) begin
+      c.must0  = 1'b1;
+      gm_on[d] = 1'b0;  // completed: from now on Busy must read 0 until the next genmsi
+    end
+    gm_chk.push_back(c);
+  endfunction
+
+  // R beat n of a read with ID id: the Busy bit of its genmsi (bit 12: genmsi is 8-byte
+  // aligned, so always in byte lanes 0..3), if the beat covers it.
+  function void genmsi_read_check(esk_pkg::axi_id_t id, int unsigned n, logic [1:0] resp,
+                                  logic [63:0] data, string what);
+    gm_chk_t c;
+    bit      busy;
+    bit      must1;
+    foreach (gm_chk[k]) begin
+      if (gm_chk[k].id != id || gm_chk[k].beat != n) continue;
+      c = gm_chk[k];
+      gm_chk.delete(k);
+      if (resp != esk_model_pkg::MRespOkay) return;
+      busy = data[12];
+      must1 = !c.must0 && c.after_wb && gm_on[c.dom] && gm_ext[c.dom] && gm_end_ps[c.dom] == 0 &&
+          !genmsi_timeout_near(c.dom);
+      if (c.must0 && busy) begin
+        mismatch($sformatf(
+                 {
+                   "%s: genmsi Busy 1 with no genmsi of domain %0d outstanding (its MSI and the ",
+                   "domain's earlier MSIs committed)"
+                 },
+                 what,
+                 c.dom
+                 ));
+      end else if (must1 && !busy) begin
+        mismatch($sformatf(
+                 {
+                   "%s: genmsi Busy 0 while the external genmsi MSI of domain %0d has not been ",
+                   "answered at the MSI manager port"
+                 },
+                 what,
+                 c.dom
+                 ));
+      end
+      if (c.must0 || must1) gm_busy_checks++;
+      return;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Reads with events in flight (aplic_rdata_check = 0)
+  // ---------------------------------------------------------------------------------------------
+  // Source s has an event in flight for the next APLIC bound from now.
+  function void src_busy(int unsigned s);
+    longint unsigned busy_to;
+    busy_to = longint'($time) + aplic_bound();
+    if (s >= 1 && s <= cfg.NumSources && src_busy_until[s] < busy_to) src_busy_until[s] = busy_to;
+  endfunction
+
+  // Source s has an event in flight: within the APLIC bound of its last wire change, of a
+  // message the model sent for it or of the end of an external write of it, or with an external
+  // MSI of it predicted by the model and not yet seen, or seen and not yet answered (its B may
+  // re-pend it). The block may show its pending bit and rectified input from before the event.
+  function bit src_in_flight(int unsigned s);
+    if (longint'($time) <= src_busy_until[s]) return 1'b1;
+    foreach (model.ext_msis[k]) begin
+      if (!model.ext_msis[k].genmsi && model.ext_msis[k].src == s) return 1'b1;
+    end
+    foreach (ext_out[k]) if (!ext_out[k].msg.genmsi && ext_out[k].msg.src == s) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // The bits of an APLIC read beat at a (size sz) that are not compared while aplic_rdata_check
+  // is 0: in setip and in_clrip the bits of sources with an event in flight, and the whole target
+  // register of such a source. Every other register and bit is compared.
+  function logic [63:0] inflight_mask(logic [63:0] a, logic [2:0] sz);
+    logic        [63:0] m;
+    int unsigned        d;
+    logic        [14:0] off;
+    logic        [14:0] woff;
+    int unsigned        w;
+    int unsigned        s;
+    m = '0;
+    if (!model.aplic_decode(a, d, off)) return m;
+    for (int unsigned half = 0; half < 2; half++) begin
+      if (half == 0 && a[2]) continue;
+      if (half == 1 && !a[2] && sz != 3'd3) continue;
+      woff = {off[14:3], half[0], 2'b00};
+      if ((woff >= esk_model_pkg::MOffSetip && woff <= esk_model_pkg::MOffSetipEnd) ||
+          (woff >= esk_model_pkg::MOffInClrip && woff <= esk_model_pkg::MOffInClripEnd)) begin
+        w = 32'(woff[6:2]);
+        for (int unsigned b = 0; b < 32; b++) begin
+          s = 32 * w + b;
+          if (s >= 1 && s <= cfg.NumSources && src_in_flight(s)) m[32*half+b] = 1'b1;
+        end
+      end else if (woff >= esk_model_pkg::MOffTarget1 && woff <= esk_model_pkg::MOffTargetEnd) begin
+        s = 32'((woff - esk_model_pkg::MOffTarget1) >> 2) + 1;
+        if (s <= cfg.NumSources && src_in_flight(s)) m[32*half+:32] = '1;
+      end
+    end
+    return m;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
   // Clear window
   // ---------------------------------------------------------------------------------------------
   // Takes the model's log of sent source messages: each is remembered until the APLIC bound of
@@ -1709,7 +2000,8 @@ class esk_scoreboard extends esk_dv_subscriber;
     esk_model_pkg::esk_model_sent_t st;
     while (model.sent_log.size() != 0) begin
       st = model.sent_log.pop_front();
-      if (!clear_window || st.msg.src > cfg.NumSources) continue;
+      if (st.msg.src <= cfg.NumSources) src_busy(st.msg.src);
+      if ((!clear_window && !st.msg.internal) || st.msg.src > cfg.NumSources) continue;
       recent_due[st.msg.src]  = longint'($time) + aplic_bound();
       recent_sent[st.msg.src] = st;
     end
@@ -1730,6 +2022,7 @@ class esk_scoreboard extends esk_dv_subscriber;
     bit              pend_out[$];
     int              rec     [$];
     int              k_open;
+    int              drop    [$];
     longint unsigned now;
     maybe_t          m;
     now = longint'($time);
@@ -1750,6 +2043,13 @@ class esk_scoreboard extends esk_dv_subscriber;
     foreach (srcs[k]) begin
       k_open = rec[k];
       if (k_open >= 0) begin
+        if (!cancels[k] && !clear_window) begin
+          // Outside clear_window nothing resolves the record in time: taken as sent, the model
+          // as it was before these records existed.
+          maybe_unjudged++;
+          drop.push_back(k_open);
+          continue;
+        end
         if (!cancels[k]) begin
           mismatch($sformatf(
                    {
@@ -1768,6 +2068,9 @@ class esk_scoreboard extends esk_dv_subscriber;
         m.b_seen     = 1'b0;
         m.due        = 0;
         m.t_write    = now;
+        m.shows      = m.sent.msg.internal && line_shows(m.sent);
+        m.rise_ps    = 0;
+        m.line_due   = 0;
         maybes.push_back(m);
         recent_due[srcs[k]] = 0;
         maybe_opened++;
@@ -1777,6 +2080,9 @@ class esk_scoreboard extends esk_dv_subscriber;
         end
       end
     end
+    // Records taken as sent, highest index first (the indices above stay valid until here)
+    drop.rsort();
+    foreach (drop[k]) maybes.delete(drop[k]);
   endfunction
 
   // The cancelled outcome of record k: the model as if the message had not been sent.
@@ -1875,12 +2181,110 @@ class esk_scoreboard extends esk_dv_subscriber;
       mismatch($sformatf("clear window: no open internal record of source %0d", src));
       return;
     end
+    if (sent && maybes[k].shows && maybes[k].b_seen && maybes[k].rise_ps > maybes[k].line_due) begin
+      late_rise(k);
+    end
+    if (maybes[k].shows && maybes[k].b_seen) maybe_line_judged++;
     if (sent) begin
       maybe_sent++;
       maybes.delete(k);
     end else begin
       maybe_cancel(k);
     end
+  endfunction
+
+  // The bound of clear_to_line in ps from now.
+  function longint unsigned clear_to_line();
+    return longint'(ClearToLine + 2 * cfg.MsiInFlight + 2 * exp_b[PortImsic].size()) * fabric_ps +
+        4 * hart_ps;
+  endfunction
+
+  // Whether the line of the file of the internal message st shows it at the hart port: the port
+  // line is low now, and in the model the line is high with the message and low without it.
+  function bit line_shows(esk_model_pkg::esk_model_sent_t st);
+    esk_model_pkg::esk_imsic_file_model                fm;
+    logic                               [MaxLines-1:0] with_msg;
+    logic                               [MaxLines-1:0] without;
+    bit                                                save;
+    // A file whose sets an open order queues (order_track) is never judged here.
+    if (st.prior || st.msg.file >= num_lines || port_lines[st.msg.hart][st.msg.file] !== 1'b0 ||
+        model.defer[st.msg.hart*model.fph+st.msg.file]) begin
+      return 1'b0;
+    end
+    fm                = model.file_of(st.msg.hart, st.msg.file);
+    with_msg          = model_lines(st.msg.hart);
+    save              = fm.eip[st.msg.id];
+    fm.eip[st.msg.id] = 1'b0;
+    without           = model_lines(st.msg.hart);
+    fm.eip[st.msg.id] = save;
+    return with_msg[st.msg.file] && !without[st.msg.file];
+  endfunction
+
+  function void late_rise(int unsigned k);
+    mismatch($sformatf(
+             {
+               "internal message of source %0d to hart %0d file %0d identity %0d: its line rose ",
+               "at the hart port %0d ps after the B of the write that made the source ineligible, ",
+               "later than a message issued before that write took effect (%0d ps)"
+             },
+             maybes[k].sent.msg.src,
+             maybes[k].sent.msg.hart,
+             maybes[k].sent.msg.file,
+             maybes[k].sent.msg.id,
+             maybes[k].rise_ps - (maybes[k].line_due - clear_to_line()),
+             clear_to_line()
+             ));
+  endfunction
+
+  // At a clock edge of hart h: the first rise of the line of each open internal record of h,
+  // and, outside clear_window (every test), the records whose line deadline has passed resolved
+  // by the port: the line rose by then, sent; it did not, cancelled (the model as if the message
+  // had not been sent, so a later rise is a line mismatch); a record whose line does not show it
+  // (it was high at the write, or another pending identity now keeps it high) is taken as sent.
+  function void maybe_line_poll(int unsigned h);
+    longint unsigned                now;
+    esk_model_pkg::esk_model_sent_t st;
+    now = longint'($time);
+    for (int k = int'(maybes.size()) - 1; k >= 0; k--) begin
+      st = maybes[k].sent;
+      if (!st.msg.internal || st.msg.hart != h) continue;
+      if (maybes[k].shows && maybes[k].rise_ps == 0 && port_lines[h][st.msg.file] === 1'b1) begin
+        maybes[k].rise_ps = now;
+      end
+      if (clear_window || !maybes[k].b_seen || now <= maybes[k].line_due) continue;
+      if (maybes[k].shows && line_shows_now(k)) begin
+        maybe_line_judged++;
+        if (maybes[k].rise_ps != 0) begin
+          maybe_sent++;
+          maybes.delete(k);
+        end else begin
+          maybe_cancel(k);
+          update_hart(h, aplic_bound(), 1'b0);
+        end
+      end else begin
+        maybe_unjudged++;
+        maybe_sent++;
+        maybes.delete(k);
+      end
+    end
+  endfunction
+
+  // Record k still shows at the port: in the model the file's line is high with its message
+  // and no other pending identity would keep it high without it.
+  function bit line_shows_now(int unsigned k);
+    esk_model_pkg::esk_model_sent_t                    st;
+    esk_model_pkg::esk_imsic_file_model                fm;
+    logic                               [MaxLines-1:0] with_msg;
+    logic                               [MaxLines-1:0] without;
+    bit                                                save;
+    st                = maybes[k].sent;
+    fm                = model.file_of(st.msg.hart, st.msg.file);
+    with_msg          = model_lines(st.msg.hart);
+    save              = fm.eip[st.msg.id];
+    fm.eip[st.msg.id] = 1'b0;
+    without           = model_lines(st.msg.hart);
+    fm.eip[st.msg.id] = save;
+    return with_msg[st.msg.file] && !without[st.msg.file];
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -2062,6 +2466,17 @@ class esk_scoreboard extends esk_dv_subscriber;
     end
     if (oracle_on) mismatch("the claim oracle was never closed (claim_oracle_end)");
     maybe_poll();
+    // Outside clear_window an internal record still open at the end was not judged: as sent.
+    for (int k = int'(maybes.size()) - 1; k >= 0; k--) begin
+      if (!clear_window && maybes[k].sent.msg.internal) begin
+        maybe_unjudged++;
+        maybes.delete(k);
+      end
+    end
+    if (maybe_line_judged + maybe_unjudged != 0) begin
+      $display("SCOREBOARD clear records of internal messages: %0d judged by the line, %0d %s",
+               maybe_line_judged, maybe_unjudged, "taken as sent");
+    end
     foreach (maybes[k]) begin
       mismatch($sformatf(
                "clear window: the record of source %0d (write at %0d ps) was never resolved",

@@ -4,8 +4,9 @@
 // and "Commit point and cancel rules").
 // Setup: root domain in MSI mode, msiaddrcfg LHXW 3 (HHXW GroupBits + 2 with group bits), so the
 // block's harts name their machine files and larger hart indices external addresses; Detached
-// sources 1..31, one in three aimed at a distinct identity of hart 0's or the last hart's machine
-// file, the rest external with distinct EIIDs (one AW each; the target always ready).
+// sources 1..31, one in three aimed at a distinct identity of a machine file (the highest of them
+// alone at the last hart's, the others at hart 0's), the rest external with distinct EIIDs (one
+// AW each; the target always ready).
 // Attempt: IE = 0, setip of every source, IE = 1 (the release), and d fabric cycles after the
 // release's write handshake (d = 0 to the scoreboard's APLIC bound + 8, each d for every kind, at
 // tensor-array for one kind in turn unless +all_kinds) one clear aimed at the last sources in
@@ -13,12 +14,15 @@
 // clrienum; domaincfg IE = 0; sourcecfg (delegation or Inactive).
 // Oracle, the scoreboard's clear window: untouched sources sent exactly once; a cleared source at
 // most once, an external one's AW at most ClearToAw cycles after the clear's B (else cancelled;
-// a later AW fails), an internal one resolved from its eip bit at the hart port. Then restore
+// a later AW fails), an internal one resolved from its eip bit at the hart port, and one whose
+// file's line shows it (the last hart's) and that was sent must have raised that line at the hart
+// port within the scoreboard's ClearToLine bound after the clear's B. Then restore
 // (setie, IE = 1, sourcecfg), and setip, setie, sourcecfg, target, claims, lines against the
 // model; a topei read once the last send's bound has passed (no second delivery).
 // Coverage: the race monitor's count of clears that landed while a cleared source was eligible
 // and not yet issued; the test fails when it is 0, or when no cleared source was sent or none was
-// cancelled. Summary line "TEST clear_race: sweep: ...".
+// cancelled, or when no internal record was judged by the line. Summary line "TEST clear_race:
+// sweep: ...".
 class esk_test_clear_race extends esk_test_base;
 
   typedef enum int unsigned {
@@ -319,12 +323,14 @@ class esk_test_clear_race extends esk_test_base;
     env.msi.drv.wready_pct   = 100;
     env.sb.clear_window      = 1'b1;
 
-    // Targets: every third source internal, so that the late sources hold both kinds
+    // Targets: every third source internal, so that the late sources hold both kinds; the
+    // highest internal source alone aimed at the last hart's file, so that the file's line at
+    // the hart port shows its message (the scoreboard's line rule of internal records)
     n_int                    = 0;
     for (int unsigned s = 1; s <= n_src; s++) begin
       internal[s] = (s % 3 == 0);
       if (internal[s]) begin
-        hart_index[s] = own_index(int_harts[n_int%2]);
+        hart_index[s] = own_index(int_harts[(s+3>n_src)?1 : 0]);
         eiid[s]       = s;
         n_int++;
       end else begin
@@ -379,6 +385,11 @@ class esk_test_clear_race extends esk_test_base;
                    withdrawn_total, withdrawn_kind[0], withdrawn_kind[1], withdrawn_kind[2],
                    withdrawn_kind[3], withdrawn_kind[4], sent_total, env.sb.maybe_sent_after_b,
                    cancelled_total));
+    $display("TEST clear_race: %0d internal records judged by the line at the hart port",
+             env.sb.maybe_line_judged);
+    if (env.sb.maybe_line_judged == 0) begin
+      env.sb.mismatch("clear race: no internal record was judged by the line at the hart port");
+    end
     if (withdrawn_total == 0) env.sb.mismatch("clear race: no clear landed in the window");
     if (sent_total == 0 || cancelled_total == 0) begin
       env.sb.mismatch("clear race: the sweep did not both send and cancel a cleared source");

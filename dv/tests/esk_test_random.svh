@@ -24,8 +24,10 @@
 //        the CSR hart's files, INCR bursts, WRAP, FIXED and reserved bursts (SLVERR), holes
 //        (DECERR), reads of every shape, up to 12 outstanding, W before or after AW;
 //      * the APLIC: set/clear pending and enable by number and by word on the round's sources,
-//        random register reads (data not compared while traffic runs, responses compared) and
-//        error bursts;
+//        random register reads and error bursts; while traffic runs the scoreboard leaves out
+//        of a read's data only the bits of sources with an event in flight (their setip and
+//        in_clrip bits and their target registers, esk_scoreboard::src_in_flight) and compares
+//        every other register and bit, genmsi's Busy by its port rule, and every response;
 //      * the wires of the round's sources, against the fabric or the always-on clock;
 //      * the CSR hart: random accesses of every kind to its files, claims included, and now
 //        and then a claim followed back to back by eithreshold and eie writes and a topei read,
@@ -51,7 +53,10 @@
 //      order is legal and the response and the state after it must come from one order; an
 //      order an answer leaves open is decided by the next answer that depends on it.
 //   3. Quiesce, then exact checks: every pending, enable and input word, sourcecfg and target
-//      of the round's sources; genmsi in every domain in MSI mode (Busy polled); every eip word
+//      of the round's sources; genmsi in every domain in MSI mode (Busy polled, each poll judged
+//      by the scoreboard's genmsi Busy rule at the ports: 1 while the external genmsi write has
+//      not been answered at the MSI manager port, 0 once it and the domain's earlier MSIs have
+//      committed); every eip word
 //      of the CSR hart's files (which decides every order left open); every file of every
 //      hart read through topei and claimed until empty, in parallel over the harts.
 // The external target (MSI manager port) answers out of order across IDs, with random ready,
@@ -540,7 +545,7 @@ class esk_test_random extends esk_test_base;
     esk_pkg::axi_addr_t        a;
     esk_axi_item               it;
     for (int unsigned n = 0; n < aplic_ops; n++) begin
-      if (rnd(4) == 0) begin  // a read, data not compared during traffic
+      if (rnd(4) == 0) begin  // a read: sources with events in flight masked by the scoreboard
         d   = rnd(cfg.NumDomains - 1);
         off = 4 * rnd(32'h1000 - 1);
         env.aplic_read(d, off, v);
@@ -1081,6 +1086,8 @@ class esk_test_random extends esk_test_base;
     if (mix_msis == 0 || rescan_bursts == 0 || (race_on && (race_got == 0 || race_sets == 0))) begin
       env.sb.mismatch("random: the CSR/MSI mix, the claim bursts or the claim race did not happen");
     end
+    $display("TEST random: %0d genmsi reads with Busy judged at the ports", env.sb.gm_busy_checks);
+    if (env.sb.gm_busy_checks == 0) env.sb.mismatch("random: no genmsi Busy bit was judged");
     if (overlap_pairs == 0 || branched == 0 || env.sb.order_msg_sets == 0) begin
       env.sb.mismatch({
                       "random: no overlap pair, no access judged over open orders or no ",
