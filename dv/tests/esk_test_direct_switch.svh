@@ -42,7 +42,7 @@ class esk_test_direct_switch extends esk_test_idc_base;
   int unsigned delivered_idc;
   int unsigned unsent;  // edges of a window to direct mode whose message was not issued before it
   int unsigned sent_before;  // edges of a window to direct mode sent as MSIs before the switch
-  int unsigned open_edges;  // edges of a window to direct mode in the open class
+  int unsigned win_n[3];  // edges of windows to direct mode per port class (esk_race_window)
 
   function new(esk_env env_in);
     super.new(env_in, "direct_switch");
@@ -58,7 +58,7 @@ class esk_test_direct_switch extends esk_test_idc_base;
     delivered_idc = 0;
     unsent        = 0;
     sent_before   = 0;
-    open_edges    = 0;
+    foreach (win_n[k]) win_n[k] = 0;
   endfunction
 
   function int unsigned key(int unsigned h, int unsigned file, int unsigned id);
@@ -72,8 +72,9 @@ class esk_test_direct_switch extends esk_test_idc_base;
     end
     $display("%s", $sformatf({"direct_switch: %0d delivered as MSIs, %0d through claimi; in the ",
                               "windows to direct mode %0d edges sent before the switch, %0d not ",
-                              "(by the ports; %0d edges in the open class)"}, delivered_msi,
-                               delivered_idc, sent_before, unsent, open_edges));
+                              "(by the ports; port classes: write first %0d, open %0d, edge ",
+                              "first %0d)"}, delivered_msi, delivered_idc, sent_before, unsent,
+                               win_n[0], win_n[1], win_n[2]));
     if (sent_before == 0 || unsent == 0) begin
       env.sb.mismatch("direct_switch: the windows to direct mode did not fall on both sides");
     end
@@ -224,7 +225,7 @@ class esk_test_direct_switch extends esk_test_idc_base;
         end
         if (eip) sent_before++;
         else unsent++;
-        if (win[s] == esk_race_window::WinOpen) open_edges++;
+        win_n[win[s]]++;
       end else begin
         edge_first[s] = (win[s] == esk_race_window::WinEdge);
       end
