@@ -201,6 +201,15 @@ scoreboard resolves it after ``ClearToLine`` past the write's B from the line (r
 cancelled, so that a later rise is a line mismatch); otherwise it is taken as sent, as the model
 was before, and counted (``SCOREBOARD clear records`` line).
 
+The port rule of the race tests (``esk_race_window``) was run against deliberate test bugs, each
+on a copy of the repository (none is in it), at bring-up, seeds 1 to 3: an edge-to-commit budget
+of 4 cycles instead of 14 fails level_drop on every seed (pulses of 5 cycles not delivered); a
+budget of 0 together with a write counted first up to 20 fabric cycles after the edge's sample
+fails cfg_race, msiaddr_race, direct_switch and level_drop on every seed (edges delivered although
+their write was counted first; pulses within no budget not delivered; the sweeps' class counts);
+a write counted first up to 10 cycles after the sample fails cfg_race and msiaddr_race through
+their class counts only, since the design's write then still takes effect before the commit.
+
 =================  ================================================================================
 test               stimulus
 =================  ================================================================================
