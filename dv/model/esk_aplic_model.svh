@@ -688,7 +688,9 @@ class esk_aplic_model;
         end
       end
     end else if (off == MOffGenmsi) begin
-      v = {genmsi_hart[d], 7'd0, genmsi_eiid[d]};
+      // A register of MSI delivery mode: zero while DM is 0, the fields again when DM returns
+      // to 1 (register specification, section "genmsi").
+      if (dm[d]) v = {genmsi_hart[d], 7'd0, genmsi_eiid[d]};
     end else if (in_range(off, MOffTarget1, MOffTargetEnd)) begin
       if (owned_active(d, i)) v = read_target(d, i);
     end else if (in_range(off, MOffIdc, MOffIdcEnd)) begin

@@ -788,9 +788,9 @@ module tb_esk_model;
     ar(0, 'h3000, 32'h0008_0009);
     aw(0, 'h3000, 32'hFFFF_FFFF);  // EIID 0x7FF: fails the route check, dropped
     ar(0, 'h3000, 32'hFFFC_07FF);
-    aw(0, 'h0, 32'h100);  // DM = 0: writes ignored
+    aw(0, 'h0, 32'h100);  // DM = 0: writes ignored, reads zero
     aw(0, 'h3000, 32'h000C_0004);
-    ar(0, 'h3000, 32'hFFFC_07FF);
+    ar(0, 'h3000, 32'h0);
     ireg(3, PrivM, 0, 12'h080, 64'h0);
     aw(0, 'h0, 32'h4);  // IE = 0 does not hold genmsi
     aw(0, 'h3000, 32'h0014_000D);  // hart 5, EIID 13

@@ -1650,6 +1650,11 @@ class esk_scoreboard extends esk_dv_subscriber;
       end
     end
     if (idx < 0) return;  // a write the model did not send was reported at its AW
+    if (trace) begin
+      $display("TRACE [%0t ps] MSI manager B id 0x%02h resp %0d: source %0d domain %0d%s", $time,
+               b.id, b.resp, ext_out[idx].msg.src, ext_out[idx].msg.dom,
+               ext_out[idx].msg.genmsi ? " (genmsi)" : "");
+    end
     msi_timeout_poll();
     if (ext_out[idx].timed_out) begin
       // A timeout retired the write: its late B completes nothing (architecture specification,
@@ -2000,6 +2005,10 @@ class esk_scoreboard extends esk_dv_subscriber;
     esk_model_pkg::esk_model_sent_t st;
     while (model.sent_log.size() != 0) begin
       st = model.sent_log.pop_front();
+      if (trace) begin
+        $display("TRACE [%0t ps] model sent source %0d domain %0d (%s)", $time, st.msg.src,
+                 st.msg.dom, st.msg.internal ? "internal" : "external");
+      end
       if (st.msg.src <= cfg.NumSources) src_busy(st.msg.src);
       if ((!clear_window && !st.msg.internal) || st.msg.src > cfg.NumSources) continue;
       recent_due[st.msg.src]  = longint'($time) + aplic_bound();
