@@ -200,6 +200,28 @@ and a line whose expected level changes before it reached the previous one is no
 the previous deadline. The hart clock
 period follows the seed (1.53 to 4.47 ns, unrelated to the 2 ns fabric clock) with a random phase.
 
+Two rules of the scoreboard hold in every top-level test. genmsi Busy, which the untimed model
+always reads as 0, is judged at the ports: a genmsi read whose AR came after the genmsi write's B
+must read Busy 1 while the genmsi's external write has not been answered at the MSI manager port
+(nor come within 8 cycles of msitimeout) at its R, and Busy 0 once the APLIC bound of the write has
+passed, no external MSI of the domain is predicted or unanswered and an external genmsi's B came
+16 fabric cycles before its AR (``GenmsiDoneSlack``). A source message the model sent that a later
+APLIC write within the APLIC bound would make ineligible is recorded (the clear window of
+``clear_race``, for internal messages in every test): when the line of its file at the hart port
+shows it (low at the write, and in the model high with the message and low without it), the
+scoreboard resolves it after ``ClearToLine`` past the write's B from the line (risen: sent; not:
+cancelled, so that a later rise is a line mismatch); otherwise it is taken as sent, as the model
+was before, and counted (``SCOREBOARD clear records`` line).
+
+The port rule of the race tests (``esk_race_window``) was run against deliberate test bugs, each
+on a copy of the repository (none is in it), at bring-up, seeds 1 to 3: an edge-to-commit budget
+of 4 cycles instead of 14 fails level_drop on every seed (pulses of 5 cycles not delivered); a
+budget of 0 together with a write counted first up to 20 fabric cycles after the edge's sample
+fails cfg_race, msiaddr_race, direct_switch and level_drop on every seed (edges delivered although
+their write was counted first; pulses within no budget not delivered; the sweeps' class counts);
+a write counted first up to 10 cycles after the sample fails cfg_race and msiaddr_race through
+their class counts only, since the design's write then still takes effect before the commit.
+
 =================  ================================================================================
 test               stimulus
 =================  ================================================================================
@@ -234,7 +256,17 @@ test               stimulus
                    writes that land during the rescan; on a race file of another hart, claims
                    racing MSIs of one identity at offsets of 0 to 12 fabric cycles either way,
                    judged by the scoreboard's claim oracle; the external target answers out of
-                   order, with long stalls and now and then SLVERR or DECERR. Size: a default per
+                   order, with long stalls and now and then SLVERR or DECERR. APLIC reads during
+                   the traffic are compared except the setip and in_clrip bits and the target
+                   registers of sources with an event in flight (the scoreboard's
+                   ``src_in_flight``: within the APLIC bound of a wire change, a message or the
+                   end of an external write of the source, or an external MSI of it predicted or
+                   unanswered); genmsi Busy is judged by the scoreboard's port rule (every test:
+                   1 while the AR came after the genmsi write's B and its external write is
+                   unanswered at the MSI manager port at the R, 0 once the APLIC bound of the
+                   write has passed, no external MSI of the domain is open and an external
+                   genmsi's B came 16 cycles before the AR); the run fails if no Busy bit was
+                   judged. Size: a default per
                    configuration, or ``+txns=<n>``. ``random_lines`` adds ``+strict_lines``: the
                    scoreboard's stable-line mode (a line at the model's level must stay there, also
                    through CSR writes and rescans) and the CSR hart's lines judged at every hart
@@ -248,11 +280,34 @@ test               stimulus
                    handshake times: a set accepted after the hart took the answer must stay
                    pending, a set whose B came before the claim request must be consumed, in
                    between either (the model takes the outcome read at the port)
-``level_drop``     a level source falling at each cycle between the notifier's scan and its commit
-``cfg_race``       re-delegation and domain disable written at each cycle around the issue of a
-                   message in flight
-``clear_race``     31 pending sources of the root domain, a third aimed at machine files of the
-                   first and last hart, the rest at external addresses (one AW each), released at
+``level_drop``     a level source pulsed for 1 to max(P, 14) + 3 fabric cycles (P: a calibration's
+                   rise-to-issue latency, placement only), each width at two phases against the
+                   hart clock; port oracle: the width between the first synchronizer samples of
+                   the rise and the fall; wider than the edge-to-commit budget (14 fabric cycles,
+                   the requirements' wired-edge target from that sample) the message must be
+                   delivered, else either; the identity's eip bit read at the hart port (the
+                   scoreboard holding that access) decides, the pulse is applied to the model in
+                   that order, and the eip word, setip, in_clrip, topei and claims are compared
+                   through the scoreboard; the race monitor's views (no issue while pending is
+                   clear, at most one issue) stay as extra assertions; fails unless the sweep
+                   had pulses within the budget that sent and that did not, one beyond it, and
+                   falls between scan and issue and after the issue (race monitor, coverage)
+``cfg_race``       re-delegation and domain disable (root, Edge1 source aimed at hart 0's machine
+                   file) written from L + 4 cycles before a wired edge to max(P, 14) + 8 after it
+                   (L the write's launch-to-B latency, P the edge-to-issue latency of a
+                   calibration, placement only); port oracle (``esk_race_window``): a write whose
+                   B came no later than the edge's first synchronizer sample must win (identity
+                   not delivered), an edge sampled more than the edge-to-commit budget (14 fabric
+                   cycles) before the write's AW must be delivered, in between either order; the
+                   identity's eip bit read at the hart port (scoreboard holding it) decides, the
+                   edge and the write are applied to the model in that order, and the B, the eip
+                   word, setip, setie and sourcecfg in both domains, topei, claims and lines are
+                   compared; the race monitor's views (at most one issue, none after the write's
+                   notice) stay as extra assertions; fails unless each variant reached both
+                   certain classes and both outcomes of the open one
+``clear_race``     31 pending sources of the root domain, a third aimed at machine files (the
+                   highest of them alone at the last hart's, the others at hart 0's), the rest at
+                   external addresses (one AW each), released at
                    once by an IE = 1 write; d fabric cycles after the release's write handshake,
                    d from 0 to the scoreboard's APLIC bound at the release plus 8, one clear per
                    attempt, every kind at every d (at tensor-array one kind per d, in turn,
@@ -264,22 +319,31 @@ test               stimulus
                    cancelled): an external cleared source sent at most once, its AW at the MSI
                    manager port at most ``ClearToAw`` (1) fabric cycles after the clear's B, else
                    cancelled in the model and any later write a mismatch; an internal one
-                   resolved from its eip bit read at the hart port; every other source sent
+                   resolved from its eip bit read at the hart port, and one whose file's line
+                   shows it (the last hart's file) and that was sent must have raised the line
+                   at the hart port within ``ClearToLine`` (12 F, plus 2 F per message tag and
+                   aperture write outstanding, plus 4 H) of the clear's B; every other source sent
                    exactly once; after restoring (setie, IE = 1, a new sourcecfg) setip, setie,
                    sourcecfg and target, claims, and a topei read once the scoreboard's bound of
                    the last send has passed (no second delivery) against the model. Fails when
                    no clear landed while a cleared source was eligible and not yet issued (race
                    monitor count, coverage only), or when no cleared source was sent or none was
-                   cancelled over the sweep; prints the sweep's counts (``TEST clear_race:
-                   sweep``)
+                   cancelled over the sweep, or when no internal record was judged by the line;
+                   prints the sweep's counts (``TEST clear_race: sweep``)
 ``msiaddr_race``   mmsiaddrcfg (root source, machine file) and smsiaddrcfg (child source,
-                   supervisor file) written at each cycle from 4 before a wired edge to 8 after
-                   its message's issue, moving the base from the block's files to an external
-                   address; the model ordered by the commit point seen at the notifier's issue;
-                   at the ports: exactly one message, at the old address (the file, no external
-                   write) when issued before the write's notice, else at the new address (one
-                   external write at the address of the formula, data the identity, the file
-                   empty); each variant must cancel at least one message between scan and issue
+                   supervisor file) written from L + 4 cycles before a wired edge to max(P, 14) +
+                   8 after it, moving the base from the block's files to an external address;
+                   port oracle (``esk_race_window``): a write whose B came no later than the
+                   edge's first synchronizer sample must win (new address), an edge sampled more
+                   than 14 fabric cycles before the write's AW goes to the old address, in
+                   between either; exactly one message, decided at the ports: one write at the
+                   MSI manager port (new address, at the address of the formula, data the
+                   identity) or the identity pending in the file at the hart port (old address),
+                   never both or none; the model ordered by that outcome, then the B, the
+                   external write, the eip word, topei and claims against it; the race monitor's
+                   views (one issue, never in the notice's cycle) stay as extra assertions; each
+                   variant must reach both certain classes, both open outcomes, and a message
+                   cancelled between scan and issue (race monitor, coverage)
 ``driver``         the bare-metal driver of ``sw/`` run on the block through a DPI-C coroutine
                    bridge, every access through the agents: MSI-mode bring-up, delegation,
                    source and file setup, random edges serviced by the driver's claim loop on
@@ -397,9 +461,15 @@ test               stimulus
                    within the test's watchdog (the APLIC round trip plus four rescans, ``PERF
                    idc_read_toggling``), with S or L, and S claimed exactly once per round
 ``direct_switch``  DM switched both ways with sources pending and edges in flight around the
-                   domaincfg write (the window applied to the model in the order the race
-                   monitor saw); drained through claimi and topei; every interrupt claimed
-                   exactly once
+                   domaincfg write; port oracle per edge (``esk_race_window``, the budget 14
+                   fabric cycles plus 2 per other edge of the window): to direct mode, an edge
+                   sampled no earlier than the write's B must not be sent as an MSI, one sampled
+                   more than the budget before its AW must be, in between either, decided by the
+                   identity's eip bit read at the hart port after the APLIC bound; to MSI mode
+                   both orders deliver an MSI and the port class orders the model; the window
+                   applied to the model in that order and the eip words re-read through the
+                   scoreboard; drained through claimi and topei; every interrupt claimed exactly
+                   once; the windows to direct mode must have edges on both sides
 ``direct_driver``  the ``sw/`` driver's direct-mode sequence: hwcfg read, esk_aplic_direct_init
                    with the hand-off of each IDC hart (eidelivery 0x40000000 written and read
                    back by the driver; no write of the testbench: a copy of the repository
