@@ -26,18 +26,30 @@ module tb_esk_file_bank;
 
   localparam int unsigned NumBanks = Cfg.NumBanks;
   localparam int unsigned NumHarts = Cfg.NumHarts;
-  localparam int unsigned FilesPerHart = esk_pkg::files_per_hart(Cfg);
-  localparam int unsigned RowsPerFile = esk_pkg::rows_per_file(Cfg);
+  // Files and rows typed from the register specification: M, S and NumGuests guest files per
+  // hart, identities 0..NumIds in 64-bit rows.
+  localparam int unsigned FilesPerHart = Cfg.NumGuests + 2;
+  localparam int unsigned RowsPerFile = (Cfg.NumIds + 1) / 64;
   localparam int unsigned RowsPerHart = FilesPerHart * RowsPerFile;
   localparam int unsigned NumRows = NumHarts * RowsPerHart;
   localparam int unsigned NumTags = esk_pkg::set_tags(Cfg);
-  localparam int unsigned BankDepth = esk_pkg::bank_depth(Cfg);
   localparam int unsigned Credits = Cfg.DirectDepth;
   localparam int unsigned HartW = esk_pkg::hart_w(Cfg);
   localparam int unsigned FileW = esk_pkg::file_w(Cfg);
   localparam int unsigned RowW = esk_pkg::row_w(Cfg);
   localparam int unsigned IdW = esk_pkg::id_w(Cfg);
   localparam int unsigned TagW = esk_pkg::set_tag_w(Cfg);
+  // Row key and bank, typed from the file bank unit page, section "Banking": the row key of
+  // identity i of file f of hart h is {h, f, i >> 6}, the file field wide enough for M, S and
+  // the guests, the row field padded to a power of two and absent for a file of one row, the
+  // hart field absent for one hart; the bank is the XOR of all log2(NumBanks)-bit fields of the
+  // key from the lowest (the top one narrower), the address the key without those low bits.
+  localparam int unsigned SpecBankBits = $clog2(NumBanks);
+  localparam int unsigned SpecHartBits = (NumHarts <= 1) ? 0 : $clog2(NumHarts);
+  localparam int unsigned SpecFileBits = (FilesPerHart <= 1) ? 1 : $clog2(FilesPerHart);
+  localparam int unsigned SpecRowBits = (RowsPerFile <= 1) ? 0 : $clog2(RowsPerFile);
+  localparam int unsigned SpecKeyBits = SpecHartBits + SpecFileBits + SpecRowBits;
+  localparam int unsigned BankDepth = 1 << (SpecKeyBits - SpecBankBits);
   // The tensor-array build and simulation are slow: fewer random cycles per phase.
   localparam bit Short = NumBanks > 2;
   localparam int unsigned RandCycles = Short ? 3000 : 8000;
@@ -131,13 +143,24 @@ module tb_esk_file_bank;
   logic              [NumBanks-1:0] set0_ready_bank;
   int unsigned                      set0_req_bank_idx;
 
+  function automatic int unsigned spec_key(int unsigned h, int unsigned f, int unsigned r);
+    return (((h << SpecFileBits) | f) << SpecRowBits) | r;
+  endfunction
+  function automatic int unsigned spec_bank(int unsigned h, int unsigned f, int unsigned r);
+    int unsigned key;
+    int unsigned bank;
+    key  = spec_key(h, f, r);
+    bank = 0;
+    for (int unsigned lsb = 0; lsb < SpecKeyBits; lsb += SpecBankBits) begin
+      bank = bank ^ ((key >> lsb) & (NumBanks - 1));
+    end
+    return bank;
+  endfunction
+
   assign claim_req = '0;
   always_comb begin : p_csr_route
-    csr_req_bank_idx = esk_pkg::row_bank(
-      Cfg,
-      esk_pkg::row_key(
-        Cfg, 32'(csr_req.hart), 32'(csr_req.file), (RowsPerFile > 1) ? 32'(csr_req.row) : 0)
-    );
+    csr_req_bank_idx =
+        spec_bank(32'(csr_req.hart), 32'(csr_req.file), (RowsPerFile > 1) ? 32'(csr_req.row) : 0);
     for (int unsigned b = 0; b < NumBanks; b++) begin
       csr_req_bank[b]   = csr_req;
       csr_valid_bank[b] = csr_valid && (csr_req_bank_idx == b);
@@ -146,11 +169,8 @@ module tb_esk_file_bank;
   end
 
   always_comb begin : p_set0_route
-    set0_req_bank_idx = esk_pkg::row_bank(
-      Cfg,
-      esk_pkg::row_key(
-        Cfg, 32'(set0_req.hart), 32'(set0_req.file), (RowsPerFile > 1) ? 32'(set0_req.id) / 64 : 0)
-    );
+    set0_req_bank_idx = spec_bank(32'(set0_req.hart), 32'(set0_req.file),
+                                  (RowsPerFile > 1) ? 32'(set0_req.id) / 64 : 0);
     for (int unsigned b = 0; b < NumBanks; b++) begin
       set0_req_bank[b]   = set0_req;
       set0_valid_bank[b] = set0_valid && (set0_req_bank_idx == b);
@@ -205,7 +225,7 @@ module tb_esk_file_bank;
   endtask
 
   // ---------------------------------------------------------------------------------------------
-  // Row indices, banks and bit helpers (from esk_pkg's row key, bank and address functions)
+  // Row indices, banks and bit helpers (the bank mapping typed from the specification above)
   // ---------------------------------------------------------------------------------------------
   function automatic int unsigned idx_of(int unsigned h, int unsigned f, int unsigned r);
     return h * RowsPerHart + f * RowsPerFile + r;
@@ -220,10 +240,47 @@ module tb_esk_file_bank;
     return idx % RowsPerFile;
   endfunction
   function automatic int unsigned bank_of(int unsigned idx);
-    int unsigned key;
-    key = esk_pkg::row_key(Cfg, hart_of(idx), file_of(idx), row_of(idx));
-    return esk_pkg::row_bank(Cfg, key);
+    return spec_bank(hart_of(idx), file_of(idx), row_of(idx));
   endfunction
+  // The typed mapping against the unit page's statements: the concrete formulas of the two
+  // shipped configurations (section "Banking") and, for every key, one row per bank and address
+  // (the bijection; rows of files that do not exist leave addresses unused).
+  task automatic check_bank_mapping();
+    int unsigned h;
+    int unsigned f;
+    int unsigned r;
+    int unsigned want;
+    bit          used [int unsigned];
+    int unsigned slot;
+    for (int unsigned i = 0; i < NumRows; i++) begin
+      h = hart_of(i);
+      f = file_of(i);
+      r = row_of(i);
+      if (NumBanks == 8 && NumHarts == 32 && SpecFileBits == 3 && SpecRowBits == 3) begin
+        want = (r ^ f ^ (h & 7) ^ (h >> 3)) & 7;
+        if (bank_of(i) != want)
+          fail($sformatf("bank mapping: row %0d in bank %0d, not %0d", i, bank_of(i), want));
+      end
+      if (NumBanks == 2 && NumHarts == 2 && SpecFileBits == 2 && SpecRowBits == 0) begin
+        want = (h ^ f ^ (f >> 1)) & 1;
+        if (bank_of(i) != want)
+          fail($sformatf("bank mapping: row %0d in bank %0d, not %0d", i, bank_of(i), want));
+      end
+      slot = (spec_key(h, f, r) >> SpecBankBits) * NumBanks + bank_of(i);
+      if (used.exists(slot))
+        fail($sformatf(
+             "bank mapping: two rows at bank %0d address %0d",
+             bank_of(
+                 i
+             ),
+             spec_key(
+                 h, f, r
+             ) >> SpecBankBits
+             ));
+      if ((spec_key(h, f, r) >> SpecBankBits) >= BankDepth) fail("bank mapping: address too deep");
+      used[slot] = 1'b1;
+    end
+  endtask
   // The j-th row of an order in which consecutive rows belong to different harts and, where a
   // file has several rows, to different banks (a bijection on 0..NumRows-1).
   function automatic int unsigned spread_idx(int unsigned j);
@@ -959,10 +1016,8 @@ module tb_esk_file_bank;
       end
     end
     // The per-bank rescan readies: the offered read's bank shows the port's ready.
-    if (rs_valid && rs_free[esk_pkg::row_bank(
-            Cfg,
-            esk_pkg::row_key(
-                Cfg, 32'(rs_req.hart), 32'(rs_req.file), (RowsPerFile>1)?32'(rs_req.row) : 0)
+    if (rs_valid && rs_free[spec_bank(
+            32'(rs_req.hart), 32'(rs_req.file), (RowsPerFile>1)?32'(rs_req.row) : 0
         )] != rs_ready) begin
       fail("rescan_free_o of the offered read's bank differs from rescan_ready_o");
     end
@@ -1595,6 +1650,7 @@ module tb_esk_file_bank;
       end
     end
     for (int unsigned i = 0; i < NumRows; i++) bank_rows[bank_of(i)].push_back(i);
+    check_bank_mapping();
     for (int unsigned b = 0; b < 2; b++) begin
       for (int unsigned j = 0; j < 2 && j < bank_rows[b].size(); j++) begin
         hot_rows.push_back(bank_rows[b][j]);

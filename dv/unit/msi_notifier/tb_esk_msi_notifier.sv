@@ -46,7 +46,18 @@ module tb_esk_msi_notifier #(
   localparam int NumIds = Cfg.NumIds;
   localparam int SrcW = esk_pkg::src_w(Cfg);
   localparam int DomW = esk_pkg::dom_w(Cfg);
-  localparam int GuestSelW = esk_pkg::guest_sel_w(Cfg);
+  // Aperture layout typed from the register specification, section "IMSIC aperture":
+  // guest_sel_w is the number of bits needed for 0..NumGuests; a region spans
+  // 1 << (HartIdxBits + s + 12) when GroupBits is 0, else 1 << (GroupShift + 24 + GroupBits),
+  // s being 0 for the machine region and guest_sel_w for the supervisor region. File numbers
+  // (architecture specification, "Interfaces"): M is file 0, S file 1, guest g file 1 + g.
+  localparam int GuestSelW = (NumGuests + 1 <= 1) ? 1 : $clog2(NumGuests + 1);
+  localparam logic [63:0] SpanM = (Cfg.GroupBits == 0) ? 64'd1 << (Cfg.HartIdxBits + 12) :
+      64'd1 << (Cfg.GroupShift + 24 + Cfg.GroupBits);
+  localparam logic [63:0] SpanS = (Cfg.GroupBits == 0) ?
+      64'd1 << (Cfg.HartIdxBits + GuestSelW + 12) : 64'd1 << (Cfg.GroupShift + 24 + Cfg.GroupBits);
+  localparam int unsigned SpecFileM = 0;
+  localparam int unsigned SpecFileS = 1;
   // Launch requesters of the round-robin: the domains and genmsi.
   localparam int NumReq = NumDomains + 1;
   localparam int PendW = NumSources + 1;
@@ -275,8 +286,8 @@ module tb_esk_msi_notifier #(
     int unsigned        hart;
     sup    = !Cfg.DomainIsMachine[d];
     a      = ref_address(c, sup, hi, sup ? gi : 6'd0);
-    span_m = esk_pkg::imsic_region_span(Cfg, 1'b0);
-    span_s = esk_pkg::imsic_region_span(Cfg, 1'b1);
+    span_m = SpanM;
+    span_s = SpanS;
     in_m   = (a >= Cfg.ImsicMBase) && (a < Cfg.ImsicMBase + span_m);
     in_s   = (a >= Cfg.ImsicSBase) && (a < Cfg.ImsicSBase + span_s);
     r      = '0;
@@ -313,14 +324,14 @@ module tb_esk_msi_notifier #(
     if (in_s && k > NumGuests) hole = 1'b1;
     r.internal = 1'b1;
     r.hart = hart;
-    r.file = in_m ? esk_pkg::FileM : esk_pkg::FileS + k;
+    r.file = in_m ? SpecFileM : SpecFileS + k;
     r.id = 32'(eiid);
     // The file the address names must be the one the target names in the block's own layout:
     // the hart of the Hart Index, and the machine file, or the file of the Guest Index
     // (register specification, "Interpretations", route check).
     r.good = !hole && (in_m == !sup) && (hart < NumHarts) && Cfg.DomainHarts[d][hart % 32]
         && (eiid >= 1) && (int'(eiid) <= NumIds) && (hart == 32'(hi))
-        && (r.file == (sup ? esk_pkg::FileS + 32'(gi) : esk_pkg::FileM));
+        && (r.file == (sup ? SpecFileS + 32'(gi) : SpecFileM));
     return r;
   endfunction
 
