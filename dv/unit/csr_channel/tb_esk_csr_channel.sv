@@ -68,6 +68,17 @@ module tb_esk_csr_channel;
   localparam int RefFabPs = 2000;
   localparam longint WatchdogCycles = 4000000;  // fabric cycles
   localparam int DrainLimit = 20000;  // fabric cycles to reach quiescence
+  // Cluster quiesce constants of the hart CSR channel unit page (section "Clocks, resets,
+  // quiesce and rollback", parameters of the quiesce sequence): an answer offered at a port is
+  // never withdrawn by the close, only by the crossing reset after StopTimeout fabric cycles in
+  // QsStop (a core that does not take it, or a stopped hart clock), and QsSettle lasts
+  // SettleCycles; the acknowledge follows the close by the port enable's synchronizer (2 F),
+  // QsSettle, the reset flop (1 F), its notice (1 F) and QsAck (1 F).
+  localparam int StopTimeout = 128;
+  localparam int SettleCycles = 4;
+  // A taken answer counts as near the close when taken within 8 fabric cycles before it, that
+  // is within this many fabric cycles before the acknowledge.
+  localparam int NearAckCycles = 8 + 2 + SettleCycles + 3;
 
   typedef logic [VecW-1:0] idvec_t;
 
@@ -322,7 +333,13 @@ module tb_esk_csr_channel;
   int n_qs_taken;  // the claim's answer was taken before the port closed
   int n_qs_rolled;  // not taken, rolled back by a Set
   int n_qs_dropped;  // not taken, the claim never reached the bank
-  int n_qs_near;  // taken within 8 fabric cycles before the port closed
+  int n_qs_near;  // taken within NearAckCycles fabric cycles before the acknowledge rose
+  // The quiesce seen at the ports (hart CSR channel unit page, "Clocks, resets, quiesce and
+  // rollback"): qs_req_time, when the request rose; qs_closed, from the acknowledge's rise to the
+  // request's fall, when the ports are closed (the acknowledge comes after the close or after
+  // the stop time-out and the crossing reset; the release starts only with the request's fall).
+  longint qs_req_time[NumClusters];
+  bit [NumClusters-1:0] qs_closed;
   int n_qs_timeout;  // the hart clock stopped: the stop ended by its timeout
 
   function automatic void fail(string msg);
@@ -1121,12 +1138,17 @@ module tb_esk_csr_channel;
       if (qr) fail($sformatf("hart %0d: request ready while in reset", h));
       if (rv) fail($sformatf("hart %0d: response valid while in reset", h));
     end
-    // Response channel checks.
-    // The quiesce closes the port (i_dut.port_en_q) and so may withdraw an answer not taken.
-    if (rsp_prev_stall[h] && !(qs_active[c] && !rv && i_dut.port_en_q[c] !== 1'b1)) begin
+    // Response channel checks. An offered answer stays until taken; only the crossing reset of
+    // a quiesce may withdraw one, and that comes StopTimeout fabric cycles after the quiesce
+    // request at the earliest (the stop time-out; the close itself never withdraws an answer).
+    if (rsp_prev_stall[h] && !(qs_active[c] && !rv &&
+                               $time - qs_req_time[c] >= 64'(StopTimeout) * 64'(fab_ps))) begin
       if (!rv) fail($sformatf("hart %0d: response valid dropped before ready", h));
       if (rsp !== rsp_prev[h]) fail($sformatf("hart %0d: response changed before ready", h));
     end
+    if (qs_closed[c] && (rv || qr))
+      fail($sformatf("hart %0d: handshake offered after the quiesce acknowledge", h));
+    // Extra assertion on the design's port enable (not a judgement of the ports).
     if (qs_active[c] && i_dut.port_en_q[c] !== 1'b1 && (rv || qr))
       fail($sformatf("hart %0d: handshake offered while the quiesce has closed the port", h));
     if (rv && !in_flight[h]) fail($sformatf("hart %0d: response without an access", h));
@@ -1248,9 +1270,10 @@ module tb_esk_csr_channel;
     longint win;
     logic   o;
     c = h / Hpc;
-    // The quiesce resets the cluster's line synchronizers with its crossings.
-    if (!line_chk_en || tb_rst || rst_fab_n !== 1'b1 || rst_hart_n[c] !== 1'b1 || qs_active[c])
-      return;
+    // The line synchronizers are reset by the cluster's own reset only (hart CSR channel unit
+    // page, "Clocks, resets, quiesce and rollback"): a quiesce does not reset them, so the lines
+    // are judged through it; a stopped hart clock gives no falling edge, so no check.
+    if (!line_chk_en || tb_rst || rst_fab_n !== 1'b1 || rst_hart_n[c] !== 1'b1) return;
     last_edge = $time - 64'(hart_ps[c] / 2);
     for (int l = 0; l < NumGuests + 3; l++) begin
       win = longint'(3 * hart_ps[c]);
@@ -1675,21 +1698,22 @@ module tb_esk_csr_channel;
       repeat (offset) @(posedge clk_fab);
     end
     @(negedge clk_fab);
-    qs_active[c] = 1'b1;
-    qs_req[c]    = 1'b1;
-    n            = 0;
-    close_time   = 0;
+    qs_active[c]   = 1'b1;
+    qs_req[c]      = 1'b1;
+    qs_req_time[c] = $time;
+    n              = 0;
     while (dut_quiesce_ack[c] !== 1'b1) begin
       @(posedge clk_fab);
-      if (close_time == 0 && i_dut.port_en_q[c] !== 1'b1) close_time = $time;
       if (++n > DrainLimit) fail("quiesce: no acknowledge");
     end
+    close_time   = $time;
+    qs_closed[c] = 1'b1;
     n_qs++;
     if (!in_flight[h]) begin
       n_qs_taken++;
       if (qs_sets[h] != 0)
         fail($sformatf("quiesce: identity %0d rolled back although the hart took the answer", idc));
-      if (close_time - qs_take_time[h] <= 64'(8 * fab_ps)) n_qs_near++;
+      if (close_time - qs_take_time[h] <= 64'(NearAckCycles * fab_ps)) n_qs_near++;
     end else begin
       // Not taken: the access ends with the crossing reset; the identity is pending again.
       in_flight[h]      = 1'b0;
@@ -1715,15 +1739,21 @@ module tb_esk_csr_channel;
       end
     end
     if (stop_clk) begin
-      if (n < 128) fail("quiesce with the hart clock stopped acknowledged before the stop timeout");
+      if (n < StopTimeout)
+        fail("quiesce with the hart clock stopped acknowledged before the stop timeout");
       n_qs_timeout++;
       hart_clk_stop[c] = 1'b0;
+      // The line synchronizers held their values while the clock was stopped; they follow the
+      // fabric again from the restart.
+      for (int j = 0; j < Hpc; j++)
+      for (int l = 0; l < NumGuests + 3; l++) line_chg[c*Hpc+j][l] = $time;
     end
     rsp_ready_pct = ready_keep;
     repeat ($urandom_range(0, 8)) @(posedge clk_fab);
     @(negedge clk_fab);
-    qs_req[c] = 1'b0;
-    n         = 0;
+    qs_req[c]    = 1'b0;
+    qs_closed[c] = 1'b0;
+    n            = 0;
     while (dut_quiesce_ack[c] !== 1'b0) begin
       @(posedge clk_fab);
       if (++n > DrainLimit) fail("quiesce: the acknowledge does not fall");
@@ -1749,8 +1779,8 @@ module tb_esk_csr_channel;
       if (k % 8 == 7) quiesce_one(h, 0, 1'b1);
     end
     rsp_ready_pct = 70;
-    $display("quiesce: %0d, answer taken %0d (%0d within 8 fabric cycles of the port closing), %s",
-             n_qs, n_qs_taken, n_qs_near,
+    $display("quiesce: %0d, answer taken %0d (%0d within %0d fabric cycles of the acknowledge), %s",
+             n_qs, n_qs_taken, n_qs_near, NearAckCycles,
              $sformatf("rolled back %0d, never cleared %0d, with the hart clock stopped %0d",
                        n_qs_rolled, n_qs_dropped, n_qs_timeout));
     if (n_qs_taken == 0 || n_qs_rolled == 0 || n_qs_near == 0 || n_qs_timeout == 0)
@@ -1814,14 +1844,16 @@ module tb_esk_csr_channel;
     n_resets        = 0;
     n_reset_busy    = 0;
     qs_active       = '0;
-    qs_req          = '0;
-    hart_clk_stop   = '0;
-    n_qs            = 0;
-    n_qs_taken      = 0;
-    n_qs_rolled     = 0;
-    n_qs_dropped    = 0;
-    n_qs_near       = 0;
-    n_qs_timeout    = 0;
+    qs_closed       = '0;
+    foreach (qs_req_time[k]) qs_req_time[k] = 0;
+    qs_req        = '0;
+    hart_clk_stop = '0;
+    n_qs          = 0;
+    n_qs_taken    = 0;
+    n_qs_rolled   = 0;
+    n_qs_dropped  = 0;
+    n_qs_near     = 0;
+    n_qs_timeout  = 0;
     for (int h = 0; h < NumHarts; h++) begin
       rand_budget[h]  = 0;
       drv_rready[h]   = 1'b0;
