@@ -37,7 +37,11 @@ test                   what it checks
                        of the same identity at offsets -3..+3, bank conflicts, ingress priority
                        (port 0 never held up by saturating CSR traffic), port-1 credits, the CSR
                        starvation guard, rescan reads, identity 0, reset under traffic and the
-                       post-reset clear; every row event, CSR response and done bit
+                       post-reset clear; every row event, CSR response and done bit. The row key
+                       and bank mapping that route the stimulus to the bank ports and place each
+                       row event are typed from the file bank unit page (section "Banking"), not
+                       taken from the design's package, and checked at the start against that
+                       section's formulas for the two shipped configurations and its bijection
 ``tb_esk_top_identity``  cached top identity and lines against the AIA rules computed from a
                        behavioural file bank: sets, eie and threshold changes, claims, rescans with
                        backpressure, several banks' events to one file in a cycle; the stable line
@@ -103,7 +107,10 @@ test                   what it checks
                        indices that do not
                        fit the address formula) held until rewritten, genmsi busy, MSI address
                        formation; internal tags and external entries counted apart, external
-                       messages never stalled by the router model
+                       messages never stalled by the router model. The aperture decode of the
+                       reference (region spans, guest_sel_w, file numbers) is typed from the
+                       register specification (section "IMSIC aperture"), not taken from the
+                       design's package
 ``tb_esk_gateway``     every source mode's rectified level and rise, F1 to F3, and the hand-over
                        across a stopped fabric clock: every edge counted once, swept against arm,
                        clock stop, restart, resume and freeze; always-on activity by A3
@@ -128,9 +135,17 @@ test                   what it checks
                        eighth, with the answer at the port and the hart clock stopped (the stop's
                        time-out): an answer taken at the port is never rolled back, one not taken
                        is pending again, by exactly one Set of its bit when its Clear reached the
-                       bank and by none otherwise, no handshake is offered while the port is
-                       closed; the sweep must reach taken answers within 8 fabric cycles of the
-                       port's closing, rollbacks and the time-out
+                       bank and by none otherwise. The port rules are judged from the quiesce
+                       handshake at the ports (unit page, "Clocks, resets, quiesce and
+                       rollback"): an answer offered at the hart port stays until taken, and may
+                       be withdrawn only StopTimeout (128) fabric cycles or more after the quiesce
+                       request (the stop time-out and the crossing reset); no handshake is offered
+                       from the acknowledge's rise to the request's fall (the design's port
+                       enable is read only as an extra assertion); the lines are judged through
+                       the quiesce (the line synchronizers are reset by the cluster's reset only),
+                       with a stopped hart clock from its restart on; the sweep must reach answers
+                       taken within 17 fabric cycles before the acknowledge (8 before the close),
+                       rollbacks and the time-out
 ``tb_esk_axi_slice``   the AXI4 register slice, ReadChannels 1 and 0, between a manager and a
                        subordinate model with random IDs, bursts of 1 to 4 beats, valid gaps,
                        backpressure and hold periods: per channel a scoreboard of the transfers
@@ -185,7 +200,25 @@ constants in ``esk_scoreboard``, each with its source), not the notifier's bound
 line holds while a rescan runs and falls late by at most one rescan and one drain after the last
 trigger, a later event that may be a trigger gives a line still in transition that bound again,
 and a line whose expected level changes before it reached the previous one is not judged until
-the previous deadline. The hart clock
+the previous deadline; but when the model leaves no source at all eligible for the hart's IDCs
+at the line's level, the fall is judged by the IDC unit page's own bound (section "Line": low 3
+cycles after the last eligible source left ``idc_pend``, whatever rescans run; the event's path
+to ``idc_pend``, a claimi's one cycle from its claim pulse, the top-identity line register and 3
+H), and no later trigger extends it.
+
+Line rules in every top-level test: the scoreboard's stable-line mode is the default (the strict
+line rule that ``+strict_lines`` used to select: a line at the model's level must stay there
+until the model's level changes, also through CSR writes and rescans; a CSR write's lines wait
+for its response and are then due within 24 F + 4 H); only a test's own oracle holds a hart's
+lines (``hold_lines``, named in its header). While the block's fabric clock is stopped (deep
+idle) every hart's lines must hold the level they show 3 hart edges after the stop (the line
+synchronizer, common cells page) until the restart, held harts included; from the restart to the
+Q-channel pins' return to Q_RUN they are not judged, then every window reopens from the model
+with the APLIC bound. A cluster asleep is judged as in run while its hart clock runs (the
+quiesce resets its crossings, not its line synchronizers); a cluster in reset gives no sample and
+is left out of the end-of-step line checks, and from its reset's release the windows reopen
+within 7 hart edges (reset synchronizer and line synchronizer, each 2 edges and one more at a
+metastable edge, and the sample). The hart clock
 period follows the seed (1.53 to 4.47 ns, unrelated to the 2 ns fabric clock) with a random phase.
 
 =================  ================================================================================
@@ -223,10 +256,11 @@ test               stimulus
                    racing MSIs of one identity at offsets of 0 to 12 fabric cycles either way,
                    judged by the scoreboard's claim oracle; the external target answers out of
                    order, with long stalls and now and then SLVERR or DECERR. Size: a default per
-                   configuration, or ``+txns=<n>``. ``random_lines`` adds ``+strict_lines``: the
-                   scoreboard's stable-line mode (a line at the model's level must stay there, also
-                   through CSR writes and rescans) and the CSR hart's lines judged at every hart
-                   clock edge of each access that leaves a deliverable identity
+                   configuration, or ``+txns=<n>``. The strict line rule is on: the scoreboard's
+                   stable-line mode (a line at the model's level must stay there, also through CSR
+                   writes and rescans) and the CSR hart's lines judged at every hart clock edge of
+                   each access that leaves a deliverable identity. ``random_lines`` is ``random``
+                   on seeds 4 and 5 (its ``+strict_lines`` is the default now)
 ``reset_traffic``  a whole-block reset in the middle of random traffic, three times
 ``claim_race``     a claim and an MSI re-setting the claimed identity under load (one aperture
                    write per cycle to the same bank, other harts' back-to-back CSR accesses), the
@@ -235,7 +269,11 @@ test               stimulus
                    the MSI's B, on machine, supervisor and guest files; port-level oracle from the
                    handshake times: a set accepted after the hart took the answer must stay
                    pending, a set whose B came before the claim request must be consumed, in
-                   between either (the model takes the outcome read at the port)
+                   between either (the model takes the outcome read at the port). At
+                   tensor-array the bring-up density (every race file of both race harts, four
+                   sweeps, 64 and 8 steered attempts) is dealt over 8 shards, one (race hart,
+                   file) pair each (``claim_race``, ``claim_race_shard1..7``), each reaching
+                   every class
 ``level_drop``     a level source falling at each cycle between the notifier's scan and its commit
 ``cfg_race``       re-delegation and domain disable written at each cycle around the issue of a
                    message in flight
@@ -416,8 +454,8 @@ Soak
 
 ``make soak`` (not in CI) runs the test ``random`` over seeds ``SOAK_SEEDS`` (default 1-40) at
 each configuration of ``CONFIG`` with ``+txns=SOAK_TXNS`` (default 30,000 stimulus transactions
-a run) and the plusargs ``SOAK_PLUSARGS`` (default ``+strict_lines``: the stable-line mode of
-``random_lines``), and prints, per configuration and in total, the runs, the checked
+a run) and the plusargs ``SOAK_PLUSARGS`` (default ``+strict_lines``, which the
+strict line rule now on in every test makes redundant), and prints, per configuration and in total, the runs, the checked
 transactions (the scoreboard's comparisons with the reference model, summed from each run's
 ``SCOREBOARD`` line) and the mismatches. A run without its ``SCOREBOARD`` line fails. A
 mismatch is kept with its seed and analysed from the run's log.
@@ -432,8 +470,16 @@ come back). The AXI ports, the wires and the watchdog run on the free-running fa
 block on the gated one. The checkers ``dv/assertions/esk_pwr_checker.sv`` (Q-channel rules, wake
 four-phase order, no AW or AR handshake in Q_STOPPED) and ``esk_clk_gate_checker.sv`` (latched
 enable stable while the clock is high, no cut pulse) are bound to the block and to every clock
-gate in every top-level run. While the fabric clock is stopped the scoreboard's line checks are
-held and reopen from the model after the exit.
+gate in every top-level run. While the fabric clock is stopped the lines must hold their level,
+and they reopen from the model after the exit (section "Top-level tests", line rules); a sleeping
+cluster's lines are judged whenever its hart clock runs out of reset.
+
+Shards. A sweep too long for the runner's per-run limit at tensor-array is not thinned there: the
+test deals its points over ``+shards=<n>`` runs in turn (point k in shard k mod n, ``+shard``),
+each an entry of ``dv/tests.list`` (the test's own entry at tensor-array is shard 0, written
+``tensor:+shards=<n> tensor:+shard=0``, and ``<test>_shard<i>`` the others, at tensor-array
+only) that the runner runs in parallel; together the shards cover the bring-up density. Sharded
+so: ``claim_race`` (8), ``pwr_claim_sleep`` (3), ``pwr_burst_wake`` (2), ``pwr_claim_stop`` (6).
 
 ====================  =============================================================================
 test                  stimulus and oracle
@@ -469,9 +515,11 @@ test                  stimulus and oracle
                       supervisor and last guest file hold pending, enabled identities: SLEEP = 1
                       written at each fabric-cycle offset from 24 before to 40 after the start of
                       a claim, and of a topei read or an eip read, eie Set or eip Set of a bit
-                      already 1 in turn (at tensor-array claims at every offset from 12 before
-                      to 14 after and every fourth outside, the other accesses at every
-                      eighth); the hart takes the answer at once, after a random hold of
+                      already 1 in turn (at both configurations; at tensor-array its steps are
+                      dealt over 3 shards in turn, ``pwr_claim_sleep`` and
+                      ``pwr_claim_sleep_shard1..2``; one run without shards thins the claims
+                      outside 12 before to 14 after to every fourth offset and the other accesses
+                      to every eighth); the hart takes the answer at once, after a random hold of
                       its response ready, or not at all. Then ASLEEP, the power-down (hart clock
                       stopped, cluster reset held), an MSI while asleep, the wake responder's
                       power-up, a second MSI, SLEEP = 0 and a drain of the three files. In some
@@ -552,17 +600,25 @@ test                  stimulus and oracle
                       reset released) and of a cluster held in reset: QACTIVE low within 40
                       always-on cycles and an idle request accepted within its bound; the held
                       request is taken after the wake and answered against the model
-``pwr_burst_wake``    QREQn in each beat (every second at tensor-array) of an 8-beat APLIC write
-                      and read burst and of an 8-MSI stream while a wake races in 0..3 always-on
-                      cycles later: a rising edge of a source aimed at a sleeping, powered-down
-                      hart, or an MSI to it. An accept only after the burst was answered; an
-                      edge in Q_STOPPED raises QACTIVE within 5 always-on cycles; the wake rises
-                      after the return to Q_RUN; the claim against the model; both accepts and
-                      denies seen
+``pwr_burst_wake``    QREQn 100 ps after each beat's handshake of an 8-beat APLIC write and read
+                      burst and of an 8-MSI stream, at every beat at both configurations, while
+                      a wake races in d always-on cycles later (d = 0..24, stepped through by
+                      the 48 points of the sweep, the same at every seed): a rising edge of a
+                      source aimed at a sleeping, powered-down hart, or an MSI to it. An accept
+                      only after the burst was answered; an edge in Q_STOPPED raises QACTIVE
+                      within 5 always-on cycles; the wake rises after the return to Q_RUN; the
+                      claim against the model; the lines by the scoreboard's line rules
+                      throughout (held in deep idle); both accepts and denies seen. At
+                      tensor-array the points are dealt over 2 shards (``pwr_burst_wake`` and
+                      ``pwr_burst_wake_shard1``)
 ``pwr_claim_stop``    a claim on a hart with one pending identity i, SLEEP = 1 q = 0..14 fabric
                       cycles after it, the hart clock stopped 0..8 cycles after that write (the
-                      cluster quiesce runs on its time-out), and an MSI re-setting i 0..14 cycles
-                      after the claim (every third combination at tensor-array); then ASLEEP, the
+                      cluster quiesce runs on its time-out), and an MSI re-setting i from 24
+                      cycles before the claim's hand-off to 14 after it (-24, -14, -8, -4, 0,
+                      3, 6, 9, 14), every combination (162) at both configurations, at
+                      tensor-array dealt over 6 shards (``pwr_claim_stop``,
+                      ``pwr_claim_stop_shard1..5``); the sweep must reach an MSI whose B came
+                      before the claim's request and one accepted after its answer; then ASLEEP, the
                       reset held with the clock stopped, the wake, SLEEP = 0 and i's bit read. At
                       the ports: an answer taken is i; i pending afterwards when the MSI was
                       accepted after the answer was taken, not pending when its B came before
@@ -1218,10 +1274,9 @@ Not covered yet
   (deliberate test bugs): the simulator is two-state and evaluates every flop of one edge at
   once. A wake for an interrupt made deliverable to a sleeping cluster between a fabric reset and
   the cluster's power-up is not reachable at the ports (``pwr_sleep_reset``). In
-  ``pwr_claim_stop`` the MSI is sent 0 or more fabric cycles after the claim is handed to the
-  driver, so its B never came before the claim's request in the runs made (bring-up and
-  tensor-array, seeds 1 to 3): the branch "consumed by the claim" of its oracle is not reached
-  there (``claim_race`` judges that order without a sleep). The scoreboard's wake rule
+  ``pwr_claim_stop`` the MSI is also sent up to 24 fabric cycles before the claim, and each run
+  must reach the branch "consumed by the claim" (the MSI's B before the claim's request) of its
+  oracle. The scoreboard's wake rule
   (``wake_sample``) runs in its self-test only; at the top level each power test judges the wake
   pairs itself and the scoreboard reads the wake request only for clstatus WAKE. A state-changing write (an eip or eie Clear, an eidelivery
   or eithreshold write) crossing a cluster sleep is not judged: ``pwr_claim_sleep`` crosses the

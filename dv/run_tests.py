@@ -12,7 +12,9 @@ Test list (dv/tests.list): one test per line, '#' starts a comment,
   An extra argument written <config>:<argument> (config tensor or bringup) is given at that
   configuration only, for example bringup:--coverage-line.
   An extra argument that starts with '+' and is not +define+ or +incdir+ is a run-time
-  plusarg (for example +TEST=smoke), passed to every run of the test instead of Verilator.
+  plusarg (for example +TEST=smoke), passed to every run of the test instead of Verilator;
+  written <config>:<plusarg> (for example tensor:+shards=2) it is passed at that
+  configuration only.
   Tests with the same top module, file list and Verilator arguments share one build.
 
 Build: once per distinct (top, file list, Verilator arguments) and configuration, in
@@ -137,8 +139,17 @@ class Test:
     def __init__(self, name, top, configs, seeds, filelist, extra, lineno):
         self.name, self.top, self.configs, self.seeds = name, top, configs, seeds
         self.filelist, self.lineno = filelist, lineno
-        self.extra = [a for a in extra if not is_plusarg(a)]
-        self.plusargs = [a for a in extra if is_plusarg(a)]
+        self.extra = [a for a in extra if not is_plusarg(split_config(a)[1])]
+        self.plusargs = [a for a in extra if is_plusarg(split_config(a)[1])]
+
+    def plusargs_for(self, cfg):
+        """The run-time plusargs at configuration cfg (<config>:<plusarg> only there)."""
+        args = []
+        for a in self.plusargs:
+            qual, arg = split_config(a)
+            if qual in (None, cfg):
+                args.append(arg)
+        return args
 
     def args_for(self, cfg):
         """The extra Verilator arguments at configuration cfg (<config>:<arg> only there)."""
@@ -447,7 +458,7 @@ class Runner:
         """Run one seed; return (reason of failure or None, seconds, log path, PERF lines)."""
         log = os.path.join(work, f"run.{test.name}.{seed}.log")
         cmd = [os.path.join(work, "sim"), f"+seed={seed}", "+verilator+rand+reset+2",
-               f"+verilator+seed+{seed}"] + test.plusargs
+               f"+verilator+seed+{seed}"] + test.plusargs_for(cfg)
         if has_coverage(test, cfg):
             cov = os.path.join(work, f"coverage.{test.name}.{seed}.dat")
             if os.path.exists(cov):

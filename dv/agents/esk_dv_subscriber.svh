@@ -15,6 +15,8 @@
 //   wire_change     the wired input of source src (1..NumSources) has the new level at this
 //                   fabric clock edge, where the block's first synchronizer flop samples it;
 //   line_sample     the interrupt lines of a hart at a rising edge of its cluster clock;
+//   lines_reset     the cluster reset of a hart asserted (in_reset 1), or released at this
+//                   rising edge of its cluster clock, before that edge's line_sample (0);
 //   wake_level      the wake request of a cluster at a rising edge of the always-on clock;
 //   protocol_error  a monitor saw a handshake rule broken.
 // The default bodies use none of their arguments.
@@ -47,6 +49,9 @@ virtual class esk_dv_subscriber;
 
   virtual function void line_sample(int unsigned hart, bit meip, bit seip,
                                     logic [esk_pkg::MaxGuests-1:0] geip, bit sgeip);
+  endfunction
+
+  virtual function void lines_reset(int unsigned hart, bit in_reset);
   endfunction
 
   virtual function void wake_level(int unsigned cluster, bit wake_req);

@@ -155,6 +155,30 @@ class esk_env;
     qch.start();
     wake.start();
     pwr_cov.start();
+    fork
+      fabric_clock_watch();
+      q_run_watch();
+    join_none
+  endtask
+
+  // The block's fabric clock enable, for the scoreboard's deep-idle line rule.
+  task fabric_clock_watch();
+    forever begin
+      @(clk_vif.fabric_en);
+      sb.fabric_clock(clk_vif.fabric_en !== 1'b0);
+    end
+  endtask
+
+  // The Q-channel pins back in Q_RUN (QREQn and QACCEPTn high, QDENY low) after a restart of
+  // the fabric clock, sampled on the free-running fabric clock: the line windows reopen.
+  task q_run_watch();
+    forever begin
+      @(posedge imsic_vif.clk_i);
+      if (sb.fabric_exiting && qch_vif.qreqn === 1'b1 && qch_vif.qacceptn === 1'b1 &&
+          qch_vif.qdeny === 1'b0) begin
+        sb.fabric_resumed();
+      end
+    end
   endtask
 
   // Waits until every reset is released, then arms the line checks.
@@ -464,6 +488,8 @@ class esk_env;
     check_lines();
     sb.check_final();
     $display("SCOREBOARD %s", sb.summary());
+    $display("LINES deep idle: %0d fabric clock stops, %0d line samples judged by the hold rule",
+             sb.fabric_stops_seen, sb.freeze_checks);
     missing = "";
     for (int unsigned k = 0; k < NumChk; k++) begin
       if (claims[k] && sb.checks[k] == 0) missing = {missing, " ", chk_name(esk_chk_e'(k))};

@@ -44,7 +44,11 @@
 //   gives an IDC line still on its way to its expected level the bound again from that event;
 //   and an IDC line whose expected level changes before it reached the previous one is not
 //   judged until the previous deadline (it may still show the previous transition: a late fall
-//   and then the rise for a new source).
+//   and then the rise for a new source). When the model leaves no source at all eligible for the
+//   hart's IDCs at the line's level (iforce 0), the line's fall is judged by the IDC unit page's
+//   own bound instead (section "Line": low 3 cycles after the last eligible source left
+//   idc_pend, whatever rescans or configuration pulses run; idc_fall_bound), from the event or
+//   from the end of a previous transition that may still show, and no later trigger extends it.
 // Open orders (order_track(h)): the files of one hart h take their sets (aperture beats and
 //   internal messages of the APLIC) as open sets of an esk_model_pkg::esk_file_orders instead of
 //   applying them at once. The order is judged at the ports: a set whose B (for a message of the
@@ -84,6 +88,16 @@
 //     the read's first presentation to the IDC (changes up to then are reflected, later ones
 //     may be) and its answer at acceptance, both between the AR and R handshakes; idc_race
 //     holds the scoreboard and applies such races in the order the block shows.
+// Lines in deep idle and cluster reset: while the block's fabric clock is stopped (the env
+//   reports esk_clk_if.fabric_en, fabric_clock) the lines of every hart must hold the level they
+//   show LineSyncEdges hart edges after the stop until the clock restarts, whatever the model
+//   says (a wired edge of deep idle is applied to the model at once but reaches the block only
+//   after the restart); from the restart to the return of the Q-channel pins to Q_RUN they are
+//   not judged, then every window reopens from the model (fabric_resumed). A cluster reset
+//   (lines_reset, from the line monitor) takes the cluster's harts out of the line checks and out
+//   of lines_settled and check_lines; from its release the windows reopen with the bound of the
+//   reset and line synchronizers. A cluster asleep whose hart clock runs is judged as any other:
+//   the quiesce resets the crossings but not the line synchronizers.
 // Held stimulus: hold_imsic, hold_aplic, hold_wires and hold_csr[h] take a port's (or hart's)
 // events out of the scoreboard, hold_lines[h] stops checking a hart's lines, for the corner-case
 // tests that apply those events to the model in the order of the block's commit point and compare
@@ -136,6 +150,9 @@
 //   lines_settled(), lines_deadline(), report_unsettled_lines()
 //                              end-of-test waits on the lines.
 //   release_lines(h, bound)    end a hold of hart h's lines; every window reopens from now.
+//   fabric_clock(running), fabric_resumed(), lines_reset(h, in_reset)
+//                              the power-state line rules above (called by the env and the
+//                              line monitor); freeze_checks counts the deep-idle samples judged.
 //   ext_msis_pending()         model MSIs not yet seen on the MSI manager port (after
 //                              maybe_poll()).
 //   clear_window (knob, 0), maybe_poll(), maybe_internal(), maybe_resolve(src, sent)
@@ -146,7 +163,7 @@
 //                              maybe_sent_after_b the external ones sent after the write's B.
 //   check_final(), summary(), reset(fabric_only)
 //                              end of test, its one-line summary, reset of the block.
-//   stable_lines (knob, +sb_stable_lines)
+//   stable_lines (knob, 1 unless a test clears it; the strict line rule of every top-level test)
 //                              line checks stay on during CSR writes and rescans: a CSR write no
 //                              longer frees the hart's lines; a line gets a deadline only when
 //                              the model's level changes, and a line at the model's level that
@@ -267,7 +284,15 @@ class esk_scoreboard extends esk_dv_subscriber;
   localparam int unsigned AplicEffect = 1;  // response cycle to idc_pend and the pulses
   localparam int unsigned AplicToIdcReq = 4;  // Idle, Fetch, Select, Exec: then the Idc state
   localparam int unsigned IdcClaimPulse = 1;  // acceptance to the claim pulse
+  localparam int unsigned IdcClaimToPend = 1;  // claim pulse to the source out of idc_pend
+  localparam int unsigned IdcPendToLineLow = 3;  // last eligible source out to the line low
   localparam int unsigned AplicRegsPerBeat = 2;
+  // Line synchronizers and the cluster's reset in the hart clock (common cells page, "esk_sync"
+  // and "esk_rst_sync": Stages 2 rising edges, one more at a metastable edge; hart CSR channel
+  // unit page: the lines pass a two-flop esk_sync reset by the cluster's own reset only).
+  localparam int unsigned LineSyncEdges = 2 + 1;
+  localparam int unsigned RstSyncEdges = 2 + 1;
+  localparam int unsigned ReleaseToLinesEdges = RstSyncEdges + LineSyncEdges + 1;
   // Kinds of event for idc_bound
   typedef enum int unsigned {
     IdcEvWire  = 0,  // a wire change, applied at its first synchronizer sample
@@ -416,6 +441,20 @@ class esk_scoreboard extends esk_dv_subscriber;
   // response (the shared CSR row port may hold the access without a specified bound)
   bit line_csr_wait[];
   longint unsigned line_settle[];
+  // Power states (section "Lines in deep idle and cluster reset" above): the block's fabric
+  // clock stopped, restarted but the Q-channel not yet back in Q_RUN; per hart the level its
+  // lines must hold from freeze_from on while the clock is stopped, and the cluster's reset.
+  bit fabric_stopped;
+  bit fabric_exiting;
+  longint unsigned freeze_from[];
+  bit frozen_ok[];
+  logic [MaxLines-1:0] frozen[];
+  bit line_in_reset[];
+  int unsigned freeze_checks;  // line samples judged by the deep-idle hold rule
+  // Per hart, meip (0) and seip (1): some source eligible for the hart's IDCs at that level, as
+  // the last update of an IDC-driven line saw it.
+  bit [1:0] idc_src_q[];
+  int unsigned fabric_stops_seen;
 
   function new(esk_pkg::esk_cfg_t cfg_in, longint unsigned fabric_ps_in,
                longint unsigned hart_ps_in);
@@ -433,7 +472,7 @@ class esk_scoreboard extends esk_dv_subscriber;
     hold_imsic        = 1'b0;
     trace             = $test$plusargs("sb_trace");
     line_last         = new[cfg_in.NumHarts];
-    stable_lines      = $test$plusargs("sb_stable_lines");
+    stable_lines      = 1'b1;
     msi_attr_check    = 1'b1;
     msierr_uncertain  = 1'b0;
     late_b            = 0;
@@ -496,7 +535,23 @@ class esk_scoreboard extends esk_dv_subscriber;
     line_touch_open = new[num_harts];
     line_settle     = new[num_harts];
     line_csr_wait   = new[num_harts];
-    line_open       = new[num_harts];
+    freeze_from     = new[num_harts];
+    idc_src_q       = new[num_harts];
+    foreach (idc_src_q[h]) idc_src_q[h] = '0;
+    frozen_ok         = new[num_harts];
+    frozen            = new[num_harts];
+    line_in_reset     = new[num_harts];
+    fabric_stopped    = 1'b0;
+    fabric_exiting    = 1'b0;
+    freeze_checks     = 0;
+    fabric_stops_seen = 0;
+    foreach (frozen_ok[h]) begin
+      frozen_ok[h]     = 1'b0;
+      frozen[h]        = '0;
+      freeze_from[h]   = 0;
+      line_in_reset[h] = 1'b0;
+    end
+    line_open = new[num_harts];
     foreach (line_open[h]) line_open[h] = '0;
     order_hart     = -1;
     order_file     = -1;
@@ -592,10 +647,9 @@ class esk_scoreboard extends esk_dv_subscriber;
   // "Direct-mode line bounds" above). APLIC accesses already waiting at the slave (the expected
   // responses, less own: the event's own entries) are counted ahead of this one, each with up
   // to two registers.
-  function longint unsigned idc_bound(idc_event_e kind, int unsigned own = 0);
+  function int unsigned idc_to_inputs(idc_event_e kind, int unsigned own);
     int unsigned to_inputs;
     int unsigned ahead;
-    int unsigned total;
     ahead = exp_r[PortAplic].size() + exp_b[PortAplic].size();
     ahead = (ahead > own) ? ahead - own : 0;
     case (kind)
@@ -609,8 +663,37 @@ class esk_scoreboard extends esk_dv_subscriber;
             AplicRegsPerBeat * ahead * aplic_reg_cycles();
       end
     endcase
-    total = to_inputs + idc_settle_cycles() + IdcTopIdentityReg;
+    return to_inputs;
+  endfunction
+
+  function longint unsigned idc_bound(idc_event_e kind, int unsigned own = 0);
+    int unsigned total;
+    total = idc_to_inputs(kind, own) + idc_settle_cycles() + IdcTopIdentityReg;
     return 64'(total) * fabric_ps + 64'(IdcHartSync) * hart_ps;
+  endfunction
+
+  // Bound of an IDC-driven line's fall when no source at all is left eligible for the hart's
+  // IDCs at the line's level (IDC unit page, "Line": the line output is low 3 cycles after the
+  // last eligible source left idc_pend, whatever rescans or configuration pulses are going on;
+  // a claimi's source leaves idc_pend one cycle after its claim pulse), then the top-identity
+  // engine's line register and the hart's synchronizer. No trigger extends it.
+  function longint unsigned idc_fall_bound(idc_event_e kind, int unsigned own = 0);
+    int unsigned total;
+    total = idc_to_inputs(kind, own) + ((kind == IdcEvRead) ? IdcClaimToPend : 0) +
+        IdcPendToLineLow + IdcTopIdentityReg;
+    return 64'(total) * fabric_ps + 64'(IdcHartSync) * hart_ps;
+  endfunction
+
+  // Some source is eligible for direct delivery (pending, enabled, active in a direct-mode
+  // domain, aimed at hart h) in a domain of line k's level (k = 0 meip: machine-level domains).
+  function bit idc_any_source(int unsigned h, int unsigned k);
+    for (int unsigned d = 0; d < cfg.NumDomains; d++) begin
+      if (cfg.DomainIsMachine[d] != (k == 0)) continue;
+      for (int unsigned i = 1; i <= cfg.NumSources; i++) begin
+        if (model.aplic.idc_candidate(d, h, i)) return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // meip (k = 0) or seip (k = 1) of hart h is the IDC line now (eidelivery 0x40000000 in the
@@ -645,12 +728,16 @@ class esk_scoreboard extends esk_dv_subscriber;
   // the previous one may still show the previous transition (a late fall, then the rise of the
   // new source, or the reverse) until that transition's deadline: it is free until then.
   function void update_hart(int unsigned h, longint unsigned bound, bit touched,
-                            longint unsigned bound_idc = 0, bit idc_trig = 1'b0);
+                            longint unsigned bound_idc = 0, bit idc_trig = 1'b0,
+                            longint unsigned fall_idc = 0);
     logic            [MaxLines-1:0] v;
     logic            [MaxLines-1:0] free;
     longint unsigned                deadline;
     int unsigned                    idx;
     bit                             idc;
+    bit                             no_src;
+    bit                             any_src;
+    bit                             src_left;
     take_sets(1'b0);
     v    = model_lines(h);
     free = '0;
@@ -660,6 +747,16 @@ class esk_scoreboard extends esk_dv_subscriber;
       idx      = h * MaxLines + k;
       idc      = bound_idc != 0 && idc_driven(h, k);
       deadline = longint'($time) + (idc ? bound_idc : bound);
+      // An IDC line expected low with no eligible source left falls by idc_fall_bound, from
+      // the event that took the last source away (src_left), not from a later one.
+      any_src  = 1'b0;
+      src_left = 1'b0;
+      if (k < 2 && idc_driven(h, k)) begin
+        any_src         = idc_any_source(h, k);
+        src_left        = idc_src_q[h][k] && !any_src;
+        idc_src_q[h][k] = any_src;
+      end
+      no_src = idc && fall_idc != 0 && !v[k] && !any_src;
       // A line whose level depends on an open order is not judged; when the order closes, the
       // line must reach the model's level within order_close_bound() and may move until then.
       if (free[k]) begin
@@ -682,15 +779,26 @@ class esk_scoreboard extends esk_dv_subscriber;
           line_deadline[idx] > line_free[idx]) begin
         line_free[idx] = line_deadline[idx];
       end
+      if (no_src) begin
+        // From now, or from the end of a previous transition that may still show.
+        deadline = ((longint'($time) > line_free[idx]) ? longint'($time) : line_free[idx]) +
+            fall_idc;
+      end
       if (touched || v[k] != line_exp[h][k]) begin
         if (v[k] != line_exp[h][k]) begin
           if (longint'($time) <= line_change_due[idx]) line_toggle_until[idx] = deadline;
           line_change_due[idx] = deadline;
         end
-        if (line_reached[h][k] || deadline > line_deadline[idx]) line_deadline[idx] = deadline;
+        if (line_reached[h][k] || deadline > line_deadline[idx] || no_src) begin
+          line_deadline[idx] = deadline;
+        end
         line_exp[h][k]     = v[k];
         line_reached[h][k] = 1'b0;
         line_failed[h][k]  = 1'b0;
+      end else if (no_src && src_left && !line_reached[h][k] && !line_failed[h][k]) begin
+        // The last eligible source has left: no rescan holds the line any longer.
+        if (deadline < line_deadline[idx]) line_deadline[idx] = deadline;
+        if (deadline < line_change_due[idx]) line_change_due[idx] = deadline;
       end else if (idc && idc_trig && !line_reached[h][k] && !line_failed[h][k]) begin
         if (deadline > line_deadline[idx]) line_deadline[idx] = deadline;
         if (longint'($time) <= line_free[idx] && deadline > line_free[idx]) begin
@@ -701,8 +809,10 @@ class esk_scoreboard extends esk_dv_subscriber;
   endfunction
 
   function void update_all(longint unsigned bound, longint unsigned bound_idc = 0,
-                           bit idc_trig = 1'b0);
-    for (int unsigned h = 0; h < num_harts; h++) update_hart(h, bound, 1'b0, bound_idc, idc_trig);
+                           bit idc_trig = 1'b0, longint unsigned fall_idc = 0);
+    for (int unsigned h = 0; h < num_harts; h++) begin
+      update_hart(h, bound, 1'b0, bound_idc, idc_trig, fall_idc);
+    end
   endfunction
 
   // An APLIC register write that can be a rescan trigger of the IDCs: a configuration pulse
@@ -725,7 +835,7 @@ class esk_scoreboard extends esk_dv_subscriber;
     longint unsigned                now;
     int unsigned                    idx;
     if (aplic_osets.size() != 0) poll_osets();
-    if (!lines_armed || hold_lines[hart]) return;
+    if (!lines_armed) return;
     now    = longint'($time);
     dut    = '0;
     dut[0] = meip;
@@ -737,6 +847,31 @@ class esk_scoreboard extends esk_dv_subscriber;
                line_exp[hart]);
     end
     line_last[hart] = dut;
+    // Deep idle: the fabric flops that drive the lines are static while the fabric clock is
+    // stopped, so once the synchronizers have passed the last value on, every line holds its
+    // level until the clock restarts (also for a hart whose lines a test holds).
+    if (fabric_stopped) begin
+      if (now >= freeze_from[hart]) begin
+        if (!frozen_ok[hart]) begin
+          frozen[hart]    = dut;
+          frozen_ok[hart] = 1'b1;
+        end else if (dut != frozen[hart]) begin
+          mismatch($sformatf(
+                   "hart %0d lines 0x%0h changed from 0x%0h with the fabric clock stopped",
+                   hart,
+                   dut,
+                   frozen[hart]
+                   ));
+          frozen[hart] = dut;
+        end else begin
+          freeze_checks++;
+        end
+      end
+      return;
+    end
+    // From the restart to the return to Q_RUN the exit handshake runs; the windows reopen from
+    // the model at Q_RUN (fabric_resumed).
+    if (fabric_exiting || hold_lines[hart]) return;
     for (int unsigned k = 0; k < num_lines; k++) begin
       idx = hart * MaxLines + k;
       if (line_open[hart][k]) begin
@@ -803,6 +938,7 @@ class esk_scoreboard extends esk_dv_subscriber;
   // Every line has reached its expected level (no window is open).
   function bit lines_settled();
     for (int unsigned h = 0; h < num_harts; h++) begin
+      if (line_in_reset[h]) continue;  // no sample: judged from its release (lines_reset)
       for (int unsigned k = 0; k < num_lines; k++) begin
         if (!line_reached[h][k]) return 1'b0;
       end
@@ -815,6 +951,7 @@ class esk_scoreboard extends esk_dv_subscriber;
     longint unsigned d;
     d = 0;
     for (int unsigned h = 0; h < num_harts; h++) begin
+      if (line_in_reset[h]) continue;
       for (int unsigned k = 0; k < num_lines; k++) begin
         if (!line_reached[h][k] && line_deadline[h*MaxLines+k] > d) begin
           d = line_deadline[h*MaxLines+k];
@@ -827,6 +964,7 @@ class esk_scoreboard extends esk_dv_subscriber;
   // Reports every line that has not reached its expected level.
   function void report_unsettled_lines();
     for (int unsigned h = 0; h < num_harts; h++) begin
+      if (line_in_reset[h]) continue;
       for (int unsigned k = 0; k < num_lines; k++) begin
         if (!line_reached[h][k] && !line_failed[h][k]) begin
           mismatch($sformatf(
@@ -930,7 +1068,7 @@ class esk_scoreboard extends esk_dv_subscriber;
         add_beat_resp(PortAplic, aw.id, n, resp);
         trig = model.aplic_decode(a, d, off) &&
             (idc_trigger_write({off[14:3], 3'b000}) || idc_trigger_write({off[14:3], 3'b100}));
-        update_all(aplic_bound(), idc_bound(IdcEvWrite, 1), trig);
+        update_all(aplic_bound(), idc_bound(IdcEvWrite, 1), trig, idc_fall_bound(IdcEvWrite, 1));
       end
       default: begin
         if (n == 0 && hold_msi_out) begin
@@ -1138,7 +1276,10 @@ class esk_scoreboard extends esk_dv_subscriber;
       exp_r[port].push_back(e);
     end
     // A claimi read claims: the lines may change.
-    if (claims) update_all(aplic_bound(), idc_bound(IdcEvRead, 32'(ar.len) + 1), claim_trig);
+    if (claims) begin
+      update_all(aplic_bound(), idc_bound(IdcEvRead, 32'(ar.len) + 1), claim_trig, idc_fall_bound(
+                 IdcEvRead, 32'(ar.len) + 1));
+    end
   endfunction
 
   // The clstatus PENDING bits of beat n of a page read that are not compared at its R: PENDING
@@ -1452,7 +1593,8 @@ class esk_scoreboard extends esk_dv_subscriber;
     pend_was = model.aplic.pend[src];
     model.wire_set(src, level);
     note_sends();
-    update_all(aplic_bound(), idc_bound(IdcEvWire), pend_was && !model.aplic.pend[src]);
+    update_all(aplic_bound(), idc_bound(IdcEvWire), pend_was && !model.aplic.pend[src],
+               idc_fall_bound(IdcEvWire));
   endfunction
 
   virtual function void protocol_error(string where, string what);
@@ -1515,9 +1657,59 @@ class esk_scoreboard extends esk_dv_subscriber;
   // Ends a hold of hart h's lines: every line's window reopens from the model's state now.
   function void release_lines(int unsigned h, longint unsigned bound);
     hold_lines[h] = 1'b0;
+    reopen_lines(h, bound);
+  endfunction
+
+  // Every line window of hart h reopens from now with the model's level, within bound.
+  function void reopen_lines(int unsigned h, longint unsigned bound);
     update_hart(h, bound, 1'b1);
     line_touch_open[h] = 1'b0;
     line_settle[h]     = longint'($time);
+  endfunction
+
+  // The block's fabric clock (esk_clk_if.fabric_en) stopped or started. A stop starts the
+  // deep-idle hold rule: the last fabric edge comes no later than the stop, and the lines'
+  // synchronizers pass its value on within LineSyncEdges hart edges.
+  function void fabric_clock(bit running);
+    if (!running && !fabric_stopped) begin
+      fabric_stopped = 1'b1;
+      fabric_exiting = 1'b0;
+      fabric_stops_seen++;
+      foreach (frozen_ok[h]) begin
+        frozen_ok[h]   = 1'b0;
+        freeze_from[h] = longint'($time) + 64'(LineSyncEdges) * hart_ps;
+      end
+    end else if (running && fabric_stopped) begin
+      fabric_stopped = 1'b0;
+      fabric_exiting = 1'b1;
+    end
+  endfunction
+
+  // The Q-channel is back in Q_RUN after a restart of the fabric clock: the windows of every
+  // hart whose lines are not held reopen from the model with the APLIC bound (a wired edge of
+  // deep idle is delivered after the restart).
+  function void fabric_resumed();
+    if (!fabric_exiting) return;
+    fabric_exiting = 1'b0;
+    for (int unsigned h = 0; h < num_harts; h++) begin
+      if (lines_armed && !hold_lines[h]) reopen_lines(h, aplic_bound());
+    end
+  endfunction
+
+  // The cluster reset of hart h asserted, or released at this hart edge (the line monitor).
+  // In reset the synchronizers read 0 and nothing is sampled; from the release they show the
+  // fabric's lines within the reset synchronizer's and the line synchronizer's edges, so every
+  // window reopens with that bound (or a later deadline it already had).
+  virtual function void lines_reset(int unsigned hart, bit in_reset);
+    longint unsigned bound;
+    line_in_reset[hart] = in_reset;
+    if (in_reset) return;
+    bound             = 64'(ReleaseToLinesEdges) * hart_ps;
+    frozen_ok[hart]   = 1'b0;
+    freeze_from[hart] = longint'($time) + bound;
+    if (lines_armed && !fabric_stopped && !fabric_exiting && !hold_lines[hart]) begin
+      reopen_lines(hart, bound);
+    end
   endfunction
 
   // ---------------------------------------------------------------------------------------------

@@ -7,6 +7,9 @@
 // scoreboard's reference model.
 // Helpers: common setups used by several tests (the files' delivery and enables, an APLIC
 // source in MSI mode aimed at a file) and random choices.
+// Shards: a sweep test runs its points k with k % shards == shard (+shards=<n>, +shard=<i>;
+// default one shard, every point), so that one dense sweep can be split over several runs that
+// the test runner runs in parallel (dv/tests.list gives each shard its own entry).
 class esk_test_base;
 
   esk_env            env;
@@ -14,6 +17,8 @@ class esk_test_base;
   string             name;
   bit                claims          [NumChk];
   int unsigned       watchdog_cycles;
+  int unsigned       shard;
+  int unsigned       shards;
 
   function new(esk_env env_in, string name_in);
     env  = env_in;
@@ -21,6 +26,14 @@ class esk_test_base;
     name = name_in;
     foreach (claims[k]) claims[k] = 1'b0;
     watchdog_cycles = 400000;
+    if (!$value$plusargs("shards=%d", shards) || shards == 0) shards = 1;
+    if (!$value$plusargs("shard=%d", shard)) shard = 0;
+    if (shard >= shards) $fatal(1, "FAIL: +shard=%0d with +shards=%0d", shard, shards);
+  endfunction
+
+  // Point k of a sweep belongs to this run's shard.
+  function bit in_shard(int unsigned k);
+    return (k % shards) == shard;
   endfunction
 
   function void claim(esk_chk_e k);

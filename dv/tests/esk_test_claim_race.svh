@@ -22,8 +22,11 @@
 //   * between: either; the model takes the outcome read at the port.
 // eip is read at the port after the B and the answer; then the file is claimed empty through
 // the scoreboard. Files: M, S, first and last guest of hart 0 and the last hart; at
-// tensor-array the kinds are shared between the two (hart 0: M and the first guest; the last
-// hart: S and the last guest), or all of them with +all_files. Every class must be reached.
+// tensor-array in one run the kinds are shared between the two (hart 0: M and the first guest;
+// the last hart: S and the last guest), or all of them with +all_files. With +shards=<n> each
+// (race hart, file) pair runs in shard (pair index) % n, every pair with the bring-up counts:
+// the tensor-array entries of dv/tests.list run the whole bring-up density so, one pair a
+// shard. Every class must be reached (in each shard).
 class esk_test_claim_race extends esk_test_base;
 
   localparam int unsigned MaxCsrLoadHarts = 6;
@@ -52,16 +55,17 @@ class esk_test_claim_race extends esk_test_base;
     claim(ChkCsr);
     claim(ChkLine);
     watchdog_cycles = 3000000;
-    // Shorter at tensor-array, where every cycle of the loaded block simulates slower; every
-    // launch distance is still swept on every file.
-    sweeps          = (cfg.NumHarts > 2) ? 1 : 4;
-    focus           = (cfg.NumHarts > 2) ? 16 : 64;
-    early_focus     = (cfg.NumHarts > 2) ? 4 : 8;
+    // Shorter at tensor-array in one run, where every cycle of the loaded block simulates
+    // slower; every launch distance is still swept on every file. Split over shards (+shards),
+    // each race file of each race hart in one shard, the sweep has the bring-up density.
+    sweeps          = (cfg.NumHarts > 2 && shards == 1) ? 1 : 4;
+    focus           = (cfg.NumHarts > 2 && shards == 1) ? 16 : 64;
+    early_focus     = (cfg.NumHarts > 2 && shards == 1) ? 4 : 8;
     void'($value$plusargs("sweeps=%d", sweeps));
     void'($value$plusargs("focus=%d", focus));
     void'($value$plusargs("early_focus=%d", early_focus));
     if (sweeps == 0) sweeps = 1;
-    all_files = (cfg.NumHarts <= 2) || $test$plusargs("all_files");
+    all_files = (cfg.NumHarts <= 2) || shards > 1 || $test$plusargs("all_files");
   endfunction
 
   // Whether race hart i (0: hart 0, 1: the last hart) races file f.
@@ -316,7 +320,7 @@ class esk_test_claim_race extends esk_test_base;
       // hart's race files are claimed empty first (no load MSI reaches them now).
       foreach (files[j]) env.claim_all(harts[i], files[j], cfg.NumIds + 1);
       foreach (files[j]) begin
-        if (!races(i, files[j])) continue;
+        if (!races(i, files[j]) || !in_shard(i * files.size() + j)) continue;
         repeat (sweeps) begin
           for (d = d_min; d <= d_max; d++) attempt(harts[i], files[j], rand_id(), d, after);
         end

@@ -1,17 +1,17 @@
 // esk_test_pwr_base: the base of the power tests (Q-channel, deep idle, cluster sleep and wake).
 //
 // Function: helpers on top of esk_test_base: Q-channel requests through the agent, entry into
-// and exit from deep idle (the fabric clock stopped by the clock controller, every hart's line
-// checks held while it is stopped and reopened from the model after the exit, since the
-// scoreboard's latency bounds assume a running fabric clock), waits in always-on cycles, the
-// check of a port-level oracle (a failed one is a scoreboard mismatch), and the control and
-// status page registers through the APLIC port (register specification, "Control and status
-// page": AplicBase + 0x2_0000). From a SLEEP = 1 write until ASLEEP has fallen after SLEEP = 0
-// the line checks of the cluster's harts are held: the cluster's crossings, and with their hart
-// halves its line synchronizers, are held in reset there (architecture specification, "Power and
-// quiesce interfaces"; the hart CSR channel's unit page, "Clocks, resets, quiesce and
-// rollback"), so the hart port's lines read 0 whatever the files hold; they are reopened from
-// the model when ASLEEP has fallen.
+// and exit from deep idle (the fabric clock stopped by the clock controller; while it is stopped
+// the scoreboard checks that every hart's lines hold their level, and reopens their windows from
+// the model when the Q-channel is back in Q_RUN, since its latency bounds assume a running
+// fabric clock), waits in always-on cycles, the check of a port-level oracle (a failed one is a
+// scoreboard mismatch), and the control and status page registers through the APLIC port
+// (register specification, "Control and status page": AplicBase + 0x2_0000). Cluster sleep
+// holds no line check: the quiesce resets the cluster's crossings but not its line
+// synchronizers, which only the cluster's own reset clears (hart CSR channel unit page, "Clocks,
+// resets, quiesce and rollback"), so a sleeping cluster's lines follow its files while its hart
+// clock runs; a powered-down cluster (clock stopped, reset held) gives no sample, and from its
+// reset's release the scoreboard reopens the lines with the synchronizers' bound.
 // Bounds (always-on cycles A, from the power controller unit page, "Cycle budgets", with
 // margin for the synchronizers and the reference clock ratio of the testbench): an idle block
 // answers a request within AcceptBound, returns to Q_RUN within LeaveBound of QREQn rising.
@@ -84,26 +84,22 @@ class esk_test_pwr_base extends esk_test_base;
     end
   endtask
 
-  // Stops the fabric clock in Q_STOPPED, with every line check held.
+  // Stops the fabric clock in Q_STOPPED (the scoreboard's deep-idle line rule applies).
   task stop_fabric();
-    hold_lines();
     env.pwr_cov.fabric_stopped = 1'b1;
     env.qch.drv.stop_clock();
   endtask
 
-  // Leaves Q_STOPPED or Q_DENIED (restarting the clock) and reopens the line checks.
+  // Leaves Q_STOPPED or Q_DENIED (restarting the clock; the scoreboard reopens the lines).
   task leave();
     longint unsigned t0;
-    bit              was_stopped;
-    was_stopped = !env.clk.fabric_running();
-    t0          = aon_now();
+    t0 = aon_now();
     env.qch.drv.leave();
     env.pwr_cov.fabric_stopped = 1'b0;
     check(
         aon_now() - t0 <= LeaveBound + 8, $sformatf(
         "the return to Q_RUN took %0d always-on cycles (bound %0d)", aon_now() - t0, LeaveBound + 8
         ));
-    if (was_stopped) release_lines();
   endtask
 
   // One MSI, its line, and its claim, checked by the scoreboard: the block works.
@@ -173,21 +169,20 @@ class esk_test_pwr_base extends esk_test_base;
 
   task sleep(int unsigned c);
     cluster_asleep[c] = 1'b1;
-    for (int unsigned j = 0; j < cfg.HartsPerCluster; j++) begin
-      env.sb.hold_lines[c*cfg.HartsPerCluster+j] = 1'b1;
-    end
     csp_write(OffClctrl + 8 * c, 32'd1);
     wait_asleep(c, 1'b1);
   endtask
 
-  // SLEEP = 0, ASLEEP awaited low; then the line checks of the cluster's harts are reopened
-  // (their synchronizers have left reset; a few hart cycles until they show the lines).
+  // SLEEP = 0, ASLEEP awaited low; then the lines of the cluster's harts that a test held
+  // through the sleep (for its own oracle) are reopened from the model.
   task wake_up(int unsigned c);
+    int unsigned h;
     csp_write(OffClctrl + 8 * c, 32'd0);
     wait_asleep(c, 1'b0);
     cluster_asleep[c] = 1'b0;
     for (int unsigned j = 0; j < cfg.HartsPerCluster; j++) begin
-      env.sb.release_lines(c * cfg.HartsPerCluster + j, env.sb.csr_bound());
+      h = c * cfg.HartsPerCluster + j;
+      if (env.sb.hold_lines[h]) env.sb.release_lines(h, env.sb.csr_bound());
     end
   endtask
 

@@ -14,8 +14,10 @@
 // APLIC read burst of them, a stream of 8 MSIs to hart 0's supervisor file), each beat n, and
 // each wake kind (a rising edge of Src, or an MSI to h's file), all queued at once: QREQn falls
 // 100 ps after beat n's handshake at its port, and the wake's cause comes d always-on cycles
-// later (d random in 0..DelayMaxAon, which spans the decision and the accept, and a random part
-// of a period; the edge aligned to the always-on clock for the deep-idle rule); after an accept
+// later (d in 0..DelayMaxAon, which spans the decision and the accept, stepped over the sweep's
+// points, and a random part of a period; the edge aligned to the always-on clock for the
+// deep-idle rule); every beat at both configurations (at tensor-array split over shards that
+// run in parallel, +shards and +shard); after an accept
 // the fabric clock is stopped until QACTIVE rises or DwellAon cycles pass, then the channel is
 // left. Then the wake is awaited, SLEEP = 0, and the identity claimed; the edge is returned low.
 // Checks: each request answered legally (Q-channel monitor, bound checker); on an accept the
@@ -29,7 +31,6 @@ class esk_test_pwr_burst_wake extends esk_test_pwr_base;
   localparam int unsigned DwellAon = 40;
   localparam int unsigned QactiveAon = 5;
   localparam int unsigned WakeAon = 120;  // the exit, the edge path or the MSI, 1 F + 4 A
-  localparam int unsigned BigHarts = 8;
   localparam int unsigned DelayMaxAon = 24;
 
   typedef enum int unsigned {
@@ -41,7 +42,6 @@ class esk_test_pwr_burst_wake extends esk_test_pwr_base;
   int unsigned src;
   int unsigned hart;
   int unsigned cluster;
-  int unsigned beat_step;
   int unsigned n_accept;
   int unsigned n_deny;
   int unsigned n_stopped_cause;  // the cause came while the fabric clock was stopped
@@ -52,7 +52,6 @@ class esk_test_pwr_burst_wake extends esk_test_pwr_base;
     claim(ChkAxiR);
     claim(ChkCsr);
     watchdog_cycles = 3000000;
-    beat_step       = (cfg.NumHarts > BigHarts) ? 2 : 1;
     n_accept        = 0;
     n_deny          = 0;
     n_stopped_cause = 0;
@@ -98,7 +97,6 @@ class esk_test_pwr_burst_wake extends esk_test_pwr_base;
     // Asleep and powered down.
     sleep(cluster);
     env.wake.power_down(cluster);
-    hold_lines();
     case (k)
       KindWrite: begin
         it = esk_axi_item::new_write(env.rand_id(), env.aplic_addr(0, OffTarget), 8'(Beats - 1),
@@ -195,7 +193,6 @@ class esk_test_pwr_burst_wake extends esk_test_pwr_base;
     for (int unsigned a = 0; a < 400 && !env.wake.powered[cluster]; a++) wait_aon(1);
     if (!env.wake.powered[cluster]) env.wake.power_up(cluster);
     wake_up(cluster);
-    release_lines();
     env.wait_quiet();
     env.check_lines();
     env.topei(hart, esk_pkg::FileM, 1'b1, got);
@@ -225,11 +222,16 @@ class esk_test_pwr_burst_wake extends esk_test_pwr_base;
     enable_all_ids(hart, esk_pkg::FileM);
     env.wait_quiet();
     wait_qactive_low();
+    // Every kind, every beat and both causes, each point in one shard (every point unless
+    // +shards). The cause's delay in always-on cycles, from the request's engagement to past
+    // its accept (about 12 A), steps through 0..DelayMaxAon over the points (7 and
+    // DelayMaxAon + 1 have no common factor), the same at every configuration and seed.
     for (int unsigned k = 0; k < 3; k++) begin
-      for (int unsigned n = 0; n < Beats; n += beat_step) begin
-        // The cause from the request's engagement to past its accept (about 12 A).
-        one(kind_e'(k), n, 1'b1, rnd(DelayMaxAon));
-        one(kind_e'(k), n, 1'b0, rnd(DelayMaxAon));
+      for (int unsigned n = 0; n < Beats; n++) begin
+        for (int unsigned c = 0; c < 2; c++) begin
+          automatic int unsigned p = (k * Beats + n) * 2 + c;
+          if (in_shard(p)) one(kind_e'(k), n, c == 0, (p * 7) % (DelayMaxAon + 1));
+        end
       end
     end
     env.claim_all(0, esk_pkg::FileS);

@@ -6,7 +6,9 @@
 // SLEEP = 1 in clctrl at -PreCycles..PostCycles fabric cycles from the access's start (a claim
 // and another access at every offset; at tensor-array a claim at every offset of the window
 // WinFirst..WinLast and every fourth outside, another access at every eighth, both set by
-// plusargs, claim_every and other_every); the answer taken at once, after a random ready hold,
+// plusargs, claim_every and other_every; with +shards=<n> every offset, each step in shard
+// (step index) % n: the tensor-array entries of dv/tests.list run the bring-up density so);
+// the answer taken at once, after a random ready hold,
 // or not at all (breaking the integration guide's port rule, so that the quiesce's stop
 // time-out may withdraw the answer: the CSR monitor allows that only after the time-out). Then,
 // as the register specification's
@@ -97,6 +99,7 @@ class esk_test_pwr_claim_sleep extends esk_test_pwr_base;
   int unsigned n_in_window;  // claims between request and answer handshake at the quiesce
   int unsigned other_every;  // a topei read or an ordinary access at every other_every-th offset
   int unsigned claim_every;  // a claim at every claim_every-th offset outside the window
+  int unsigned n_points;  // steps of the whole sweep so far, each run in shard n_points % shards
   int unsigned n_wake_on_msi;
 
   function new(esk_env env_in);
@@ -106,10 +109,12 @@ class esk_test_pwr_claim_sleep extends esk_test_pwr_base;
     claim(ChkCsr);
     claim(ChkLine);
     watchdog_cycles = 3000000;
-    other_every     = (cfg.NumHarts > BigHarts) ? 8 : 1;
-    claim_every     = (cfg.NumHarts > BigHarts) ? 4 : 1;
+    // Thinner at tensor-array in one run; split over shards (+shards) every offset is swept.
+    other_every     = (cfg.NumHarts > BigHarts && shards == 1) ? 8 : 1;
+    claim_every     = (cfg.NumHarts > BigHarts && shards == 1) ? 4 : 1;
     if ($value$plusargs("claim_sleep_other_every=%d", v)) other_every = (v == 0) ? 1 : v;
     if ($value$plusargs("claim_sleep_claim_every=%d", v)) claim_every = (v == 0) ? 1 : v;
+    n_points = 0;
     files[0] = esk_pkg::FileM;
     files[1] = esk_pkg::FileS;
     files[2] = esk_pkg::FileS + cfg.NumGuests;
@@ -518,10 +523,12 @@ class esk_test_pwr_claim_sleep extends esk_test_pwr_base;
     nc   = 0;
     for (int off = -int'(PreCycles); off <= int'(PostCycles); off++) begin
       if ((off >= WinFirst && off <= WinLast) || idx % claim_every == 0) begin
-        step(s, h, AccClaim, nc % NumFiles, off, (nc / NumFiles + base) % 3, rnd(1) == 1);
+        if (in_shard(n_points++)) begin
+          step(s, h, AccClaim, nc % NumFiles, off, (nc / NumFiles + base) % 3, rnd(1) == 1);
+        end
         nc++;
       end
-      if (idx % other_every == 0) begin
+      if (idx % other_every == 0 && in_shard(n_points++)) begin
         if ((idx / other_every) % 2 == 0) begin
           step(s, h, AccTopeiRead, (idx / other_every / 2) % NumFiles, off, rnd(2), rnd(1) == 1);
         end else begin

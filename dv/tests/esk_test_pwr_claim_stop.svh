@@ -14,8 +14,9 @@
 // identity enabled, identity i the only one pending): a claim at h's port (the answer taken at
 // once, or after a hold of 1..8 hart cycles); SLEEP = 1 written q fabric cycles after the claim is
 // handed to the driver, the hart clock stopped s fabric cycles after that write, and an MSI of i
-// sent m fabric cycles after the claim is handed to the driver, for q, s and m swept over
-// QSweep, StopSweep and MsiSweep. Then ASLEEP is awaited, the cluster's reset asserted with the
+// sent m fabric cycles after the claim is handed to the driver (before it for m < 0), for q, s
+// and m swept over QSweep, StopSweep and MsiSweep, every combination at both configurations
+// (at tensor-array split over shards that run in parallel, +shards and +shard). Then ASLEEP is awaited, the cluster's reset asserted with the
 // clock still stopped (power-down), the wake responder's power-up (the identity pending wakes the
 // cluster), SLEEP = 0, ASLEEP low, and i's eip bit read at the port.
 // Oracles, at the ports (the hart's CSR events are held out of the scoreboard for the step, and
@@ -32,9 +33,10 @@ class esk_test_pwr_claim_stop extends esk_test_pwr_base;
   localparam int QSweep[NumQ] = '{0, 2, 4, 6, 9, 14};
   localparam int unsigned NumStop = 3;
   localparam int unsigned StopSweep[NumStop] = '{0, 3, 8};
-  localparam int unsigned NumMsi = 5;
-  localparam int MsiSweep[NumMsi] = '{0, 3, 6, 9, 14};
-  localparam int unsigned BigHarts = 8;
+  // MSI offsets from the claim's hand-off: negative ones send the MSI first, so that its B
+  // comes before the claim's request (the claim consumes the set) or during the claim.
+  localparam int unsigned NumMsi = 9;
+  localparam int MsiSweep[NumMsi] = '{-24, -14, -8, -4, 0, 3, 6, 9, 14};
   localparam int unsigned HandshakeAon = 400;
 
   int unsigned     id;
@@ -49,14 +51,12 @@ class esk_test_pwr_claim_stop extends esk_test_pwr_base;
   int unsigned     n_after;  // MSI accepted after the answer: i pending
   int unsigned     n_before;  // MSI's B before the claim request: consumed
   int unsigned     n_between;
-  int unsigned     thin;
 
   function new(esk_env env_in);
     super.new(env_in, "pwr_claim_stop");
     claim(ChkAxiB);
     claim(ChkCsr);
     watchdog_cycles = 4000000;
-    thin            = (cfg.NumHarts > BigHarts) ? 3 : 1;
     n_steps         = 0;
     n_taken         = 0;
     n_rolled        = 0;
@@ -123,6 +123,13 @@ class esk_test_pwr_claim_stop extends esk_test_pwr_base;
     env.csr[hart].drv.think_max     = 0;
     env.csr[hart].drv.rsp_ready_pct = (hold == 0) ? 100 : 0;
     env.sb.hold_wake[cluster]       = 1'b1;
+    // An MSI sent first: the claim is handed to the driver -m fabric cycles after it.
+    if (m < 0) begin
+      fork
+        msi_timed();
+      join_none
+      env.wait_fabric(-m);
+    end
     fork
       env.csr[hart].access(it);
       begin
@@ -137,8 +144,10 @@ class esk_test_pwr_claim_stop extends esk_test_pwr_base;
         end
       end
       begin
-        env.wait_fabric(m);
-        msi_timed();
+        if (m >= 0) begin
+          env.wait_fabric(m);
+          msi_timed();
+        end
       end
       begin
         env.wait_fabric(q);
@@ -241,19 +250,23 @@ class esk_test_pwr_claim_stop extends esk_test_pwr_base;
     env.imsic_msi(hart, esk_pkg::FileM, id);
     env.wait_quiet();
     env.check_lines();
+    // Every combination, each in one shard (one shard, every combination, unless +shards).
     idx = 0;
     foreach (QSweep[a]) begin
       foreach (StopSweep[b]) begin
         foreach (MsiSweep[c]) begin
-          if (idx % thin == 0) step(QSweep[a], StopSweep[b], MsiSweep[c], (idx / thin) % 3 * 3);
+          if (in_shard(idx)) step(QSweep[a], StopSweep[b], MsiSweep[c], idx % 3 * 3);
           idx++;
         end
       end
     end
-    $display("%s", $sformatf({"TEST pwr_claim_stop: %0d steps, %0d answers taken (MSI ",
-                              "after %0d, before %0d, during %0d), %0d not taken"}, n_steps,
-                               n_taken, n_after, n_before, n_between, n_rolled));
+    $display("%s", $sformatf({"TEST pwr_claim_stop: shard %0d of %0d, %0d steps, %0d answers ",
+                              "taken (MSI after %0d, before %0d, during %0d), %0d not taken"},
+                               shard, shards, n_steps, n_taken, n_after, n_before, n_between,
+                               n_rolled));
     check(n_taken != 0 && n_rolled != 0, "the sweep needs claims both taken and not taken");
+    check(n_before != 0 && n_after != 0,
+          "the sweep needs MSIs answered before the claim's request and accepted after its answer");
   endtask
 
 endclass

@@ -14,8 +14,10 @@
 // nearly always waiting, every request is rightly denied). Then the agent stops, the traffic
 // drains, and every file is claimed empty.
 // Checks: every Q-channel handshake legal (monitor, bound checker); every B, R and CSR response
-// against the reference model while the traffic runs; every interrupt held across deep idle:
-// the lines at the model's level after the traffic, and each claim of the final drain returns
+// against the reference model while the traffic runs; the lines against the model throughout
+// (the scoreboard's strict line rule in run, its hold rule while the fabric clock is stopped,
+// reopened from the model at each return to Q_RUN); every interrupt held across deep idle: the
+// lines at the model's level after the traffic, and each claim of the final drain returns
 // the model's identity (no edge, MSI or claim lost); at least one accept with the clock stopped
 // happened.
 class esk_test_pwr_deep extends esk_test_pwr_base;
@@ -108,7 +110,6 @@ class esk_test_pwr_deep extends esk_test_pwr_base;
     end
     env.wait_quiet();
     wait_qactive_low();
-    hold_lines();
     stops                 = env.clk.fabric_stops;
     env.qch.drv.stop_pct  = 100;
     env.qch.drv.dwell_max = 400;
@@ -132,7 +133,6 @@ class esk_test_pwr_deep extends esk_test_pwr_base;
     run_on = 1'b0;
     env.qch.stop_auto();
     env.wait_quiet();
-    release_lines();
     env.check_lines();
     $display("[%0t ps] %0d accepts, %0d denies, %0d clock stops", $time, env.qch.mon.accepts,
              env.qch.mon.denies, env.clk.fabric_stops - stops);

@@ -40,7 +40,6 @@ class esk_test_pwr_random extends esk_test_pwr_deep;
       // The cluster's harts finish their accesses first (software quiesces the harts).
       for (int unsigned h = c * cfg.HartsPerCluster; h < (c + 1) * cfg.HartsPerCluster; h++) begin
         while (!env.csr[h].idle()) env.wait_fabric(1);
-        env.sb.hold_lines[h] = 1'b1;
       end
       w0 = env.wake.wakes[c];
       sleep(c);
@@ -48,9 +47,6 @@ class esk_test_pwr_random extends esk_test_pwr_deep;
       for (int unsigned n = 0; n < WakeWait && env.wake.wakes[c] == w0; n++) wait_aon(1);
       if (!env.wake.powered[c]) env.wake.power_up(c);
       wake_up(c);
-      for (int unsigned h = c * cfg.HartsPerCluster; h < (c + 1) * cfg.HartsPerCluster; h++) begin
-        env.sb.release_lines(h, env.sb.aplic_bound());
-      end
       asleep[c] = 1'b0;
     end
   endtask

@@ -71,8 +71,7 @@ class esk_test_pwr_wake extends esk_test_pwr_base;
     // Sleep, power down, MSI, wake.
     sleep(c);
     env.wake.power_down(c);
-    env.sb.hold_lines[h] = 1'b1;
-    w0                   = env.wake.wakes[c];
+    w0 = env.wake.wakes[c];
     msi_timed(h, id);
     wait_wakes(c, w0 + 1, "an MSI while asleep");
     if (env.wake.rise_time[c] > hs_time) begin
@@ -80,7 +79,6 @@ class esk_test_pwr_wake extends esk_test_pwr_base;
       if (dt > worst_ps) worst_ps = dt;
     end
     wake_up(c);
-    env.sb.release_lines(h, env.sb.aperture_bound());
     env.check_lines();
     env.topei(h, esk_pkg::FileM, 1'b1, got);
     env.check_lines();
@@ -89,8 +87,7 @@ class esk_test_pwr_wake extends esk_test_pwr_base;
     // deliverable; none once SLEEP = 0 has released it.
     sleep(c);
     env.wake.power_down(c);
-    env.sb.hold_lines[h] = 1'b1;
-    w0                   = env.wake.wakes[c];
+    w0 = env.wake.wakes[c];
     env.imsic_msi(h, esk_pkg::FileM, id);
     wait_wakes(c, w0 + 1, "the first MSI of a sleep period");
     env.imsic_msi(h, esk_pkg::FileM, (id % (cfg.NumIds - 1)) + 1);
@@ -100,7 +97,6 @@ class esk_test_pwr_wake extends esk_test_pwr_base;
     wait_aon(NoWakeAon);
     check(env.wake.wakes[c] <= w0 + 1 && env.wake_vif.wake_req[c] !== 1'b1, $sformatf(
           "cluster %0d: wake requests after SLEEP = 0 released it", c));
-    env.sb.release_lines(h, env.sb.aperture_bound());
     env.claim_all(h, esk_pkg::FileM);
     env.check_lines();
 

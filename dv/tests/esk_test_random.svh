@@ -61,10 +61,11 @@
 // Size: per configuration a default number of stimulus transactions (DefaultTxnsBringUp,
 // DefaultTxnsTensor), or +txns=<n> (about n stimulus transactions, at least two rounds) or
 // +rounds=<n>.
-// +strict_lines: the scoreboard's stable-line mode (a CSR write does not free the lines; a line
-// at the model's level must stay there until the model's level changes), and the CSR hart's
-// lines must stay high through every CSR access that leaves a deliverable identity, judged at
-// its port at every hart clock edge.
+// Strict line rule, always on (+strict_lines, which random_lines gives, changes nothing now): the
+// scoreboard's stable-line mode (a CSR write does not free the lines; a line at the model's
+// level must stay there until the model's level changes), and the CSR hart's lines must stay
+// high through every CSR access that leaves a deliverable identity, judged at its port at every
+// hart clock edge.
 // Relaxed in an open order, in both line modes and only there: a line of the CSR hart whose
 // level differs between the orders still open (or whose file has an access with an open order
 // outstanding) is not judged until the order closes, then it must reach the model's level within
@@ -93,7 +94,7 @@ class esk_test_random extends esk_test_base;
   int unsigned txns;
   bit line_low[];  // per file of the CSR hart: its port line was low since the last mark
   int unsigned strict_checks;  // CSR accesses judged by the strict line rule
-  bit strict_lines;  // +strict_lines: judge the CSR hart's lines by the strict rule
+  bit strict_lines;  // judge the CSR hart's lines by the strict rule (always)
   int unsigned ap_writes;  // aperture transactions per round
   int unsigned aplic_ops;  // APLIC transactions per round
   int unsigned wire_ops;  // wire changes per round
@@ -150,7 +151,7 @@ class esk_test_random extends esk_test_base;
     race_got        = 0;
     race_sets       = 0;
     strict_checks   = 0;
-    strict_lines    = $test$plusargs("strict_lines");
+    strict_lines    = 1'b1;
     cool_ps         = 400 * env_in.fabric_ps;
     add_holes();
   endfunction
@@ -594,7 +595,7 @@ class esk_test_random extends esk_test_base;
     end
   endtask
 
-  // Lines of the CSR hart at its port (with +strict_lines): a watcher notes every low sample of
+  // Lines of the CSR hart at its port (the strict rule): a watcher notes every low sample of
   // each file's line; csr_checked() judges each access of the CSR hart to a file whose line is
   // high in every order of the sets open around it, before the access and right after its
   // response (the scoreboard's line_floor and line_floor_after: the state without the sets
