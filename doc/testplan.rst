@@ -611,14 +611,16 @@ test                  stimulus and oracle
                       throughout (held in deep idle); both accepts and denies seen. At
                       tensor-array the points are dealt over 2 shards (``pwr_burst_wake`` and
                       ``pwr_burst_wake_shard1``)
-``pwr_claim_stop``    a claim on a hart with one pending identity i, SLEEP = 1 q = 0..14 fabric
-                      cycles after it, the hart clock stopped 0..8 cycles after that write (the
-                      cluster quiesce runs on its time-out), and an MSI re-setting i from 24
-                      cycles before the claim's hand-off to 14 after it (-24, -14, -8, -4, 0,
-                      3, 6, 9, 14), every combination (162) at both configurations, at
-                      tensor-array dealt over 6 shards (``pwr_claim_stop``,
-                      ``pwr_claim_stop_shard1..5``); the sweep must reach an MSI whose B came
-                      before the claim's request and one accepted after its answer; then ASLEEP, the
+``pwr_claim_stop``    a claim on a hart with one pending identity i, SLEEP = 1 q fabric cycles
+                      after it (0, 2, 4, 6, 9, 14 across the claim's crossing; 32 and 48 after
+                      its answer), the hart clock stopped 0, 3 or 8 cycles after that write (the
+                      cluster quiesce runs on its time-out), and an MSI re-setting i m cycles
+                      from the claim's hand-off (-24, -14, -8, -4: sent first; 0, 3, 6, 9, 14,
+                      24, 32), every combination (264) at both configurations, at tensor-array
+                      dealt over 6 shards in turn (``pwr_claim_stop``,
+                      ``pwr_claim_stop_shard1..5``); the whole sweep (bring-up) must reach taken
+                      and untaken answers, an MSI whose B came before the claim's request and
+                      one accepted after its answer, a shard prints its counts; then ASLEEP, the
                       reset held with the clock stopped, the wake, SLEEP = 0 and i's bit read. At
                       the ports: an answer taken is i; i pending afterwards when the MSI was
                       accepted after the answer was taken, not pending when its B came before
@@ -1274,9 +1276,10 @@ Not covered yet
   (deliberate test bugs): the simulator is two-state and evaluates every flop of one edge at
   once. A wake for an interrupt made deliverable to a sleeping cluster between a fabric reset and
   the cluster's power-up is not reachable at the ports (``pwr_sleep_reset``). In
-  ``pwr_claim_stop`` the MSI is also sent up to 24 fabric cycles before the claim, and each run
-  must reach the branch "consumed by the claim" (the MSI's B before the claim's request) of its
-  oracle. The scoreboard's wake rule
+  ``pwr_claim_stop`` the MSI is also sent up to 24 fabric cycles before the claim, and the whole
+  sweep must reach the branch "consumed by the claim" (the MSI's B before the claim's request)
+  of its oracle; at tensor-array its shards do not check that reach each (they print it). The
+  scoreboard's wake rule
   (``wake_sample``) runs in its self-test only; at the top level each power test judges the wake
   pairs itself and the scoreboard reads the wake request only for clstatus WAKE. A state-changing write (an eip or eie Clear, an eidelivery
   or eithreshold write) crossing a cluster sleep is not judged: ``pwr_claim_sleep`` crosses the

@@ -16,9 +16,10 @@
 // handed to the driver, the hart clock stopped s fabric cycles after that write, and an MSI of i
 // sent m fabric cycles after the claim is handed to the driver (before it for m < 0), for q, s
 // and m swept over QSweep, StopSweep and MsiSweep, every combination at both configurations
-// (at tensor-array split over shards that run in parallel, +shards and +shard). Then ASLEEP is awaited, the cluster's reset asserted with the
-// clock still stopped (power-down), the wake responder's power-up (the identity pending wakes the
-// cluster), SLEEP = 0, ASLEEP low, and i's eip bit read at the port.
+// (at tensor-array split over shards that run in parallel, +shards and +shard). Then ASLEEP is
+// awaited, the cluster's reset asserted with the clock still stopped (power-down), the wake
+// responder's power-up (the identity pending wakes the cluster), SLEEP = 0, ASLEEP low, and
+// i's eip bit read at the port.
 // Oracles, at the ports (the hart's CSR events are held out of the scoreboard for the step, and
 // the model then takes the block's outcome): with the claim's answer taken, it is i, and i reads
 // pending afterwards exactly when the MSI's AW and W were accepted after the answer was taken
@@ -29,14 +30,17 @@
 // the scoreboard's wake rule, hold_wake, is held for the step wherever it runs).
 class esk_test_pwr_claim_stop extends esk_test_pwr_base;
 
-  localparam int unsigned NumQ = 6;
-  localparam int QSweep[NumQ] = '{0, 2, 4, 6, 9, 14};
+  // SLEEP offsets from the claim's hand-off: up to 14 the quiesce meets the claim crossing; 32
+  // and 48 come after its answer at every hart clock of the test list (8 H and a hold), so
+  // that the answer is taken and the MSI's order against the claim decides.
+  localparam int unsigned NumQ = 8;
+  localparam int QSweep[NumQ] = '{0, 2, 4, 6, 9, 14, 32, 48};
   localparam int unsigned NumStop = 3;
   localparam int unsigned StopSweep[NumStop] = '{0, 3, 8};
   // MSI offsets from the claim's hand-off: negative ones send the MSI first, so that its B
   // comes before the claim's request (the claim consumes the set) or during the claim.
-  localparam int unsigned NumMsi = 9;
-  localparam int MsiSweep[NumMsi] = '{-24, -14, -8, -4, 0, 3, 6, 9, 14};
+  localparam int unsigned NumMsi = 11;
+  localparam int MsiSweep[NumMsi] = '{-24, -14, -8, -4, 0, 3, 6, 9, 14, 24, 32};
   localparam int unsigned HandshakeAon = 400;
 
   int unsigned     id;
@@ -264,9 +268,15 @@ class esk_test_pwr_claim_stop extends esk_test_pwr_base;
                               "taken (MSI after %0d, before %0d, during %0d), %0d not taken"},
                                shard, shards, n_steps, n_taken, n_after, n_before, n_between,
                                n_rolled));
-    check(n_taken != 0 && n_rolled != 0, "the sweep needs claims both taken and not taken");
-    check(n_before != 0 && n_after != 0,
-          "the sweep needs MSIs answered before the claim's request and accepted after its answer");
+    // The whole sweep (one shard) must reach each branch of the oracle; a shard judges its
+    // points with every oracle and prints its counts.
+    if (shards == 1) begin
+      check(n_taken != 0 && n_rolled != 0, "the sweep needs claims both taken and not taken");
+      check(n_before != 0 && n_after != 0, {
+            "the sweep needs MSIs answered before the claim's request and accepted after its ",
+            "answer"
+            });
+    end
   endtask
 
 endclass
