@@ -209,8 +209,12 @@ H), and no later trigger extends it.
 Line rules in every top-level test: the scoreboard's stable-line mode is the default (the strict
 line rule that ``+strict_lines`` used to select: a line at the model's level must stay there
 until the model's level changes, also through CSR writes and rescans; a CSR write's lines wait
-for its response and are then due within 24 F + 4 H); only a test's own oracle holds a hart's
-lines (``hold_lines``, named in its header). While the block's fabric clock is stopped (deep
+for its response and are then due within 24 F + 4 H). A test holds a hart's lines
+(``hold_lines``) only for its own port oracle (the race and power-corner tests) or, in
+``pwr_deny``, ``pwr_edge``, ``pwr_fab_reset`` and ``pwr_sleep_reset``, across a wired edge that
+the gateway holds through a Q-channel handshake, a Q_STOPPED with the fabric clock running or a
+fabric reset, none of which the untimed model follows (without the hold, ``pwr_deny`` at
+bring-up sees meip rise after the APLIC bound of an edge that raced a request). While the block's fabric clock is stopped (deep
 idle) every hart's lines must hold the level they show 3 hart edges after the stop (the line
 synchronizer, common cells page) until the restart, held harts included; from the restart to the
 Q-channel pins' return to Q_RUN they are not judged, then every window reopens from the model

@@ -490,6 +490,8 @@ class esk_env;
     $display("SCOREBOARD %s", sb.summary());
     $display("LINES deep idle: %0d fabric clock stops, %0d line samples judged by the hold rule",
              sb.fabric_stops_seen, sb.freeze_checks);
+    $display("LINES direct: %0d IDC line falls given the IDC bound (no eligible source left)",
+             sb.idc_fall_rules);
     missing = "";
     for (int unsigned k = 0; k < NumChk; k++) begin
       if (claims[k] && sb.checks[k] == 0) missing = {missing, " ", chk_name(esk_chk_e'(k))};

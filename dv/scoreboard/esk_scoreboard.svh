@@ -454,6 +454,7 @@ class esk_scoreboard extends esk_dv_subscriber;
   // Per hart, meip (0) and seip (1): some source eligible for the hart's IDCs at that level, as
   // the last update of an IDC-driven line saw it.
   bit [1:0] idc_src_q[];
+  int unsigned idc_fall_rules;  // IDC line falls given the IDC unit page's bound
   int unsigned fabric_stops_seen;
 
   function new(esk_pkg::esk_cfg_t cfg_in, longint unsigned fabric_ps_in,
@@ -537,6 +538,7 @@ class esk_scoreboard extends esk_dv_subscriber;
     line_csr_wait   = new[num_harts];
     freeze_from     = new[num_harts];
     idc_src_q       = new[num_harts];
+    idc_fall_rules  = 0;
     foreach (idc_src_q[h]) idc_src_q[h] = '0;
     frozen_ok         = new[num_harts];
     frozen            = new[num_harts];
@@ -783,6 +785,7 @@ class esk_scoreboard extends esk_dv_subscriber;
         // From now, or from the end of a previous transition that may still show.
         deadline = ((longint'($time) > line_free[idx]) ? longint'($time) : line_free[idx]) +
             fall_idc;
+        if (v[k] != line_exp[h][k] || (src_left && !line_reached[h][k])) idc_fall_rules++;
       end
       if (touched || v[k] != line_exp[h][k]) begin
         if (v[k] != line_exp[h][k]) begin

@@ -59,7 +59,6 @@ class esk_test_pwr_burst extends esk_test_pwr_base;
     bit                 accepted;
     bit                 all_done;
     logic        [63:0] data;
-    hold_lines();
     case (k)
       KindWrite: begin
         it = esk_axi_item::new_write(env.rand_id(), env.aplic_addr(0, OffTarget), 8'(Beats - 1),
@@ -102,7 +101,6 @@ class esk_test_pwr_burst extends esk_test_pwr_base;
     leave();
     foreach (items[i]) while (!items[i].done) env.wait_fabric(1);
     env.wait_quiet();
-    release_lines();
     env.check_lines();
   endtask
 

@@ -239,6 +239,8 @@ class esk_test_pwr_burst_wake extends esk_test_pwr_base;
     $display("TEST pwr_burst_wake: %0d accepted, %0d denied, %0d wired edges in Q_STOPPED",
              n_accept, n_deny, n_stopped_cause);
     check(n_accept != 0 && n_deny != 0, "the sweep needs both accepts and denies");
+    // The whole sweep (one shard) must meet a wired edge in deep idle.
+    if (shards == 1) check(n_stopped_cause != 0, "no wired edge came in Q_STOPPED");
   endtask
 
 endclass
