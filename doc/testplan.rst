@@ -204,7 +204,10 @@ the previous deadline; but when the model leaves no source at all eligible for t
 at the line's level, the fall is judged by the IDC unit page's own bound (section "Line": low 3
 cycles after the last eligible source left ``idc_pend``, whatever rescans run; the event's path
 to ``idc_pend``, a claimi's one cycle from its claim pulse, the top-identity line register and 3
-H), and no later trigger extends it.
+H), and no later trigger extends it. For a claimi the path also counts the APLIC AXI front end's
+take of the AR and its per-beat decode before the register pipeline's accept, one cycle each
+(the APLIC unit page, "AXI slave behaviour", names both steps but gives no cycle count; without
+them ``direct_driver`` at tensor-array, seed 1, saw seip fall one fabric cycle after the bound).
 
 Line rules in every top-level test: the scoreboard's stable-line mode is the default (the strict
 line rule that ``+strict_lines`` used to select: a line at the model's level must stay there

@@ -285,6 +285,11 @@ class esk_scoreboard extends esk_dv_subscriber;
   localparam int unsigned AplicToIdcReq = 4;  // Idle, Fetch, Select, Exec: then the Idc state
   localparam int unsigned IdcClaimPulse = 1;  // acceptance to the claim pulse
   localparam int unsigned IdcClaimToPend = 1;  // claim pulse to the source out of idc_pend
+  // APLIC unit page, "AXI slave behaviour": the AXI front end takes an AR in its Idle state and
+  // decodes each beat before it hands the access to the register pipeline, whose Idle accepts
+  // it; the page gives no cycle count, read here as one cycle each (the IDC line fall bound of
+  // a claimi, which is exact at the design values, counts them).
+  localparam int unsigned AplicFrontEnd = 2;
   localparam int unsigned IdcPendToLineLow = 3;  // last eligible source out to the line low
   localparam int unsigned AplicRegsPerBeat = 2;
   // Line synchronizers and the cluster's reset in the hart clock (common cells page, "esk_sync"
@@ -681,7 +686,7 @@ class esk_scoreboard extends esk_dv_subscriber;
   // engine's line register and the hart's synchronizer. No trigger extends it.
   function longint unsigned idc_fall_bound(idc_event_e kind, int unsigned own = 0);
     int unsigned total;
-    total = idc_to_inputs(kind, own) + ((kind == IdcEvRead) ? IdcClaimToPend : 0) +
+    total = idc_to_inputs(kind, own) + ((kind == IdcEvRead) ? AplicFrontEnd + IdcClaimToPend : 0) +
         IdcPendToLineLow + IdcTopIdentityReg;
     return 64'(total) * fabric_ps + 64'(IdcHartSync) * hart_ps;
   endfunction
