@@ -4,3 +4,6 @@
 // covergroups of dv/coverage keep their bins (user coverage is not affected).
 coverage_off -file "dv/*"
 coverage_off -file "*verilated_std.sv"
+// The state machine coverage modules of dv/coverage/fsm: the lint pass reports the members that
+// the simulator generates for each covergroup as unused.
+lint_off -rule UNUSEDSIGNAL -file "*dv/coverage/fsm/*.sv"

@@ -36,6 +36,7 @@ dv/assertions/esk_clk_gate_checker.sv
 dv/env/esk_dv_pkg.sv
 dv/tests/esk_dv_test_pkg.sv
 dv/tb/tb_aia_top.sv
+-f dv/coverage/fsm/fsm.f
 // The bare-metal driver and its DPI-C bridge (the test driver); compiled as C++ by Verilator.
 sw/esk_aia_drv.c
 dv/sw/esk_drv_dpi.c

@@ -8,4 +8,6 @@ dv/coverage/coverage.vlt
 -f rtl/csr_channel/csr_channel.f
 --timescale 1ns/1ps
 dv/unit/csr_channel/tb.vlt
+dv/coverage/fsm/esk_fsm_cov_csr_quiesce.sv
+dv/coverage/fsm/esk_fsm_cov_csr_engine.sv
 dv/unit/csr_channel/tb_esk_csr_channel.sv

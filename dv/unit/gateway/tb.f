@@ -7,4 +7,6 @@ dv/unit/gateway/tb.vlt
 -f rtl/pkg/pkg.f
 -f rtl/common/common.f
 -f rtl/gateway/gateway.f
+dv/coverage/fsm/esk_fsm_cov_gateway_fab.sv
+dv/coverage/fsm/esk_fsm_cov_gateway_aon.sv
 dv/unit/gateway/tb_esk_gateway.sv

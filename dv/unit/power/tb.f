@@ -9,4 +9,10 @@ dv/unit/power/tb.vlt
 -f rtl/common/common.f
 -f rtl/gateway/gateway.f
 -f rtl/power/power.f
+dv/coverage/fsm/esk_fsm_cov_gateway_fab.sv
+dv/coverage/fsm/esk_fsm_cov_gateway_aon.sv
+dv/coverage/fsm/esk_fsm_cov_power_aon.sv
+dv/coverage/fsm/esk_fsm_cov_power_fab.sv
+dv/coverage/fsm/esk_fsm_cov_power_sleep.sv
+dv/coverage/fsm/esk_fsm_cov_power_wake.sv
 dv/unit/power/tb_esk_power.sv
