@@ -4,7 +4,9 @@
 //   cg_sourcecfg  the source mode written to an owned source (every SM encoding, the reserved
 //                 ones included, and D = 1) by domain level (machine, supervisor);
 //   cg_wire       every wired input change by the source's mode, its domain's delivery mode
-//                 and the new level;
+//                 and the new level, and the mode by the delivery mode by the owner domain
+//                 (every source mode, inactive and detached included, against every delivery
+//                 mode against each domain);
 //   cg_domaincfg  every domaincfg write: IE and DM by domain level;
 //   cg_file       every aperture write beat to a file: file kind (machine, supervisor, guest),
 //                 the register written (seteipnum_le, seteipnum_be, both, neither) and the
@@ -12,6 +14,12 @@
 //   cg_csr        every CSR access: register, privilege level (file kind), op and error;
 //   cg_threshold  every eithreshold write: the value's class (0, 1, 2..NumIds-1, NumIds, above)
 //                 by file kind;
+//   cg_thr_top    every topei read or claim: the file's eithreshold against its pending and
+//                 enabled top identity (none pending; eithreshold 0; top below eithreshold - 1;
+//                 top = eithreshold - 1, the last one delivered; top = eithreshold, the first
+//                 one masked; top above eithreshold) by file kind;
+//   cg_target     which file of which hart: every aperture write beat to a file and every CSR
+//                 access to a file (ireg or topei), hart (0..31) by file (M, S, guest 1..4);
 //   cg_resp       every B and R beat of the three ports: response kind by port and channel,
 //                 and the burst type and length class of the transaction;
 //   cg_claim_set  a claim's Clear and a set of the same row within -3..+3 cycles (the offset);
@@ -20,9 +28,10 @@
 //   cg_cfg_write  each sourcecfg/target and domaincfg write notice by that phase.
 // Coverage is read from the Verilator coverage database (verilator_coverage) of a build with
 // --coverage-user; get_coverage() is not used (it returns 0 under Verilator).
-// Timing: sampled at the monitors' events; reads the scoreboard's model for the source mode
-// and delivery mode of a wire change (the model's state before the change is applied when this
-// subscriber is called first).
+// Timing: sampled at the monitors' events; reads the scoreboard's model for the source mode,
+// delivery mode and owner domain of a wire change and for the threshold and top identity of a
+// file at a topei request (the model's state before the event is applied: this subscriber is
+// called first).
 class esk_coverage extends esk_dv_subscriber;
 
   // The configuration is kept whole; only some of its fields are read here.
@@ -51,7 +60,9 @@ class esk_coverage extends esk_dv_subscriber;
     x_mode_level: cross cp_mode, cp_machine;
   endgroup
 
-  covergroup cg_wire with function sample (int unsigned w_mode, bit w_dm, bit w_level);
+  covergroup cg_wire with function sample (
+      int unsigned w_mode, bit w_dm, bit w_level, int unsigned w_dom
+  );
     cp_mode: coverpoint w_mode {
       bins inactive = {0};
       bins detached = {1};
@@ -62,7 +73,9 @@ class esk_coverage extends esk_dv_subscriber;
     }
     cp_dm: coverpoint w_dm;
     cp_level: coverpoint w_level;
+    cp_dom: coverpoint w_dom {bins dom[] = {[0 : 3]};}
     x_mode_dm_level: cross cp_mode, cp_dm, cp_level;
+    x_mode_dm_dom: cross cp_mode, cp_dm, cp_dom;
   endgroup
 
   covergroup cg_domaincfg with function sample (bit dc_ie, bit dc_dm, bit dc_machine);
@@ -102,6 +115,30 @@ class esk_coverage extends esk_dv_subscriber;
     }
     cp_kind: coverpoint t_kind {bins machine = {0}; bins supervisor = {1}; bins guest = {2};}
     x_value_kind: cross cp_value, cp_kind;
+  endgroup
+
+  covergroup cg_thr_top with function sample (int unsigned tt_rel, int unsigned tt_kind);
+    cp_rel: coverpoint tt_rel {
+      bins none_pending = {0};
+      bins thr_off = {1};
+      bins below = {2};
+      bins last_delivered = {3};
+      bins first_masked = {4};
+      bins above = {5};
+    }
+    cp_kind: coverpoint tt_kind {bins machine = {0}; bins supervisor = {1}; bins guest = {2};}
+    x_rel_kind: cross cp_rel, cp_kind;
+  endgroup
+
+  covergroup cg_target with function sample (
+      bit tg_csr, int unsigned tg_hart, int unsigned tg_file
+  );
+    cp_via: coverpoint tg_csr {bins aperture = {0}; bins csr = {1};}
+    cp_hart: coverpoint tg_hart {bins hart[] = {[0 : esk_pkg::MaxHarts - 1]};}
+    cp_file: coverpoint tg_file {
+      bins m = {0}; bins s = {1}; bins g1 = {2}; bins g2 = {3}; bins g3 = {4}; bins g4 = {5};
+    }
+    x_via_hart_file: cross cp_via, cp_hart, cp_file;
   endgroup
 
   covergroup cg_resp with function sample (
@@ -162,6 +199,8 @@ class esk_coverage extends esk_dv_subscriber;
     cg_file       = new();
     cg_csr        = new();
     cg_threshold  = new();
+    cg_thr_top    = new();
+    cg_target     = new();
     cg_resp       = new();
     cg_claim_set  = new();
     cg_level_drop = new();
@@ -214,6 +253,7 @@ class esk_coverage extends esk_dv_subscriber;
         if (a[11:3] == 9'd0 && w.strb[7:4] == 4'hF) regs |= 2;
         cg_file.sample(file_kind(file), regs, regs[0] ? id_class(w.data[31:0]) : id_class(
                        esk_model_pkg::bswap32(w.data[63:32])));
+        cg_target.sample(1'b0, hart, file);
       end
     end else if (port == PortAplic && aw.burst == esk_pkg::AxiBurstIncr && model.aplic_decode(
             a, d, off
@@ -249,6 +289,7 @@ class esk_coverage extends esk_dv_subscriber;
     int unsigned        kind;
     logic        [63:0] v;
     int unsigned        value_class;
+    int unsigned        file;
     case (req.priv)
       esk_pkg::PrivM:  kind = 0;
       esk_pkg::PrivS:  kind = 1;
@@ -266,8 +307,29 @@ class esk_coverage extends esk_dv_subscriber;
       else value_class = 4;
       cg_threshold.sample(value_class, kind);
     end
+    if (req.csr == esk_pkg::CsrRegIreg || req.csr == esk_pkg::CsrRegTopei) begin
+      if (kind != 3) begin
+        file = (kind == 2) ? esk_model_pkg::MFileS + 32'(req.vgein) : kind;
+        cg_target.sample(1'b1, hart, file);
+        if (req.csr == esk_pkg::CsrRegTopei) begin
+          cg_thr_top.sample(thr_top_class(model.file_of(hart, file)), kind);
+        end
+      end
+    end
     csr_kind_q[hart] = kind;
     csr_q[hart]      = req;
+  endfunction
+
+  // The file's eithreshold against its pending and enabled top identity (cg_thr_top).
+  static function int unsigned thr_top_class(esk_model_pkg::esk_imsic_file_model fm);
+    int unsigned t;
+    t = fm.top();
+    if (t == 0) return 0;
+    if (fm.eithreshold == 0) return 1;
+    if (t + 1 < fm.eithreshold) return 2;
+    if (t + 1 == fm.eithreshold) return 3;
+    if (t == fm.eithreshold) return 4;
+    return 5;
   endfunction
 
   virtual function void csr_rsp(int unsigned hart, esk_pkg::csr_rsp_t rsp);
@@ -277,7 +339,7 @@ class esk_coverage extends esk_dv_subscriber;
   virtual function void wire_change(int unsigned src, bit level);
     int unsigned o;
     o = model.aplic.owner[src];
-    cg_wire.sample(32'(model.aplic.sm[src]), model.aplic.dm[o], level);
+    cg_wire.sample(32'(model.aplic.sm[src]), model.aplic.dm[o], level, o);
   endfunction
 
 endclass

@@ -16,13 +16,24 @@
 //                 field (Q_RUN or Q_DENIED: the other states hold the port or pass too fast to
 //                 be read), "denied", the denial cause (every cause of the register
 //                 specification) of a denied request, and each cause kept after a later accept;
-//   cg_clstatus   each clstatus read with ASLEEP and WAKE judged: ASLEEP, WAKE and PENDING.
-// The cause and the gate enables are read through esk_pwr_if (coverage only).
+//   cg_clstatus   each clstatus read with ASLEEP and WAKE judged: ASLEEP, WAKE and PENDING;
+//   cg_qreq       each Q-channel request (QREQn falling in Q_RUN), sampled when the channel is
+//                 back in Q_RUN: the beat of the burst at the IMSIC and APLIC ports when QREQn
+//                 fell (no transaction; single-beat writes only; a write burst after its first
+//                 beat, after a middle beat, with every beat taken and B outstanding; a read
+//                 burst after its first R beat, after a middle one) by the wake that raced in
+//                 between QREQn falling and the return to Q_RUN (none, a wired input change, an
+//                 aperture write to a hart of a sleeping cluster) and by the answer (accept,
+//                 deny).
+// The cause, the gate enables and ASLEEP are read through esk_pwr_if (coverage only); the
+// outstanding transactions of the two subordinate ports from their monitors; the aperture
+// decode from the reference model's map. This class subscribes to the two ports' monitors and
+// the wire monitor.
 // Coverage is read from the Verilator coverage database (verilator_coverage), not from
 // get_coverage().
 // Timing: cg_gate and the ASLEEP rises are sampled at the block's fabric clock; the others at
 // the monitors' events.
-class esk_pwr_coverage;
+class esk_pwr_coverage extends esk_dv_subscriber;
 
   typedef enum int unsigned {
     ClSleep     = 0,
@@ -30,12 +41,32 @@ class esk_pwr_coverage;
     ClPowerDown = 2
   } cl_event_e;
 
-  virtual esk_pwr_if probe;
-  esk_csr_agent      csr                                                        [];
-  int unsigned       num_clusters;
-  int unsigned       harts_per_cluster;
-  int unsigned       qstate;  // the Q-channel state, from the monitor
-  bit                fabric_stopped;  // set by the tests' clock controller view
+  virtual esk_pwr_if           probe;
+  esk_csr_agent                csr                                                        [];
+  int unsigned                 num_clusters;
+  int unsigned                 harts_per_cluster;
+  int unsigned                 qstate;  // the Q-channel state, from the monitor
+  bit                          fabric_stopped;  // set by the tests' clock controller view
+  // The Q-channel request under way (cg_qreq)
+  esk_axi_monitor              imsic_mon;
+  esk_axi_monitor              aplic_mon;
+  esk_model_pkg::esk_aia_model model;  // read only: the aperture decode
+  bit                          qreq_open;
+  int unsigned                 qreq_burst;
+  bit                          qreq_edge;
+  bit                          qreq_msi;
+  bit                          qreq_accept;
+
+  typedef enum int unsigned {
+    BurstNone       = 0,
+    BurstSingle     = 1,
+    BurstWriteFirst = 2,
+    BurstWriteMid   = 3,
+    BurstWriteLast  = 4,
+    BurstReadFirst  = 5,
+    BurstReadMid    = 6,
+    BurstAddrOnly   = 7   // AW or AR taken, no data beat yet: no bin
+  } burst_e;
 
   // The simulator also declares each covergroup's sample arguments in the enclosing class.
   /* verilator lint_off VARHIDDEN */
@@ -138,6 +169,24 @@ class esk_pwr_coverage;
     }
   endgroup
 
+  covergroup cg_qreq with function sample (
+      int unsigned qr_burst, int unsigned qr_wake, bit qr_accept
+  );
+    cp_burst: coverpoint qr_burst {
+      bins none = {BurstNone};
+      bins single = {BurstSingle};
+      bins write_first = {BurstWriteFirst};
+      bins write_mid = {BurstWriteMid};
+      bins write_last = {BurstWriteLast};
+      bins read_first = {BurstReadFirst};
+      bins read_mid = {BurstReadMid};
+    }
+    cp_wake: coverpoint qr_wake {bins none = {0}; bins edge_ = {1}; bins msi = {2};}
+    cp_answer: coverpoint qr_accept {bins deny = {0}; bins accept = {1};}
+    x_burst_wake: cross cp_burst, cp_wake;
+    x_wake_answer: cross cp_wake, cp_answer;
+  endgroup
+
   covergroup cg_clstatus with function sample (bit cs_asleep, bit cs_wake, bit cs_pending);
     cp_asleep: coverpoint cs_asleep;
     cp_wake: coverpoint cs_wake;
@@ -162,7 +211,82 @@ class esk_pwr_coverage;
     cg_cluster        = new();
     cg_status         = new();
     cg_clstatus       = new();
+    cg_qreq           = new();
+    qreq_open         = 1'b0;
+    qreq_burst        = BurstNone;
+    qreq_edge         = 1'b0;
+    qreq_msi          = 1'b0;
+    qreq_accept       = 1'b0;
   endfunction
+
+  function void set_ports(esk_axi_monitor imsic_in, esk_axi_monitor aplic_in,
+                          esk_model_pkg::esk_aia_model model_in);
+    imsic_mon = imsic_in;
+    aplic_mon = aplic_in;
+    model     = model_in;
+  endfunction
+
+  // The class of one outstanding transaction: len is its AxLEN, k the data beats seen so far.
+  static function int unsigned beat_class(bit write, int unsigned len, int unsigned k);
+    if (len == 0) return write ? BurstSingle : BurstNone;
+    if (k == 0) return BurstAddrOnly;
+    if (k == 1) return write ? BurstWriteFirst : BurstReadFirst;
+    if (k <= len) return write ? BurstWriteMid : BurstReadMid;
+    return BurstWriteLast;
+  endfunction
+
+  // Which class wins when several transactions are outstanding: a burst over single beats,
+  // a burst with data beats over one without.
+  static function int unsigned beat_rank(int unsigned c);
+    case (c)
+      BurstNone:     return 0;
+      BurstSingle:   return 1;
+      BurstAddrOnly: return 2;
+      default:       return 3;
+    endcase
+  endfunction
+
+  // The beat of the burst outstanding at the two subordinate ports (the first one found of the
+  // highest rank).
+  function int unsigned burst_class();
+    int unsigned    c;
+    int unsigned    t;
+    esk_axi_monitor mons[2];
+    c       = BurstNone;
+    mons[0] = imsic_mon;
+    mons[1] = aplic_mon;
+    foreach (mons[m]) begin
+      if (mons[m] == null) continue;
+      foreach (mons[m].wr_aw[i]) begin
+        t = beat_class(1'b1, 32'(mons[m].wr_aw[i].len), mons[m].wr_beats[i]);
+        if (beat_rank(t) > beat_rank(c)) c = t;
+      end
+      foreach (mons[m].rd_ar[i]) begin
+        t = beat_class(1'b0, 32'(mons[m].rd_ar[i].len), mons[m].rd_beats[i]);
+        if (beat_rank(t) > beat_rank(c)) c = t;
+      end
+    end
+    return c;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  virtual function void wire_change(int unsigned src, bit level);
+    if (qreq_open) qreq_edge = 1'b1;
+  endfunction
+
+  virtual function void axi_write_beat(esk_axi_port_e port, esk_pkg::axi_ax_chan_t aw,
+                                       int unsigned n, esk_pkg::axi_w_chan_t w);
+    int unsigned hart;
+    int unsigned file;
+    if (!qreq_open || port != PortImsic || model == null) return;
+    if (model.map.decode(
+            esk_model_pkg::beat_addr(aw.addr, aw.burst, 32'(aw.len), 32'(aw.size), n), hart, file
+        ) != esk_model_pkg::ApFile) begin
+      return;
+    end
+    if (probe.asleep[hart/harts_per_cluster] === 1'b1) qreq_msi = 1'b1;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   localparam int unsigned NoCause = 16;
 
@@ -187,6 +311,18 @@ class esk_pwr_coverage;
 
   function void sample_transition(int unsigned from, int unsigned to);
     qstate = to;
+    if (from == esk_pkg::QRun && to == esk_pkg::QRequest) begin
+      qreq_open   = 1'b1;
+      qreq_burst  = burst_class();
+      qreq_edge   = 1'b0;
+      qreq_msi    = 1'b0;
+      qreq_accept = 1'b0;
+    end
+    if (to == esk_pkg::QStopped) qreq_accept = 1'b1;
+    if (to == esk_pkg::QRun && qreq_open) begin
+      cg_qreq.sample(qreq_burst, qreq_edge ? 1 : qreq_msi ? 2 : 0, qreq_accept);
+      qreq_open = 1'b0;
+    end
     cg_qstate.sample(to);
     cg_qtrans.sample(from * 8 + to);
     if (to == esk_pkg::QStopped) begin
