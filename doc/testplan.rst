@@ -649,6 +649,22 @@ drop relative to scan and commit, and the phase of a configuration write relativ
 flight. ``random`` reaches the configuration-write phases; it races claims against sets on its
 race file, but which claim/set offsets it reaches has not been read from the coverage database;
 it reaches no level-drop phase other than idle, which only ``level_drop`` reaches.
+Three more in the same file, all read from the reference model's state before the event is
+applied (the coverage collector is the first subscriber of every monitor):
+
+* ``cg_wire.x_mode_dm_dom``, every wired input change by the source's mode (every mode the
+  register specification names, inactive and detached included) by the delivery mode of the
+  source's owner domain by that domain (0..3). Direct mode in domains 2 and 3 is excluded at
+  tensor-array (no IDC hart there, DM is read-only 1), and domains 2 and 3 in a database of
+  bring-up runs only (two domains).
+* ``cg_thr_top``, every topei read or claim at a hart CSR port: the file's eithreshold against
+  its pending-and-enabled top identity T (none pending; eithreshold 0; T below
+  eithreshold - 1; T = eithreshold - 1, the last identity delivered; T = eithreshold, the first
+  one masked; T above eithreshold; register specification, eithreshold) by file kind.
+* ``cg_target``, which file of which hart: every aperture write beat that decodes to an
+  interrupt file, and every ireg or topei access at a hart CSR port that names a file, by hart
+  (0..31) and file (M, S, guest 1..4). Harts 2..31 and guests 2..4 are excluded in a database
+  of bring-up runs only.
 
 ``dv/coverage/esk_idc_coverage.svh``, sampled by the APLIC port, CSR and wire monitors ahead of
 the scoreboard: delivery mode crossed with source mode and owner domain (per wire change,
@@ -663,7 +679,35 @@ cluster) in and out of Q_RUN, each entry into Q_STOPPED by clock stopped and eac
 and cluster sleep, wake and power-down crossed with a claim in flight; each pwrstatus read that
 the model judged by state (Q_RUN, Q_DENIED), "denied", the cause of a denied request (every
 cause of the register specification) and the cause kept after a later accept (None and every
-cause), and each judged clstatus read by ASLEEP, WAKE and PENDING (``pwr_status``).
+cause), and each judged clstatus read by ASLEEP, WAKE and PENDING (``pwr_status``). And
+``cg_qreq``, each Q-channel request (QREQn falling in Q_RUN), sampled when the channel is back
+in Q_RUN: the beat that the burst at the IMSIC and APLIC ports was at when QREQn fell (no
+transaction outstanding; single-beat writes only; a write burst after its first W beat, after a
+middle beat, with every beat taken and its B outstanding; a read burst after its first R beat,
+after a middle one; taken from the port monitors' outstanding transactions, a burst ranking
+above single beats) crossed with the wake that raced in between QREQn falling and the return to
+Q_RUN (none, a wired input change, an aperture write beat to a hart of a cluster whose ASLEEP
+was set), and the wake crossed with the answer (accept, deny).
+
+State machines (``dv/coverage/fsm``): one module per state register of the design, bound into
+its module (``bind``), with a covergroup ``cg_fsm_<unit>_<machine>`` of a bin per state and a
+bin per transition between two different states: the Q-channel device states
+(``esk_power_aon``), the fabric half of the quiesce handshake (``esk_power_fab``), each
+cluster's sleep and wake handshakes (``esk_power_sleep``, ``esk_power_wake``, the clusters
+sharing the bins), the gateway's fabric hold and always-on recording (``esk_gateway_fab``,
+``esk_gateway_aon``), the CSR channel's cluster quiesce and access engine (``esk_csr_quiesce``,
+``esk_csr_engine``), and the APLIC port's beat engine and register engine (``esk_aplic_axi``,
+``esk_aplic_regs``). The transitions are those of each unit page's state description and of the
+next-state logic; a transition out of reset and a state held are not counted. The state comes
+into the module one-hot, compared with the design's own state names in the bind, so an encoding
+change cannot move a bin; the two per-cluster arrays come as their encoded values, typed from
+the unit page's state table. Each sample is taken at the edge of the state register's own clock
+that ends the cycle. The modules are in the top-level build (``dv/coverage/fsm/fsm.f``) and in
+the unit testbenches of the gateway, the power controller and the CSR channel. Verilator 5.052
+has ``--coverage-fsm``, but in the build of ``tb_esk_power`` (the power controller's and the
+gateway's machines) it recorded no point, nor in a three-state machine written like the
+design's (next state in an ``always_comb``, a register with an asynchronous reset); it found
+only a one-block machine with a synchronous reset. So the covergroups stand in for it.
 
 Coverage
 ========
@@ -671,44 +715,52 @@ Coverage
 ``make coverage`` runs in CI after ``make test`` and reads the coverage database that the last
 ``make test`` merged, ``build/test/coverage.dat``, with the list of its runs,
 ``build/test/coverage.runs``. ``dv/run_coverage.py`` states its rules in full; a missing
-database, a database without a line point of the design, an unreadable record, an exclusion
-that removes nothing and a declared cover point with no bin in the database are failures.
+database, a database without a line or a toggle point of the design, an unreadable record, an
+exclusion that removes nothing and a declared cover point with no bin in the database are
+failures.
 
-What is collected. The top-level tests (every test of ``tb_aia_top``) at bring-up and the unit
-testbenches at every configuration they run at
-(the common cells, the CSR crossing, ``tb_esk_file_bank``, ``tb_esk_idc``,
-``tb_esk_top_identity``, ``tb_esk_gateway``, ``tb_esk_power``, ``tb_esk_msi_notifier``,
-``tb_esk_csr_channel``, ``tb_esk_axi_slice`` and ``tb_esk_axi_slice_chan``) are built with
-Verilator's ``--coverage-line``: a point per block of statements (type ``line``) and a point per
-arm of every if/else, case item and ``?:`` (type ``branch``); a continuous ``assign`` has no
-point, so the logic written as assigns is judged only through the blocks that read it.
-``dv/coverage/coverage.vlt`` (in each testbench's file list) turns counting off in ``dv/``, so
-only ``rtl/`` gets points. The top-level builds of both configurations have ``--coverage-user``,
-for the covergroups of ``dv/coverage``; the tensor-array top-level build has no line coverage
-(``bringup:--coverage-line`` in ``dv/tests.list``), since it made that build take over 30
-minutes on an 8-core machine shared with other work; the points only tensor-array elaborates are reached by the
-tensor-array unit testbenches. Not collected: ``perf``, ``perf_loaded``, ``perf_patterns``, ``perf_claim_all`` and
-``perf_ext_stall`` (the ``tb_aia_perf`` build),
-the formal forms (``+define+ESK_FORMAL``), the model and scoreboard self-tests (no design), and
-toggle, expression and FSM coverage.
+What is collected. The top-level tests (every test of ``tb_aia_top``) at both configurations
+and the unit testbenches at every configuration they run at (the common cells, the CSR
+crossing, ``tb_esk_file_bank``, ``tb_esk_idc``, ``tb_esk_top_identity``, ``tb_esk_gateway``,
+``tb_esk_power``, ``tb_esk_msi_notifier``, ``tb_esk_csr_channel``, ``tb_esk_axi_slice`` and
+``tb_esk_axi_slice_chan``) are built with Verilator's ``--coverage-line``, a point per block of
+statements (type ``line``) and a point per arm of every if/else, case item and ``?:`` (type
+``branch``), and ``--coverage-toggle``, two points per bit of every signal (0->1 and 1->0,
+type ``toggle``; structure fields and array elements each have their own). A continuous
+``assign`` has no line point, so the logic written as assigns is judged through the toggles of
+the nets it drives and the blocks that read them. ``dv/coverage/coverage.vlt`` (in each
+testbench's file list) turns counting off in ``dv/``, so only ``rtl/`` gets points. The
+top-level builds, and the unit testbenches of the gateway, the power controller and the CSR
+channel, also have ``--coverage-user``, for the covergroups of ``dv/coverage`` and the state
+machine covergroups of ``dv/coverage/fsm`` (section "Cover points"). Not collected: ``perf``,
+``perf_loaded``, ``perf_patterns``, ``perf_claim_all`` and ``perf_ext_stall`` (the
+``tb_aia_perf`` build), the formal forms (``+define+ESK_FORMAL``), the model and scoreboard
+self-tests (no design), and expression coverage.
 
 How points combine. A code point is named by its source location (file, line, column, type and
-arm). The instances of a module (every hart, bank, domain, IDC) and the builds (the top level
-and the unit testbenches, every configuration in the database) are combined: a point is hit when
-any instance in any build hit it. A point that only one configuration elaborates (a generate
-branch, a wider field) exists only when that configuration ran. The figures are hit points over
-the points left after the exclusions, lines and branches apart, per unit (the folder under
-``rtl/``) and in all. The target is the requirements' 90% of the RTL in all, for lines and for
-branches; a unit below 90% is flagged in the table but does not fail the stage on its own.
+arm; a toggle point by its signal's bit and direction). The instances of a module (every hart,
+bank, domain, IDC) and the builds (the top level and the unit testbenches, every configuration
+in the database) are combined: a point is hit when any instance in any build hit it. A point
+that only one configuration elaborates (a generate branch, a wider field) exists only when that
+configuration ran. The figures are hit points over the points left after the exclusions, lines,
+branches and toggles apart, per unit (the folder under ``rtl/``) and in all. The requirements'
+90% of the RTL in all, for lines, branches and toggles, is the floor that fails the stage; the
+project's goal is 95% for each, and a figure below the goal is flagged but does not fail. The
+ports: the toggle points of the signals declared on an ``input``, ``output`` or ``inout`` line
+(one port a line, the coding standard) of every module of a unit's folder; each unit must
+toggle at least 95% of them, or the stage fails (item ``ports.<unit>``).
 
 Cover points. The cover points of the test plan are every bin of every coverpoint and cross of
-``dv/coverage/*.svh`` (section "Cover points"), combined over builds and instances like code
-points: each must be in the database and hit, apart from the excluded bins. At the top level the
-two configurations share the covergroups, so a bin may be hit at either.
+``dv/coverage/*.svh`` and ``dv/coverage/fsm/*.sv`` (section "Cover points"), combined over
+builds and instances like code points: each must be in the database and hit, apart from the
+excluded bins; so every state and every listed transition of every state machine must be hit.
+At the top level the two configurations share the covergroups, so a bin may be hit at either.
+``make coverage`` also prints, per state machine, its states and transitions hit.
 
 Exclusions. ``dv/coverage/exclusions.txt``, one line and a reason each, in five classes:
 
-* code under ```ifndef SYNTHESIS``: the concurrent assertions and the logic only they read;
+* code under ```ifndef SYNTHESIS``: the concurrent assertions and the logic only they read
+  (their signals' toggle points too);
 * the behavioural model of the RAM wrapper (``esk_ram_sp``, outside ``ESK_ASAP7_MACROS``): the
   layout flow maps the array to the platform's macros or to flops;
 * twelve functions that compute constant tables for localparams or generate conditions:
@@ -719,22 +771,80 @@ Exclusions. ``dv/coverage/exclusions.txt``, one line and a reason each, in five 
   accept with a denial cause, a deny without one, an R beat on the MSI manager port, an OKAY
   answer to a WRAP, FIXED or reserved burst, a topi that finds a source under ithreshold 1,
   direct mode in domains 2 and 3 (at tensor-array they hold no IDC hart, so DM is read-only 1);
-  and, in a database of bring-up runs only, the ``cg_deliv`` bins of domains 2 and 3 (bring-up
-  has two domains).
+  and, in a database of bring-up runs only, the bins of domains 2 and 3 (bring-up has two
+  domains), of harts 2 to 31 and of guest files 2 to 4.
 
 No code is excluded because no test reaches it.
 
-Known misses. A figure below 90% or a missed bin fails the stage unless the README's known-issues
-list has its line, ``- coverage lines: <reason>``, ``- coverage branches: <reason>`` or
-``- coverage <covergroup>.<point>: <reason>``; such a miss is printed ``XFAIL`` with the figure
-or the bins and does not fail the stage, and a listed item that is met is printed ``XPASS``.
+Known misses. A figure below 90%, a unit's ports below 95% or a missed bin fails the stage
+unless the README's known-issues list has its line, ``- coverage lines: <reason>``,
+``- coverage branches: <reason>``, ``- coverage toggles: <reason>``,
+``- coverage ports.<unit>: <reason>`` or ``- coverage <covergroup>.<point>: <reason>``; such a
+miss is printed ``XFAIL`` with the figure or the bins and does not fail the stage, and a listed
+item that is met is printed ``XPASS``.
 
 Holes. ``make coverage`` lists the ``COV_HOLES`` (default 10) largest uncovered areas of each
-unit (runs of uncovered points in one file) and writes the sources annotated by
+unit (runs of uncovered line and branch points in one file) and the ``COV_HOLES`` signals with
+the most untoggled points of each unit (ports first), and writes the sources annotated by
 ``verilator_coverage --annotate`` to ``build/coverage/annotate``.
 
-Figures, measured at bring-up on the design as it is with ``make test CONFIG=bringup JOBS=3``
-(206 runs, 192 of them with a coverage file) and then ``make coverage``:
+Figures with toggle and state machine coverage, measured at bring-up on the design of commit
+5cd81c3 (the RTL of main since) with ``make test CONFIG=bringup JOBS=2`` (265 runs, 235 of them
+with a coverage file, all passed) and then ``make coverage``: lines 99.8% (1,007 of 1,009),
+branches 99.4% (940 of 946), toggles 94.8% (78,734 of 83,024: above the 90% floor, below the
+95% goal), 670 of 676 cover bins hit. Per unit:
+
+=================  ===========  ===========  ===========  ==============
+unit               lines        branches     toggles      ports (toggle)
+=================  ===========  ===========  ===========  ==============
+aplic              100.0%       99.0%        95.2%        98.2%
+axi_master         100.0%       100.0%       90.5%        90.8%
+common             100.0%       100.0%       97.6%        97.9%
+csp                100.0%       100.0%       82.8%        92.1%
+csr_channel        100.0%       99.2%        99.8%        99.8%
+delivery_router    100.0%       100.0%       94.3%        93.9%
+file_bank          100.0%       98.7%        99.7%        99.7%
+gateway            95.3%        100.0%       99.9%        99.8%
+idc                100.0%       100.0%       82.6%        90.9%
+msi_ingress        100.0%       100.0%       88.8%        96.8%
+msi_notifier       100.0%       99.2%        91.5%        98.9%
+power              100.0%       100.0%       99.3%        99.5%
+top                100.0%       (no point)   96.7%        95.5%
+top_identity       100.0%       95.8%        84.0%        93.3%
+=================  ===========  ===========  ===========  ==============
+
+Five units' ports stay below 95% at bring-up alone: the MSI master, the control and status page
+and the delivery router (bits of the external MSI address and data that no test's external
+target uses), the IDCs (the padded pending and hart vectors of the any-pending tree above the
+32 sources of bring-up) and the top-identity engine (one row per file at bring-up: the rescan's
+row and issue ports never change). A tensor-array database has not been read with toggle
+coverage (its top-level runs have not been made with the toggle build), so which of these
+tensor-array closes is not known. Every state of every state machine is hit; three transitions
+are not: the gateway's always-on slice from StWait and from StStart straight to StFrozen (a
+freeze before the fabric detector has held, or in the first recording cycle, which the power
+controller's handshake never produces in the tests; the StWait lines are the known uncovered
+line points) and a cluster's sleep from ClRelease back to ClQuiesce (a fabric reset while a
+cluster is being released: ``pwr_sleep_reset`` resets the fabric while the cluster is asleep,
+not in the release). Missed bins besides those: ``cg_qreq.x_burst_wake`` write_first with a
+wired edge and with an MSI (QREQn right after the first W beat of the APLIC write burst with a
+wake racing in: ``pwr_burst_wake`` drops QREQn after a later beat even for its beat 0, and
+``pwr_burst`` hit write_first in one seed of three, without a wake; the cause is not
+established), and ``cg_wire.x_mode_dm_dom`` inactive by MSI mode in domain 1 (``src_modes``
+exercises every mode in the root domain only).
+
+Cost of the toggle coverage at bring-up, the same builds with and without ``--coverage-toggle``
+(both with line coverage and the covergroups; on a machine loaded by other work, load average 20
+to 40 on 8 cores, so wall times vary): ``claim_race`` seed 1 43 s against 15 s,
+``clear_race`` 130 s against 66 s, ``random`` 13 s against 4 s; the top-level build 584 s at
+``-j 1`` against 491 s at ``-j 2``; the simulator 18 MB against 15 MB; the top-level build
+folder with its runs' coverage files 2.7 GB. The whole ``make test CONFIG=bringup JOBS=2``:
+2,804 s wall (builds 2,573 s, runs 2,100 s summed); ``clear_race`` runs take up to 186 s of
+the runner's 300 s limit. ``make coverage`` on that database (31 MB) takes 18 s. The
+tensor-array top-level build with line and toggle coverage has not been measured here (with
+line coverage alone it took over 30 minutes, above the runner's build limit of 1,800 s).
+
+Earlier figures, line and branch coverage only, of an earlier design, measured with ``make test
+CONFIG=bringup JOBS=3`` (206 runs, 192 of them with a coverage file) and then ``make coverage``:
 
 .. list-table::
    :header-rows: 1
@@ -1265,8 +1375,13 @@ Not covered yet
   msiaddrcfg write in the window (the block cancels the message and forms it anew) is not
   judged by the window; ``cfg_race`` and ``msiaddr_race`` judge single messages with the
   scoreboard held.
-* Toggle, expression and FSM coverage of the RTL are not collected (section "Coverage" gives
-  what is); a continuous ``assign`` has no coverage point. Verilator 5.052 never counts the
+* Expression coverage of the RTL is not collected, and the state machines are covered by
+  covergroups bound into their modules, not by the simulator's FSM coverage (section
+  "Coverage" gives what is); a continuous ``assign`` has no line point (its nets have toggle
+  points). The state machine covergroups list the transitions of today's next-state logic and
+  unit pages by hand: a transition added to a state machine needs its bin added. A toggle
+  point counts a bit that changed in either direction at least once in any instance, so a bit
+  toggled in one hart's instance covers every hart's. Verilator 5.052 never counts the
   taken arm of ``if (c) return v;`` in a function (it reads 0 although it ran), so the RTL's
   functions that run at run time are written as one assignment per branch (the APLIC register
   decoder, the IDC priority compare) or as one ternary; the package's functions get no point.
