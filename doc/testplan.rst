@@ -1380,8 +1380,8 @@ Not covered yet
   "Coverage" gives what is); a continuous ``assign`` has no line point (its nets have toggle
   points). The state machine covergroups list the transitions of today's next-state logic and
   unit pages by hand: a transition added to a state machine needs its bin added. A toggle
-  point counts a bit that changed in either direction at least once in any instance, so a bit
-  toggled in one hart's instance covers every hart's. Verilator 5.052 never counts the
+  point (one bit, one direction) is hit when that bit made that change once in any instance,
+  so a bit toggled in one hart's instance covers every hart's. Verilator 5.052 never counts the
   taken arm of ``if (c) return v;`` in a function (it reads 0 although it ran), so the RTL's
   functions that run at run time are written as one assignment per branch (the APLIC register
   decoder, the IDC priority compare) or as one ternary; the package's functions get no point.
