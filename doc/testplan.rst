@@ -719,14 +719,16 @@ database, a database without a line or a toggle point of the design, an unreadab
 exclusion that removes nothing and a declared cover point with no bin in the database are
 failures.
 
-What is collected. The top-level tests (every test of ``tb_aia_top``) at both configurations
-and the unit testbenches at every configuration they run at (the common cells, the CSR
-crossing, ``tb_esk_file_bank``, ``tb_esk_idc``, ``tb_esk_top_identity``, ``tb_esk_gateway``,
-``tb_esk_power``, ``tb_esk_msi_notifier``, ``tb_esk_csr_channel``, ``tb_esk_axi_slice`` and
-``tb_esk_axi_slice_chan``) are built with Verilator's ``--coverage-line``, a point per block of
-statements (type ``line``) and a point per arm of every if/else, case item and ``?:`` (type
-``branch``), and ``--coverage-toggle``, two points per bit of every signal (0->1 and 1->0,
-type ``toggle``; structure fields and array elements each have their own). A continuous
+What is collected. The top-level tests (every test of ``tb_aia_top``) at bring-up and the unit
+testbenches (the common cells, the CSR crossing, ``tb_esk_file_bank``, ``tb_esk_idc``,
+``tb_esk_top_identity``, ``tb_esk_gateway``, ``tb_esk_power``, ``tb_esk_msi_notifier``,
+``tb_esk_csr_channel``, ``tb_esk_axi_slice`` and ``tb_esk_axi_slice_chan``) at bring-up and in
+their configuration-independent builds are built with Verilator's ``--coverage-line``, a point
+per block of statements (type ``line``) and a point per arm of every if/else, case item and
+``?:`` (type ``branch``), and ``--coverage-toggle``, two points per bit of every signal (0->1
+and 1->0, type ``toggle``; structure fields and array elements each have their own). At
+tensor-array the unit testbenches have line coverage only and the top-level build neither
+(``bringup:`` in ``dv/tests.list``; their cost there is in the figures below). A continuous
 ``assign`` has no line point, so the logic written as assigns is judged through the toggles of
 the nets it drives and the blocks that read them. ``dv/coverage/coverage.vlt`` (in each
 testbench's file list) turns counting off in ``dv/``, so only ``rtl/`` gets points. The
