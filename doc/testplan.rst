@@ -719,14 +719,16 @@ database, a database without a line or a toggle point of the design, an unreadab
 exclusion that removes nothing and a declared cover point with no bin in the database are
 failures.
 
-What is collected. The top-level tests (every test of ``tb_aia_top``) at both configurations
-and the unit testbenches (the common cells, the CSR crossing, ``tb_esk_file_bank``,
-``tb_esk_idc``, ``tb_esk_top_identity``, ``tb_esk_gateway``, ``tb_esk_power``,
-``tb_esk_msi_notifier``, ``tb_esk_csr_channel``, ``tb_esk_axi_slice`` and
-``tb_esk_axi_slice_chan``) at every configuration they run at are built with Verilator's ``--coverage-line``, a point
+What is collected. The top-level tests (every test of ``tb_aia_top``) at bring-up and the unit
+testbenches (the common cells, the CSR crossing, ``tb_esk_file_bank``, ``tb_esk_idc``,
+``tb_esk_top_identity``, ``tb_esk_gateway``, ``tb_esk_power``, ``tb_esk_msi_notifier``,
+``tb_esk_csr_channel``, ``tb_esk_axi_slice`` and ``tb_esk_axi_slice_chan``) at bring-up and in
+their configuration-independent builds are built with Verilator's ``--coverage-line``, a point
 per block of statements (type ``line``) and a point per arm of every if/else, case item and
 ``?:`` (type ``branch``), and ``--coverage-toggle``, two points per bit of every signal (0->1
-and 1->0, type ``toggle``; structure fields and array elements each have their own). A continuous
+and 1->0, type ``toggle``; structure fields and array elements each have their own). At
+tensor-array the unit testbenches have line coverage only and the top-level build neither
+(``bringup:`` in ``dv/tests.list``; their cost there is in the figures below). A continuous
 ``assign`` has no line point, so the logic written as assigns is judged through the toggles of
 the nets it drives and the blocks that read them. ``dv/coverage/coverage.vlt`` (in each
 testbench's file list) turns counting off in ``dv/``, so only ``rtl/`` gets points. The
@@ -817,20 +819,9 @@ Five units' ports stay below 95% at bring-up alone: the MSI master, the control 
 and the delivery router (bits of the external MSI address and data that no test's external
 target uses), the IDCs (the padded pending and hart vectors of the any-pending tree above the
 32 sources of bring-up) and the top-identity engine (one row per file at bring-up: the rescan's
-row and issue ports never change).
-
-The same database merged (``verilator_coverage --write``) with a tensor-array database of five
-top-level tests built with line and toggle coverage (``smoke``, ``src_modes``, ``random`` and
-``pwr_burst_wake`` at seeds 1 to 3, ``isolation`` at seeds 1 and 2: 14 runs, all passed;
-``dv/run_tests.py --config tensor --tests smoke,random,isolation,pwr_burst_wake,src_modes``),
-read by ``dv/run_coverage.py``; not one ``make test`` run, and neither the other tensor-array
-top-level tests nor the tensor-array unit testbenches were run with toggle coverage: lines
-99.8% (1,011 of 1,013), branches 99.9% (945 of 946), toggles 95.0% (140,457 of 147,850, just
-below the goal), 1,099 of 1,107 cover bins hit, every bin of ``cg_target`` and ``cg_thr_top``
-among them. Ports below 95%: the MSI master 94.9%, the control and status page 93.8%, the
-delivery router 94.6%, the IDCs 87.7%; the top-identity engine reaches 97.7%. The missed
-transitions and bins are those of bring-up, and ``cg_wire.x_mode_dm_dom`` inactive by MSI
-mode in domains 2 and 3 too. Every state of every state machine is hit; three transitions
+row and issue ports never change). A tensor-array database has not been read with toggle
+coverage (its top-level runs have not been made with the toggle build), so which of these
+tensor-array closes is not known. Every state of every state machine is hit; three transitions
 are not: the gateway's always-on slice from StWait and from StStart straight to StFrozen (a
 freeze before the fabric detector has held, or in the first recording cycle, which the power
 controller's handshake never produces in the tests; the StWait lines are the known uncovered
@@ -848,17 +839,11 @@ Cost of the toggle coverage at bring-up, the same builds with and without ``--co
 to 40 on 8 cores, so wall times vary): ``claim_race`` seed 1 43 s against 15 s,
 ``clear_race`` 130 s against 66 s, ``random`` 13 s against 4 s; the top-level build 584 s at
 ``-j 1`` against 491 s at ``-j 2``; the simulator 18 MB against 15 MB; the top-level build
-folder with its runs' coverage files 2.7 GB. At tensor-array, with line and toggle coverage:
-the top-level build 1,010 s at ``-j 2`` (837 C++ files, 381 MB of C++, a 69 MB simulator,
-2.3 GB for the verilation), under the runner's build limit of 1,800 s; the runs ``smoke``
-15 s, ``src_modes`` 44 to 47 s, ``random`` 48 to 61 s, ``pwr_burst_wake`` 24 to 30 s,
-``isolation`` 26 to 31 s; 661 MB of coverage files for 14 runs, a 50 MB merged database. The whole ``make test CONFIG=bringup JOBS=2``:
+folder with its runs' coverage files 2.7 GB. The whole ``make test CONFIG=bringup JOBS=2``:
 2,804 s wall (builds 2,573 s, runs 2,100 s summed); ``clear_race`` runs take up to 186 s of
-the runner's 300 s limit. ``make coverage`` on that database (31 MB) takes 18 s, on the
-merged one (72 MB) 11 s. The run times of the other tensor-array top-level tests with toggle
-coverage, and so a whole ``make test`` of both configurations, have not been measured: at
-bring-up toggle coverage made the runs two to three times slower, which may take some
-tensor-array runs past the runner's 300 s limit.
+the runner's 300 s limit. ``make coverage`` on that database (31 MB) takes 18 s. The
+tensor-array top-level build with line and toggle coverage has not been measured here (with
+line coverage alone it took over 30 minutes, above the runner's build limit of 1,800 s).
 
 Earlier figures, line and branch coverage only, of an earlier design, measured with ``make test
 CONFIG=bringup JOBS=3`` (206 runs, 192 of them with a coverage file) and then ``make coverage``:
