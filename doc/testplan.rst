@@ -213,6 +213,10 @@ test               stimulus
                    csrrs and csrrc
 ``src_modes``      every source mode in MSI delivery mode, edges and levels, rectified inputs
 ``delegation``     static delegation to each child domain, ownership, read-zero in other domains
+``child_modes``    each child domain in MSI delivery mode: a delegated source left inactive and then
+                   made detached; its wire raised, dropped and pulsed in each mode (ignored:
+                   sourcecfg, setip and target of every domain read exactly after each step, the
+                   lines), then setipnum of the detached source and its claim, against the model
 ``random``         constrained-random traffic on all ports with backpressure and error bursts, then
                    exact checks of all state; internal and external MSIs; each domain's DM written
                    before its targets; random msiaddrcfg fields and guest indices (also unreachable
@@ -832,7 +836,9 @@ wired edge and with an MSI (QREQn right after the first W beat of the APLIC writ
 wake racing in: ``pwr_burst_wake`` drops QREQn after a later beat even for its beat 0, and
 ``pwr_burst`` hit write_first in one seed of three, without a wake; the cause is not
 established), and ``cg_wire.x_mode_dm_dom`` inactive by MSI mode in domain 1 (``src_modes``
-exercises every mode in the root domain only).
+exercises every mode in the root domain only). The test ``child_modes``, added after these
+figures, hits that bin at bring-up (seeds 1 to 3, read from its own coverage database); it has
+not run at tensor-array, where its domains 2 and 3 would add the same bins of those domains.
 
 Cost of the toggle coverage at bring-up, the same builds with and without ``--coverage-toggle``
 (both with line coverage and the covergroups; on a machine loaded by other work, load average 20

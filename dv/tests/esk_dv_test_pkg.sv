@@ -2,8 +2,8 @@
 // esk_dv_test_pkg: the top-level tests of esk_aia_top, one class per included file, and the
 // choice of a test by name (the testbench's +TEST=<name>).
 //
-// Tests: smoke, aplic_regs, errors, src_modes, delegation, random, and the corner cases
-// claim_race, level_drop, cfg_race, clear_race and msiaddr_race, reset_traffic, driver (the
+// Tests: smoke, aplic_regs, errors, src_modes, delegation, child_modes, random, and the corner
+// cases claim_race, level_drop, cfg_race, clear_race and msiaddr_race, reset_traffic, driver (the
 // sw/ driver through DPI-C);
 // the power tests pwr_qch, pwr_deny, pwr_edge, pwr_burst, pwr_deep (and pwr_deep_wired, the
 // same without MSIs), pwr_wake, pwr_claim_reset, pwr_claim_sleep, pwr_random, pwr_status and
@@ -24,6 +24,7 @@ package esk_dv_test_pkg;
   `include "esk_test_errors.svh"
   `include "esk_test_src_modes.svh"
   `include "esk_test_delegation.svh"
+  `include "esk_test_child_modes.svh"
   `include "esk_test_random.svh"
   `include "esk_test_claim_race.svh"
   `include "esk_test_level_drop.svh"
@@ -86,6 +87,7 @@ package esk_dv_test_pkg;
     esk_test_errors           t_errors;
     esk_test_src_modes        t_src_modes;
     esk_test_delegation       t_delegation;
+    esk_test_child_modes      t_child_modes;
     esk_test_random           t_random;
     esk_test_claim_race       t_claim_race;
     esk_test_level_drop       t_level_drop;
@@ -155,6 +157,10 @@ package esk_dv_test_pkg;
       "delegation": begin
         t_delegation = new(env);
         return t_delegation;
+      end
+      "child_modes": begin
+        t_child_modes = new(env);
+        return t_child_modes;
       end
       "random": begin
         t_random = new(env);
