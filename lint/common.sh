@@ -1,7 +1,8 @@
 # Shared by lint/lint.sh and lint/elab.sh (sourced, not run): the shipped configurations and the
 # checks that a tool and the design's file lists are present before anything runs.
 
-ESK_TOP=esk_aia_top
+# The top module: the block, or a unit synthesized alone through a wrapper (syn/config.mk).
+ESK_TOP=${ESK_TOP:-esk_aia_top}
 
 # The esk_pkg constant that a configuration name (make CONFIG=...) selects.
 # dv/run_tests.py holds the same table.

@@ -18,8 +18,7 @@ cd "$(dirname "${BASH_SOURCE[0]}")/.." || exit 2
 source lint/common.sh
 
 units=${*:-i_file_bank i_aplic i_msi_notifier i_csr_channel i_idc i_imsic_axi_slice \
-  i_msi_ingress_bank_q i_msi_ingress i_gateway i_axi_master i_csp i_delivery_router \
-  i_top_identity i_power}
+  i_msi_ingress i_gateway i_axi_master i_csp i_delivery_router i_top_identity i_power}
 cores=${PNR_CORES:-4}
 limit=${PNR_TIMEOUT:-14400}
 for tool in yosys openroad make timeout /usr/bin/time; do
