@@ -9,7 +9,7 @@
 // the request, as a fabric clock more than twice as fast does; one answer level or none;
 // resume once the request fell and the gateway's detector holds, done once the gateway is frozen
 // or not armed), each step within FabDelay cycles, and a fabric reset (free, at any time)
-// returns it to idle with its fresh level raised until the acknowledge; the gateway records and
+// returns it to idle with its reset flag raised until the acknowledge; the gateway records and
 // holds only while armed, within FabDelay cycles of the arm. The deny inputs (requests waiting
 // at the ports, a wake in progress, the next edge, the fabric's busy level) stay free.
 // Properties, on the device's outputs at the always-on clock (the same rules as
@@ -63,8 +63,8 @@ module esk_power_aon_fv #(
   logic        qdeny;
   logic        qactive;
   logic        pq_req;
-  logic        fresh_ack;
-  logic        recover;
+  logic        rst_flag_ack;
+  logic        rst_release_pending;
   logic        gw_arm;
   logic        gw_freeze;
   esk_qstate_e qstate;
@@ -87,7 +87,7 @@ module esk_power_aon_fv #(
   logic                    fab_decided_q;  // an answer level is up (FDecided and after)
   logic       [DelayW-1:0] fab_wait_q;
   logic                    fab_step;
-  logic                    fresh_q;  // the fabric's fresh level from a fabric reset
+  logic                    rst_flag_q;  // the fabric's reset flag from a fabric reset
   logic                    fab_acc;
   logic                    fab_deny_imsic;
   logic                    fab_deny_aplic;
@@ -103,23 +103,23 @@ module esk_power_aon_fv #(
       fab_level_q   <= '0;
       fab_decided_q <= 1'b0;
       fab_wait_q    <= '0;
-      fresh_q       <= 1'b0;
+      rst_flag_q    <= 1'b0;
     end else if (fab_reset_i) begin
-      // A fabric reset: the fabric half returns to its idle state and raises fresh.
+      // A fabric reset: the fabric half returns to its idle state and raises its reset flag.
       fab_state_q   <= FIdle;
       fab_decided_q <= 1'b0;
       fab_wait_q    <= '0;
-      fresh_q       <= 1'b1;
+      rst_flag_q    <= 1'b1;
     end else begin
       fab_wait_q <= fab_step ? '0 : fab_wait_q + DelayW'(1);
       // Fresh falls once the acknowledge has been seen.
-      if (fresh_q && fresh_ack && fab_step) fresh_q <= 1'b0;
+      if (rst_flag_q && rst_flag_ack && fab_step) rst_flag_q <= 1'b0;
       unique case (fab_state_q)
         FIdle: begin
           // Taken within one always-on cycle: the fabric clock runs more than twice as fast as
           // the always-on clock (integration guide, section "Clocks"), and the fabric half takes
           // a request two or three fabric cycles after its synchronizer shows it.
-          if (pq_req && !fresh_q && !fresh_ack) fab_state_q <= FHold;
+          if (pq_req && !rst_flag_q && !rst_flag_ack) fab_state_q <= FHold;
         end
         FHold: begin
           if (fab_step) begin
@@ -268,36 +268,36 @@ module esk_power_aon_fv #(
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       qstate_last_q == QContinue && qstate == QRun);
   c_fv_reset_in_stopped :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) qstate == QStopped && recover);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) qstate == QStopped && rst_release_pending);
 
   esk_power_aon i_dut (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .qreqn_s_i         (qreqn_s_i),
-      .qacceptn_o        (qacceptn),
-      .qdeny_o           (qdeny),
-      .qactive_o         (qactive),
-      .fab_acc_s_i       (fab_acc),
-      .fab_deny_imsic_s_i(fab_deny_imsic),
-      .fab_deny_aplic_s_i(fab_deny_aplic),
-      .fab_deny_busy_s_i (fab_deny_busy),
-      .fab_resumed_s_i   (fab_resumed),
-      .fab_busy_s_i      (fab_busy_s_i),
-      .fab_fresh_s_i     (fresh_q),
-      .fresh_ack_o       (fresh_ack),
-      .recover_o         (recover),
-      .pq_req_o          (pq_req),
-      .axi_imsic_s_i     (axi_imsic_s_i),
-      .axi_aplic_s_i     (axi_aplic_s_i),
-      .csr_req_s_i       (csr_req_s_i),
-      .wake_busy_i       (wake_busy_i),
-      .gw_arm_o          (gw_arm),
-      .gw_freeze_o       (gw_freeze),
-      .gw_activity_next_i(gw_activity_next_i),
-      .gw_recording_i    (recording_q),
-      .qstate_o          (qstate),
-      .denied_o          (denied),
-      .deny_cause_o      (deny_cause)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .qreqn_s_i            (qreqn_s_i),
+      .qacceptn_o           (qacceptn),
+      .qdeny_o              (qdeny),
+      .qactive_o            (qactive),
+      .fab_acc_s_i          (fab_acc),
+      .fab_deny_imsic_s_i   (fab_deny_imsic),
+      .fab_deny_aplic_s_i   (fab_deny_aplic),
+      .fab_deny_busy_s_i    (fab_deny_busy),
+      .fab_resumed_s_i      (fab_resumed),
+      .fab_busy_s_i         (fab_busy_s_i),
+      .fab_rst_flag_s_i     (rst_flag_q),
+      .rst_flag_ack_o       (rst_flag_ack),
+      .rst_release_pending_o(rst_release_pending),
+      .pq_req_o             (pq_req),
+      .axi_imsic_s_i        (axi_imsic_s_i),
+      .axi_aplic_s_i        (axi_aplic_s_i),
+      .csr_req_s_i          (csr_req_s_i),
+      .wake_busy_i          (wake_busy_i),
+      .gw_arm_o             (gw_arm),
+      .gw_freeze_o          (gw_freeze),
+      .gw_activity_next_i   (gw_activity_next_i),
+      .gw_recording_i       (recording_q),
+      .qstate_o             (qstate),
+      .denied_o             (denied),
+      .deny_cause_o         (deny_cause)
   );
 
 endmodule
