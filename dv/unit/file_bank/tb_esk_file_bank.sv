@@ -50,6 +50,42 @@ module tb_esk_file_bank;
   localparam int unsigned SpecRowBits = (RowsPerFile <= 1) ? 0 : $clog2(RowsPerFile);
   localparam int unsigned SpecKeyBits = SpecHartBits + SpecFileBits + SpecRowBits;
   localparam int unsigned BankDepth = 1 << (SpecKeyBits - SpecBankBits);
+  // Addresses in use per bank (file bank unit page, sections "Banking" and "RAM layout"): with
+  // a row field of at least log2(NumBanks) bits the address is {file, hart, upper row bits} and
+  // the existing files fill the low addresses; otherwise every address of the bank is in use.
+  localparam int unsigned SpecBankRows = (SpecRowBits >= SpecBankBits) ?
+      FilesPerHart * (1 << (SpecHartBits + SpecRowBits - SpecBankBits)) : BankDepth;
+  // RAM rows per RAM (same page, "RAM layout"): the used addresses are cut into groups of a
+  // power-of-two size; at least two RAMs, each of twice the group size (eip rows of one group,
+  // eie rows of the next). The size leaves the fewest RAM rows unused, the larger on a tie,
+  // among the sizes that give RAMs of at least 128 rows where the bank has 128 addresses or
+  // more. The post-reset sweep clears one RAM row per cycle: SpecRamRows cycles ("Reset sweep").
+  function automatic int unsigned spec_ram_rows();
+    int unsigned best_rows;
+    int unsigned best_waste;
+    bit          have;
+    have       = 1'b0;
+    best_rows  = 0;
+    best_waste = 0;
+    for (int unsigned g = 1; g <= SpecBankRows; g = g * 2) begin
+      int unsigned groups;
+      int unsigned rams;
+      int unsigned waste;
+      groups = 0;
+      for (int unsigned a = 0; a < SpecBankRows; a = a + g) groups++;
+      rams  = (groups < 2) ? 2 : groups;
+      waste = rams * 2 * g - 2 * SpecBankRows;
+      if (SpecBankRows < 128 || 2 * g >= 128) begin
+        if (!have || waste <= best_waste) begin
+          have       = 1'b1;
+          best_rows  = 2 * g;
+          best_waste = waste;
+        end
+      end
+    end
+    return best_rows;
+  endfunction
+  localparam int unsigned SpecRamRows = spec_ram_rows();
   // The tensor-array build and simulation are slow: fewer random cycles per phase.
   localparam bit Short = NumBanks > 2;
   localparam int unsigned RandCycles = Short ? 3000 : 8000;
@@ -340,6 +376,10 @@ module tb_esk_file_bank;
   bit seen_reset;
   bit in_init;
   int unsigned init_cycles;
+  // Rescan skid register as the ports show it: a read waits in it, for the bank below
+  bit rs_skid;
+  int unsigned rs_skid_bank;
+  int unsigned cnt_skid;
   int unsigned init_count;
 
   // Knobs written by the sequence, read by the driver
@@ -970,6 +1010,7 @@ module tb_esk_file_bank;
     if (!rst_n) begin
       seen_reset  = 1'b1;
       in_init     = 1'b1;
+      rs_skid     = 1'b0;
       init_cycles = 0;
       reset_model();
       nx_set0_valid = 1'b0;
@@ -983,7 +1024,7 @@ module tb_esk_file_bank;
       nx_rs_valid   = 1'b0;
       return;
     end
-    // Post-reset sweep: no port ready, no output valid, for at least one cycle per bank row.
+    // Post-reset sweep: no port ready, no output valid, for at least one cycle per RAM row.
     if (in_init) begin
       if (!init_done) begin
         init_cycles++;
@@ -1001,30 +1042,52 @@ module tb_esk_file_bank;
         for (int unsigned k = 0; k < NumBanks; k++) begin
           if (row_evt_valid[k]) fail("a row event during the post-reset sweep");
         end
-        if (init_cycles > BankDepth + 8) begin
+        if (init_cycles > SpecRamRows + 8) begin
           fail($sformatf(
-               "init_done_o still low %0d cycles after reset (%0d rows per bank)",
+               "init_done_o still low %0d cycles after reset (%0d RAM rows per RAM)",
                init_cycles,
-               BankDepth
+               SpecRamRows
                ));
         end
       end else begin
-        if (init_cycles + 1 < BankDepth) begin
+        if (init_cycles + 1 < SpecRamRows) begin
           fail($sformatf(
-               "init_done_o after %0d cycles: the sweep clears one row per bank per %s",
+               "init_done_o after %0d cycles: the sweep clears one RAM row per cycle, %s",
                init_cycles,
-               "cycle, so it needs one cycle per bank row"
+               $sformatf(
+                   "so it needs one cycle per RAM row (%0d)", SpecRamRows
+               )
                ));
         end
         in_init = 1'b0;
         init_count++;
       end
     end
-    // The per-bank rescan readies: the offered read's bank shows the port's ready.
-    if (rs_valid && rs_free[spec_bank(
-            32'(rs_req.hart), 32'(rs_req.file), (RowsPerFile>1)?32'(rs_req.row) : 0
-        )] != rs_ready) begin
-      fail("rescan_free_o of the offered read's bank differs from rescan_ready_o");
+    // The rescan port (file bank unit page, "Ports" and "Pipeline"): the port takes a read while
+    // its skid register is empty and the sweep is over; a read taken while its bank's holding
+    // register is busy (rescan_free_o bit low) waits in the skid register, which its bank takes
+    // in the first cycle its rescan_free_o bit is high. The skid register is rebuilt here from
+    // the ports only; rescan_ready_o must equal "sweep over and skid register empty".
+    if (rs_ready != (init_done && !rs_skid)) begin
+      fail($sformatf(
+           "rescan_ready_o %0d, expected %0d (sweep over %0d, a read waiting in the skid %s",
+           rs_ready,
+           init_done && !rs_skid,
+           init_done,
+           $sformatf(
+               "register %0d)", rs_skid
+           )
+           ));
+    end
+    if (rs_skid) begin
+      if (rs_free[rs_skid_bank]) begin
+        rs_skid = 1'b0;
+        cnt_skid++;
+      end
+    end else if (rs_valid && rs_ready) begin
+      rs_skid_bank =
+          spec_bank(32'(rs_req.hart), 32'(rs_req.file), (RowsPerFile > 1) ? 32'(rs_req.row) : 0);
+      rs_skid = !rs_free[rs_skid_bank];
     end
     // Row events, then the done masks (a done may come with its event), then the response.
     for (int unsigned k = 0; k < NumBanks; k++) begin
@@ -1163,7 +1226,7 @@ module tb_esk_file_bank;
     while (in_init || !init_done) begin
       @(posedge clk);
       n++;
-      if (n > BankDepth + 20) fail("init_done_o never rose");
+      if (n > SpecRamRows + 20) fail("init_done_o never rose");
     end
   endtask
 
@@ -1600,7 +1663,7 @@ module tb_esk_file_bank;
     @(posedge clk);
     knobs(ModeAny, 50, 100, 50, 20);
     if (mid_sweep) begin
-      repeat ($urandom_range(BankDepth / 2)) @(posedge clk);
+      repeat ($urandom_range(SpecRamRows / 2)) @(posedge clk);
       if (init_done) fail("reset in the sweep: init_done_o high right after reset");
       do_reset(1);
       @(posedge clk);
@@ -1617,6 +1680,9 @@ module tb_esk_file_bank;
     seen_reset      = 1'b0;
     in_init         = 1'b0;
     init_count      = 0;
+    rs_skid         = 1'b0;
+    rs_skid_bank    = 0;
+    cnt_skid        = 0;
     rand_on         = 1'b0;
     measure         = 1'b0;
     race_on         = 1'b0;
@@ -1717,7 +1783,9 @@ module tb_esk_file_bank;
              cnt_fwd_row, cnt_ambiguous, "sweeps", init_count);
     $display("max CSR latency %0d (bound %0d), max rescan latency %0d; cycles %0d", max_csr_lat,
              CsrBound, max_rs_lat, cycle);
+    $display("rescan reads that waited in the skid register: %0d", cnt_skid);
     if (cnt_fwd_row == 0) fail("coverage: no back-to-back events of one row");
+    if (cnt_skid == 0) fail("coverage: no rescan read waited in the skid register");
     if (init_count != 3) fail($sformatf("coverage: %0d sweeps seen, expected 3", init_count));
     $display("PASS");
     $finish;
