@@ -3,14 +3,17 @@
 // specification (sections "Interfaces", "APLIC-to-file message path", "Latency budgets", "Address
 // map") and the register specification (msiaddrcfg, target[i], "MSI address", genmsi), not from
 // the RTL. The testbench plays the APLIC (eligibility per domain, a target RAM answering in order
-// after a random latency, msiaddrcfg, IE and DM, configuration pulses, genmsi, pending cleared on
-// msi_sent) and the router (msg_ready backpressure on internal messages only, since the router
+// after a random latency, msiaddrcfg, IE and DM, configuration pulses, genmsi, pending cleared
+// where the notifier's offer commits, by the APLIC's own evaluation of the commit condition) and
+// the router (msg_ready backpressure on internal messages only, since the router
 // always takes an external one; msg_done of internal tags and the AXI master's B of external
 // entries after a random latency, any order).
 // Its own reference forms every message (internal flag, hart, file, identity; MSI address and
 // data for external targets) and the route check from the target and msiaddrcfg.
-// Checks: content of every message; the commit point (CommitLag below) for eligibility and for
-// configuration changes; one message per pending episode; liveness and a derived fairness bound
+// Checks: content of every message, in commit order; every sent notice one cycle after this
+// model's commit of the same source, none without one; the commit point (CommitLag below) for
+// eligibility and for configuration changes; one message per pending episode; liveness and a
+// derived fairness bound
 // under full load; at most MsiInFlight messages issued and not done; bad targets never sent and
 // held until their configuration is written; genmsi done only after its message and the earlier
 // messages of its domain; valid/payload stable until ready; idle_o.
@@ -21,13 +24,13 @@
 `include "esk_typedef.svh"
 `include "esk_cfg_default.svh"
 module tb_esk_msi_notifier #(
-    // Commit point. The architecture specification (section "APLIC-to-file message path") says
-    // the issue stage re-checks eligibility and configuration in the cycle it hands the message
-    // to the router: the state visible in the issue cycle itself decides, so CommitLag = 0 (the
-    // issue cycle minus CommitLag is the last cycle whose msi_pend fall or configuration pulse
-    // cancels the message). A specification that moves the re-check one cycle earlier is
-    // followed by setting this one constant to 1.
-    parameter int CommitLag = 0
+    // Commit point. The MSI notifier unit page (section "Commit point and cancel rules") has the
+    // issue stage offer the message to the APLIC and commit in F9, from the state visible in
+    // that cycle; msi_sent_valid_o and msg_valid_o (when the output queue is empty) rise in F10
+    // from registers. So the sent notice comes CommitLag = 1 cycle after the commit: the notice
+    // cycle minus CommitLag is the last cycle whose msi_pend fall or configuration pulse
+    // cancels the message.
+    parameter int CommitLag = 1
 );
 
   localparam esk_pkg::esk_cfg_t Cfg = `ESK_DEFAULT_CFG;
@@ -62,9 +65,10 @@ module tb_esk_msi_notifier #(
   localparam int NumReq = NumDomains + 1;
   localparam int PendW = NumSources + 1;
   localparam bit Short = NumSources > 64;
-  // Latency budget, section "Latency budgets" (wired edge): msi_pend visible in F4, msg_valid_o
-  // and msi_sent_valid_o in F9, notifier idle and the target read answered in the next cycle.
-  localparam int IdleLatency = 5;
+  // Latency, MSI notifier unit page, sections "Pipeline, stage by stage" and "Latency and
+  // throughput": msi_pend visible in F4, commit in F9, msg_valid_o and msi_sent_valid_o in F10,
+  // notifier idle and the target read answered in the next cycle.
+  localparam int IdleLatency = 6;
   localparam int RandCycles = Short ? 3000 : 30000;
   localparam int FullLoadCycles = Short ? 4000 : 6000;
   localparam int StuckLimit = 5000;
@@ -122,7 +126,7 @@ module tb_esk_msi_notifier #(
   // msg_done: per slot (internal tag or external entry), the message completes
   logic                                    clk;
   logic                                    rst_n;
-  logic                   [  NumSources:0] msi_pend         [NumDomains];
+  logic                   [  NumSources:0] msi_pend             [NumDomains];
   esk_tgt_rd_req_t                         tgt_rd_req;
   logic                                    tgt_rd_valid;
   logic                                    tgt_rd_ready;
@@ -140,6 +144,10 @@ module tb_esk_msi_notifier #(
   logic                   [NumDomains-1:0] genmsi_done;
   logic                                    msi_sent_valid;
   logic                   [      SrcW-1:0] msi_sent_src;
+  logic                                    msi_offer_valid;
+  logic                   [      SrcW-1:0] msi_offer_src;
+  logic                   [  NumSources:0] msi_offer_src_onehot;
+  logic                   [NumDomains-1:0] msi_offer_dom_onehot;
   esk_msg_t                                msg;
   logic                                    msg_valid;
   logic                                    msg_ready;
@@ -174,10 +182,10 @@ module tb_esk_msi_notifier #(
       .genmsi_valid_i        (genmsi_valid),
       .genmsi_ready_o        (genmsi_ready),
       .genmsi_done_o         (genmsi_done),
-      .msi_offer_valid_o     (),
-      .msi_offer_src_o       (),
-      .msi_offer_src_onehot_o(),
-      .msi_offer_dom_onehot_o(),
+      .msi_offer_valid_o     (msi_offer_valid),
+      .msi_offer_src_o       (msi_offer_src),
+      .msi_offer_src_onehot_o(msi_offer_src_onehot),
+      .msi_offer_dom_onehot_o(msi_offer_dom_onehot),
       .msi_sent_valid_o      (msi_sent_valid),
       .msi_sent_src_o        (msi_sent_src),
       .msg_o                 (msg),
@@ -381,114 +389,129 @@ module tb_esk_msi_notifier #(
   // APLIC model state. "Visible in cycle c": the value driven between the edge that starts c and
   // the edge that ends it. *_p hold the values of the previous cycle.
   // ---------------------------------------------------------------------------------------------
-  bit                            pend           [NumSources+1];
-  bit                            pend_p         [NumSources+1];
-  int                            owner          [NumSources+1];
-  int                            owner_p        [NumSources+1];
-  logic                   [31:0] target         [NumSources+1];
-  logic                   [31:0] target_p       [NumSources+1];
-  bit                            ie             [  NumDomains];
-  bit                            dm             [  NumDomains];
-  bit                            ie_p           [  NumDomains];
-  bit                            dm_p           [  NumDomains];
+  bit                            pend        [NumSources+1];
+  bit                            pend_p      [NumSources+1];
+  int                            owner       [NumSources+1];
+  int                            owner_p     [NumSources+1];
+  logic                   [31:0] target      [NumSources+1];
+  logic                   [31:0] target_p    [NumSources+1];
+  bit                            ie          [  NumDomains];
+  bit                            dm          [  NumDomains];
+  bit                            ie_p        [  NumDomains];
+  bit                            dm_p        [  NumDomains];
   esk_pkg::msi_addr_cfg_t        acfg;
   esk_pkg::msi_addr_cfg_t        acfg_p;
   // The two latest cycles in which a change of the source (src_cfg_wr) or of the domain
   // (dom_cfg_wr, IE, DM) became visible.
-  int                            src_chg        [NumSources+1] [2];
-  int                            dom_chg        [  NumDomains] [2];
+  int                            src_chg     [NumSources+1] [2];
+  int                            dom_chg     [  NumDomains] [2];
   // Pending episodes
-  bit                            ep_sent        [NumSources+1];
-  int                            pend_rise      [NumSources+1];
-  int                            last_rd        [NumSources+1];
+  bit                            ep_sent     [NumSources+1];
+  int                            pend_rise   [NumSources+1];
+  int                            last_rd     [NumSources+1];
   // First cycle of the latest target read request of the source; handshake cycle of the read
   // before the latest
-  int                            last_rd_pres   [NumSources+1];
-  int                            prev_rd        [NumSources+1];
+  int                            last_rd_pres[NumSources+1];
+  int                            prev_rd     [NumSources+1];
   int                            rd_pres;
   bit                            rd_wait;
-  int                            rd_count       [NumSources+1];
-  int                            sent_count     [NumSources+1];
-  int                            last_sent      [NumSources+1];
-  bit                            sent_edge      [NumSources+1];
+  int                            rd_count    [NumSources+1];
+  int                            sent_count  [NumSources+1];
+  int                            last_sent   [NumSources+1];
+  // This model's commit of the source in this cycle (the APLIC clears its pending bit)
+  bit                            commit_edge [NumSources+1];
+  // Source whose sent notice is due in this cycle (committed in the previous one), or 0
+  int                            notice_due;
+  int                            notice_next;
+  // Committed source messages whose message has not yet reached msg_o, in commit order
+  typedef struct {
+    int   src;
+    int   dom;
+    int   commit;
+    ref_t r;
+  } exp_t;
+  exp_t            exp_q             [           $];
   // Waiting: eligible with a good target, from this cycle (or NoCycle)
-  int                            wait_since     [NumSources+1];
-  int                            ot_same        [NumSources+1];
-  int                            ot_other       [NumSources+1];
-  int                            repend_at      [NumSources+1];
+  int              wait_since        [NumSources+1];
+  int              ot_same           [NumSources+1];
+  int              ot_other          [NumSources+1];
+  int              repend_at         [NumSources+1];
 
   // Messages by tag
-  bit                            tag_busy       [    NumSlots];
-  bit                            tag_gm         [    NumSlots];
-  int                            tag_dom        [    NumSlots];
-  int                            tag_issue      [    NumSlots];
-  int                            tag_done_at    [    NumSlots];
-  bit                            msg_hold;
-  esk_msg_t                      msg_q;
-  int                            n_out;
-  int                            n_ext_out;
-  int                            max_out;
+  bit              tag_busy          [    NumSlots];
+  bit              tag_gm            [    NumSlots];
+  int              tag_dom           [    NumSlots];
+  int              tag_issue         [    NumSlots];
+  int              tag_done_at       [    NumSlots];
+  bit              msg_hold;
+  esk_msg_t        msg_q;
+  int              n_out;
+  int              n_ext_out;
+  int              max_out;
 
   // Target RAM responses
-  rsp_t                          rsp_q          [           $];
-  int                            last_due;
+  rsp_t            rsp_q             [           $];
+  int              last_due;
   // genmsi per domain
-  bit                            gm_busy        [  NumDomains];
-  int                            gm_accept      [  NumDomains];
-  bit                            gm_expect      [  NumDomains];
-  bit                            gm_issued      [  NumDomains];
-  int                            gm_tag         [  NumDomains];
-  int                            gm_issue       [  NumDomains];
-  ref_t                          gm_ref         [  NumDomains];
-  bit                            gm_drv_valid;
-  esk_genmsi_req_t               gm_drv;
-  int                            cnt_gm_done;
-  int                            cnt_gm_drop;
+  bit              gm_busy           [  NumDomains];
+  int              gm_accept         [  NumDomains];
+  bit              gm_expect         [  NumDomains];
+  bit              gm_issued         [  NumDomains];
+  int              gm_tag            [  NumDomains];
+  int              gm_issue          [  NumDomains];
+  ref_t            gm_ref            [  NumDomains];
+  bit              gm_drv_valid;
+  esk_genmsi_req_t gm_drv;
+  int              cnt_gm_done;
+  bit              gm_ambig          [  NumDomains];
+  int              cnt_gm_ambig;
+  int              cnt_notice_queued;
+  int              cnt_gm_drop;
 
   // Commands
-  cmd_t                          cmd_q          [           $];
+  cmd_t            cmd_q             [           $];
 
   // Router and target-RAM behaviour
-  int                            tgt_ready_pct;
-  int                            tgt_stall_max;
-  int                            tgt_stall;
-  int                            tgt_lat_min;
-  int                            tgt_lat_max;
-  int                            msg_ready_pct;
-  int                            msg_stall_max;
-  int                            msg_stall;
-  int                            done_lat_min;
-  int                            done_lat_max;
+  int              tgt_ready_pct;
+  int              tgt_stall_max;
+  int              tgt_stall;
+  int              tgt_lat_min;
+  int              tgt_lat_max;
+  int              msg_ready_pct;
+  int              msg_stall_max;
+  int              msg_stall;
+  int              done_lat_min;
+  int              done_lat_max;
   // Random traffic knobs (per mille per cycle)
-  bit                            rand_on;
-  int                            p_set;
-  int                            p_drop;
-  int                            p_src;
-  int                            p_dom;
-  int                            p_acfg;
-  int                            p_gm;
-  int                            bad_pct;
-  bit                            full_load;
-  bit                            check_fair;
-  int                            fair_same_bound[  NumDomains];
-  int                            dom_size       [  NumDomains];
-  int                            max_wait;
-  int                            max_ot_same;
-  int                            max_ot_other;
+  bit              rand_on;
+  int              p_set;
+  int              p_drop;
+  int              p_src;
+  int              p_dom;
+  int              p_acfg;
+  int              p_gm;
+  int              bad_pct;
+  bit              full_load;
+  bit              check_fair;
+  int              fair_same_bound   [  NumDomains];
+  int              dom_size          [  NumDomains];
+  int              max_wait;
+  int              max_ot_same;
+  int              max_ot_other;
   // Statistics
-  int                            cnt_msg;
-  int                            cnt_ext;
-  int                            cnt_int;
-  int                            cnt_rd;
-  int                            cnt_reread;
-  int                            cnt_bad_seen;
-  int                            cnt_cancel_chk;
+  int              cnt_msg;
+  int              cnt_ext;
+  int              cnt_int;
+  int              cnt_rd;
+  int              cnt_reread;
+  int              cnt_bad_seen;
+  int              cnt_cancel_chk;
   // The source watched by phase_stale_cfg: every cycle of a target read request of it and every
   // cycle of msi_sent for it
-  int                            watch_src;
-  int                            watch_rd       [           $];
-  int                            watch_msg      [           $];
-  int                            cnt_stale;
+  int              watch_src;
+  int              watch_rd          [           $];
+  int              watch_msg         [           $];
+  int              cnt_stale;
 
   // ---------------------------------------------------------------------------------------------
   // Helpers
@@ -632,7 +655,7 @@ module tb_esk_msi_notifier #(
       rd_count[s]     = 0;
       sent_count[s]   = 0;
       last_sent[s]    = NoCycle;
-      sent_edge[s]    = 1'b0;
+      commit_edge[s]  = 1'b0;
       wait_since[s]   = NoCycle;
       ot_same[s]      = 0;
       ot_other[s]     = 0;
@@ -646,6 +669,7 @@ module tb_esk_msi_notifier #(
       dom_chg[d][0] = NoCycle;
       dom_chg[d][1] = NoCycle;
       gm_busy[d]    = 1'b0;
+      gm_ambig[d]   = 1'b0;
       gm_issued[d]  = 1'b0;
     end
     acfg   = '0;
@@ -654,8 +678,11 @@ module tb_esk_msi_notifier #(
       tag_busy[t]    = 1'b0;
       tag_done_at[t] = NoCycle;
     end
-    msg_hold  = 1'b0;
-    rd_wait   = 1'b0;
+    msg_hold    = 1'b0;
+    rd_wait     = 1'b0;
+    notice_due  = 0;
+    notice_next = 0;
+    exp_q.delete();
     rd_pres   = NoCycle;
     n_out     = 0;
     n_ext_out = 0;
@@ -670,31 +697,45 @@ module tb_esk_msi_notifier #(
   // ---------------------------------------------------------------------------------------------
   // Checks of one cycle (cyc), on the outputs of the design and the model state of that cycle
   // ---------------------------------------------------------------------------------------------
-  function automatic void chk_source_msg(int s, int tag);
-    int                            commit_cyc;
-    int                            d;
-    int                            q;
-    int                            lc;
-    bit                            el;
-    logic                   [31:0] tg;
-    esk_pkg::msi_addr_cfg_t        c;
-    ref_t                          r;
-    commit_cyc = cyc - CommitLag;
-    if (CommitLag == 0) begin
-      el = elig_cur(s);
-      d  = owner[s];
-      tg = target[s];
-      c  = acfg;
-    end else begin
-      el = elig_prev(s);
-      d  = owner_p[s];
-      tg = target_p[s];
-      c  = acfg_p;
+  // The APLIC's side of the commit point (MSI notifier unit page, "Commit point and cancel
+  // rules"; APLIC unit page, pending rules): the offered source commits in this cycle when it is
+  // eligible in the offered domain (its msi_pend bit: pending, owned by that domain, the
+  // domain's IE and DM set) and no src_cfg_wr of the source and no dom_cfg_wr of the domain
+  // arrives in the cycle. The APLIC then clears the pending bit at the end of the cycle. The
+  // offer's one-hot selects must name its source and one domain.
+  function automatic void chk_offer();
+    int s;
+    int d;
+    int nd;
+    notice_next = 0;
+    if (!msi_offer_valid) return;
+    s  = int'(msi_offer_src);
+    d  = 0;
+    nd = 0;
+    if (s == 0 || s > NumSources) fail($sformatf("offer of source %0d, which is no source", s));
+    if (msi_offer_src_onehot != (PendW'(1) << s)) begin
+      fail($sformatf("offer of source %0d with one-hot source select %h", s, msi_offer_src_onehot));
     end
-    if (!el) begin
-      fail($sformatf(
-           "source %0d issued although not eligible in the commit cycle %0d", s, commit_cyc));
+    for (int i = 0; i < n_dom; i++) begin
+      if (msi_offer_dom_onehot[i]) begin
+        d = i;
+        nd++;
+      end
     end
+    if (nd != 1) fail($sformatf("offer with domain select %b, not one-hot", msi_offer_dom_onehot));
+    if (pend[s] && owner[s] == d && ie[d] && dm[d] && src_chg[s][0] != cyc
+        && dom_chg[d][0] != cyc) begin
+      chk_commit(s, d);
+      commit_edge[s] = 1'b1;
+      notice_next    = s;
+    end
+  endfunction
+
+  // Checks of a commit of source s in domain d in this cycle (the commit cycle).
+  function automatic void chk_commit(int s, int d);
+    int   q;
+    int   lc;
+    exp_t e;
     if (ep_sent[s]) begin
       fail($sformatf(
            "source %0d: second message in one pending episode (pending since %0d)", s, pend_rise[s]
@@ -703,12 +744,12 @@ module tb_esk_msi_notifier #(
     // The scan precedes the first cycle of the target read request by two cycles or more, so a
     // change visible from that cycle minus one on came after the scan.
     q = last_rd_pres[s];
-    if (q == NoCycle) fail($sformatf("source %0d issued without a target read", s));
-    lc = last_chg(s, d, commit_cyc);
+    if (q == NoCycle) fail($sformatf("source %0d committed without a target read", s));
+    lc = last_chg(s, d, cyc);
     cnt_cancel_chk++;
     if (lc >= q - 1) begin
       fail($sformatf(
-           "source %0d issued although its configuration changed in cycle %0d %s %0d (%s)",
+           "source %0d committed although its configuration changed in cycle %0d %s %0d (%s)",
            s,
            lc,
            "after the scan (target read in cycle",
@@ -716,16 +757,18 @@ module tb_esk_msi_notifier #(
            "not cancelled)"
            ));
     end
-    r = ref_src(d, tg, c);
-    if (!r.good) begin
-      fail($sformatf("source %0d of domain %0d sent with a bad target 0x%08h", s, d, tg));
+    e.r = ref_src(d, target[s], acfg);
+    if (!e.r.good) begin
+      fail(
+          $sformatf(
+          "source %0d of domain %0d offered and committed with a bad target 0x%08h", s, d, target[s]
+          ));
     end
-    chk_payload(r, $sformatf("source %0d (domain %0d, target 0x%08h)", s, d, tg));
+    e.src    = s;
+    e.dom    = d;
+    e.commit = cyc;
+    exp_q.push_back(e);
     ep_sent[s] = 1'b1;
-    sent_count[s]++;
-    last_sent[s] = cyc;
-    tag_dom[tag] = d;
-    tag_gm[tag]  = 1'b0;
     // Fairness: count this message against every source still waiting
     if (check_fair) begin
       if (wait_since[s] != NoCycle) begin
@@ -760,6 +803,63 @@ module tb_esk_msi_notifier #(
       end
     end
     wait_since[s] = NoCycle;
+  endfunction
+
+  // The sent notice of this cycle names the source this model committed in the previous cycle.
+  function automatic void chk_notice();
+    int s;
+    s = msi_sent_valid ? int'(msi_sent_src) : 0;
+    if (s != notice_due) begin
+      fail($sformatf(
+           "sent notice %0b source %0d, expected %0s (the commit of the previous cycle)",
+           msi_sent_valid,
+           msi_sent_src,
+           (notice_due == 0) ? "none" : $sformatf(
+               "source %0d", notice_due
+           )
+           ));
+    end
+    if (s != 0) begin
+      sent_count[s]++;
+      last_sent[s] = cyc;
+      // The notice of a message that waits behind an older one in the output queue
+      if (msg_hold) cnt_notice_queued++;
+    end
+  endfunction
+
+  // A new message at msg_o: the oldest committed source message whose message has not left yet,
+  // unless a genmsi committed before it (messages leave in commit order; a genmsi has no offer
+  // and no notice, so only its content tells it apart).
+  function automatic bit match_ref(ref_t r);
+    if (msg.internal != r.internal) return 1'b0;
+    if (r.internal) begin
+      return 32'(msg.hart) == r.hart && 32'(msg.file) == r.file && 32'(msg.id) == r.id;
+    end
+    return msg.addr == r.addr && msg.data == r.data;
+  endfunction
+
+  // A genmsi waiting for its message, with the same content as the committed source message at
+  // the head of exp_q and taken before that commit, may have committed first: the ports cannot
+  // tell which of the two identical messages is the genmsi's. The content check holds either
+  // way; for that genmsi the tag-level checks of its genmsi_done are not made (counted).
+  function automatic void gm_mark_ambiguous(int commit);
+    for (int d = 0; d < n_dom; d++) begin
+      if (gm_busy[d] && !gm_issued[d] && gm_expect[d] && gm_accept[d] < commit && match_ref(
+              gm_ref[d]
+          )) begin
+        gm_ambig[d] = 1'b1;
+        cnt_gm_ambig++;
+      end
+    end
+  endfunction
+
+  function automatic void chk_source_msg(int tag);
+    exp_t e;
+    e = exp_q.pop_front();
+    chk_payload(e.r, $sformatf(
+                "source %0d (domain %0d, committed in cycle %0d)", e.src, e.dom, e.commit));
+    tag_dom[tag] = e.dom;
+    tag_gm[tag]  = 1'b0;
   endfunction
 
   function automatic void chk_payload(ref_t r, string what);
@@ -813,7 +913,7 @@ module tb_esk_msi_notifier #(
     end
     if (hit < 0) begin
       fail($sformatf(
-           "message without msi_sent matches no genmsi: internal %0b hart %0d %s",
+           "a message of no commit matches no genmsi: internal %0b hart %0d %s",
            msg.internal,
            msg.hart,
            $sformatf(
@@ -853,13 +953,14 @@ module tb_esk_msi_notifier #(
           fail($sformatf("genmsi_done of domain %0d before its message was issued", d));
         end
         // The genmsi's own tag, unless another domain's genmsi has taken it since it committed.
-        if (gm_issued[d] && tag_busy[gm_tag[d]] && tag_gm[gm_tag[d]] && tag_dom[gm_tag[d]] == d)
-        begin
+        if (!gm_ambig[d] && gm_issued[d] && tag_busy[gm_tag[d]] && tag_gm[gm_tag[d]]
+            && tag_dom[gm_tag[d]] == d) begin
           fail($sformatf("genmsi_done of domain %0d before its message committed", d));
         end
         ref_cyc = gm_issued[d] ? gm_issue[d] : gm_accept[d];
         for (int t = 0; t < n_slot; t++) begin
-          if (tag_busy[t] && !tag_gm[t] && tag_dom[t] == d && tag_issue[t] < ref_cyc) begin
+          if (!gm_ambig[d] && tag_busy[t] && !tag_gm[t] && tag_dom[t] == d
+              && tag_issue[t] < ref_cyc) begin
             fail($sformatf(
                  "genmsi_done of domain %0d before message tag %0d %s %0d committed",
                  d,
@@ -882,7 +983,7 @@ module tb_esk_msi_notifier #(
       if (msg != msg_q) fail("msg_o changed while msg_valid_o waited for msg_ready_i");
     end
     newmsg = msg_valid && !msg_hold;
-    if (msi_sent_valid && !newmsg) fail("msi_sent_valid_o without a new message");
+    chk_notice();
     if (newmsg) begin
       tag = int'(msg.tag);
       if (msg.internal) begin
@@ -909,15 +1010,22 @@ module tb_esk_msi_notifier #(
       tag_issue[tag]   = cyc;
       tag_done_at[tag] = NoCycle;
       cnt_msg++;
-      if (msi_sent_valid) begin
-        if (msi_sent_src == 0 || int'(msi_sent_src) > NumSources) begin
-          fail($sformatf("msi_sent_src_o %0d is no source", msi_sent_src));
-        end
-        chk_source_msg(int'(msi_sent_src), tag);
-        sent_edge[int'(msi_sent_src)] = 1'b1;
+      if (exp_q.size() != 0 && match_ref(exp_q[0].r)) begin
+        gm_mark_ambiguous(exp_q[0].commit);
+        chk_source_msg(tag);
       end else begin
         chk_gm_msg(tag);
       end
+    end
+    // A committed message enters the output queue at the end of its commit cycle, and msg_valid_o
+    // is high from the next cycle while the queue holds a message: with msg_valid_o low, every
+    // message committed before this cycle has been shown.
+    if (!msg_valid && exp_q.size() != 0 && exp_q[0].commit < cyc) begin
+      fail($sformatf(
+           "source %0d committed in cycle %0d: its message never reached msg_o",
+           exp_q[0].src,
+           exp_q[0].commit
+           ));
     end
     // Handshake: schedule the completion
     if (msg_valid && msg_ready) begin
@@ -1092,7 +1200,7 @@ module tb_esk_msi_notifier #(
     if ($urandom_range(0, 999) < p_set) begin
       for (int n = 0; n < 4; n++) begin
         s = $urandom_range(1, NumSources);
-        if (!pend[s] && !sent_edge[s]) begin
+        if (!pend[s] && !commit_edge[s]) begin
           set_pend(s);
           break;
         end
@@ -1191,7 +1299,8 @@ module tb_esk_msi_notifier #(
       @(posedge clk);
       if (!rst_n) begin
         // Reset: the notifier's handshake outputs are low; the APLIC and router reset too.
-        if (msg_valid || tgt_rd_valid || msi_sent_valid || genmsi_done != '0) begin
+        if (msg_valid || tgt_rd_valid || msi_sent_valid || msi_offer_valid
+            || genmsi_done != '0) begin
           fail("a valid output of the notifier is high in reset");
         end
         model_reset();
@@ -1224,8 +1333,10 @@ module tb_esk_msi_notifier #(
                  msg_done, idle, src_cfg_wr_valid, src_cfg_wr_src, dom_cfg_wr, dom_ie_drv,
                  dom_dm_drv, genmsi_valid, genmsi_ready, genmsi_done);
       end
-      for (int s = 0; s <= n_src; s++) sent_edge[s] = 1'b0;
+      for (int s = 0; s <= n_src; s++) commit_edge[s] = 1'b0;
       check_cycle();
+      chk_offer();
+      notice_due = notice_next;
       // genmsi handshake
       if (genmsi_valid && genmsi_ready) begin
         int d;
@@ -1234,6 +1345,7 @@ module tb_esk_msi_notifier #(
         gm_busy[d]   = 1'b1;
         gm_accept[d] = cyc;
         gm_issued[d] = 1'b0;
+        gm_ambig[d]  = 1'b0;
         gm_ref[d]    = ref_msg(d, genmsi_req.hart_index, 6'd0, genmsi_req.eiid, acfg);
         gm_expect[d] = gm_ref[d].good;
         gm_drv_valid = 1'b0;
@@ -1249,7 +1361,7 @@ module tb_esk_msi_notifier #(
       // Next cycle
       cyc      = cyc + 1;
       for (int s = 1; s <= n_src; s++) begin
-        if (sent_edge[s]) begin
+        if (commit_edge[s]) begin
           pend[s] = 1'b0;
           if (full_load) repend_at[s] = cyc + 1;
         end
@@ -1460,7 +1572,7 @@ module tb_esk_msi_notifier #(
   // ---------------------------------------------------------------------------------------------
   int lat_idle;  // measured cycles from msi_pend visible to the issue, notifier idle
 
-  // Latency budget F4..F9 and the base of the commit sweeps.
+  // Latency F4..F10 (pending visible to the sent notice) and the base of the commit sweeps.
   task automatic phase_latency();
     int r;
     int s;
@@ -1484,7 +1596,7 @@ module tb_esk_msi_notifier #(
              "latency: domain %0d took %0d cycles, domain 0 %0d", d, last_sent[s] - r, lat_idle));
       end
     end
-    $display("PERF notifier_pend_to_issue_cycles %0d (budget %0d, F4 to F9)", mx, IdleLatency);
+    $display("PERF notifier_pend_to_issue_cycles %0d (budget %0d, F4 to F10)", mx, IdleLatency);
     if (mx > IdleLatency) begin
       fail($sformatf("latency: msi_pend to issue %0d cycles, budget %0d", mx, IdleLatency));
     end
@@ -1651,8 +1763,9 @@ module tb_esk_msi_notifier #(
   // answered in the next cycle, the router ready; a pulse that changes nothing comes in cycle
   // v + k, k = -2 .. 6. The cycles come from the MSI notifier unit page:
   //   * section "Pipeline, stage by stage": msi_pend visible in F4 (= v), stage A summarizes it
-  //     in F4, stage B chooses in F5, the launch presents the target read in F6 (v + StRead)
-  //     and the issue stage sends in F9 (v + StIssue);
+  //     in F4, stage B chooses in F5, the launch presents the target read in F6 (v + StRead),
+  //     the issue stage offers the message and commits in F9 (v + StCommit), and the sent
+  //     notice comes in F10 (v + StIssue);
   //   * section "Scan": a source dropped from the pipeline in cycle t leaves the busy mask, a
   //     register, at the end of t; stage A summarizes it in t + 1, stage B chooses it in t + 2
   //     and it is presented in t + 3 (StRescan), then sent StIssue - StRead cycles later;
@@ -1661,22 +1774,23 @@ module tb_esk_msi_notifier #(
   //     pulses of the previous cycle F4 (the summary cycle, whose msi_pend predates them) and
   //     of F5 count, a pulse of F3 does not (F4's msi_pend already follows it). So k = 0 and
   //     k = 1 make the candidate stale before it is presented: it is dropped in F6 without a
-  //     target read and scanned again (read v + 2 + 3, message v + 5 + 3);
+  //     target read and scanned again (read v + 2 + 3, message v + 6 + 3);
   //   * section "Tags": the ok flag starts as cand_ok less a pulse of the launch cycle, and is
   //     cleared by every later pulse until the message is issued; section "Commit point and
-  //     cancel rules": a message is sent only when its ok flag is set and no pulse arrives in
-  //     its issue cycle, else it is dropped there and its tag released, and a stale source
-  //     still eligible is scanned again. So k = 2 (F6) to k = 5 (F9) give a target read in
-  //     v + 2, no message in v + 5, the drop in F9, a second read in v + 5 + 3 and the message
-  //     in v + 8 + 3;
-  //   * k = -2, -1 (before the summary cycle) and k = 6 (after the commit) change nothing: the
-  //     read in v + 2 and the message in v + 5.
+  //     cancel rules": the registered offer is loaded from the ok flag's next state, and an
+  //     offer commits only when no pulse arrives in its cycle, else the message is dropped in
+  //     the commit cycle F9 and its tag released, and a stale source still eligible is scanned
+  //     again. So k = 2 (F6) to k = 5 (F9) give a target read in v + 2, no message in v + 6,
+  //     the drop in v + 5, a second read in v + 5 + 3 and the message in v + 8 + 4;
+  //   * k = -2, -1 (before the summary cycle) and k = 6, 7 (after the commit) change nothing:
+  //     the read in v + 2 and the message in v + 6.
   // A pulse of another domain or of another source never makes the candidate stale (the rules
   // name the candidate's source and domain only). Every target read of the source and every
   // msi_sent for it in the window is compared with this list, so no read comes in a cycle the
   // rules exclude, and exactly one message is sent.
   localparam int StRead = 2;
   localparam int StIssue = IdleLatency;
+  localparam int StCommit = IdleLatency - CommitLag;
   localparam int StRescan = 3;
   localparam int StKindDom = 0;  // dom_cfg_wr of the source's domain (domaincfg, IE and DM kept)
   localparam int StKindSrc = 1;  // src_cfg_wr of the source (sourcecfg rewritten unchanged)
@@ -1715,11 +1829,11 @@ module tb_esk_msi_notifier #(
               // stale before the launch: dropped in F6 (v + StRead) without a read
               exp_rd.push_back(StRead + StRescan);
               exp_msg.push_back(StIssue + StRescan);
-            end else if (k >= StRead && k <= StIssue) begin
+            end else if (k >= StRead && k <= StCommit) begin
               // launched with its ok flag clear or cleared later: dropped at the issue stage
               exp_rd.push_back(StRead);
-              exp_rd.push_back(StIssue + StRescan);
-              exp_msg.push_back(StIssue + StRescan + StIssue - StRead);
+              exp_rd.push_back(StCommit + StRescan);
+              exp_msg.push_back(StCommit + StRescan + StIssue - StRead);
             end else begin
               exp_rd.push_back(StRead);
               exp_msg.push_back(StIssue);
@@ -2141,38 +2255,40 @@ module tb_esk_msi_notifier #(
   endtask
 
   initial begin : p_main
-    n_src          = NumSources;
-    n_dom          = NumDomains;
-    n_if           = NumInFlight;
-    n_slot         = NumSlots;
-    n_hart         = NumHarts;
-    trace          = $test$plusargs("trace");
-    cyc            = 0;
-    rand_on        = 1'b0;
-    full_load      = 1'b0;
-    check_fair     = 1'b0;
-    bad_pct        = 0;
-    p_set          = 0;
-    p_drop         = 0;
-    p_src          = 0;
-    p_dom          = 0;
-    p_acfg         = 0;
-    p_gm           = 0;
-    max_out        = 0;
-    max_wait       = 0;
-    cnt_msg        = 0;
-    cnt_ext        = 0;
-    cnt_int        = 0;
-    cnt_rd         = 0;
-    cnt_reread     = 0;
-    cnt_bad_seen   = 0;
-    cnt_cancel_chk = 0;
-    cnt_stale      = 0;
-    watch_src      = -1;
-    cnt_gm_done    = 0;
-    cnt_gm_drop    = 0;
-    lat_idle       = IdleLatency;
-    gm_drv         = '0;
+    n_src             = NumSources;
+    n_dom             = NumDomains;
+    n_if              = NumInFlight;
+    n_slot            = NumSlots;
+    n_hart            = NumHarts;
+    trace             = $test$plusargs("trace");
+    cyc               = 0;
+    rand_on           = 1'b0;
+    full_load         = 1'b0;
+    check_fair        = 1'b0;
+    bad_pct           = 0;
+    p_set             = 0;
+    p_drop            = 0;
+    p_src             = 0;
+    p_dom             = 0;
+    p_acfg            = 0;
+    p_gm              = 0;
+    max_out           = 0;
+    max_wait          = 0;
+    cnt_msg           = 0;
+    cnt_ext           = 0;
+    cnt_int           = 0;
+    cnt_rd            = 0;
+    cnt_reread        = 0;
+    cnt_bad_seen      = 0;
+    cnt_cancel_chk    = 0;
+    cnt_stale         = 0;
+    watch_src         = -1;
+    cnt_gm_done       = 0;
+    cnt_gm_ambig      = 0;
+    cnt_notice_queued = 0;
+    cnt_gm_drop       = 0;
+    lat_idle          = IdleLatency;
+    gm_drv            = '0;
     idle_router();
     model_reset();
     for (int d = 0; d < n_dom; d++) msi_pend[d] = '0;
@@ -2225,8 +2341,11 @@ module tb_esk_msi_notifier #(
     $display("messages %0d (internal %0d, external %0d), target reads %0d, %s %0d, %s %0d",
              cnt_msg, cnt_int, cnt_ext, cnt_rd, "reads of bad targets", cnt_bad_seen,
              "re-reads of a bad target in a new pending episode", cnt_reread);
-    $display("genmsi done %0d (dropped %0d); commit checks %0d; cycles %0d", cnt_gm_done,
-             cnt_gm_drop, cnt_cancel_chk, cyc);
+    $display("genmsi done %0d (dropped %0d, %0d of the same content as a source message %s); %s",
+             cnt_gm_done, cnt_gm_drop, cnt_gm_ambig, "before it",
+             $sformatf("commit checks %0d; cycles %0d", cnt_cancel_chk, cyc));
+    $display("sent notices of a message behind an older one in the output queue: %0d",
+             cnt_notice_queued);
     if (cnt_ext == 0 || cnt_int == 0)
       fail("coverage: internal and external messages not both seen");
     if (cnt_gm_drop == 0) fail("coverage: no genmsi dropped by the route check");
