@@ -37,11 +37,15 @@ test                   what it checks
                        of the same identity at offsets -3..+3, bank conflicts, ingress priority
                        (port 0 never held up by saturating CSR traffic), port-1 credits, the CSR
                        starvation guard, rescan reads, identity 0, reset under traffic and the
-                       post-reset clear; every row event, CSR response and done bit. The row key
-                       and bank mapping that route the stimulus to the bank ports and place each
-                       row event are typed from the file bank unit page (section "Banking"), not
-                       taken from the design's package, and checked at the start against that
-                       section's formulas for the two shipped configurations and its bijection
+                       post-reset clear (one cycle per RAM row, the RAM rows computed from the
+                       unit page's "RAM layout" rule); every row event, CSR response and done
+                       bit; the rescan ready against the skid register rebuilt from the ports (a
+                       read offered to a bank whose ``rescan_free_o`` bit is low waits there).
+                       The row key and bank mapping that route the stimulus to the bank ports and
+                       place each row event are typed from the file bank unit page (section
+                       "Banking"), not taken from the design's package, and checked at the start
+                       against that section's formulas for the two shipped configurations and
+                       its bijection
 ``tb_esk_top_identity``  cached top identity and lines against the AIA rules computed from a
                        behavioural file bank: sets, eie and threshold changes, claims, rescans with
                        backpressure, several banks' events to one file in a cycle; the stable line
@@ -101,9 +105,14 @@ test                   what it checks
                        commit point swept cycle by cycle for a pending fall and for six kinds of
                        configuration write; the staleness rule at exact cycles: a source eligible
                        from cycle v and an unchanged domaincfg or sourcecfg write of it (and of
-                       another domain or source) in v-2 to v+6, every target read and message
-                       of the source compared with the cycles that the unit page's stage table,
-                       staleness, tag and commit rules give; bad targets (also hart or guest
+                       another domain or source) in v-2 to v+7, every target read and sent
+                       notice of the source compared with the cycles that the unit page's stage
+                       table, staleness, tag and commit rules give (commit in F9, notice in
+                       F10); the testbench plays the APLIC's side of the commit point (the
+                       offered source commits and its pending bit clears where it is eligible in
+                       the offered domain with no configuration pulse of it or its domain), every
+                       sent notice names its commit of the cycle before, and the messages leave
+                       in commit order; bad targets (also hart or guest
                        indices that do not
                        fit the address formula) held until rewritten, genmsi busy, MSI address
                        formation; internal tags and external entries counted apart, external
@@ -362,7 +371,7 @@ test               stimulus
                    scoreboard's clear window (the model evaluates the clear as if the message had
                    not been sent; a source it would make ineligible may have been sent or
                    cancelled): an external cleared source sent at most once, its AW at the MSI
-                   manager port at most ``ClearToAw`` (1) fabric cycles after the clear's B, else
+                   manager port at most ``ClearToAw`` (2) fabric cycles after the clear's B, else
                    cancelled in the model and any later write a mismatch; an internal one
                    resolved from its eip bit read at the hart port, and one whose file's line
                    shows it (the last hart's file) and that was sent must have raised the line
@@ -1264,11 +1273,11 @@ Survivors of the first choice of tests, and what was done for each:
      - ``tb_esk_top_identity`` (bring-up, seed 1)
      - killed: assertion ``a_top_in_summary`` of ``esk_top_identity_file.sv``
    * - m17
-     - ``esk_msi_notifier.sv`` 332
-     - ``ctx_push.gm_eiid       = gm_hold_q.eiid;``
+     - ``esk_msi_notifier_launch.sv`` 191
+     - ``ctx_push.gm_eiid       = gm_eiid_i;``
      - ``ctx_push.gm_eiid       = '0;``
      - ``tb_esk_msi_notifier`` (bring-up, seed 1)
-     - killed: [cycle 4393] genmsi_done of domain 0 before its message was issued
+     - killed: [cycle 7483] genmsi_done of domain 0 before its message was issued
    * - m18
      - ``esk_msi_notifier_form.sv`` 139
      - ``32'(msi_addr_cfg_i.hhxs) + 12 + GgBias - lhxw``
@@ -1294,7 +1303,7 @@ Survivors of the first choice of tests, and what was done for each:
      - ``aplic_access`` (bring-up, seed 1)
      - killed: 339 mismatches against the reference model
    * - m22
-     - ``esk_msi_notifier.sv`` 327
+     - ``esk_msi_notifier_launch.sv`` 186
      - ``ctx_push.gm            = gnt_gm;``
      - ``ctx_push.gm            = 1'b0;``
      - ``tb_esk_msi_notifier`` (bring-up, seed 1)

@@ -344,25 +344,29 @@ class esk_scoreboard extends esk_dv_subscriber;
     IdcEvRead  = 2   // an APLIC read of an IDC structure (claimi claims), applied at its AR
   } idc_event_e;
   // Clear window: from the B of an APLIC write at the APLIC port to the latest AW at the MSI
-  // manager port of a message issued no later than that write took effect, in fabric cycles,
+  // manager port of a message committed no later than that write took effect, in fabric cycles,
   // with the external target ready every cycle. The write takes effect at the end of its Rsp
-  // cycle R (APLIC unit page, "Register access pipeline"), so a message of a source it makes
-  // ineligible issues in R at the latest (architecture specification, "APLIC-to-file message
-  // path": the issue stage re-checks the eligibility of its own cycle); the B comes from a
-  // register of the APLIC's front end ("AXI slave behaviour") and then the port's register
-  // slice (common cells page, "AXI4 register slice"): at the port in R + 2 at the earliest. An
-  // external message issued in I is at the AXI master's port in I + 2 (delivery router unit
-  // page, "Latency"; AXI master unit page, "Latency": one cycle from its acceptance) and at
-  // the block's port in I + 3 through the register slice. So the AW comes at most
-  // (R + 3) - (R + 2) = 1 cycle after the B.
-  localparam int unsigned ClearToAw = 1;
+  // cycle R (APLIC unit page, "Register access pipeline"; its pending rules: the source's
+  // msi_pend clears at the end of R), so the notifier's offer of a source the write makes
+  // ineligible commits in R at the latest (MSI notifier unit page, "Commit point and cancel
+  // rules": the offer commits on the eligibility of its own cycle, and msg_valid_o rises in the
+  // next cycle from the output queue's registers, at once for an external message at the head,
+  // which never waits for the router). The B comes from a register of the APLIC's front end
+  // ("AXI slave behaviour") and then the port's register slice (common cells page, "AXI4
+  // register slice"): at the port in R + 2 at the earliest. The message reaches the router in
+  // R + 1; an external message taken by the router in t is at the AXI master's port in t + 2
+  // (delivery router unit page, "Latency"; AXI master unit page, "Latency": one cycle from its
+  // acceptance) and at the block's port in t + 3 through the register slice, so in R + 4. So
+  // the AW comes at most (R + 4) - (R + 2) = 2 cycles after the B.
+  localparam int unsigned ClearToAw = 2;
   // From the B of that write to the latest rise at the hart port of the line of an internal
-  // message issued no later than the write took effect (R as above, the B in R + 2 at the
-  // earliest): the router in I + 1, the file bank's three stages, the top-identity cache and
-  // line register in I + 6 (architecture specification, "Latency budgets"), then the hart's
-  // two-flop synchronizer (3 H, one more for the phase): 4 F + 4 H; generous here, in fabric
-  // cycles, with 2 F more for each internal message tag (MsiInFlight, messages that may queue
-  // ahead on the direct channel) and for each aperture write outstanding (a busy bank).
+  // message committed no later than the write took effect (R as above, the B in R + 2 at the
+  // earliest): the message at the router in R + 1, the router's set request in R + 2, the file
+  // bank's three stages, the top-identity cache and line register in R + 7 (architecture
+  // specification, "Latency budgets", six cycles from the router), then the hart's two-flop
+  // synchronizer (3 H, one more for the phase): 5 F + 4 H; generous here, in fabric cycles,
+  // with 2 F more for each internal message tag (MsiInFlight, messages that may queue ahead on
+  // the direct channel) and for each aperture write outstanding (a busy bank).
   localparam int unsigned ClearToLine = 12;
   // Fabric cycles around msitimeout within which either outcome of a timeout is accepted (the
   // design may count from AW valid or handshake and registers the compare).

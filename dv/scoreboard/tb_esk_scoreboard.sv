@@ -333,23 +333,24 @@ module tb_esk_scoreboard;
     void'(sb.model.aplic_write32(64'h0C00_3008, 32'h0004_0009));
     void'(sb.model.aplic_write32(64'h0C00_1E00, 32'h6));
     sb.clear_window = 1'b1;
-    // Sent: clripnum of source 2 in the window, its AW 1 cycle after the clear's B.
+    // Sent: clripnum of source 2 in the window, its AW 2 cycles after the clear's B (the
+    // latest an AW of a message committed before the clear took effect can come).
     release_both();
     chk("clear window: two model MSIs", 64'(sb.ext_msis_pending()), 2);
     aplic_wr(15'h1DDC, 32'd2, 8'h44);
     chk("clear window: one record", 64'(sb.maybe_opened), 1);
     ext_aw(0, 5, 8'h01);
-    #(1 * FabricPs);
+    #(2 * FabricPs);
     ext_aw(1, 9, 8'h02);
     chk("clear window: resolved as sent", 64'(sb.maybe_sent), 1);
     chk("clear window: all matched", 64'(sb.ext_msis_pending()), 0);
     expect_new("clear window: sent", 0);
-    // Cancelled: no AW of source 2 by ClearToAw cycles after the B; one cycle later is a
+    // Cancelled: no AW of source 2 by ClearToAw (2) cycles after the B; one cycle later is a
     // mismatch.
     #(400 * FabricPs);
     release_both();
     aplic_wr(15'h1DDC, 32'd2, 8'h45);
-    #(2 * FabricPs);
+    #(3 * FabricPs);
     chk("clear window: cancelled", 64'(sb.ext_msis_pending()), 1);
     chk("clear window: cancelled count", 64'(sb.maybe_cancelled), 1);
     ext_aw(0, 5, 8'h01);
