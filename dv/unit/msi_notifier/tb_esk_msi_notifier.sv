@@ -387,20 +387,14 @@ module tb_esk_msi_notifier #(
 
   // ---------------------------------------------------------------------------------------------
   // APLIC model state. "Visible in cycle c": the value driven between the edge that starts c and
-  // the edge that ends it. *_p hold the values of the previous cycle.
+  // the edge that ends it.
   // ---------------------------------------------------------------------------------------------
   bit                            pend        [NumSources+1];
-  bit                            pend_p      [NumSources+1];
   int                            owner       [NumSources+1];
-  int                            owner_p     [NumSources+1];
   logic                   [31:0] target      [NumSources+1];
-  logic                   [31:0] target_p    [NumSources+1];
   bit                            ie          [  NumDomains];
   bit                            dm          [  NumDomains];
-  bit                            ie_p        [  NumDomains];
-  bit                            dm_p        [  NumDomains];
   esk_pkg::msi_addr_cfg_t        acfg;
-  esk_pkg::msi_addr_cfg_t        acfg_p;
   // The two latest cycles in which a change of the source (src_cfg_wr) or of the domain
   // (dom_cfg_wr, IE, DM) became visible.
   int                            src_chg     [NumSources+1] [2];
@@ -518,9 +512,6 @@ module tb_esk_msi_notifier #(
   // ---------------------------------------------------------------------------------------------
   function automatic bit elig_cur(int s);
     return pend[s] && ie[owner[s]] && dm[owner[s]];
-  endfunction
-  function automatic bit elig_prev(int s);
-    return pend_p[s] && ie_p[owner_p[s]] && dm_p[owner_p[s]];
   endfunction
 
   function automatic int last_chg(int s, int d, int upto);
@@ -640,11 +631,8 @@ module tb_esk_msi_notifier #(
   function automatic void model_reset();
     for (int s = 0; s <= n_src; s++) begin
       pend[s]         = 1'b0;
-      pend_p[s]       = 1'b0;
       owner[s]        = 0;
-      owner_p[s]      = 0;
       target[s]       = '0;
-      target_p[s]     = '0;
       src_chg[s][0]   = NoCycle;
       src_chg[s][1]   = NoCycle;
       ep_sent[s]      = 1'b0;
@@ -664,16 +652,13 @@ module tb_esk_msi_notifier #(
     for (int d = 0; d < n_dom; d++) begin
       ie[d]         = 1'b0;
       dm[d]         = 1'b0;
-      ie_p[d]       = 1'b0;
-      dm_p[d]       = 1'b0;
       dom_chg[d][0] = NoCycle;
       dom_chg[d][1] = NoCycle;
       gm_busy[d]    = 1'b0;
       gm_ambig[d]   = 1'b0;
       gm_issued[d]  = 1'b0;
     end
-    acfg   = '0;
-    acfg_p = '0;
+    acfg = '0;
     for (int t = 0; t < n_slot; t++) begin
       tag_busy[t]    = 1'b0;
       tag_done_at[t] = NoCycle;
@@ -1351,15 +1336,8 @@ module tb_esk_msi_notifier #(
         gm_drv_valid = 1'b0;
       end
       check_waits();
-      // Snapshot of this cycle's state for the commit check of the next cycle
-      pend_p   = pend;
-      owner_p  = owner;
-      target_p = target;
-      ie_p     = ie;
-      dm_p     = dm;
-      acfg_p   = acfg;
       // Next cycle
-      cyc      = cyc + 1;
+      cyc = cyc + 1;
       for (int s = 1; s <= n_src; s++) begin
         if (commit_edge[s]) begin
           pend[s] = 1'b0;
