@@ -619,9 +619,7 @@ CSR stream, which its hookup routes to the per-bank CSR ports; it does not drive
 exercised only by the top-level tests. The timing statements on this page come from the
 logic's structure.
 
-Two checks of the testbench follow the earlier definitions of this page and fail on this
-version: it requires ``rescan_ready_o`` to equal the ``rescan_free_o`` bit of the offered read's
-bank in every cycle with a read offered (the ready is now the skid register's state, and the
-testbench offers reads to busy banks), and a sweep of at least ``bank_depth`` cycles (it now takes
-``bank_ram_rows``, 128 at tensor-array). The testbench stops at its first failure, so its other
-checks do not run on this version in ``make test``.
+The testbench judges ``rescan_ready_o`` against the rescan skid register rebuilt from the ports
+(ready exactly when the reset sweep is over and the skid register is empty) and the reset sweep
+against ``bank_ram_rows`` cycles (128 at tensor-array, section "RAM layout"), and fails a run in
+which no rescan read waited in the skid register.
