@@ -113,7 +113,15 @@ test                   what it checks
                        design's package
 ``tb_esk_gateway``     every source mode's rectified level and rise, F1 to F3, and the hand-over
                        across a stopped fabric clock: every edge counted once, swept against arm,
-                       clock stop, restart, resume and freeze; always-on activity by A3
+                       clock stop, restart, resume and freeze; always-on activity by A3. Around a
+                       mode change (gateway unit page, section "Source modes and
+                       rectification"): in the cycle of ``src_mode_chg_i`` the level is checked
+                       against the old mode and a rise allowed only where the old mode rectifies
+                       (the APLIC ignores that rise); from the next cycle on the level is checked
+                       against the new mode, and a transition sampled one cycle before the change
+                       must rise in the new mode; one sampled two cycles before may rise if the
+                       old or the new mode rectifies it to 1, one sampled three cycles before
+                       only if the old mode does
 ``tb_esk_power``       the power controller with the real gateway, the testbench as clock
                        controller: a quiesce and a wired edge in deep idle (QACTIVE within 4
                        always-on cycles, the edge delivered once); a fabric reset alone, pulses

@@ -124,11 +124,11 @@ module tb_esk_gateway;
   // Loop bound of the per-source loops: a variable, so that the compiler keeps them as loops.
   int                  n_src = N;
   // Input driver: events sorted by time, pushed only while the queue is empty.
-  ev_t                 ev_q           [$];
+  ev_t                 ev_q               [$];
   event                ev_kick;
   // Planning state: level after every scheduled event, time of the last one, per source.
   logic        [N-1:0] plan_lvl;
-  longint              last_t         [N];
+  longint              last_t             [N];
   // Reference decode of the modes as the fabric sees them (bit k is source k + 1).
   logic        [N-1:0] m_act;
   logic        [N-1:0] m_inv;
@@ -141,7 +141,7 @@ module tb_esk_gateway;
   logic        [N-1:0] h4;
   longint              fab_edge;
   int unsigned         fab_edges_rst;
-  exp_t                exp_q          [N] [$];
+  exp_t                exp_q              [N] [$];
   logic        [N-1:0] pend_v;
   int unsigned         res_cnt;
   int unsigned         done_cnt;
@@ -153,10 +153,10 @@ module tb_esk_gateway;
   longint              w1_end;
   longint              w2_end;
   logic        [N-1:0] w_init;
-  ev_t                 w_tr           [N] [$];
-  int unsigned         cnt1           [N];
-  int unsigned         cnt2           [N];
-  int unsigned         cnt3           [N];
+  ev_t                 w_tr               [N] [$];
+  int unsigned         cnt1               [N];
+  int unsigned         cnt2               [N];
+  int unsigned         cnt3               [N];
   longint              entry_lo;
   longint              entry_hi;
   longint              exit_lo;
@@ -174,6 +174,8 @@ module tb_esk_gateway;
   int unsigned         n_exp_rises;
   int unsigned         n_level_checks;
   int unsigned         n_mode_chg;
+  int unsigned         n_chg_level_checks;
+  int unsigned         n_chg_new_rises;
   int unsigned         n_scn;
   int unsigned         n_scn_stop;
   int unsigned         n_sweep;
@@ -409,6 +411,10 @@ module tb_esk_gateway;
     logic [N-1:0] tr;
     logic [N-1:0] todo;
     logic [N-1:0] pv;
+    logic [N-1:0] o_act;
+    logic [N-1:0] o_inv;
+    logic [N-1:0] l_act;
+    logic [N-1:0] l_inv;
     exp_t         x;
     // Start after the first reset assertion (resets fall at 1 ps).
     #2ps;
@@ -420,9 +426,13 @@ module tb_esk_gateway;
       end else begin
         fab_edge++;
         fab_edges_rst++;
-        lvl  = rect_level[N:1];
-        rise = rect_rise[N:1];
-        chg  = src_mode_chg[N:1];
+        lvl   = rect_level[N:1];
+        rise  = rect_rise[N:1];
+        chg   = src_mode_chg[N:1];
+        // The decode before this edge's change: the old mode of a source whose change pulse is
+        // high now.
+        o_act = m_act;
+        o_inv = m_inv;
         if (mode_dirty || chg != '0) begin
           decode_modes();
           mode_dirty = 1'b0;
@@ -434,29 +444,53 @@ module tb_esk_gateway;
           fail("fabric outputs unknown after reset");
         end
         // Rectified level: the input of one of the last three samples (F1 to F3), rectified by the
-        // current mode; exact once the input has been stable for three samples.
+        // mode; exact once the input has been stable for three samples. The gateway's unit page
+        // (section "Source modes and rectification"): in the cycle in which src_mode_chg_i is
+        // high the outputs are still rectified with the old mode, from the next cycle on with
+        // the new one.
+        l_act = (m_act & ~chg) | (o_act & chg);
+        l_inv = (m_inv & ~chg) | (o_inv & chg);
         if (fab_edges_rst > 4) begin
-          r1  = m_act & (h1 ^ m_inv);
-          r2  = m_act & (h2 ^ m_inv);
-          r3  = m_act & (h3 ^ m_inv);
+          r1  = l_act & (h1 ^ l_inv);
+          r2  = l_act & (h2 ^ l_inv);
+          r3  = l_act & (h3 ^ l_inv);
           bad = (lvl ^ r1) & (lvl ^ r2) & (lvl ^ r3);
           n_level_checks++;
+          // Changed sources whose old and new mode rectify the last three samples differently:
+          // the ones at which the change-cycle check tells the two modes apart.
+          for (int k = 0; k < n_src; k++) begin
+            if (chg[k] && (r1[k] != (m_act[k] & (h1[k] ^ m_inv[k])))) n_chg_level_checks++;
+          end
           if (bad != '0) begin
             for (int k = 0; k < n_src; k++) begin
               if (bad[k]) begin
                 fail($sformatf(
                      {
                        "source %0d: rect_level_o %0b, rectified input of the last three ",
-                       "samples %0b %0b %0b (mode %s)"
+                       "samples %0b %0b %0b (mode %s%s)"
                      },
                      k + 1,
                      lvl[k],
                      r1[k],
                      r2[k],
                      r3[k],
-                     src_mode[k+1].name()
+                     src_mode[k+1].name(),
+                     chg[k] ? ", change cycle: old mode expected" : ""
                      ));
               end
+            end
+          end
+        end
+        // In the change cycle the rise also follows the old mode: none for a source whose old
+        // mode is Inactive, Detached or reserved (the APLIC ignores the rise itself).
+        if ((rise & chg & ~o_act) != '0) begin
+          for (int k = 0; k < n_src; k++) begin
+            if (rise[k] && chg[k] && !o_act[k]) begin
+              fail($sformatf(
+                   "source %0d: rect_rise_o in the cycle of a change from a mode %s",
+                   k + 1,
+                   "that does not rectify"
+                   ));
             end
           end
         end
@@ -497,23 +531,49 @@ module tb_esk_gateway;
           if (todo != '0) begin
             for (int k = 0; k < n_src; k++) begin
               if (todo[k]) begin
-                // A mode change at this edge: the rise of this cycle is ignored (the APLIC ignores
-                // it); a transition sampled in the three cycles before may make a rise in the old
-                // mode, in the new mode, or none: each of them becomes optional, whatever its
-                // direction.
+                // A mode change at this edge E (the change cycle ends at E): the rise of this
+                // cycle is ignored (the APLIC ignores it). The unit page: the outputs follow the
+                // old mode up to E, the new mode from E + 1, and the reference taken in the
+                // change cycle is the sample at the change, so a rise from E + 1 on is a new-mode
+                // rise against that sample. The transitions sampled in the three cycles before:
+                // at E - 3, an old-mode rise (nominally taken at E - 1, at E with a late first
+                // flop, then ignored): optional, only if the old mode rectifies it to 1; at
+                // E - 2, nominally in the change cycle, with a late first flop at E + 1 in the
+                // new mode: optional, only if the old or the new mode rectifies it to 1; at
+                // E - 1, after the sample at the change: a new-mode rise at E + 1 (E + 2 with a
+                // late first flop), required if the new mode rectifies it to 1.
                 if (chg[k]) begin
+                  // Static in this initial block: emptied for every source.
                   exp_t kept[$];
+                  kept.delete();
                   foreach (exp_q[k][i]) begin
                     if (exp_q[k][i].e_tr < fab_edge - 3) kept.push_back(exp_q[k][i]);
                   end
-                  for (int d = 3; d >= 1; d--) begin
-                    if (hist_tr(k, d)) begin
-                      x.lo   = fab_edge - longint'(d) + 1;
-                      x.hi   = fab_edge - longint'(d) + 3;
-                      x.e_tr = fab_edge - longint'(d);
-                      x.opt  = 1'b1;
-                      kept.push_back(x);
-                    end
+                  if (hist_tr(k, 3) && o_act[k] && (h3[k] ^ o_inv[k])) begin
+                    x.lo   = fab_edge - 2;
+                    x.hi   = fab_edge;
+                    x.e_tr = fab_edge - 3;
+                    x.opt  = 1'b1;
+                    kept.push_back(x);
+                  end
+                  if (hist_tr(
+                          k, 2
+                      ) && ((o_act[k] && (h2[k] ^ o_inv[k])) ||
+                            (m_act[k] && (h2[k] ^ m_inv[k])))) begin
+                    x.lo   = fab_edge - 1;
+                    x.hi   = fab_edge + 1;
+                    x.e_tr = fab_edge - 2;
+                    x.opt  = 1'b1;
+                    kept.push_back(x);
+                  end
+                  if (hist_tr(k, 1) && m_act[k] && (h1[k] ^ m_inv[k])) begin
+                    x.lo   = fab_edge + 1;
+                    x.hi   = fab_edge + 2;
+                    x.e_tr = fab_edge - 1;
+                    x.opt  = 1'b0;
+                    kept.push_back(x);
+                    n_exp_rises++;
+                    n_chg_new_rises++;
                   end
                   exp_q[k] = kept;
                 end
@@ -1263,6 +1323,9 @@ module tb_esk_gateway;
     $display("tb_esk_gateway: %0d rises required by the input (those pending at a reset dropped)",
              n_exp_rises);
     $display(
+        {"tb_esk_gateway: %0d change-cycle level checks that tell the old mode from the new, ",
+         "%0d new-mode rises required right after a change"}, n_chg_level_checks, n_chg_new_rises);
+    $display(
         "%s",
         $sformatf(
             {"tb_esk_gateway: %0d mode changes, %0d gating transitions (%0d with the clock ",
@@ -1275,7 +1338,7 @@ module tb_esk_gateway;
     $display("PERF gateway input transition to aon_activity_o registered: at most A%0d"
              , max_act_lat);
     if (n_rises == 0 || n_take_rises == 0 || n_act_req == 0 || n_level_checks == 0
-        || n_sweep == 0 || n_mode_held == 0) begin
+        || n_sweep == 0 || n_mode_held == 0 || n_chg_level_checks == 0) begin
       fail("a check never ran");
     end
     $display("PASS");
