@@ -1323,8 +1323,11 @@ module tb_esk_gateway;
     $display("tb_esk_gateway: %0d rises required by the input (those pending at a reset dropped)",
              n_exp_rises);
     $display(
-        {"tb_esk_gateway: %0d change-cycle level checks that tell the old mode from the new, ",
-         "%0d new-mode rises required right after a change"}, n_chg_level_checks, n_chg_new_rises);
+        "%s",
+        $sformatf(
+            {"tb_esk_gateway: %0d change-cycle level checks that tell the old mode from the new, ",
+             "%0d new-mode rises required right after a change"}, n_chg_level_checks,
+              n_chg_new_rises));
     $display(
         "%s",
         $sformatf(
