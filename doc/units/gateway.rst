@@ -462,18 +462,16 @@ clock ran, as rule 2 asks); known outputs after reset, and a known last sample w
 Verification status
 -------------------
 
-The top-level tests of the project (for example ``src_modes`` and ``random``) drive the wires
-with the fabric clock running and ``qreqn_i`` high, so the power controller never arms the
-gateway there: they reach the fabric path only (rectification, edge detection and the pending
-rules behind it). The gateway's own testbench drives the arm, freeze and resume inputs directly.
-No committed test drives the hand-over from the power controller yet. The assertions above are
-part of every simulation that includes the unit.
+The top-level tests ``src_modes`` and ``random`` drive the wires with the fabric clock running
+and ``qreqn_i`` high, so the power controller never arms the gateway there: they reach the fabric
+path only (rectification, edge detection and the pending rules behind it). The hand-over from
+the power controller is driven by ``tb_esk_power`` (the power controller with this gateway) and
+at the top level by the power tests with wired edges in deep idle (``pwr_edge``,
+``pwr_deep_wired``, ``pwr_burst_wake``). The gateway's own testbench drives the arm, freeze and
+resume inputs directly. The assertions above are part of every simulation that includes the
+unit.
 
 ``tb_esk_gateway`` checks ``rect_level_o`` in the cycle in which ``src_mode_chg_i`` is high
-against the new mode; with the mode registered in the fabric slice (section "Source modes and
-rectification") the unit follows the old mode in that cycle, which the APLIC ignores, so the
-test fails there at every seed (bring-up seeds 1 to 3, ``make test CONFIG=bringup``; listed in
-the README's known issues). With that one check left out, on a copy of the testbench and not
-in the project, the testbench passed at bring-up seeds 1 to 15 and at tensor-array seeds 4 to
-15: every other check of the page (rises, the hand-over counts, the activity deadlines, resets
-under traffic) held with the changes of this page.
+against the old mode (section "Source modes and rectification"), and from the next cycle
+against the new one; a rise in the change cycle is ignored, as the APLIC ignores it, unless the
+old mode is Inactive, Detached or reserved.
