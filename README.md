@@ -47,13 +47,17 @@ What is built and runs at the top level, each part checked by the tests that `ma
   (BankQueueDepth), so that writes to free banks pass a busy one.
 - Interrupt files (`file_bank`): eip and eie of the machine, supervisor and guest files of every
   hart in single-port 64-bit RAM rows behind the RAM wrapper, eight banks at tensor-array (the
-  bank the XOR of every field of the row key, hart bits included), a three-stage
+  bank the XOR of every field of the row key, hart bits included; the rows of a bank packed so
+  that every RAM word is addressed, three 128 x 64 RAMs per bank at tensor-array, an address's
+  eip and eie rows always in different RAMs), a three-stage
   read-modify-write pipeline per bank with forwarding and a write-back register that combines
   successive updates of one row (one update per cycle on one row); a claim is one atomic
   read-and-clear operation of the bank, ordered against every set of its row and answered at its
   capture, of the file's top identity of the cycle before the capture; one round-robin CSR row
   port per bank and a claim port whose round robin sees only claims whose bank is ready, so
-  no hart's traffic blocks another's claims; rescan reads of one bank do not hold up another's; starvation guards for CSR operations and sets; a
+  no hart's traffic blocks another's claims; rescan reads of one bank do not hold up another's
+  (a registered rescan ready with a skid register); starvation guards for CSR operations and
+  sets; a
   direct channel port with credits; a post-reset clear of the RAMs; a clock request for light
   idle.
 - Top identities (`top_identity`): per-file row summaries and a cached top identity updated on
@@ -72,9 +76,10 @@ What is built and runs at the top level, each part checked by the tests that `ma
   and idle are fabric flops, and a per-hart request-active flop tells the power controller of
   requests at open ports only.
 - Wired sources (`gateway`): every source through two-flop synchronizers, the AIA source modes
-  (inactive, detached, Edge1, Edge0, Level1, Level0), rectified inputs and edges, and the
-  always-on slice with saturating transition counters and the hand-over protocol across a
-  fabric-clock stop, driven by the power controller.
+  (inactive, detached, Edge1, Edge0, Level1, Level0) from the gateway's own register of each
+  source's mode, rectified inputs and edges, and the always-on slice with a two-or-more
+  transition flag per source and the hand-over protocol across a fabric-clock stop, driven by
+  the power controller.
 - APLIC (`aplic`): a root machine domain and the supervisor child domains of the configuration's
   domain tree, each with its AXI4 region; domaincfg, sourcecfg with delegation, the target array
   in RAM, setip/setipnum/in_clrip/clripnum/setie/setienum/clrie/clrienum, setipnum_le/_be,
@@ -91,7 +96,9 @@ What is built and runs at the top level, each part checked by the tests that `ma
   it (hart or guest indices that do not fit the address formula, aperture addresses that name no
   reachable file or another file than the target's hart and guest), MsiInFlight tags for the
   pipeline and internal messages and separate external entries for external ones, the commit
-  point and cancel rules of the architecture specification; one genmsi register per domain;
+  point and cancel rules of the architecture specification, the commit through a registered
+  offer (each APLIC source clears its own pending bit from the offer and its own flops, so no
+  tree over the sources closes the commit loop); one genmsi register per domain;
   error and timeout records; re-pend and hold, in the sending domain only, of a source whose
   external write failed or timed out while its owner and configuration stayed unchanged (a stale
   flag per external entry); deferred sources released one per freed entry, round robin; a clock
@@ -100,11 +107,15 @@ What is built and runs at the top level, each part checked by the tests that `ma
   credited direct channel into the file bank, external ones as AXI4 writes from 8 write slots
   (AxiMstOutstanding) with two AXI IDs each, AWPROT, AWCACHE and AWQOS from the control and
   status page; a B time-out retires the write and keeps its ID out of use until its late B, so
-  external delivery recovers from targets that never answer.
+  external delivery recovers from targets that never answer; the master is idle (for a
+  Q-channel accept) only with no write outstanding on the manager port, retired ones included.
 - AXI4 register slices (`esk_axi_slice` in `rtl/common`) at the boundary of the three AXI ports:
   every AXI output from a flop, no path from a port input to a port output, one transfer per
   cycle per channel; a hold input and a request-pending flag at the two subordinate ports for
   the power controller.
+- Unit boundaries: every unit but two (listed in the known issues) drives its outputs from flops
+  or takes its inputs into flops before any logic that reaches an output, so each unit can be
+  laid out alone with half of each clock period at its ports (`make synth` checks it).
 - Power and quiesce controller (`power`): the Q-channel device state machine in the always-on
   clock, QACTIVE from a flop within 3 always-on cycles of a wired edge in deep idle, a race-free
   quiesce handshake with the fabric (ports held, every unit idle, deny causes recorded) that
@@ -337,26 +348,27 @@ fail on it.
   one, and the early fall is only promised after the last eligible source has gone), but the
   hart sees a high pulse of one cycle in the middle of a low pulse; the testbench judges the
   early fall only when no source was eligible in any of the three cycles before.
-- Stimulus at tensor-array is smaller than at bring-up in five top-level tests, to stay within
+- Stimulus at tensor-array is smaller than at bring-up in three top-level tests, to stay within
   the runner's limit: clear_race writes one clear kind per release offset, the kinds in turn
-  (every kind at every offset at bring-up, or with +all_kinds); claim_race sweeps every launch
-  distance once per file (four times at bring-up) with 16 and 4 steered attempts (64 and 8),
-  and races M and the first guest file on hart 0 and S and the last guest file on the last hart
-  (every file on both at bring-up, or with +all_files); aplic_access runs one round over the
-  domains (three); aplic_regs reads the reserved ranges and the sourcecfg and target words
-  above NumSources by their first and last 16 words only (every word with +full_regions);
-  pwr_claim_sleep puts a claim at every offset from 12 before to 14 after the access's start
-  and at every fourth offset outside that window, and a topei read or an eip/eie access at
-  every eighth offset (both at every offset from 24 before to 40 after at bring-up, or with
-  +claim_sleep_claim_every=1 +claim_sleep_other_every=1).
+  (every kind at every offset at bring-up, or with +all_kinds); aplic_access runs one round over
+  the domains (three); aplic_regs reads the reserved ranges and the sourcecfg and target words
+  above NumSources by their first and last 16 words only (every word with +full_regions).
+  claim_race, pwr_claim_sleep, pwr_burst_wake and pwr_claim_stop keep the bring-up density at
+  tensor-array by dealing their sweeps over 8, 3, 2 and 6 shards that run in parallel
+  (`<test>_shard<i>` in `dv/tests.list`); the pwr_claim_stop shards print but do not enforce the
+  reach of each oracle branch (the whole sweep enforces it at bring-up).
 - test perf_pat_bursts.tensor: random files with INCR bursts of 2 to 16 beats reach 90.0% and
   90.2% steady-state W acceptance (seeds 2 and 1) against the requirements' 95%; the other four
   traffic patterns meet it (first attempt at this pattern).
 - test perf_claim_all.tensor: with all 32 harts claiming in the same hart cycle under aperture
-  load the worst hart's claim response is 34 to 35 hart cycles against the requirements' 8 (the
-  claims are captured one per fabric cycle per bank, and the broadcast identity's rows of the
-  32 machine files share the banks); the next topei answer after it meets 8 H + 12 F (28,860 to
-  33,300 ps against 41,760). Best figure 34 H (seed 3); first attempt.
+  load the worst hart's claim response is 34 to 35 hart cycles against the requirements' 8 (35,
+  35, 34 at seeds 1 to 3); the next topei answer after it meets 8 H + 12 F (28,860 to 33,300 ps
+  against 41,760). Best figure 34 H. Second attempt (analysis, no change): the one claim port of
+  the CSR channel takes one claim per fabric cycle for the whole block and a bank takes one
+  claim per two cycles, so 32 claims need at least 32 F (about 29 H) beyond one claim's 7 H; a
+  claim port per bank would still leave about 15 H, and 8 H needs a file bank that captures
+  several claims of one bank in one cycle and a top-identity engine that takes several claim
+  notices a cycle (hart CSR channel unit page, section "Claim sequence and atomicity").
 - make pnr (the bring-up configuration, unit by unit, on the design before this release's
   reset-domain, sleep, delivery and throughput changes): setup fails at the unit level on paths
   from a unit input through logic to a unit output, which the half-period input and output
@@ -416,35 +428,49 @@ fail on it.
   expected level changes before it reached the previous one until the previous deadline (the
   late fall the IDC unit page allows may still show), and gives a line in transition its bound
   again after each event that may be a rescan trigger; a wrong glitch inside such a window is
-  caught only by the line rule of tb_esk_idc at the unit's ports, not at the hart port.
+  caught only by the line rule of tb_esk_idc at the unit's ports, not at the hart port. Once no
+  source is eligible for the hart's IDCs at that level, the fall is judged by the IDC unit page's
+  bound with no extension; on the claimi path that bound counts the APLIC front end's take of
+  the AR and its beat decode as one cycle each (an interpretation of the APLIC unit page, which
+  names the steps without cycles).
 - Direct delivery, not tested: two direct-mode domains sharing one hart line at one privilege
   level (no shipped configuration has two; tb_esk_idc refuses such a configuration). The races
   of a claimi read with a wired edge and with a DM switch are judged by idc_race with port
   windows, not at an exact cycle (the model takes the order the block shows within them).
-- The notifier's commit round trip (the APLIC's `msi_pend` registers through the issue-stage
-  re-check and `msi_sent` into the APLIC's pending registers) is still one cycle by the
-  commit-point rule (MSI notifier unit page, section "Timing"); the notifier offers one candidate
-  per domain every two cycles.
 - Power: the gateway's hand-over across a fabric clock stop and the pwrstatus crossing assume the
   fabric clock runs more than about twice the always-on clock.
-- Clears racing messages that the notifier still holds are judged in clear_race only (the root
-  domain, 31 sources in one summary word, released at once by an IE = 1 write): the
-  scoreboard's clear window is off in the other tests, direct_random still waits out the
-  scoreboard's APLIC bound after each register operation, and a target or msiaddrcfg write
-  within the window (the block cancels the message and forms it anew) is not judged by it. A
-  cleared source aimed at an internal file is judged for at most one delivery only (its eip
-  bit shows whether it was sent, not when): a message issued after the clear took effect and
-  delivered once would not be caught there; external ones are judged by their AW time. A
-  clear-window record is exact only while nothing but APLIC register writes touches its source
-  until it is resolved (clear_race uses Detached sources only: no wire edge or level change
-  meets a record).
+- Clears racing messages that the notifier still holds: external ones are judged in clear_race
+  only (AW at most ClearToAw after the clear's B); internal ones in every test by the rise of the
+  file's line at the hart port after the clear's B (ClearToLine: 12 F + 2 F per message tag and
+  per aperture write outstanding + 4 H), but only where that line shows the message (low at the
+  clear, no other deliverable identity); other internal records are taken as sent, unjudged, and
+  counted (SCOREBOARD clear records line). A late delivery within ClearToLine is not caught;
+  target or msiaddrcfg writes in the window are not judged; a record is exact only while nothing
+  but APLIC register writes touches its source.
+- Race tests (cfg_race, msiaddr_race, level_drop, direct_switch), judged at the ports: between a
+  write whose B came no later than the edge's first synchronizer sample and an edge sampled more
+  than 14 F (plus 2 F per other edge in direct_switch) before the write's AW either order is
+  accepted, so a write applied or a message cancelled late within that window passes; level_drop
+  has no port rule for pulses within the budget; the budget is the tensor-array requirement,
+  applied at bring-up too.
+- genmsi Busy is judged at the ports only: 1 is required only for an external genmsi whose write
+  is unanswered at the MSI manager port; 0 only after the APLIC bound of the write and 16 F after
+  an external B. The random test does not compare, during traffic, the setip and in_clrip bits
+  and the target registers of sources with an event in flight.
+- make soak CONFIG=bringup seed 26 fails (one setip mismatch at 684,097 ns, also on the design
+  before this release's last changes): two sources with identical external messages (the same
+  address under random msiaddrcfg fields and the same EIID) are matched in the model's order, so
+  a DECERR re-pends the other source in the model than in the block; the random test does not
+  keep a round's EIIDs distinct. Seeds 1 to 40: 2,113,520 checked transactions, 1 mismatch.
+- Lines are not judged from the fabric clock's restart to the Q-channel's return to Q_RUN;
+  pwr_deny, pwr_edge, pwr_fab_reset and pwr_sleep_reset hold a hart's lines across a wired edge
+  that the gateway holds through a Q-channel handshake, a Q_STOPPED with the clock running, or a
+  fabric reset, which the untimed model does not follow.
 - Cluster sleep with a claim crossing, at the top level: pwr_claim_sleep runs the hart clock
-  through the quiesce (only reads, claims and sets of bits already set cross a sleep, one hart
-  per cluster at a time); pwr_claim_stop stops the hart clock through the quiesce with an MSI
-  re-setting the claimed identity, but never reached the order where the MSI's B comes before
-  the claim's request, so its "consumed by the claim" branch is not exercised there (claim_race
-  covers that order with the clock running). The port cannot tell a request dropped in the
-  crossing from one executed and rolled back.
+  through the quiesce; pwr_claim_stop stops it through the quiesce with an MSI re-setting the
+  claimed identity and reaches both the order where the MSI's B comes before the claim's request
+  and the MSI after the answer. The port cannot tell a request dropped in the crossing from one
+  executed and rolled back.
 - Cluster reset splitting the CSR engine's state: the two-state simulator cannot show the split
   that the asynchronous cluster reset caused before the reset-domain change; pwr_rst_sweep
   (a cluster reset at 16 fabric edges and 8 phases in each access kind) shows it only through a
@@ -462,11 +488,9 @@ fail on it.
   tests judge the wake pairs themselves; after a fabric reset no interrupt can be deliverable
   to a sleeping cluster (eidelivery and the enables are reset and only its own harts set them),
   so pwr_sleep_reset judges the first wake after power-up and re-initialisation.
-- AXI MSI master: its idle output leaves out a retired write whose AW and W have gone and whose
-  late B has not come, so a Q-channel request can be accepted (and the fabric clock stopped)
-  while such a write is still outstanding on the MSI manager port; its B is taken after the
-  clock restarts (AXI MSI master unit page, ports). No test stops the clock with one
-  outstanding.
+- AXI MSI master: a retired write whose B never comes keeps the block out of deep idle (every
+  Q-channel request is denied with cause Busy after the quiesce timeout, until the late B); no
+  test requests a quiesce with a retired write outstanding.
 - File bank: a stream of writes to distinct rows of one bank runs at one per two cycles (each
   row a read and a write on the one single-port RAM port, no write mask); successive updates of
   one row run at one per cycle (file bank unit page).
@@ -497,8 +521,8 @@ fail on it.
   are checked in simulation only (`tb_esk_axi_slice`, and the power tests at the top level).
 - The random test judges CSR accesses overlapping MSIs and APLIC messages to the same file by
   port-level open orders, but does not judge the CSR hart's lines whose level differs between
-  the orders still open (only within a bound after the order closes; the strict line rule of
-  `+strict_lines` is off there too); its hgeip and hgeie accesses never overlap an aperture MSI
+  the orders still open (only within a bound after the order closes; the strict line rule, the
+  default of every top-level test, is off there too); its hgeip and hgeie accesses never overlap an aperture MSI
   to a guest file, and an hgeip read does not compare the bits of guest files with open sets;
   at most three aperture writes per file are open at once; an APLIC message's order stays open
   for the whole APLIC bound after its event; open orders are tracked for the CSR hart only, and
