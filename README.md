@@ -205,7 +205,9 @@ transactions (the scoreboard's comparisons with the reference model) and the mis
 
 Cycle counts printed by `make test` (the `PERF` lines of the test `perf`, `dv/perf/tb_aia_perf.sv`,
 at tensor-array, worst case over its repetitions and seeds 1 to 3), against the requirements'
-targets. Fabric clock 2.0 ns, hart clock 2.22 ns in that test. The direct-delivery rows come
+targets. The rows of `perf` and `perf_loaded` are of the design as it is (the fresh-clone CI
+run before landing); the other rows are of the design before this release's last changes
+unless a row says otherwise. Fabric clock 2.0 ns, hart clock 2.22 ns in that test. The direct-delivery rows come
 from the top-level test idc_perf (worst of 8 repetitions per seed; the hart clock follows the
 seed) and from the IDC unit testbench tb_esk_idc (in fabric cycles at the IDC's ports), and have
 as targets the design values of the IDC unit page, since the requirements give no figure for
@@ -213,14 +215,14 @@ direct delivery.
 
 | figure | target | measured | make target |
 |--------|--------|----------|-------------|
-| AW/W utilization, 10,000 single-beat writes from 8 IDs to random files | at least 95% | 99.98% | `make test` (perf) |
-| the same with CSR traffic on every hart | at least 95% | 99.90% | `make test` (perf) |
-| the same with claims on every hart | at least 95% | 99.92% | `make test` (perf) |
+| AW/W utilization, 10,000 single-beat writes from 8 IDs to random files | at least 95% | 100.00% | `make test` (perf) |
+| the same with CSR traffic on every hart | at least 95% | 100.00% | `make test` (perf) |
+| the same with claims on every hart | at least 95% | 100.00% | `make test` (perf) |
 | MSI handshake (at the block's port, through the AXI register slice) to meip/seip at the hart port | 6 F + 3 H | 5 F + 2 H | `make test` (perf) |
-| wired edge to IMSIC pending, subsystem idle | 14 F | 12 F | `make test` (perf) |
+| wired edge to IMSIC pending, subsystem idle | 14 F | 13 F (the notifier's registered offer adds one cycle) | `make test` (perf) |
 | claim response | 8 H | 7 H | `make test` (perf) |
 | next top identity valid after a claim | 12 F | 8 F | `make test` (perf) |
-| the same, aperture one write per cycle to random files and every other hart's CSR traffic | 12 F | 11 F (9, 9, 11 at seeds 1 to 3) | `make test` (perf_loaded) |
+| the same, aperture one write per cycle to random files and every other hart's CSR traffic | 12 F | 9 F (9, 8, 8 at seeds 1 to 3) | `make test` (perf_loaded) |
 | deep idle to QACTIVE on a wired edge | 3 always-on cycles | 3 A (both configurations, seeds 1 to 3) | `make test` (pwr_edge) |
 | wired edge to meip at the hart port, direct mode (IDC unit page budget) | 10 F + 3 H | bring-up, seeds 1 to 3: 24,899 ps against 25,370 ps (hart 1.79 ns), 28,112 against 28,190 (2.73 ns), 28,319 against 29,930 (3.31 ns); tensor-array: 25,359 against 25,370, 28,112 against 28,190, 28,709 against 29,930 | `make test` (idc_perf) |
 | claimi to the next topi at the IDC's register port, from the claim pulse (IDC unit page, NumWords + 4) | 5 F at bring-up, 13 F at tensor-array | 5 F at bring-up, 13 F at tensor-array, seeds 1 to 3 | `make test` (tb_esk_idc) |
@@ -242,93 +244,90 @@ The unit testbenches print the same kinds of figures for their units (for exampl
 `PERF next_top` of `tb_esk_top_identity`). The test `isolation` measures at the hart port under
 load (`PERF claim_response_loaded`, `PERF next_top_at_port_loaded`; hart clock 2.22 ns).
 
-Soak on the design as it is (`make soak CONFIG=bringup`: the test `random` with
-`+strict_lines` (the scoreboard's stable-line mode and the CSR hart's line rule), seeds 1 to 40,
-30,000 stimulus transactions a run, 45 rounds each, CSR accesses and MSIs on the same files,
-claims racing sets on the race file, external error responses): 40 runs, 1,805,643 checked
-transactions, 0 mismatches (B 571,867, R 468,854, CSR 685,547, external MSI 20,548, line
-58,827; 21 to 44 s a run).
-The same soak at tensor-array on the design as it is (`make soak CONFIG=tensor SOAK_SEEDS=1-12
-SOAK_TXNS=20000 JOBS=4`, 23 rounds a run): 12 runs, 1,233,719 checked transactions, 0 mismatches
-(567 to 662 s a run, 4 at a time on a machine shared with other work).
+Soak (`make soak CONFIG=bringup`: the test `random` with `+strict_lines`, the scoreboard's
+stable-line mode and the CSR hart's line rule, now the default; seeds 1 to 40, 30,000 stimulus
+transactions a run, CSR accesses and MSIs on the same files, claims racing sets on the race
+file, external error responses), with this release's port-level race oracles and read masking
+and the RTL before this release's last changes: 40 runs, 2,113,520 checked transactions, 1
+mismatch (seed 26, a known issue of the random test's stimulus). With the CSR channel's
+changes (seeds 41 to 60): 20 runs, 916,143 checked transactions, 0 mismatches. The soak has not
+been run on the design as it is.
+Earlier, at tensor-array (`make soak CONFIG=tensor SOAK_SEEDS=1-12 SOAK_TXNS=20000 JOBS=4`, 23
+rounds a run, on the design of the previous release): 12 runs, 1,233,719 checked transactions,
+0 mismatches.
 The test `random` with its overlap pairs and open orders (CSR accesses overlapping MSIs and
 APLIC messages to the same files, judged at the ports), `make soak CONFIG=bringup
 SOAK_SEEDS=1-10 SOAK_TXNS=10000` (run as the runner's soak mode with 3 runs at a time, 15
 rounds a run): 10 runs, 176,408 checked transactions, 0 mismatches (21 to 31 s a run; 6,443
 overlap pairs, 6,328 CSR responses judged over open orders, 969 APLIC messages to the CSR
-hart's files, 17,996 CSR accesses judged by the strict line rule). The two soaks above ran on
-the test before these.
+hart's files, 17,996 CSR accesses judged by the strict line rule), on the design and tests of
+the previous release.
 
-Coverage (`make coverage` after `make test` of both configurations, in `bash .ci/run`; test
-plan, section "Coverage"; line and branch coverage from the unit testbenches of both
-configurations and the top-level tests at bring-up, covergroups from the top-level tests of
-both): RTL lines 99.8% (1,011 of 1,013 points) and branches 99.7% (943 of 946) against the
-requirements' 90%, after the exclusions of `dv/coverage/exclusions.txt`; all 434 cover bins
-hit (the CI run of the design as it is). Line coverage cost about 12% of simulation
-CPU time in the bring-up runs.
+Coverage (`make coverage` after `make test` of both configurations, in `bash .ci/run` of the
+design as it is but this README; test plan, section "Coverage"; line, branch and toggle coverage
+from the unit testbenches of both configurations and the top-level tests at bring-up,
+covergroups from the top-level tests of both, the state machines by covergroups over every state
+register): RTL lines 99.9% (1,053 of 1,054 points), branches 99.7% (963 of 966) and toggles 95.4%
+(82,056 of 85,990) against the requirements' 90% and the project's goal of 95%, after the
+exclusions of `dv/coverage/exclusions.txt`; 1,099 of 1,107 cover bins hit; every state of the ten
+state machines hit, three transitions not (known issues); the port toggles of two units below
+95% (known issues).
 
 Synthesis with the OpenROAD flow on ASAP7 (`make synth`: synthesis with each top-level unit kept
 as its own module, then static timing at the slow corner before placement: ideal clocks, no wire
 delay), fabric 2000 ps, hart 2222 ps, always-on 10000 ps, half-period input and output delays on
-every port (`syn/esk_aia.sdc`). Both configurations have no failing endpoint and no path from an
-input port to an output port. The per-unit breakdown is in the integration guide, section
-"Synthesized area and timing".
+every port (`syn/esk_aia.sdc`). `make synth` also times every unit alone with the same SDC (make
+pnr's view) and fails on a path from a unit input to a unit output. The per-unit breakdown is in
+the integration guide, section "Synthesized area and timing".
 
-| configuration | area | cells | flops | SRAM macros | worst setup slack, fabric / hart / always-on | make target |
-|---------------|------|-------|-------|-------------|----------------------------------------------|-------------|
-| tensor | 68,035 um2 | 418,147 | 60,343 | 18: 16 x 256x64, 2 x 256x32 | +345.7 / +817.5 / +4861.6 ps | `make synth CONFIG=tensor` |
-| bringup | 8,817 um2 | 60,935 | 11,726 | none | +698.4 / +809.7 / +4861.9 ps | `make synth CONFIG=bringup` |
+| configuration | design | area | cells | flops | SRAM macros | worst setup slack, fabric / hart / always-on | make target |
+|---------------|--------|------|-------|-------|-------------|----------------------------------------------|-------------|
+| tensor | 5cd81c3, before this release's last changes | 71,461.1 um2 | 444,231 | 63,846 | 18: 16 x 256x64, 2 x 256x32 | +207.0 / +795.0 / +4834.4 ps | `make synth CONFIG=tensor` |
+| bringup | 3d05839, the design as it is but the last test and document changes | 8,590.2 um2 | 59,963 | 11,206 | none | +712.0 / +814.3 / +4854.0 ps | `make synth CONFIG=bringup` |
 
-The bring-up row is of the design as it is. The tensor-array row is of a design before the
-last changes of the power controller (fabric-reset recovery), the CSR channel (the quiesce's
-closing of the hart ports) and the IDC (bounded read wait, registered ready, early line fall,
-the wait for a held trigger), which have not been synthesized at tensor-array since; the
-integration guide's per-unit figures are of that earlier design at both configurations. The
-worst fabric paths end at the latches of the
-light-idle clock gates, whose enables are checked against the falling edge (the latch opens
-there; a later arrival would borrow time), and none borrows: at tensor-array the notifier's
-enable (from the APLIC's `msi_pend` registers through the notifier's request, 11 gate levels)
-has +345.7 ps, the cluster gates' +510.0 ps and more, the file bank's +622.8 ps or more (not
-among the 20 worst paths); at bring-up, on that earlier design, the notifier's +459.0 ps, the
-file bank's +652.2 ps.
-The worst register-to-register slack at tensor-array is +611.7 ps (the file bank's claim
-holding register, from its reset-sweep flag through the claim port's arbitration).
+Neither configuration has a failing endpoint or a path from a block input to a block output.
+At bring-up `make synth` fails on its unit check: three paths from a unit input to a unit output
+remain (known issues). The tensor-array row is of the design before this release's last RTL
+changes (the notifier's registered commit, the CSR channel's reduced state, the file bank's RAM
+layout, the gateway's registered modes, the unit-boundary changes); the design as it is has not
+been synthesized at tensor-array. Its worst fabric path (+207.0 ps) ends at a file bank claim
+holding register (through the claim readies and the claim port's round robin). Unit-alone
+syntheses at tensor-array of this release's changes (through a wrapper, not a make target):
+the CSR channel 13,197.7 um2 before, 8,838.1 um2 after (96,957 and 64,359 cells); the gateway
+6,246.2 and 5,640.0 um2; the file bank's macros 16 x fakeram_256x64 (11,235.8 um2, LEF sizes)
+before and 24 x fakeram7_128x64 (8,667.6 um2) after, every RAM word addressed.
 
-Since then, on designs between that one and main: `make synth CONFIG=tensor` of the throughput
-changes (bank mapping, write combining, per-bank ingress queues, claim and rescan ports; before
-the reset-domain, sleep and delivery changes were merged) gave 427,561 cells and no failing
-endpoint, worst fabric slack +274.4 ps (33 logic levels from the file bank's sweep flag through
-the claim-ready qualification and the 32-hart round robin to a bank's claim register);
-`make synth CONFIG=bringup` of the power controller's changes gave no failing endpoint (fabric
-+712.0, hart +902.0, always-on +4866.2 ps) with the three light-idle gates on the platform's
-integrated clock-gate cell (ICGx2_ASAP7_75t_R; gate-enable checks +1451 to +1640 ps). The
-bring-up row of the table is of the design as it is (no input-to-output path); the
-tensor-array row is of the earlier design, and the design as it is has not been synthesized at
-tensor-array.
+Layout (`make pnr`, outside CI): the bring-up configuration (about 60,000 cells after synthesis,
+past the requirements' 40,000 for a whole-block run) unit by unit on ASAP7 with the stock
+OpenROAD flow scripts, each unit cut from the whole block's netlist and constrained by
+`syn/esk_aia.sdc` (half-period delays on its ports against their own clocks), 35% utilization,
+placement density 0.50, 2 to 4 threads, timed at the slow (WC) and fast (BC) corners with the
+macro libraries at both. The units ran on two designs: the design at 5cd81c3 (before this
+release's last changes) and the design as it is (its APLIC and notifier are unchanged since
+5392be3, its register slice and control and status page since 5cd81c3).
 
-Layout (`make pnr`, outside CI; on the design before this release's reset-domain, sleep,
-delivery and throughput changes): the bring-up configuration (56,596 cells after synthesis, past
-the requirements' 40,000 for a whole-block run) unit by unit on ASAP7 with the stock OpenROAD
-flow scripts, each unit cut from the whole block's netlist and constrained by `syn/esk_aia.sdc`
-(half-period delays on its ports against their own clocks), 35% utilization, placement density
-0.50, 4 threads, timed at the slow (WC) and fast (BC) corners with the macro libraries at both.
+| unit | design | routed nets | DRC | worst setup, WC / BC | worst hold, WC / BC | time, peak memory |
+|------|--------|-------------|-----|----------------------|---------------------|-------------------|
+| aplic | as it is (5392be3) | 14,520 of 14,520 | 0 | +359.0 / +712.5 ps | +72.6 / +30.6 ps | 42 min, 5.4 GB |
+| msi_notifier | as it is (5392be3) | 7,153 of 7,153 | 0 | +284.6 / +672.0 ps | +57.3 / +25.2 ps | 29 min, 3.3 GB |
+| imsic_axi_slice | as it is (5cd81c3) | 4,362 of 4,362 | 0 | +600.7 / +812.2 ps | +84.7 / +38.6 ps | 22 min, 2.0 GB |
+| csp | as it is (5cd81c3) | 1,638 of 1,638 | 0 | +383.1 / +726.8 ps | +82.5 / +36.4 ps | 7 min, 1.5 GB |
+| file_bank | 5cd81c3 | 13,219 of 13,219 | 0 | -250.3 / -117.2 ps (2 endpoints: rescan_req_i to rescan_ready_o) | +93.4 / +41.8 ps | about 2 h, 5.3 GB (detailed route) |
+| idc | 5cd81c3 | 4,054 of 4,054 | 0 | -234.8 / -108.6 ps (1 endpoint: dom_cfg_wr_i to req_ready_o) | +67.8 / +31.1 ps | 81 min, 2.0 GB |
+| msi_ingress | 5cd81c3 | 3,568 of 3,568 | 0 | +461.5 / +757.7 ps | +81.1 / +37.0 ps | 16 min, 3.1 GB |
+| msi_ingress_bank_q | 5cd81c3 | 345 of 345 | 0 | -203.4 / -94.8 ps (23 endpoints: push_req_i to push_ready_o) | +105.9 / +51.4 ps | 8 min, 1.2 GB |
+| axi_master | 5cd81c3 | 3,209 of 3,209 | 0 | +265.5 / +656.1 ps | +99.9 / +43.6 ps | 21 min, 1.8 GB |
+| power, gateway, csr_channel, top_identity, delivery_router | cddd9cc, earlier | all routed | 0 | power, top_identity pass; gateway -331.3, csr_channel -168.1, delivery_router -114.8 ps on unit input-to-output paths | all positive | 11 to 22 min |
 
-| unit | routed nets | DRC | worst setup, WC / BC | worst hold, WC / BC | time, peak memory |
-|------|-------------|-----|----------------------|---------------------|-------------------|
-| power | 692 of 692 | 0 | fabric +48.8 / +21.5, always-on +4691.1 / +4859.8 ps | fabric +61.0 / +28.1, always-on +61.8 / +28.3 ps | 15 min, 1.5 GB |
-| gateway | 3,563 of 3,563 | 0 | fabric -210.8 / -99.1 (64 endpoints), always-on -331.3 / -153.5 ps | +55.1 / +22.9, +58.0 / +26.9 ps | 22 min, 2.5 GB |
-| csr_channel | 5,223 of 5,223 | 0 | fabric -168.1 / -77.7 (2 endpoints), cluster +707.2 / +876.8, hart +742.6 / +934.0 ps | all positive (+24.6 ps least) | 21 min, 3.0 GB |
-| top_identity | 1,281 of 1,281 | 0 | +709.7 / +867.7 ps | +84.5 / +36.8 ps | 11 min, 1.7 GB |
-| delivery_router | 1,332 of 1,332 | 0 | -114.8 / -52.3 ps (1 endpoint) | +80.4 / +36.3 ps | 13 min, 1.8 GB |
-| csp | 1,640 of 1,640 | 0 | +430.9 / +755.6 ps | +79.2 / +35.9 ps | 7 min, 3.0 GB |
-| axi_master | 1,888 of 1,888 | 0 | +453.9 / +731.8 ps | +88.6 / +39.0 ps | 10 min, 1.9 GB |
-
-Every failing endpoint is on a path from a unit input through logic to a unit output, which
-the unit's half-period input and output delays leave no time (those paths pass in the whole
-block); register-to-register, input-to-register, register-to-output, recovery and removal and
-every hold check pass. The file bank, APLIC, notifier, IDC, IMSIC register slice and MSI ingress
-have not been laid out to the end (known issues). Gate level (`make gate`, outside CI): the
-`make synth CONFIG=bringup` netlist with the platform's cell models in Icarus leaves an all-X
+The four units laid out on the design as it is pass every check of make pnr. Every failing
+endpoint of the older layouts is on a path from a unit input through logic to a unit output; in
+the design as it is those paths are gone except the CSR channel's (claim_ready_i to the claim
+request) and the IDC's (its register port's ready), which `make synth` still reports (known
+issues); the ingress bank queues are now inside the MSI ingress. The file bank's and IDC's run
+times are of a machine shared with other work; the file bank's report images failed on a full
+disk after the final report was written, so its time record is incomplete.
+Gate level (`make gate`, outside CI, run on the design before this release's last changes):
+the `make synth CONFIG=bringup` netlist with the platform's cell models in Icarus leaves an all-X
 reset with every control output known at every fabric and hart edge after reset release, and a
 directed smoke test (MSIs to a machine, a supervisor and a guest file with their lines, topei
 and claims; a wired edge through the root domain in MSI mode and its claim; a Q-channel quiesce;
@@ -357,9 +356,6 @@ fail on it.
   tensor-array by dealing their sweeps over 8, 3, 2 and 6 shards that run in parallel
   (`<test>_shard<i>` in `dv/tests.list`); the pwr_claim_stop shards print but do not enforce the
   reach of each oracle branch (the whole sweep enforces it at bring-up).
-- test perf_pat_bursts.tensor: random files with INCR bursts of 2 to 16 beats reach 90.0% and
-  90.2% steady-state W acceptance (seeds 2 and 1) against the requirements' 95%; the other four
-  traffic patterns meet it (first attempt at this pattern).
 - test perf_claim_all.tensor: with all 32 harts claiming in the same hart cycle under aperture
   load the worst hart's claim response is 34 to 35 hart cycles against the requirements' 8 (35,
   35, 34 at seeds 1 to 3); the next topei answer after it meets 8 H + 12 F (28,860 to 33,300 ps
@@ -369,18 +365,39 @@ fail on it.
   claim port per bank would still leave about 15 H, and 8 H needs a file bank that captures
   several claims of one bank in one cycle and a top-identity engine that takes several claim
   notices a cycle (hart CSR channel unit page, section "Claim sequence and atomicity").
-- make pnr (the bring-up configuration, unit by unit, on the design before this release's
-  reset-domain, sleep, delivery and throughput changes): setup fails at the unit level on paths
-  from a unit input through logic to a unit output, which the half-period input and output
-  delays of the unit's own constraints leave no time: gateway -331.3 ps at the slow corner
-  (aon_arm_i to aon_activity_next_o; src_mode_i to rect_rise_o and rect_level_o -210.8 ps),
-  csr_channel -168.1 ps (claim_ready_i to claim_req_valid_o, cluster_quiesce_req_i to
-  cluster_clk_req_o), delivery_router -114.8 ps (msg_i to msg_ready_o); before placement also
-  file_bank -181.0, aplic -267.0, idc -204.4 and msi_notifier -391.9 ps. Those paths pass in
-  the whole block (`make synth`). The file bank's detailed route was killed out of memory on
-  the shared machine, and the file bank, APLIC, notifier, IDC, IMSIC register slice and MSI
-  ingress have not been laid out to the end; the design as it is now has not been laid out.
-  The platform's SRAM macro libraries exist only at the typical corner.
+- make pnr (the bring-up configuration, unit by unit): not every unit has been laid out on the
+  design as it is. The APLIC, the notifier, the IMSIC register slice and the control and status
+  page pass every check there; the file bank, IDC, MSI ingress and AXI MSI master were laid out
+  on the design at 5cd81c3 (all routed, 0 DRC, hold met; setup failed only on unit input-to-output
+  paths: file bank -250.3 ps, IDC -234.8 ps, the ingress bank queues -203.4 ps), and the power
+  controller, gateway, CSR channel, top-identity engine and delivery router only on an earlier
+  design (gateway -331.3, CSR channel -168.1, delivery router -114.8 ps on such paths). Two
+  unit input-to-output paths remain in the design as it is (`make synth CONFIG=bringup`, each
+  unit alone, slow corner before placement), so make pnr cannot pass yet: the CSR channel's
+  claim_ready_i to claim_req_o and claim_req_valid_o (-234.8 / -117.5 ps; a claim goes only to a
+  bank ready in its cycle, and the file bank's claim ready can fall without a claim; removing it
+  needs the file bank's claim ready to fall only on a capture, hart CSR channel unit page,
+  section "Unit-boundary paths") and the IDC's src_cfg_wr_valid_i to req_ready_o (-182.2 ps; the
+  IDC port's ready rules need a configuration pulse of the same cycle on the ready). The
+  platform's SRAM macro libraries exist only at the typical corner.
+- Area: the project's goal of at most 0.3 um2 per interrupt identity for the whole block at
+  tensor-array (about 29,400 um2) is not met. Best measured figure: 71,461.1 um2 (0.73 um2 per
+  identity, `make synth CONFIG=tensor` on the design before this release's area changes); the
+  changes since (CSR channel -4,360 um2, file bank macros -2,568 um2, gateway -606 um2, each
+  measured alone) put the block near 64,000 um2 (about 0.65), an estimate, not a synthesis.
+  Left: the gateway's fabric-to-always-on crossings are two-flop synchronizer banks on held
+  values (8 flops a source, 4,102 at tensor-array; the common cells have no held-payload crossing
+  with capture registers, which would halve them); the top-identity engine (9,939.6 um2 alone)
+  keeps a registered threshold-filtered top identity and the line logic per file; the APLIC
+  holds 23 flops a source (4,185 um2 of reset flops at tensor-array), the IDC's eligibility
+  summary scales with sources times IDCs. First attempt.
+- Code: esk_aia_top (about 800 lines, wiring) and esk_csr_channel (about 700) are past the
+  coding standard's split point and were not split.
+- test perf_pat_bursts.tensor: (cause found, not fixed) the MSI ingress holds beat 1 of every
+  burst one cycle (it forms beat 1's address in the cycle after beat 0), so W acceptance is at
+  most 9/10 at the pattern's mean burst of 9 beats (89.4 and 89.5% at bring-up, 90.0 and 90.2% at
+  tensor-array, seeds 1 and 2, against 95%); forming beat 1's address from the AW in beat 0's
+  cycle reached 97.8 and 97.9% at bring-up on a copy, not in the design.
 - make pnr and make gate run outside CI (the requirements' release checks).
 - Mutant table (`make mutants`): rows m01 (the APLIC's access ready with its two arms swapped)
   and m13 (the notifier's previous-source-write mark reset to 1) survive their tests and are
@@ -395,16 +412,18 @@ fail on it.
   survives since the rescan issue offers reads only to banks that take them; it is proved
   equivalent under that rule at the bring-up configuration only (`make formal`; at
   tensor-array the proof had not finished after 10 minutes).
-- CI (`bash .ci/run` in a fresh clone, 8 cores) took 2,009 s (33 minutes) with all six stages,
-  against the requirements' aim of half an hour: `make test` 1,504 s (454 runs; the builds
-  4,537 s and the runs 5,616 s of CPU time in all), with `make lint` (91 s), `make elab` (82 s)
-  and `make formal` (37 s, 22 proofs) beside it, then `make mutants` 504 s (26 killed, 2 proved
-  equivalent, 2 waived) and `make coverage` (1 s). In that run make test failed on perf and
-  perf_loaded seed 2 at both configurations (an AXI master assertion on an MSI port answer
-  that the perf testbench left undriven once its new scenarios moved to a build of their own);
-  the testbench drives it again, perf, perf_loaded and perf_ext_stall passed at bring-up
-  (seeds 1 to 3) and perf and perf_loaded at tensor-array after it, and the whole CI has not
-  been run again.
+- CI (`bash .ci/run` in a fresh clone of the design as it is but this README, 8 cores) took
+  2,676 s (45 minutes) against the requirements' aim of half an hour: `make test` 2,056 s (505
+  runs, 39 builds; the builds 4,585 s and the runs 7,858 s in all; bring-up toggle coverage and
+  the tensor-array shards added this release), with `make lint` (88 s), `make elab` (79 s) and
+  `make formal` (28 s, 24 proofs) beside it, then `make mutants` 609 s (26 killed, 2 proved
+  equivalent, 2 waived) and `make coverage` (11 s). Other work shared the machine during that
+  run: the seven tensor-array perf scenario tests failed their build there (the compiler killed
+  out of memory) and passed when run again alone (`make test CONFIG=tensor`, same seeds:
+  11 passed, the 5 runs of perf_pat_bursts and perf_claim_all failing as listed); its coverage
+  stage failed on the seven misses now listed above. `make test` was not shortened: item by
+  item the runner's time budget (-j counted in the CPU slots, mutants overlapping the test runs,
+  one tensor-array build for perf) is not done.
 - A claim whose answer the hart took within about four fabric cycles before an asynchronous
   reset of its cluster (rst_hart_ni) is rolled back anyway: the identity is pending again and is
   delivered a second time, never lost (a stated limit: the hart is being reset and cannot have
@@ -512,10 +531,28 @@ fail on it.
   bring-up alone also the top-identity engine's rescan issue, the read-modify-write pipeline
   on a row other than the first, the notifier's word select (one row and one word there) and
   an APLIC register access of the target RAM held behind a notifier grant.
-- Coverage measurement (`make coverage`): a continuous assign has no point; toggle, expression and FSM coverage are not collected;
-  tensor-array coverage was read from the top-level tests only (its unit testbench runs and a
-  whole `make test` of both configurations with `make coverage` have not been run); the perf
-  build is not instrumented.
+- Coverage measurement (`make coverage`): a continuous assign has no line point; expression
+  coverage is not collected; the state machines are covered by hand-listed covergroups
+  (`dv/coverage/fsm`; Verilator 5.052's --coverage-fsm finds none of them); line, branch and
+  toggle coverage come from the unit testbenches of both configurations and the top-level
+  tests at bring-up only (toggle coverage makes the top-level runs two to three times slower;
+  with five tensor-array top-level tests added, on the design before this release's last
+  changes, lines were 99.8%, branches 99.9% and toggles 95.0%); the perf build is not
+  instrumented.
+- coverage ports.idc: 90.5% of the IDC's port toggle points against 95%: the padded pending and
+  hart vectors of the any-pending tree above the configuration's sources never change.
+- coverage ports.top_identity: 93.3% at bring-up (one row per file there: the rescan's row and
+  issue ports never change); the tensor-array top-level runs are not toggle-instrumented.
+- coverage cg_fsm_gateway_aon.cp_arc: the always-on slice frozen from StWait or StStart is not
+  reached (no test freezes it while it waits for the fabric detector).
+- coverage cg_fsm_power_sleep.cp_arc: a cluster quiesce requested again in ClRelease (a fabric
+  reset or a new sleep while the cluster is released) is not reached.
+- coverage cg_idc.x_thr_force: iforce with ithreshold at its maximum is not reached in the
+  tests' current stimulus (it was hit before this release's test changes; cause not
+  established).
+- coverage cg_qreq.cp_burst: QREQn falling right after the first W beat of an APLIC write burst
+  is not reached; cg_qreq.x_burst_wake misses the same beat with and without a wake.
+- coverage cg_qreq.x_burst_wake: see cg_qreq.cp_burst (write_first crossed with each wake kind).
 - The AXI4 register slice's formal proof (`make formal`) covers the channel slice
   (`esk_axi_slice_chan`) only: the hold, the owed-W count and `req_pending_o` of `esk_axi_slice`
   are checked in simulation only (`tb_esk_axi_slice`, and the power tests at the top level).
