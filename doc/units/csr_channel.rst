@@ -275,7 +275,9 @@ QsSettle       ``SettleCycles`` cycles: the taken toggle's synchronizer may show
                owed flag one more, so the owed state is final when this state ends: QsReset
 QsReset        the crossing reset is asserted from its flop; when the reset is seen (``xing_down``)
                and every engine is idle again with nothing owed (owed claims rolled back): QsAck
-QsAck          ``cluster_quiesce_ack_o[c]`` high; the request falls: QsRelease
+QsAck          ``cluster_quiesce_ack_o[c]`` high (a flop of its own, loaded with the state: no
+               decode of the state bits reaches the power controller's always-on synchronizer);
+               the request falls: QsRelease
 QsRelease      the reset and the stop are released in one edge; the acknowledge stays high until
                the fabric halves (crossing-up flag) and the hart halves (``port_up``, which needs
                the hart clock) have left reset: QsRun

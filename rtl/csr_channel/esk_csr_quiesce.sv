@@ -12,7 +12,8 @@
 // and the stop are released; ack_o falls when the fabric halves (xing_up_i) and the hart halves
 // (port_up_i, which needs the hart clock) have left reset.
 // Latency: from req_i to ack_o: the drain, the stop (about 4 hart and 3 fabric cycles), the
-// settle, two or three cycles for the reset to be seen, the rollbacks. ack_o is registered.
+// settle, two or three cycles for the reset to be seen, the rollbacks. ack_o is a flop of its
+// own (it crosses into the always-on clock), set in the cycle the state enters QsAck.
 // Handshakes: four-phase req_i / ack_o; req_i may fall only after ack_o has risen.
 module esk_csr_quiesce #(
     parameter int unsigned NumEngines   = 8,
@@ -121,26 +122,33 @@ module esk_csr_quiesce #(
     end
   end
 
-  // The crossing reset drives asynchronous resets, and the stop crosses into the hart clock: each
-  // comes from a flop of its own, never from a decode of the state bits, which could glitch while
-  // the state changes. The stop stays high until the reset is released.
+  // The crossing reset drives asynchronous resets, the stop crosses into the hart clock and the
+  // acknowledge into the always-on clock: each comes from a flop of its own, never from a decode
+  // of the state bits, which could glitch while the state changes (QsSettle to QsReset changes
+  // all three bits, and a decode of QsAck or QsRelease could pulse on the way). The stop stays
+  // high until the reset is released.
   logic xing_rst_d;
   logic xing_rst_q;
   logic stop_d;
   logic stop_q;
+  logic ack_d;
+  logic ack_q;
   assign xing_rst_d = (state_d == QsReset) || (state_d == QsAck);
   assign stop_d     = (state_d == QsStop) || (state_d == QsSettle) || xing_rst_d;
+  assign ack_d      = (state_d == QsAck) || (state_d == QsRelease);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : p_state_reg
     if (!rst_ni) begin
       state_q    <= QsRun;
       xing_rst_q <= 1'b0;
       stop_q     <= 1'b0;
+      ack_q      <= 1'b0;
       cnt_q      <= '0;
     end else begin
       state_q    <= state_d;
       xing_rst_q <= xing_rst_d;
       stop_q     <= stop_d;
+      ack_q      <= ack_d;
       cnt_q      <= cnt_d;
     end
   end
@@ -148,6 +156,7 @@ module esk_csr_quiesce #(
   assign hold_o     = state_q != QsRun;
   assign stop_o     = stop_q;
   assign xing_rst_o = xing_rst_q;
+  assign ack_o      = ack_q;
 
   initial begin : p_param_check
     if (SettleCycles < 4) begin
@@ -157,7 +166,6 @@ module esk_csr_quiesce #(
       $fatal(1, "esk_csr_quiesce %m: StopTimeout must be a power of two above SettleCycles");
     end
   end
-  assign ack_o = (state_q == QsAck) || (state_q == QsRelease);
 
 `ifndef SYNTHESIS
   default clocking cb_assert @(posedge clk_i);
@@ -181,6 +189,9 @@ module esk_csr_quiesce #(
   // Bounded stop: QsStop is left at the latest when its counter reaches StopTimeout - 1.
   a_stop_bounded :
   assert property (state_q == QsStop && cnt_q == CntW'(StopTimeout - 1) |=> state_q == QsSettle);
+  // The acknowledge flop follows the state one for one (same cycle as a decode of state_q).
+  a_ack_is_state :
+  assert property (ack_o == (state_q == QsAck || state_q == QsRelease));
   a_known_after_reset :
   assert property (!$isunknown({hold_o, stop_o, xing_rst_o, ack_o, state_q}));
 `endif
