@@ -17,8 +17,27 @@ set aon_period 10000
 # millimetre on ASAP7 (a few hundred picoseconds at the fabric clock). An SoC that needs more
 # of the cycle adds a register slice of its own. A unit laid out alone gets the same budget at
 # its ports: half the cycle for the unit, the other half for the neighbouring unit and the
-# route between them (the integration guide, section "Layout", says what this covers).
+# route between them (the integration guide, section "Layout", says what this covers). These
+# are the maximum delays (setup).
 set io_fraction 0.5
+# Minimum delays (hold), which model a real neighbour instead of the maximum budget:
+# - Input: 0 ps. The neighbour's launching flop is taken as clocked at the ideal clock edge,
+#   with no clock-to-output delay and no route: the earliest a change can reach the port. The
+#   side's own clock-tree insertion delay and the capturing flop's hold time must then be
+#   covered inside it, which the layout flow's hold repair does.
+# - Output: -50 ps. The neighbour's capturing flop may see its clock up to 50 ps after the
+#   ideal edge, its hold time included: the insertion delay of a clock tree of a unit's size at
+#   the fast corner, built apart from this side. The port must not change before then.
+# The integration guide, section "Layout", states the skew between two sides' clock trees that
+# these figures cover.
+set io_min_input_delay 0
+set io_min_output_delay -50
+# Port electrical environment: every input (clocks excepted) driven by the platform's BUFx2 cell,
+# every output loaded with 3.898 fF, the platform's own figure for a driven load in synthesis
+# (the ASAP7 platform configuration's ABC_LOAD_IN_FF: a few gate inputs and a short route).
+set io_driving_cell BUFx2_ASAP7_75t_R
+set io_driving_pin Y
+set io_load_ff 3.898
 
 # Bits of a port bus (OpenSTA expands a bus name to its bits), or the port itself when the bus
 # has one bit and the netlist writes it as a scalar; nothing when the design has no such port.
@@ -206,13 +225,15 @@ if {[llength $reset_ports] != 0} {
 # Ports given a delay (or a clock) so far, by full name; the fabric clock takes the rest.
 array set done_port {}
 proc esk_io_delay {clk ports} {
-  global period io_fraction done_port
+  global period io_fraction io_min_input_delay io_min_output_delay done_port
   set delay [expr {$period($clk) * $io_fraction}]
   foreach port $ports {
     if {[get_property $port direction] eq "input"} {
-      set_input_delay $delay -clock [get_clocks $clk] $port
+      set_input_delay -max $delay -clock [get_clocks $clk] $port
+      set_input_delay -min $io_min_input_delay -clock [get_clocks $clk] $port
     } else {
-      set_output_delay $delay -clock [get_clocks $clk] $port
+      set_output_delay -max $delay -clock [get_clocks $clk] $port
+      set_output_delay -min $io_min_output_delay -clock [get_clocks $clk] $port
     }
     set done_port([get_full_name $port]) 1
   }
@@ -278,3 +299,9 @@ foreach port [concat [all_inputs] [all_outputs]] {
     esk_io_delay clk_fabric [list $port]
   }
 }
+
+# ----------------------------------------------------------------------------------------------
+# Port drive and load
+# ----------------------------------------------------------------------------------------------
+set_driving_cell -lib_cell $io_driving_cell -pin $io_driving_pin [all_inputs -no_clocks]
+set_load $io_load_ff [all_outputs]

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Reads the OpenROAD flow's reports of make pnr runs and prints, per run: routed nets, detailed
-# route DRC violations, the worst setup and hold slack per clock at the WC and BC corners, run
+# route DRC violations, the worst setup and hold slack per clock at the WC and BC corners, the
+# worst hold slack from the input ports and to the output ports at each corner, run
 # time and peak memory. Usage: syn/pnr_check.sh <run directory> ... (a WORK_HOME of
 # syn/pnr.sh, $BUILD_DIR/pnr/<module>). Sources: the final report's esk_pnr.rpt (written by
 # syn/pnr_report.tcl), the detailed route log's last violation count, the run's time.log.
@@ -58,6 +59,24 @@ for work in "$@"; do
         "$slack" "$failing" "$start" "$end"
       if [[ $slack == -* || $failing -ne 0 ]]; then
         check_fail 1 "$corner $clk $check slack $slack ps, $failing failing endpoints"
+      fi
+    done <<<"$lines"
+  done
+  for corner in WC BC; do
+    lines=$(grep "^esk-port-hold $corner " "$rpt")
+    if [[ $(wc -l <<<"$lines") -ne 2 || -z $lines ]]; then
+      check_fail 2 "no port hold figures at corner $corner"
+      continue
+    fi
+    while read -r _ _ kind slack failing start end; do
+      if [[ ! $slack =~ ^-?[0-9]+(\.[0-9]+)?$ || ! $failing =~ ^[0-9]+$ ]]; then
+        check_fail 2 "$corner port hold $kind: no path or no figure ('$slack' '$failing')"
+        continue
+      fi
+      printf '  %s port hold %-12s %10s ps %6s failing  %s -> %s\n' "$corner" "$kind" \
+        "$slack" "$failing" "$start" "$end"
+      if [[ $slack == -* || $failing -ne 0 ]]; then
+        check_fail 1 "$corner port hold $kind slack $slack ps, $failing failing endpoints"
       fi
     done <<<"$lines"
   done

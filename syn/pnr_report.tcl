@@ -6,6 +6,10 @@
 #     <endpoint>: per corner of CORNERS and per clock, the worst slack of the paths the clock
 #     captures (recovery and removal included; none when it captures no path), the number of
 #     endpoints with negative slack, and the worst path's start and end;
+#   esk-port-hold <corner> <from-inputs|to-outputs> <slack ps|none> <failing endpoints>
+#     <startpoint> <endpoint>: per corner, the worst hold slack of the paths that start at an
+#     input port and of those that end at an output port (the minimum port delays of
+#     syn/esk_aia.sdc), with the failing endpoint count;
 #   esk-report-done at the end.
 
 set out [open $::env(REPORTS_DIR)/esk_pnr.rpt w]
@@ -50,6 +54,32 @@ foreach corner $::env(CORNERS) {
       }
       puts $out "esk-slack $corner [get_name $clk] $check $worst $failing $path"
     }
+  }
+}
+# Port hold: paths from the input ports (clocks excepted) and paths to the output ports.
+foreach corner $::env(CORNERS) {
+  foreach {kind args} [list from-inputs [list -from [all_inputs -no_clocks]] \
+      to-outputs [list -to [all_outputs]]] {
+    set worst none
+    set path "- -"
+    set paths [find_timing_paths -path_delay min -corner $corner {*}$args \
+        -group_path_count 1000000 -endpoint_path_count 1 -unique_paths_to_endpoint \
+        -sort_by_slack]
+    set failing 0
+    foreach pe $paths {
+      set slack [expr {[$pe slack] * 1e12}]
+      if {$slack <= -0.05} {
+        incr failing
+      }
+      if {$worst eq "none" || $slack < $worst} {
+        set worst $slack
+        set path "[get_full_name [get_property $pe startpoint]] [get_full_name [$pe pin]]"
+      }
+    }
+    if {$worst ne "none"} {
+      set worst [format %.1f [expr {$worst > -0.05 && $worst < 0.0 ? 0.0 : $worst}]]
+    }
+    puts $out "esk-port-hold $corner $kind $worst $failing $path"
   }
 }
 puts $out "esk-report-done"
