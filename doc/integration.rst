@@ -189,8 +189,10 @@ port group                                 clock         notes
 
 The AXI ports are 64-bit data, 64-bit address, 8-bit ID, AXI4 without exclusive-access support
 (an exclusive access is a normal one and answers OKAY). The IMSIC aperture accepts one write per
-fabric cycle and up to WriteBufDepth writes outstanding inside the unit (16 at tensor-array),
-plus the two held in the port's register slice. The MSI manager port issues single-beat INCR
+fabric cycle. With BREADY held low it accepts up to WriteBufDepth + 5 writes without a B
+handshake (21 at tensor-array, 7 at bring-up): WriteBufDepth in the unit's write buffer and five
+more in the registers of the unit and of the port's register slice, answered writes whose B has
+not been taken among them. The MSI manager port issues single-beat INCR
 writes with up to AxiMstOutstanding IDs outstanding and never reads (``ar_valid`` 0,
 ``r_ready`` 1).
 
@@ -226,8 +228,10 @@ the always-on clock.
 
 Each reset input is asserted asynchronously and may be released at any time; the block releases
 it internally through an ``esk_rst_sync`` in its own domain. A cluster's hart reset also resets
-the hart half of that cluster's CSR crossings: assert it only while the cluster's harts have no
-CSR access outstanding, and assert the fabric reset together with every cluster reset (the
+the hart half of that cluster's CSR crossings. It may be asserted at any moment: accesses in
+flight complete with their answers dropped, or are abandoned, and claims whose answer was not
+taken are rolled back (hart CSR channel unit page). Assert the fabric reset together with every
+cluster reset (the
 crossing's halves are reset together: the per-cluster reset request is the AND of
 ``rst_fabric_ni`` and ``rst_hart_ni[c]``, released in each clock; the common-cell page gives the
 rule). The fabric reset may also be asserted alone (without ``rst_aon_ni``) at any moment, in any
@@ -563,8 +567,8 @@ slave's control and status page):
    that restarts in that window may take an answer that is then rolled back and delivered a
    second time.
 #. Gate the cluster's hart clock and power the cluster down. Clamp the cluster's CSR request
-   valids and response readies to 0 while it is off (isolation): a high valid is pending work
-   and keeps ``qactive_o`` high.
+   valids and response readies to 0 while it is off (isolation); while ASLEEP the block ignores
+   the request valids (no QACTIVE, no deny).
 #. While ASLEEP, an interrupt deliverable to a hart of the cluster raises ``wake_req_o[c]``. The cluster's power controller raises ``wake_ack_i[c]``
    when it has taken the request (at once when the cluster is powered), keeps it high until
    ``wake_req_o[c]`` is low, then lowers it. After each handshake a new request follows while

@@ -128,7 +128,8 @@ field         meaning
 ``csr``       Ireg (mireg, sireg, vsireg: the register named by ``isel``), Topei (mtopei,
               stopei, vstopei), Hgeip, Hgeie
 ``priv``      M, S or VS: selects the machine file, the supervisor file, or guest file
-              ``vgein`` (Ireg and Topei only). The value 3 answers ``error``.
+              ``vgein`` (Ireg and Topei only). The ``priv`` encoding 3 answers ``error``
+              for Ireg and Topei.
 ``vgein``     hstatus.VGEIN of a VS access; 0 or above NumGuests answers ``error``
 ``isel``      the value of miselect, siselect or vsiselect (Ireg only)
 ``wdata``     the operand; with HartXlen 32 its upper 32 bits are ignored
@@ -147,7 +148,9 @@ isel        register        reset  rules
 0x70        eidelivery      0      values 0 and 1; 0x40000000 in the M and S files of harts
                                    0..NumIdcHarts-1 (line from the IDC; reset 0 there too,
                                    "Interpretations"); any other written
-                                   value is stored as its bit 0
+                                   value is stored as its bit 0; with HartXlen
+                                   64, bits 63:32 of a written value or of a
+                                   Set or Clear operand are ignored
 0x72        eithreshold     0      ``id_w`` bits (tensor-array 9: 0..511, bring-up 6: 0..63);
                                    higher written bits are dropped
 0x80+k      eip k, k=0..63  0      pending bits, see below
@@ -412,7 +415,8 @@ DM          bits          field
 0 (direct)  31:18         Hart Index, 14 bits stored
 0 (direct)  7:0           IPRIO, WARL: IprioBits bits implemented (tensor-array 4, bring-up
                           3), the bits above read zero; a value whose implemented bits are 0
-                          is stored and read as 1
+                          reads and is used as 1; bits 7:0 are stored as written (0x00 as
+                          0x01)
 0 (direct)  17:8          read-only zero
 ==========  ============  ================================================================
 
@@ -517,8 +521,8 @@ offset                   register       access  fields
                                                 came while V was set; not recorded), TO 2 (the
                                                 record is a timeout), GENMSI 3, RESP 5:4 (2
                                                 SLVERR, 3 DECERR, 0 for a timeout), DOM 9:8,
-                                                SRC 26:16. Writing 1 to V clears V, OVF and the
-                                                record.
+                                                SRC 26:16 (0 for a genmsi). Writing 1 to V
+                                                clears V, OVF and the record.
 0x024                    msierraddrlo   RO      address 31:0 of the recorded write
 0x028                    msierraddrhi   RO      address 63:32
 0x02C                    msierrcount    RO      errors and timeouts since reset, saturating at
@@ -748,7 +752,7 @@ specification.
 #. (added) A machine-level child domain (no shipped configuration has one) reads the root's four
    msiaddrcfg registers with L read as 1 and ignores writes to them.
 #. (added) CSR port. hgeip and hgeie ignore ``priv`` and ``vgein``; the ``priv`` encoding 3
-   answers ``error``. An access that answers ``error`` returns ``rdata`` 0. eidelivery and
+   answers ``error`` for Ireg and Topei. An access that answers ``error`` returns ``rdata`` 0. eidelivery and
    eithreshold are zero-extended to XLEN. With HartXlen 32, hgeie and hgeip hold guests 1..31
    at most.
 #. (added) IDC area. The structures of the domain's IDC harts are the IDC unit's registers, in

@@ -107,7 +107,9 @@ What is built and runs at the top level, each part checked by the tests that `ma
   credited direct channel into the file bank, external ones as AXI4 writes from 8 write slots
   (AxiMstOutstanding) with two AXI IDs each, AWPROT, AWCACHE and AWQOS from the control and
   status page; a B time-out retires the write and keeps its ID out of use until its late B, so
-  external delivery recovers from targets that never answer; the master is idle (for a
+  external delivery goes on while fewer than 2 x AxiMstOutstanding retired writes wait for their
+  B; past that no external MSI is sent until a late B arrives (register specification, item on
+  msitimeout); the master is idle (for a
   Q-channel accept) only with no write outstanding on the manager port, retired ones included.
 - AXI4 register slices (`esk_axi_slice` in `rtl/common`) at the boundary of the three AXI ports:
   every AXI output from a flop, no path from a port input to a port output, one transfer per
