@@ -286,6 +286,23 @@ Gateway, fabric to always-on and back (``esk_sync``)
 ``qreqn_i`` and ``wake_ack_i`` (``esk_sync``)
    Asynchronous inputs into always-on synchronizers of the power controller.
 
+Power controller, fabric to always-on and back (``esk_sync``)
+   The fabric half's levels of the quiesce handshake (the reset flag, the deny causes), per
+   cluster the clctrl write requests, the CSR channel's quiesce acknowledge and the registered
+   line OR into the always-on clock; the always-on half's Q-channel state, its fabric quiesce
+   request and per cluster SLEEP, ASLEEP, WAKE, the write acknowledge and the cluster quiesce
+   request into the fabric clock: one receiving period each. Each comes from a flop of the sending clock with no
+   logic before the synchronizer, the quiesce acknowledge included (a flop of its own in
+   ``esk_csr_quiesce``, not a decode of its state bits, which could pulse while the state
+   changes and show ASLEEP before the crossings are in reset).
+
+AXI valids and request activity, into the always-on clock (``esk_sync``)
+   The ``ar_valid`` and ``aw_valid`` of the two subordinate ports, straight from the block's
+   ports, and per hart the CSR channel's request-active flop, for activity while the fabric
+   clock is stopped: one always-on period. The SoC drives the two ports' valids glitch-free
+   (from a flop, as AXI interconnects usually do): a glitch is seen as activity, which raises
+   QACTIVE or denies a quiesce with cause AXI.
+
 Reset inputs (``esk_rst_sync``)
    Asynchronous assertion: a false path from the raw input, which reaches only asynchronous reset
    pins of the synchronizer flops; the synchronized resets are timed as recovery and removal
@@ -447,7 +464,18 @@ Times are in picoseconds.
   line synchronizers at the hart ports), so the block needs little of the cycle at its pins, and
   the SoC gets the other half for its launching or capturing flop, the last multiplexer level of
   its interconnect and a buffered route of up to about a millimetre. An SoC that needs more adds
-  a register slice of its own.
+  a register slice of its own. These are the maximum delays (setup).
+* Minimum port delays (hold), which model a real neighbour: input delay ``-min`` 0 ps (a change
+  may reach an input from the ideal clock edge on: the neighbour's flop clocked at the edge,
+  with no clock-to-output delay or route, so the side's own clock-tree insertion delay and hold
+  time are covered inside it by the layout flow's hold repair) and output delay ``-min``
+  -50 ps (an output must not change until 50 ps after the ideal edge: the neighbour's capturing
+  flop may see its clock that late, its hold time included, the insertion delay of a clock tree
+  of a unit's size at the fast corner). Asynchronous inputs keep delay 0 and their hold false
+  path.
+* Port environment: every input except the clocks is driven by the platform's
+  ``BUFx2_ASAP7_75t_R``; every output carries 3.898 fF, the platform's own synthesis figure for
+  a driven load (``ABC_LOAD_IN_FF`` of the ASAP7 platform configuration).
 * Asynchronous inputs: ``irq_i``, ``qreqn_i`` and ``wake_ack_i`` have input delay 0 against
   ``clk_aon`` (they have no clock; the arrival time within the receiving period is part of the
   synchronizer latency); their paths into the fabric synchronizers are crossing paths and get
@@ -460,8 +488,12 @@ Times are in picoseconds.
 
 =======
 What the integrator's own SDC must add: the other half of each port budget on the SoC side; the
-hart-port response constraint of section "Hart CSR port"; and, in layout, clock-tree latency and
-uncertainty (the block's SDC sets none before clock-tree synthesis).
+hold side of each port: the SoC's paths into the block's inputs may change from the clock edge
+at the block's clock pin on, and the SoC's flops that capture the block's outputs must see
+their clock, hold time included, no later than 50 ps after that edge (the minimum delays
+above), which bounds the skew of the SoC's clock tree against the block's clock pins; the
+hart-port response constraint of section "Hart CSR port"; and, in layout, clock-tree latency
+and uncertainty (the block's SDC sets none before clock-tree synthesis).
 
 ``make synth`` checks the result: no negative setup slack at the slow corner, no path from an
 input port to an output port of the block (the timing report counts them; section "Synthesized
@@ -910,17 +942,23 @@ power controller's gates). Every port carries the block's budget, half the perio
   synchronizer flop of the top level and are timed as recovery and removal.
 
 The half-period budget at a unit's ports stands for the neighbouring unit's flop and logic and
-the route between the two; the layout does not see that route or the skew between two units'
-clock trees. A path from a unit's input to its output through logic only (a ready that depends
+the route between the two; the layout does not see that route. Hold is checked and repaired at
+every unit port against the minimum delays (section "Timing constraints"): each unit pads its
+inputs for its own clock-tree insertion delay and holds its outputs 50 ps past the ideal edge.
+Together the two sides of a unit boundary then meet hold for any insertion delays as long as
+the capturing unit's clock root is at most 50 ps later than the launching unit's at the fast
+corner: the top level's clock tree must balance the units' clock pins to that skew. A path from a unit's input to its output through logic only (a ready that depends
 on the request, a clock request built from an input) gets no share of the cycle under this
 split, however short it is; in the whole block such a path runs between two other units' flops
 within one cycle, and ``make synth`` times it there.
 
 ``syn/pnr_report.tcl`` runs after the flow's final report (with the extracted parasitics) and
-writes the number of nets to route and of routed nets, and per corner and clock the worst setup
-and hold slack, recovery and removal included. ``syn/pnr_check.sh`` reads it with the detailed
-router's last violation count and the run's time log, prints per unit routed nets, DRC
-violations, worst setup and hold slack per clock at WC and BC, run time and peak memory, and
+writes the number of nets to route and of routed nets, per corner and clock the worst setup
+and hold slack, recovery and removal included, and per corner the worst hold slack of the paths
+from the input ports and of those to the output ports. ``syn/pnr_check.sh`` reads it with the
+detailed router's last violation count and the run's time log, prints per unit routed nets, DRC
+violations, worst setup and hold slack per clock and the worst port hold slack at WC and BC, run
+time and peak memory, and
 fails on a missing report, section or figure, an unrouted net, a DRC violation or a negative
 slack.
 

@@ -1512,6 +1512,21 @@ Not covered yet
   or not an access abandoned by the quiesce ran.
 * Direct delivery: two direct-mode domains sharing one hart line at one privilege level (no
   shipped configuration has two).
+* Glitches on crossing signals: no simulation here can show a pulse of logic ahead of a
+  synchronizer or of another domain's asynchronous reset. Verilator and Icarus run the RTL at
+  zero delay, and ``make gate`` runs the platform's cell models, whose specify blocks give every
+  path 0 ps (no SDF-annotated simulation is built). So no test fails on a decode of state bits
+  before a synchronizer, such as the CSR channel's quiesce acknowledge was. The synthesized
+  netlist shows the flop instead: in ``1_2_yosys.v`` of ``make synth CONFIG=bringup``, module
+  ``esk_csr_channel``, the output ``cluster_quiesce_ack_o`` is an inverter (``INVx1``) of the
+  QN output of the flop ``gen_cluster[0].i_quiesce.ack_o$_DFF_PN0_`` (``DFFASRHQNx1``), whose
+  D input is ``ack_d``. Every other synchronizer input and every asynchronous reset that enters
+  another domain was read once by hand, on the design flattened by Yosys at bring-up
+  (``read_slang``, ``proc``, ``flatten``), from the first stage of each ``esk_sync`` back to its
+  driver. Each synchronizer input comes from a flop or straight from a block port (``irq_i``,
+  ``qreqn_i``, ``wake_ack_i`` and the AXI valids, which the integration guide asks to be
+  glitch-free). Each reset is a flop, a reset input, or the AND of those, and an AND whose
+  inputs stay high cannot pulse low. No test repeats that reading.
 * CSR accesses overlapping sets of the same file (``random``, open orders): the lines of the
   CSR hart whose level differs between the orders still open are not judged in that window
   (neither the scoreboard's line rule nor the strict rule of ``+strict_lines``), only within
