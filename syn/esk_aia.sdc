@@ -20,18 +20,22 @@ set aon_period 10000
 # route between them (the integration guide, section "Layout", says what this covers). These
 # are the maximum delays (setup).
 set io_fraction 0.5
-# Minimum delays (hold), which model a real neighbour instead of the maximum budget:
-# - Input: 0 ps. The neighbour's launching flop is taken as clocked at the ideal clock edge,
-#   with no clock-to-output delay and no route: the earliest a change can reach the port. The
-#   side's own clock-tree insertion delay and the capturing flop's hold time must then be
-#   covered inside it, which the layout flow's hold repair does.
-# - Output: -50 ps. The neighbour's capturing flop may see its clock up to 50 ps after the
-#   ideal edge, its hold time included: the insertion delay of a clock tree of a unit's size at
-#   the fast corner, built apart from this side. The port must not change before then.
-# The integration guide, section "Layout", states the skew between two sides' clock trees that
-# these figures cover.
-set io_min_input_delay 0
-set io_min_output_delay -50
+# Minimum delays (hold) model a real neighbour: a unit or SoC flop whose clock the top level's
+# clock tree balances with this side's flops. Each clock's port delays are therefore measured
+# from the clock's arrival at a reference flop of this side (its clock pin, the first by name
+# of the flops of that clock; the ideal edge where the design has none, and before clock-tree
+# synthesis, when every arrival is the ideal edge). OpenSTA keeps one reference pin per port
+# and clock, so the maximum budgets above are measured from it too: that is where a balanced
+# neighbour launches and captures. On that reference:
+# - Input: -25 ps. The neighbour's launching flop may see its clock 25 ps before the reference,
+#   and its clock-to-output delay and route are taken as 0: the earliest a change can reach
+#   the port. The skew of this side's own tree against the reference and its hold times are
+#   covered inside it, by the layout flow's hold repair.
+# - Output: -25 ps. The neighbour's capturing flop may see its clock, its hold time included,
+#   up to 25 ps after the reference: the port must not change before then.
+# Two sides of a boundary thus cover a skew of up to 50 ps between their reference flops, which
+# the top level's clock tree must meet (the integration guide, section "Layout").
+set io_hold_skew 25
 # Port electrical environment: every input (clocks excepted) driven by the platform's BUFx2 cell,
 # every output loaded with 3.898 fF, the platform's own figure for a driven load in synthesis
 # (the ASAP7 platform configuration's ABC_LOAD_IN_FF: a few gate inputs and a short route).
@@ -224,16 +228,32 @@ if {[llength $reset_ports] != 0} {
 # ----------------------------------------------------------------------------------------------
 # Ports given a delay (or a clock) so far, by full name; the fabric clock takes the rest.
 array set done_port {}
+# The reference flop of each clock: the clock pin of the first, by full name, of the
+# edge-triggered flops that the clock reaches.
+array set io_reference {}
+foreach clk $all_clocks {
+  set names {}
+  foreach pin [all_registers -clock [get_clocks $clk] -clock_pins -edge_triggered] {
+    lappend names [get_full_name $pin]
+  }
+  if {[llength $names] != 0} {
+    set io_reference($clk) [get_pins [lindex [lsort $names] 0]]
+  }
+}
 proc esk_io_delay {clk ports} {
-  global period io_fraction io_min_input_delay io_min_output_delay done_port
+  global period io_fraction io_hold_skew io_reference done_port
   set delay [expr {$period($clk) * $io_fraction}]
+  set ref {}
+  if {[info exists io_reference($clk)]} {
+    set ref [list -reference_pin $io_reference($clk)]
+  }
   foreach port $ports {
     if {[get_property $port direction] eq "input"} {
-      set_input_delay -max $delay -clock [get_clocks $clk] $port
-      set_input_delay -min $io_min_input_delay -clock [get_clocks $clk] $port
+      set_input_delay -max $delay -clock [get_clocks $clk] {*}$ref $port
+      set_input_delay -min [expr {-$io_hold_skew}] -clock [get_clocks $clk] {*}$ref $port
     } else {
-      set_output_delay -max $delay -clock [get_clocks $clk] $port
-      set_output_delay -min $io_min_output_delay -clock [get_clocks $clk] $port
+      set_output_delay -max $delay -clock [get_clocks $clk] {*}$ref $port
+      set_output_delay -min [expr {-$io_hold_skew}] -clock [get_clocks $clk] {*}$ref $port
     }
     set done_port([get_full_name $port]) 1
   }
