@@ -465,14 +465,19 @@ Times are in picoseconds.
   the SoC gets the other half for its launching or capturing flop, the last multiplexer level of
   its interconnect and a buffered route of up to about a millimetre. An SoC that needs more adds
   a register slice of its own. These are the maximum delays (setup).
-* Minimum port delays (hold), which model a real neighbour: input delay ``-min`` 0 ps (a change
-  may reach an input from the ideal clock edge on: the neighbour's flop clocked at the edge,
-  with no clock-to-output delay or route, so the side's own clock-tree insertion delay and hold
-  time are covered inside it by the layout flow's hold repair) and output delay ``-min``
-  -50 ps (an output must not change until 50 ps after the ideal edge: the neighbour's capturing
-  flop may see its clock that late, its hold time included, the insertion delay of a clock tree
-  of a unit's size at the fast corner). Asynchronous inputs keep delay 0 and their hold false
-  path.
+* Reference flop and minimum port delays (hold), which model a real neighbour: a flop whose clock
+  the top level's clock tree balances with this side's flops. Each clock's port delays are
+  measured from the clock's arrival at a reference flop of the design (the clock pin of the
+  first, by full name, of the edge-triggered flops of that clock; the ideal edge where the
+  design has none of that clock, and before clock-tree synthesis, when every arrival is the
+  ideal edge). OpenSTA keeps one reference pin per port and clock, so the half-period budgets
+  are measured from it as well: that is where a balanced neighbour launches and captures. The
+  minimum delays on that reference: input ``-min`` -25 ps (the neighbour's launching flop may
+  see its clock 25 ps before the reference, with no clock-to-output delay or route: the skew
+  of the side's own tree against the reference and its hold times are covered inside it, by
+  the layout flow's hold repair) and output ``-min`` -25 ps (the neighbour's capturing flop may
+  see its clock, its hold time included, up to 25 ps after the reference). Asynchronous inputs
+  keep delay 0 against the ideal edge and their hold false path.
 * Port environment: every input except the clocks is driven by the platform's
   ``BUFx2_ASAP7_75t_R``; every output carries 3.898 fF, the platform's own synthesis figure for
   a driven load (``ABC_LOAD_IN_FF`` of the ASAP7 platform configuration).
@@ -488,12 +493,12 @@ Times are in picoseconds.
 
 =======
 What the integrator's own SDC must add: the other half of each port budget on the SoC side; the
-hold side of each port: the SoC's paths into the block's inputs may change from the clock edge
-at the block's clock pin on, and the SoC's flops that capture the block's outputs must see
-their clock, hold time included, no later than 50 ps after that edge (the minimum delays
-above), which bounds the skew of the SoC's clock tree against the block's clock pins; the
-hart-port response constraint of section "Hart CSR port"; and, in layout, clock-tree latency
-and uncertainty (the block's SDC sets none before clock-tree synthesis).
+hold side of each port, against the clock at the block's flops (the reference flops above):
+the SoC's paths into the block's inputs may change from 25 ps before that clock on, and the
+SoC's flops that capture the block's outputs must see their clock, hold time included, no
+later than 25 ps after it, which bounds the skew of the SoC's clock tree against the block's
+flops; the hart-port response constraint of section "Hart CSR port"; and, in layout,
+clock-tree latency and uncertainty (the block's SDC sets none before clock-tree synthesis).
 
 ``make synth`` checks the result: no negative setup slack at the slow corner, no path from an
 input port to an output port of the block (the timing report counts them; section "Synthesized
@@ -944,10 +949,11 @@ power controller's gates). Every port carries the block's budget, half the perio
 The half-period budget at a unit's ports stands for the neighbouring unit's flop and logic and
 the route between the two; the layout does not see that route. Hold is checked and repaired at
 every unit port against the minimum delays (section "Timing constraints"): each unit pads its
-inputs for its own clock-tree insertion delay and holds its outputs 50 ps past the ideal edge.
-Together the two sides of a unit boundary then meet hold for any insertion delays as long as
-the capturing unit's clock root is at most 50 ps later than the launching unit's at the fast
-corner: the top level's clock tree must balance the units' clock pins to that skew. A path from a unit's input to its output through logic only (a ready that depends
+input paths for its own tree's skew against its reference flop and holds its outputs until
+25 ps after that flop's clock. Together the two sides of a unit boundary then meet hold as
+long as the top level's clock tree puts their reference flops' clocks within 50 ps of each
+other at either corner: the integrator's clock tree must balance the units to that skew.
+A path from a unit's input to its output through logic only (a ready that depends
 on the request, a clock request built from an input) gets no share of the cycle under this
 split, however short it is; in the whole block such a path runs between two other units' flops
 within one cycle, and ``make synth`` times it there.
@@ -987,9 +993,10 @@ Known limits
 * The whole block is timed only before placement (``make synth``: no wire delay, ideal clocks,
   no recovery or removal checks); the SRAM macro libraries of the platform exist only at the
   typical corner. ``make pnr`` lays out the bring-up configuration unit by unit (section
-  "Layout"): it does not see the routes between units or the skew between the units' clock
-  trees, and a unit's paths from an input through logic only to an output get no share of the
-  cycle under its half-period port budget.
+  "Layout"): it does not see the routes between units, it checks hold at their boundaries
+  only against the stated 25 ps skew either way of each unit's reference flop (the top level's
+  clock tree is not built), and a unit's paths from an input through logic only to an output
+  get no share of the cycle under its half-period port budget.
 * The clock-gate enables are checked against the gates' latches before placement only; the
   file bank's and the notifier's are built from registered terms, the clusters' are the CSR
   channel's combinational requests (section "Synthesized area and timing").
