@@ -69,11 +69,15 @@ export NUM_CORES ?= 3
 
 # make pnr: a unit laid out alone, from its module in the block's netlist (no synthesis step).
 # 35% core utilization and a placement density of 0.50 leave the router room: the bring-up
-# block placed and global-routed with them without overflow. syn/pnr_report.tcl writes the
-# routed-net count and the worst slack per corner and clock after the final report.
+# block placed and global-routed with them without overflow. The hold repair after clock-tree
+# synthesis and after global route aims 10 ps above zero slack: the extracted parasitics of the
+# detailed route, which no later step repairs, cost the repaired port paths up to about 2 ps.
+# syn/pnr_report.tcl writes the routed-net count and the worst slack per corner and clock
+# after the final report.
 ifneq ($(ESK_NETLIST),)
 export SYNTH_NETLIST_FILES  = $(ESK_NETLIST)
 export CORE_UTILIZATION     = 35
 export PLACE_DENSITY        = 0.50
+export HOLD_SLACK_MARGIN    = 10
 export POST_FINAL_REPORT_TCL = $(ESK_ROOT)/syn/pnr_report.tcl
 endif
