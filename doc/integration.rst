@@ -287,14 +287,14 @@ Gateway, fabric to always-on and back (``esk_sync``)
    Asynchronous inputs into always-on synchronizers of the power controller.
 
 Power controller, fabric to always-on and back (``esk_sync``)
-   The fabric half's levels of the quiesce handshake (the reset flag, the deny causes), per
-   cluster the clctrl write requests, the CSR channel's quiesce acknowledge and the registered
-   line OR into the always-on clock; the always-on half's Q-channel state, its fabric quiesce
-   request and per cluster SLEEP, ASLEEP, WAKE, the write acknowledge and the cluster quiesce
-   request into the fabric clock: one receiving period each. Each comes from a flop of the sending clock with no
+   The fabric half's levels of the quiesce handshake (the reset flag, the deny causes), per cluster
+   the clctrl write requests, the CSR channel's quiesce acknowledge and the registered line OR into
+   the always-on clock; the always-on half's Q-channel state, its fabric quiesce request and per
+   cluster SLEEP, ASLEEP, WAKE, the write acknowledge and the cluster quiesce request into the
+   fabric clock: one receiving period each. Each comes from a flop of the sending clock with no
    logic before the synchronizer, the quiesce acknowledge included (a flop of its own in
-   ``esk_csr_quiesce``, not a decode of its state bits, which could pulse while the state
-   changes and show ASLEEP before the crossings are in reset).
+   ``esk_csr_quiesce``, not a decode of its state bits, which could pulse while the state changes
+   and show ASLEEP before the crossings are in reset).
 
 AXI valids and request activity, into the always-on clock (``esk_sync``)
    The ``ar_valid`` and ``aw_valid`` of the two subordinate ports, straight from the block's
@@ -820,96 +820,71 @@ placement: ideal clocks, no wire delay, the port delays and crossings of ``syn/e
 The units stay separate modules in the netlist, so every cell is counted in its unit; areas in
 square micrometres, the SRAM macros included.
 
-Totals (``make synth CONFIG=tensor`` and ``make synth CONFIG=bringup``; cell, flop and macro
-counts of the netlist, flops without the macros), both of the design before the last changes
-of the power controller, the CSR channel's quiesce and the IDC, which have not been synthesized
-since:
+Totals (``make synth CONFIG=tensor`` and ``make synth CONFIG=bringup`` of the design at commit
+a9deda8; cell, flop and macro counts of the netlist, flops without the macros):
 
 =============  ==========  =======  ======  =========================  ============================
 configuration  area (um2)  cells    flops   SRAM macros                worst setup slack, fabric /
                                                                        hart / always-on (ps)
 =============  ==========  =======  ======  =========================  ============================
-tensor-array   68,034.6    418,147  60,343  18: 16 x 256x64 (file      +345.7 / +817.5 / +4861.6
+tensor-array   64,297.2    416,337  58,461  26: 24 x 128x64 (file      +161.6 / +756.1 / +4811.5
                                             bank), 2 x 256x32 (APLIC
                                             target array)
-bring-up       8,257.5     56,320   11,218  none                       +459.0 / +902.0 / +4848.5
+bring-up       8,592.8     60,002   11,207  none                       +687.2 / +801.6 / +4826.5
 =============  ==========  =======  ======  =========================  ============================
 
 Both configurations: no failing endpoint at any clock, and no path from an input port to an
-output port. A light-idle clock gate's latch is transparent while the clock is low, so its
-enable is checked against the falling edge (1000 ps); a later arrival would borrow time from
-the gated clock's next half period. The worst fabric paths of both configurations end at those
-latches, and none borrows. The file bank's and the notifier's requests are built from
-registered terms (unit pages, section "Clock request"); the clusters' are the CSR channel's
-combinational requests.
-
-* Tensor-array: the notifier's enable (from the APLIC's ``msi_pend`` registers through the OR
-  over the sources and the notifier's request, 11 gate levels) +345.7 ps; the cluster gates'
-  +510.0 to +530.1 ps; the file bank's +622.8 ps or more (not among the 20 worst paths of the
-  report). The worst register-to-register slack is +611.7 ps: the file bank's claim holding
-  register, from the bank's reset-sweep flag through the claim readies and the claim port's
-  round robin in the CSR channel (31 levels).
-* Bring-up: the notifier's enable (from the AXI master's timeout register, 9 gate levels,
-  arriving at 541 ps) +459.0 ps, the cluster gates' +589.1 ps, the file bank's (6 levels, from
-  the ingress's set register) +652.2 ps; the worst register-to-register path +776.1 ps (the
-  APLIC's domain write register to its ``msi_pend`` registers, 23 levels).
-
-Clock-gate cell. With ``ESK_ASAP7_MACROS`` (the flow's define) ``esk_clk_gate`` is the
-platform's integrated clock-gate cell ``ICGx2_ASAP7_75t_R``, so the timer checks each enable
-against the rising edge with the cell's clock-gating setup (about 54 ps) instead of the
-behavioural latch's falling edge, and clock-tree synthesis sees a clock gate. ``make synth
-CONFIG=bringup`` after that mapping and the power controller's always-on sleep state (the
-CSR channel's latest changes not included; the table above and tensor-array not rerun):
-56,558 cells, 8,292.4 um2, 11,249 flops, the three cells ``i_gate_bank``, ``i_gate_notifier``
-and ``gen_cluster_gate[0].i_gate`` in the netlist, worst setup slack fabric +712.0 ps, hart
-+902.0 ps, always-on +4,866.2 ps, no failing endpoint; the enables' clock-gating checks
-+1,451.3 ps (notifier), +1,562.7 ps (cluster), +1,639.8 ps (file bank), measured with
-OpenSTA's ``report_checks`` on that netlist at the slow corner.
-
-Before the clock requests were built from registered terms, the file bank's enable at
-tensor-array (22 logic levels, through the claim port's arbitration) borrowed time (slack
-0.0 ps reported) and the notifier's (a configuration-write pulse of the APLIC) had +80.6 ps.
-The always-on slack is that of the output delays.
+output port of the block. Each configuration fails the unit check of ``make synth`` on three
+paths from a unit input to a unit output (the README's known issues): the CSR channel's
+``claim_ready_i`` to ``claim_req_o`` and ``claim_req_valid_o`` (-885.0 and -518.1 ps at
+tensor-array, -286.2 and -148.0 ps at bring-up) and the IDC's register ready (``req_i`` to
+``req_ready_o``, -313.1 ps at tensor-array; ``src_cfg_wr_valid_i`` to ``req_ready_o``,
+-214.1 ps at bring-up). The worst fabric path of the block at tensor-array ends at the file
+bank's claim holding register (+161.6 ps); at bring-up it is an AXI register slice's W input
+(+687.2 ps). A light-idle clock gate's enable is checked against the platform's integrated
+clock-gate cell (``ICGx2_ASAP7_75t_R``, which ``esk_clk_gate`` is with the flow's define
+``ESK_ASAP7_MACROS``); the file bank's and the notifier's requests are built from registered
+terms (unit pages, section "Clock request"), the clusters' are the CSR channel's requests.
 
 Per unit (top-level instance):
 
 ========================  ========  =======  =======  ========  =======  =======  =======
 instance                  T area    T cells  T flops  T macros  B area   B cells  B flops
 ========================  ========  =======  =======  ========  =======  =======  =======
-``i_imsic_axi_slice``     489.9     3,403    729      0         489.9    3,403    729
-``i_aplic_axi_slice``     489.9     3,403    729      0         489.9    3,403    729
+``i_imsic_axi_slice``     489.3     3,404    729      0         489.9    3,403    729
+``i_aplic_axi_slice``     489.3     3,404    729      0         489.9    3,403    729
 ``i_msi_axi_slice``       265.0     1,870    379      0         265.0    1,870    379
-``i_msi_ingress``         1,012.0   6,841    1,284    0         451.3    3,173    561
-``i_file_bank``           15,543.7  34,001   4,868    16        1,780.6  12,232   2,319
-``i_top_identity``        9,725.6   79,353   8,300    0         131.5    923      179
-``i_csr_channel``         13,051.5  96,043   12,842   0         656.0    4,274    915
-``i_gateway``             6,247.0   36,729   10,262   0         412.1    2,447    662
-``i_aplic``               9,914.6   66,819   11,734   2         1,721.4  11,624   2,395
-``i_idc``                 4,857.9   41,620   3,108    0         471.2    3,480    522
-``i_msi_notifier``        5,072.4   38,659   4,228    0         758.0    5,313    953
-``i_delivery_router``     186.7     1,201    278      0         162.2    1,036    235
-``i_axi_master``          859.6     6,207    1,134    0         220.8    1,550    286
-``i_power``               129.2     736      230      0         72.9     432      124
-``i_csp``                 187.4     1,248    234      0         172.4    1,146    226
-top level, synchronizers  2.3       14       4        0         2.3      14       4
+``i_msi_ingress``         1,313.5   8,997    1,652    0         503.1    3,488    609
+``i_file_bank``           13,039.9  36,999   4,490    24        1,868.5  13,513   2,147
+``i_top_identity``        9,974.4   82,427   8,303    0         134.6    958      180
+``i_csr_channel``         8,684.8   62,827   8,962    0         411.2    2,685    585
+``i_gateway``             5,640.2   32,174   9,750    0         370.0    2,175    630
+``i_aplic``               10,641.8  74,826   11,739   2         1,831.4  12,810   2,398
+``i_idc``                 5,258.8   46,842   2,739    0         468.3    3,534    485
+``i_msi_notifier``        6,378.7   47,521   6,098    0         933.0    6,510    1,203
+``i_delivery_router``     186.4     1,200    278      0         162.3    1,035    235
+``i_axi_master``          1,579.4   11,665   2,068    0         392.3    2,867    520
+``i_power``               166.8     926      306      0         84.7     498      147
+``i_csp``                 185.4     1,226    235      0         185.9    1,232    227
+top level, synchronizers  3.5       29       4        0         2.7      21       4
 ========================  ========  =======  =======  ========  =======  =======  =======
 
 T: tensor-array, B: bring-up; areas in square micrometres. The instances are the three AXI
 port register slices, then the units in build order (architecture specification, section
-"Units"); the last row holds the top level's own cells and its reset and Q-channel
-synchronizers.
+"Units"); the last row holds the top level's own cells and its two reset synchronizers.
 
 How to read the figures: they are before placement (no wire delay, ideal clocks), and every unit
 is optimized on its own, so an input that the top level ties off is not propagated into the unit
-(a unit's input that is constant at the top is not simplified inside the unit). The file bank's area is dominated by its 16 SRAM macros; the
-top-identity engine and the CSR channel scale with the 192 files and 32 harts of tensor-array.
+(a unit's input that is constant at the top is not simplified inside the unit). The file bank's
+area is dominated by its 24 SRAM macros; the top-identity engine and the CSR channel scale with
+the 192 files and 32 harts of tensor-array.
 
 Layout
 ======
 
 ``make pnr`` (not in CI; hours) runs the OpenROAD flow scripts' floorplan, placement, clock-tree
 synthesis, global and detailed routing and final report on ASAP7 for the bring-up
-configuration, with ``syn/config.mk`` and ``syn/esk_aia.sdc``. The whole bring-up block (56,596
+configuration, with ``syn/config.mk`` and ``syn/esk_aia.sdc``. The whole bring-up block (60,002
 cells after synthesis) is past the 40,000 cells whose detailed route fits a 24 GB machine, so it
 is laid out unit by unit: ``syn/pnr.sh`` runs the flow's synthesis of the whole block (the one of
 ``make synth CONFIG=bringup``), cuts each unit's module out of that netlist and lays it out
@@ -921,7 +896,9 @@ same parameters, the MSI master's has no read channels). The top level's own cel
 synchronizers and four gates) are not laid out.
 
 Settings (``syn/config.mk``, ``syn/pnr.sh``): 35% core utilization, placement density 0.50, four
-threads (``PNR_CORES``), every other setting the flow's default for ASAP7. Timing at the slow
+threads (``PNR_CORES``), hold repair to a 10 ps margin (``HOLD_SLACK_MARGIN``: the detailed
+route's extracted parasitics, which no later step repairs, cost repaired port paths up to about
+2 ps), every other setting the flow's default for ASAP7. Timing at the slow
 corner (WC: SS, 0.63 V, 100 C) and the fast corner (BC: FF, 0.77 V, 25 C), each with the SRAM
 macros' Liberty files added; setup and hold are read at both. The platform's fakeram macro
 models have one typical operating point only (0.70 V, 25 C) and delay tables that do not depend
