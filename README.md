@@ -280,24 +280,18 @@ as its own module, then static timing at the slow corner before placement: ideal
 delay), fabric 2000 ps, hart 2222 ps, always-on 10000 ps, half-period input and output delays on
 every port (`syn/esk_aia.sdc`). `make synth` also times every unit alone with the same SDC (make
 pnr's view) and fails on a path from a unit input to a unit output. The per-unit breakdown is in
-the integration guide, section "Synthesized area and timing".
+the integration guide, section "Synthesized area and timing". Both rows are of the design at
+commit a9deda8, the commit of the layout and gate-level runs below.
 
 | configuration | design | area | cells | flops | SRAM macros | worst setup slack, fabric / hart / always-on | make target |
 |---------------|--------|------|-------|-------|-------------|----------------------------------------------|-------------|
-| tensor | 5cd81c3, before this release's last changes | 71,461.1 um2 | 444,231 | 63,846 | 18: 16 x 256x64, 2 x 256x32 | +207.0 / +795.0 / +4834.4 ps | `make synth CONFIG=tensor` |
-| bringup | 3d05839, the design as it is but the last test and document changes | 8,590.2 um2 | 59,963 | 11,206 | none | +712.0 / +814.3 / +4854.0 ps | `make synth CONFIG=bringup` |
+| tensor | a9deda8 | 64,297.2 um2 | 416,337 | 58,461 | 26: 24 x 128x64, 2 x 256x32 | +161.6 / +756.1 / +4811.5 ps | `make synth CONFIG=tensor` |
+| bringup | a9deda8 | 8,592.8 um2 | 60,002 | 11,207 | none | +687.2 / +801.6 / +4826.5 ps | `make synth CONFIG=bringup` |
 
 Neither configuration has a failing endpoint or a path from a block input to a block output.
-At bring-up `make synth` fails on its unit check: three paths from a unit input to a unit output
-remain (known issues). The tensor-array row is of the design before this release's last RTL
-changes (the notifier's registered commit, the CSR channel's reduced state, the file bank's RAM
-layout, the gateway's registered modes, the unit-boundary changes); the design as it is has not
-been synthesized at tensor-array. Its worst fabric path (+207.0 ps) ends at a file bank claim
-holding register (through the claim readies and the claim port's round robin). Unit-alone
-syntheses at tensor-array of this release's changes (through a wrapper, not a make target):
-the CSR channel 13,197.7 um2 before, 8,838.1 um2 after (96,957 and 64,359 cells); the gateway
-6,246.2 and 5,640.0 um2; the file bank's macros 16 x fakeram_256x64 (11,235.8 um2, LEF sizes)
-before and 24 x fakeram7_128x64 (8,667.6 um2) after, every RAM word addressed.
+At both configurations `make synth` fails on its unit check: three paths from a unit input to a
+unit output remain (known issues). The worst fabric path at tensor-array (+161.6 ps) ends at a
+file bank claim holding register (through the claim readies and the claim port's round robin).
 
 Layout (`make pnr`, outside CI): the bring-up configuration (about 60,000 cells after synthesis,
 past the requirements' 40,000 for a whole-block run) unit by unit on ASAP7 with the stock
@@ -328,12 +322,12 @@ request) and the IDC's (its register port's ready), which `make synth` still rep
 issues); the ingress bank queues are now inside the MSI ingress. The file bank's and IDC's run
 times are of a machine shared with other work; the file bank's report images failed on a full
 disk after the final report was written, so its time record is incomplete.
-Gate level (`make gate`, outside CI, run on the design before this release's last changes):
-the `make synth CONFIG=bringup` netlist with the platform's cell models in Icarus leaves an all-X
-reset with every control output known at every fabric and hart edge after reset release, and a
-directed smoke test (MSIs to a machine, a supervisor and a guest file with their lines, topei
-and claims; a wired edge through the root domain in MSI mode and its claim; a Q-channel quiesce;
-an MSI after it) passes with expected values typed from the register specification.
+Gate level (`make gate`, outside CI, on the design at commit a9deda8): the `make synth
+CONFIG=bringup` netlist with the platform's cell models in Icarus leaves an all-X reset with
+every control output known at every fabric and hart edge after reset release, and a directed
+smoke test (MSIs to a machine, a supervisor and a guest file with their lines, topei and claims;
+a wired edge through the root domain in MSI mode and its claim; a Q-channel quiesce; an MSI
+after it) passes with expected values typed from the register specification.
 
 ## Known issues
 
@@ -383,13 +377,11 @@ fail on it.
   IDC port's ready rules need a configuration pulse of the same cycle on the ready). The
   platform's SRAM macro libraries exist only at the typical corner.
 - Area: the project's goal of at most 0.3 um2 per interrupt identity for the whole block at
-  tensor-array (about 29,400 um2) is not met. Best measured figure: 71,461.1 um2 (0.73 um2 per
-  identity, `make synth CONFIG=tensor` on the design before this release's area changes); the
-  changes since (CSR channel -4,360 um2, file bank macros -2,568 um2, gateway -606 um2, each
-  measured alone) put the block near 64,000 um2 (about 0.65), an estimate, not a synthesis.
+  tensor-array (about 29,400 um2) is not met. Best measured figure: 64,297.2 um2 (0.66 um2 per
+  identity, `make synth CONFIG=tensor` at commit a9deda8).
   Left: the gateway's fabric-to-always-on crossings are two-flop synchronizer banks on held
   values (8 flops a source, 4,102 at tensor-array; the common cells have no held-payload crossing
-  with capture registers, which would halve them); the top-identity engine (9,939.6 um2 alone)
+  with capture registers, which would halve them); the top-identity engine (9,974.4 um2)
   keeps a registered threshold-filtered top identity and the line logic per file; the APLIC
   holds 23 flops a source (4,185 um2 of reset flops at tensor-array), the IDC's eligibility
   summary scales with sources times IDCs. First attempt.
