@@ -946,11 +946,11 @@ unit (runs of uncovered line and branch points in one file) and the ``COV_HOLES`
 the most untoggled points of each unit (ports first), and writes the sources annotated by
 ``verilator_coverage --annotate`` to ``build/coverage/annotate``.
 
-Figures with toggle and state machine coverage, measured at bring-up on the design of commit
-5cd81c3 (the RTL of main since) with ``make test CONFIG=bringup JOBS=2`` (265 runs, 235 of them
-with a coverage file, all passed) and then ``make coverage``: lines 99.8% (1,007 of 1,009),
-branches 99.4% (940 of 946), toggles 94.8% (78,734 of 83,024: above the 90% floor, below the
-95% goal), 670 of 676 cover bins hit. Per unit:
+Figures with toggle and state machine coverage, measured at bring-up on the design of commit 5cd81c3
+(an earlier design than main's) with ``make test CONFIG=bringup JOBS=2`` (265 runs, 235 of them with
+a coverage file, all passed) and then ``make coverage``: lines 99.8% (1,007 of 1,009), branches
+99.4% (940 of 946), toggles 94.8% (78,734 of 83,024: above the 90% floor, below the 95% goal), 670
+of 676 cover bins hit. Per unit:
 
 =================  ===========  ===========  ===========  ==============
 unit               lines        branches     toggles      ports (toggle)

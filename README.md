@@ -207,8 +207,8 @@ transactions (the scoreboard's comparisons with the reference model) and the mis
 
 Cycle counts printed by `make test` (the `PERF` lines of the test `perf`, `dv/perf/tb_aia_perf.sv`,
 at tensor-array, worst case over its repetitions and seeds 1 to 3), against the requirements'
-targets. The rows of `perf` and `perf_loaded` are of the design as it is (the fresh-clone CI
-run before landing); the other rows are of the design before this release's last changes
+targets. The rows of `perf` and `perf_loaded` are of the design before the quiesce
+acknowledge's flop (the last complete fresh-clone CI run); the other rows are of the design before this release's last changes
 unless a row says otherwise. Fabric clock 2.0 ns, hart clock 2.22 ns in that test. The direct-delivery rows come
 from the top-level test idc_perf (worst of 8 repetitions per seed; the hart clock follows the
 seed) and from the IDC unit testbench tb_esk_idc (in fabric cycles at the IDC's ports), and have
@@ -266,7 +266,7 @@ hart's files, 17,996 CSR accesses judged by the strict line rule), on the design
 the previous release.
 
 Coverage (`make coverage` after `make test` of both configurations, in `bash .ci/run` of the
-design as it is but this README; test plan, section "Coverage"; line, branch and toggle coverage
+design before the quiesce acknowledge's flop; test plan, section "Coverage"; line, branch and toggle coverage
 from the unit testbenches of both configurations and the top-level tests at bring-up,
 covergroups from the top-level tests of both, the state machines by covergroups over every state
 register): RTL lines 99.9% (1,053 of 1,054 points), branches 99.7% (963 of 966) and toggles 95.4%
@@ -293,35 +293,43 @@ At both configurations `make synth` fails on its unit check: three paths from a 
 unit output remain (known issues). The worst fabric path at tensor-array (+161.6 ps) ends at a
 file bank claim holding register (through the claim readies and the claim port's round robin).
 
-Layout (`make pnr`, outside CI): the bring-up configuration (about 60,000 cells after synthesis,
-past the requirements' 40,000 for a whole-block run) unit by unit on ASAP7 with the stock
-OpenROAD flow scripts, each unit cut from the whole block's netlist and constrained by
-`syn/esk_aia.sdc` (half-period delays on its ports against their own clocks), 35% utilization,
-placement density 0.50, 2 to 4 threads, timed at the slow (WC) and fast (BC) corners with the
-macro libraries at both. The units ran on two designs: the design at 5cd81c3 (before this
-release's last changes) and the design as it is (its APLIC and notifier are unchanged since
-5392be3, its register slice and control and status page since 5cd81c3).
+Layout (`make pnr`, outside CI, on the design at commit a9deda8): the bring-up configuration
+(60,002 cells after synthesis, past the requirements' 40,000 for a whole-block run) unit by unit
+on ASAP7 with the stock OpenROAD flow scripts, each unit cut from the whole block's netlist and
+constrained by `syn/esk_aia.sdc` (half-period delays on its ports, measured from the clock at a
+reference flop of the unit, minimum delays of 25 ps either way of it, a BUFx2 driving cell and a
+3.898 fF load; integration guide, sections "Timing constraints" and "Layout"), 35% utilization,
+placement density 0.50, hold repair to a 10 ps margin, 2 or 3 threads, timed at the slow (WC)
+and fast (BC) corners with the macro libraries at both. The units ran as `make pnr
+PNR_UNITS=...` in three to five invocations side by side on one build of the netlist; the
+APLIC and the IMSIC register slice were laid out a second time after the out-of-memory killer
+stopped their first detailed route (other work shared the machine), and the table gives the
+second runs. Times are of a machine shared with those runs.
 
-| unit | design | routed nets | DRC | worst setup, WC / BC | worst hold, WC / BC | time, peak memory |
-|------|--------|-------------|-----|----------------------|---------------------|-------------------|
-| aplic | as it is (5392be3) | 14,520 of 14,520 | 0 | +359.0 / +712.5 ps | +72.6 / +30.6 ps | 42 min, 5.4 GB |
-| msi_notifier | as it is (5392be3) | 7,153 of 7,153 | 0 | +284.6 / +672.0 ps | +57.3 / +25.2 ps | 29 min, 3.3 GB |
-| imsic_axi_slice | as it is (5cd81c3) | 4,362 of 4,362 | 0 | +600.7 / +812.2 ps | +84.7 / +38.6 ps | 22 min, 2.0 GB |
-| csp | as it is (5cd81c3) | 1,638 of 1,638 | 0 | +383.1 / +726.8 ps | +82.5 / +36.4 ps | 7 min, 1.5 GB |
-| file_bank | 5cd81c3 | 13,219 of 13,219 | 0 | -250.3 / -117.2 ps (2 endpoints: rescan_req_i to rescan_ready_o) | +93.4 / +41.8 ps | about 2 h, 5.3 GB (detailed route) |
-| idc | 5cd81c3 | 4,054 of 4,054 | 0 | -234.8 / -108.6 ps (1 endpoint: dom_cfg_wr_i to req_ready_o) | +67.8 / +31.1 ps | 81 min, 2.0 GB |
-| msi_ingress | 5cd81c3 | 3,568 of 3,568 | 0 | +461.5 / +757.7 ps | +81.1 / +37.0 ps | 16 min, 3.1 GB |
-| msi_ingress_bank_q | 5cd81c3 | 345 of 345 | 0 | -203.4 / -94.8 ps (23 endpoints: push_req_i to push_ready_o) | +105.9 / +51.4 ps | 8 min, 1.2 GB |
-| axi_master | 5cd81c3 | 3,209 of 3,209 | 0 | +265.5 / +656.1 ps | +99.9 / +43.6 ps | 21 min, 1.8 GB |
-| power, gateway, csr_channel, top_identity, delivery_router | cddd9cc, earlier | all routed | 0 | power, top_identity pass; gateway -331.3, csr_channel -168.1, delivery_router -114.8 ps on unit input-to-output paths | all positive | 11 to 22 min |
+| unit | routed nets | DRC | worst setup, WC / BC | worst hold, WC / BC | worst port hold at BC, from inputs / to outputs | time, peak memory |
+|------|-------------|-----|----------------------|---------------------|--------------------------------------------------|-------------------|
+| aplic | 14,987 of 14,987 | 0 | +144.0 / +570.8 ps | +47.3 / +7.4 ps | +7.4 / +31.4 ps | 88 min, 5.3 GB |
+| msi_notifier | 7,801 of 7,801 | 0 | +132.9 / +584.5 ps | +51.6 / +7.6 ps | +7.6 / +36.7 ps | 30 min, 3.3 GB |
+| imsic_axi_slice | 4,875 of 4,875 | 0 | +474.9 / +751.9 ps | +47.7 / +8.0 ps | +8.0 / +37.9 ps | 26 min, 2.0 GB |
+| csp | 1,981 of 1,981 | 0 | +342.0 / +691.0 ps | +49.1 / +7.3 ps | +7.3 / +35.2 ps | 31 min, 1.6 GB |
+| file_bank | 13,046 of 13,046 | 0 | +35.7 / +513.3 ps | +19.4 / -1.1 ps (1 endpoint: rst_ni to bank 0 i_set1_queue.rd_ptr_q RESETN) | -1.1 / +36.1 ps | 63 min, 5.2 GB |
+| idc | 4,304 of 4,304 | 0 | -251.9 / -116.0 ps (1 endpoint: src_cfg_wr_valid_i to req_ready_o) | +27.6 / -13.2 ps (1 endpoint: req_i to req_ready_o) | -13.2 / -13.2 ps | 19 min, 2.3 GB |
+| msi_ingress | 4,247 of 4,247 | 0 | +252.7 / +657.2 ps | +36.1 / +4.4 ps | +4.4 / +39.6 ps | 20 min, 2.4 GB |
+| axi_master | 3,351 of 3,351 | 0 | +353.5 / +689.0 ps | +44.8 / +8.4 ps | +8.4 / +38.7 ps | 18 min, 2.1 GB |
+| power | 793 of 793 | 0 | +678.5 / +849.1 ps | +46.2 / +7.8 ps | +7.8 / +36.4 ps | 10 min, 1.3 GB |
+| gateway | 3,606 of 3,606 | 0 | +448.1 / +760.9 ps | +48.3 / +8.0 ps | +8.0 / +37.9 ps | 33 min, 2.0 GB |
+| csr_channel | 3,905 of 3,905 | 0 | -280.9 / -131.3 ps (10 endpoints: claim_ready_i to claim_req_o) | +43.0 / +6.8 ps | +6.8 / +30.6 ps | 24 min, 2.2 GB |
+| top_identity | 1,371 of 1,371 | 0 | +508.9 / +781.0 ps | +41.8 / +4.8 ps | +4.8 / +34.5 ps | 13 min, 1.5 GB |
+| delivery_router | 1,471 of 1,471 | 0 | +478.2 / +755.6 ps | +45.5 / +6.9 ps | +6.9 / +35.8 ps | 13 min, 1.5 GB |
 
-The four units laid out on the design as it is pass every check of make pnr. Every failing
-endpoint of the older layouts is on a path from a unit input through logic to a unit output; in
-the design as it is those paths are gone except the CSR channel's (claim_ready_i to the claim
-request) and the IDC's (its register port's ready), which `make synth` still reports (known
-issues); the ingress bank queues are now inside the MSI ingress. The file bank's and IDC's run
-times are of a machine shared with other work; the file bank's report images failed on a full
-disk after the final report was written, so its time record is incomplete.
+Ten units pass every check of make pnr. Three fail, each on one path (known issues): the CSR
+channel's and the IDC's paths from a unit input through logic to a unit output (setup, and at
+the IDC hold at the fast corner as well: the input may change 25 ps before the reference and
+the output must hold until 25 ps after it, so the path needs 50 ps of delay that setup does not
+leave), and the file bank's synchronized reset input into one flop's reset pin (removal at the
+fast corner, -1.1 ps after the detailed route's parasitics). The platform's SRAM macro libraries
+exist only at the typical corner; the bring-up configuration has no macro.
+
 Gate level (`make gate`, outside CI, on the design at commit a9deda8): the `make synth
 CONFIG=bringup` netlist with the platform's cell models in Icarus leaves an all-X reset with
 every control output known at every fabric and hart edge after reset release, and a directed
@@ -361,21 +369,19 @@ fail on it.
   claim port per bank would still leave about 15 H, and 8 H needs a file bank that captures
   several claims of one bank in one cycle and a top-identity engine that takes several claim
   notices a cycle (hart CSR channel unit page, section "Claim sequence and atomicity").
-- make pnr (the bring-up configuration, unit by unit): not every unit has been laid out on the
-  design as it is. The APLIC, the notifier, the IMSIC register slice and the control and status
-  page pass every check there; the file bank, IDC, MSI ingress and AXI MSI master were laid out
-  on the design at 5cd81c3 (all routed, 0 DRC, hold met; setup failed only on unit input-to-output
-  paths: file bank -250.3 ps, IDC -234.8 ps, the ingress bank queues -203.4 ps), and the power
-  controller, gateway, CSR channel, top-identity engine and delivery router only on an earlier
-  design (gateway -331.3, CSR channel -168.1, delivery router -114.8 ps on such paths). Two
-  unit input-to-output paths remain in the design as it is (`make synth CONFIG=bringup`, each
-  unit alone, slow corner before placement), so make pnr cannot pass yet: the CSR channel's
-  claim_ready_i to claim_req_o and claim_req_valid_o (-234.8 / -117.5 ps; a claim goes only to a
-  bank ready in its cycle, and the file bank's claim ready can fall without a claim; removing it
-  needs the file bank's claim ready to fall only on a capture, hart CSR channel unit page,
-  section "Unit-boundary paths") and the IDC's src_cfg_wr_valid_i to req_ready_o (-182.2 ps; the
-  IDC port's ready rules need a configuration pulse of the same cycle on the ready). The
-  platform's SRAM macro libraries exist only at the typical corner.
+- make pnr (the bring-up configuration, unit by unit, commit a9deda8): three of the thirteen
+  units fail, so make pnr does not pass. Two unit input-to-output paths remain (also reported by
+  `make synth` at both configurations, each unit alone): the CSR channel's claim_ready_i to
+  claim_req_o and claim_req_valid_o (after layout -280.9 / -131.3 ps setup at WC / BC, 10
+  endpoints; a claim goes only to a bank ready in its cycle, and the file bank's claim ready can
+  fall without a claim; removing it needs the file bank's claim ready to fall only on a capture,
+  hart CSR channel unit page, section "Unit-boundary paths") and the IDC's register ready
+  (src_cfg_wr_valid_i to req_ready_o -251.9 / -116.0 ps setup, and req_i to req_ready_o -13.2 ps
+  hold at BC; the IDC port's ready rules need a configuration pulse of the same cycle on the
+  ready). The file bank misses removal at BC by 1.1 ps on one flop (rst_ni into
+  i_set1_queue.rd_ptr_q of bank 0): the hold repair's 10 ps margin was used up by the detailed
+  route's parasitics on the reset tree, and no step repairs after it. The platform's SRAM macro
+  libraries exist only at the typical corner.
 - Area: the project's goal of at most 0.3 um2 per interrupt identity for the whole block at
   tensor-array (about 29,400 um2) is not met. Best measured figure: 64,297.2 um2 (0.66 um2 per
   identity, `make synth CONFIG=tensor` at commit a9deda8).
@@ -406,18 +412,18 @@ fail on it.
   survives since the rescan issue offers reads only to banks that take them; it is proved
   equivalent under that rule at the bring-up configuration only (`make formal`; at
   tensor-array the proof had not finished after 10 minutes).
-- CI (`bash .ci/run` in a fresh clone of the design as it is but this README, 8 cores) took
-  2,676 s (45 minutes) against the requirements' aim of half an hour: `make test` 2,056 s (505
-  runs, 39 builds; the builds 4,585 s and the runs 7,858 s in all; bring-up toggle coverage and
-  the tensor-array shards added this release), with `make lint` (88 s), `make elab` (79 s) and
-  `make formal` (28 s, 24 proofs) beside it, then `make mutants` 609 s (26 killed, 2 proved
-  equivalent, 2 waived) and `make coverage` (11 s). Other work shared the machine during that
-  run: the seven tensor-array perf scenario tests failed their build there (the compiler killed
-  out of memory) and passed when run again alone (`make test CONFIG=tensor`, same seeds:
-  11 passed, the 5 runs of perf_pat_bursts and perf_claim_all failing as listed); its coverage
-  stage failed on the seven misses now listed above. `make test` was not shortened: item by
-  item the runner's time budget (-j counted in the CPU slots, mutants overlapping the test runs,
-  one tensor-array build for perf) is not done.
+- CI (`bash .ci/run` in a fresh clone of the design before the quiesce acknowledge's flop, 8 cores)
+  took 2,676 s (45 minutes) against the requirements' aim of half an hour: `make test` 2,056 s (505
+  runs, 39 builds; the builds 4,585 s and the runs 7,858 s in all; bring-up toggle coverage and the
+  tensor-array shards added this release), with `make lint` (88 s), `make elab` (79 s) and `make
+  formal` (28 s, 24 proofs) beside it, then `make mutants` 609 s (26 killed, 2 proved equivalent, 2
+  waived) and `make coverage` (11 s). Other work shared the machine during that run: the seven
+  tensor-array perf scenario tests failed their build there (the compiler killed out of memory) and
+  passed when run again alone (`make test CONFIG=tensor`, same seeds: 11 passed, the 5 runs of
+  perf_pat_bursts and perf_claim_all failing as listed); its coverage stage failed on the seven
+  misses now listed above. `make test` was not shortened: item by item the runner's time budget (-j
+  counted in the CPU slots, mutants overlapping the test runs, one tensor-array build for perf) is
+  not done.
 - A claim whose answer the hart took within about four fabric cycles before an asynchronous
   reset of its cluster (rst_hart_ni) is rolled back anyway: the identity is pending again and is
   delivered a second time, never lost (a stated limit: the hart is being reset and cannot have
