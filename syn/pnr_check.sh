@@ -18,6 +18,21 @@ check_fail() {
   [[ $status -lt $code ]] && status=$code
 }
 
+# check_slack <corner> <label> <column text> <slack ps> <failing endpoints> <start> <end>:
+# prints one figure of esk_pnr.rpt; fails on a missing figure or a negative slack.
+check_slack() {
+  local corner=$1 label=$2 columns=$3 slack=$4 failing=$5 start=$6 end=$7
+  if [[ ! $slack =~ ^-?[0-9]+(\.[0-9]+)?$ || ! $failing =~ ^[0-9]+$ ]]; then
+    check_fail 2 "$corner $label: no path or no figure ('$slack' '$failing')"
+    return
+  fi
+  printf '  %s %s %10s ps %6s failing  %s -> %s\n' "$corner" "$columns" "$slack" "$failing" \
+    "$start" "$end"
+  if [[ $slack == -* || $failing -ne 0 ]]; then
+    check_fail 1 "$corner $label slack $slack ps, $failing failing endpoints"
+  fi
+}
+
 [[ $# -eq 0 ]] && { echo "usage: syn/pnr_check.sh <run directory> ..." >&2; exit 2; }
 for work in "$@"; do
   module=$(basename "$work")
@@ -51,15 +66,8 @@ for work in "$@"; do
       continue
     fi
     while read -r _ _ clk check slack failing start end; do
-      if [[ ! $slack =~ ^-?[0-9]+(\.[0-9]+)?$ || ! $failing =~ ^[0-9]+$ ]]; then
-        check_fail 2 "$corner $clk $check: no path or no figure ('$slack' '$failing')"
-        continue
-      fi
-      printf '  %s %-14s %-5s %10s ps %6s failing  %s -> %s\n' "$corner" "$clk" "$check" \
-        "$slack" "$failing" "$start" "$end"
-      if [[ $slack == -* || $failing -ne 0 ]]; then
-        check_fail 1 "$corner $clk $check slack $slack ps, $failing failing endpoints"
-      fi
+      check_slack "$corner" "$clk $check" "$(printf '%-14s %-5s' "$clk" "$check")" "$slack" \
+        "$failing" "$start" "$end"
     done <<<"$lines"
   done
   for corner in WC BC; do
@@ -69,15 +77,8 @@ for work in "$@"; do
       continue
     fi
     while read -r _ _ kind slack failing start end; do
-      if [[ ! $slack =~ ^-?[0-9]+(\.[0-9]+)?$ || ! $failing =~ ^[0-9]+$ ]]; then
-        check_fail 2 "$corner port hold $kind: no path or no figure ('$slack' '$failing')"
-        continue
-      fi
-      printf '  %s port hold %-12s %10s ps %6s failing  %s -> %s\n' "$corner" "$kind" \
-        "$slack" "$failing" "$start" "$end"
-      if [[ $slack == -* || $failing -ne 0 ]]; then
-        check_fail 1 "$corner port hold $kind slack $slack ps, $failing failing endpoints"
-      fi
+      check_slack "$corner" "port hold $kind" "$(printf 'port hold %-12s' "$kind")" "$slack" \
+        "$failing" "$start" "$end"
     done <<<"$lines"
   done
   elapsed=$(sed -n 's/^.*Elapsed (wall clock) time (h:mm:ss or m:ss): //p' "$work/time.log" \

@@ -12,6 +12,28 @@
 #     syn/esk_aia.sdc), with the failing endpoint count;
 #   esk-report-done at the end.
 
+# The worst of a list of timing paths as the list {<slack ps> <startpoint> <endpoint>}, or
+# {none - -} for an empty list. Slack is printed to 0.1 ps: a slack above -0.05 ps prints as 0.0 and is
+# not counted as failing (OpenSTA reports a path that borrows time at a latch, here a clock
+# gate's enable latch, with a slack of zero up to rounding).
+proc esk_worst_path {paths} {
+  set worst none
+  set start -
+  set end -
+  foreach pe $paths {
+    set slack [expr {[$pe slack] * 1e12}]
+    if {$worst eq "none" || $slack < $worst} {
+      set worst $slack
+      set start [get_full_name [get_property $pe startpoint]]
+      set end [get_full_name [$pe pin]]
+    }
+  }
+  if {$worst ne "none"} {
+    set worst [format %.1f [expr {$worst > -0.05 && $worst < 0.0 ? 0.0 : $worst}]]
+  }
+  return [list $worst $start $end]
+}
+
 set out [open $::env(REPORTS_DIR)/esk_pnr.rpt w]
 set to_route 0
 set routed 0
@@ -33,26 +55,12 @@ puts $out "esk-recovery-removal $::sta_recovery_removal_checks_enabled"
 foreach corner $::env(CORNERS) {
   foreach clk [all_clocks] {
     foreach {check delay} {setup max hold min} {
-      set worst none
-      set path "- -"
-      foreach pe [find_timing_paths -path_delay $delay -corner $corner -to $clk \
-          -group_path_count 1 -endpoint_path_count 1 -sort_by_slack] {
-        set slack [expr {[$pe slack] * 1e12}]
-        if {$worst eq "none" || $slack < $worst} {
-          set worst $slack
-          set path "[get_full_name [get_property $pe startpoint]] [get_full_name [$pe pin]]"
-        }
-      }
-      # Slack is printed to 0.1 ps: a slack above -0.05 ps prints as 0.0 and is not counted as
-      # failing (OpenSTA reports a path that borrows time at a latch, here a clock gate's
-      # enable latch, with a slack of zero up to rounding).
+      lassign [esk_worst_path [find_timing_paths -path_delay $delay -corner $corner -to $clk \
+          -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]] worst start end
       set failing [llength [find_timing_paths -path_delay $delay -corner $corner -to $clk \
           -group_path_count 1000000 -endpoint_path_count 1 -unique_paths_to_endpoint \
           -slack_max -0.05e-12]]
-      if {$worst ne "none"} {
-        set worst [format %.1f [expr {$worst > -0.05 && $worst < 0.0 ? 0.0 : $worst}]]
-      }
-      puts $out "esk-slack $corner [get_name $clk] $check $worst $failing $path"
+      puts $out "esk-slack $corner [get_name $clk] $check $worst $failing $start $end"
     }
   }
 }
@@ -60,26 +68,17 @@ foreach corner $::env(CORNERS) {
 foreach corner $::env(CORNERS) {
   foreach {kind args} [list from-inputs [list -from [all_inputs -no_clocks]] \
       to-outputs [list -to [all_outputs]]] {
-    set worst none
-    set path "- -"
     set paths [find_timing_paths -path_delay min -corner $corner {*}$args \
         -group_path_count 1000000 -endpoint_path_count 1 -unique_paths_to_endpoint \
         -sort_by_slack]
     set failing 0
     foreach pe $paths {
-      set slack [expr {[$pe slack] * 1e12}]
-      if {$slack <= -0.05} {
+      if {[$pe slack] * 1e12 <= -0.05} {
         incr failing
       }
-      if {$worst eq "none" || $slack < $worst} {
-        set worst $slack
-        set path "[get_full_name [get_property $pe startpoint]] [get_full_name [$pe pin]]"
-      }
     }
-    if {$worst ne "none"} {
-      set worst [format %.1f [expr {$worst > -0.05 && $worst < 0.0 ? 0.0 : $worst}]]
-    }
-    puts $out "esk-port-hold $corner $kind $worst $failing $path"
+    lassign [esk_worst_path $paths] worst start end
+    puts $out "esk-port-hold $corner $kind $worst $failing $start $end"
   }
 }
 puts $out "esk-report-done"
