@@ -450,9 +450,11 @@ module esk_aplic #(
   assign dom_dm_o       = dom_dm;
   assign idle_o         = axi_idle & regs_idle;
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_aplic %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_aplic %m: illegal configuration: %s", CfgError);
     end
     if ($bits(
             idc_req_o.idc

@@ -437,9 +437,11 @@ module esk_aplic_axi #(
   assign acc_wdata_o = half_q ? wdata_q[63:32] : wdata_q[31:0];
   assign idle_o      = state_q == StIdle;
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_aplic_axi %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_aplic_axi %m: illegal configuration: %s", CfgError);
     end
     if (AxiDataW != 64) begin
       $fatal(1, "esk_aplic_axi %m: the APLIC slave is 64 bits wide");

@@ -118,9 +118,11 @@ module esk_aplic_decode #(
 
   assign reg_o = cls;
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_aplic_decode %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_aplic_decode %m: illegal configuration: %s", CfgError);
     end
     if (NumWords > 32) begin
       $fatal(1, "esk_aplic_decode %m: at most 1023 sources (32 words of 32)");

@@ -235,9 +235,11 @@ module esk_aplic_dom #(
   assign genmsi_hart_o  = hart_q;
   assign genmsi_eiid_o  = eiid_q;
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_aplic_dom %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_aplic_dom %m: illegal configuration: %s", CfgError);
     end
     if ($bits(
             genmsi_req_o.dom

@@ -148,9 +148,11 @@ module esk_aplic_rdval #(
       ram_rdata_i[7:0]
   )};
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_aplic_rdval %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_aplic_rdval %m: illegal configuration: %s", CfgError);
     end
     if (Cfg.IprioBits < 1 || Cfg.IprioBits > 8) begin
       $fatal(1, "esk_aplic_rdval %m: IprioBits must be 1 to 8");

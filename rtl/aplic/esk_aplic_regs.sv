@@ -487,9 +487,11 @@ module esk_aplic_regs #(
   assign src_cfg_wr_src_o      = SrcW'(idx_q);
   assign idle_o                = state_q == StIdle;
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_aplic_regs %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_aplic_regs %m: illegal configuration: %s", CfgError);
     end
     if (NumWords > 32) begin
       $fatal(1, "esk_aplic_regs %m: at most 1023 sources (32 words of 32)");

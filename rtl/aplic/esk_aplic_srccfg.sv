@@ -226,9 +226,11 @@ module esk_aplic_srccfg #(
 
   assign owned_o = owned;
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_aplic_srccfg %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_aplic_srccfg %m: illegal configuration: %s", CfgError);
     end
   end
 

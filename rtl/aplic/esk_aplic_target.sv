@@ -228,9 +228,11 @@ module esk_aplic_target #(
   assign reg_rdata_o        = ram_rdata;
   assign init_done_o        = ~sweep_q;
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_aplic_target %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_aplic_target %m: illegal configuration: %s", CfgError);
     end
     if (GuardCycles < 1) begin
       $fatal(1, "esk_aplic_target %m: GuardCycles must be at least 1");

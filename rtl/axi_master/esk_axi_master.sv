@@ -375,9 +375,11 @@ module esk_axi_master #(
     end
   end
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_axi_master %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_axi_master %m: illegal configuration: %s", CfgError);
     end
     if (IdxW + 1 > AxiIdW || PoolSize != NumAlt * NumSlots) begin
       $fatal(1, "esk_axi_master %m: the AXI ID pool does not fit the AXI ID space");

@@ -411,9 +411,11 @@ module esk_csp #(
   assign msi_axattr_cache_o = axattr_q.cache;
   assign msi_axattr_qos_o   = axattr_q.qos;
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_csp %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_csp %m: illegal configuration: %s", CfgError);
     end
     if (NumClusters > MaxClusterRegs) begin
       $fatal(1, "esk_csp %m: the page holds the registers of at most 32 clusters");

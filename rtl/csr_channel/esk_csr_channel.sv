@@ -737,9 +737,11 @@ module esk_csr_channel #(
 
   assign cluster_idle_o = cluster_idle_q;
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_csr_channel %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_csr_channel %m: illegal configuration: %s", CfgError);
     end
     if ($bits(bank_csr_req_t) != BankReqW) begin
       $fatal(1, "esk_csr_channel %m: bank_csr_req_t is not esk_bank_csr_req_t of Cfg");

@@ -126,9 +126,11 @@ module esk_csr_claim_port #(
   assign notice_hart_o  = notice_hart_q;
   assign notice_file_o  = notice_file_q;
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_csr_claim_port %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_csr_claim_port %m: illegal configuration: %s", CfgError);
     end
     if ($bits(claim_req_t) != HartW + FileW + IdW) begin
       $fatal(1, "esk_csr_claim_port %m: claim_req_t is not esk_claim_req_t of Cfg");

@@ -158,9 +158,11 @@ module esk_csr_decode #(
     bank_data_o[0] = req_i.wdata[0] && !row_first_o;
   end
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_csr_decode %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_csr_decode %m: illegal configuration: %s", CfgError);
     end
     if (RowsPerFile > 32) begin
       $fatal(1, "esk_csr_decode %m: at most 32 rows per file (2047 identities)");

@@ -93,6 +93,7 @@ module esk_csr_engine #(
   localparam int unsigned RowW = esk_pkg::row_w(Cfg);
   localparam bit Xlen64 = Cfg.HartXlen == 64;
   localparam int unsigned RowIdW = 6;  // identity bits within a row
+  localparam int unsigned RowPadW = esk_pkg::row_pad_w(Cfg);  // row index bits of an identity
   localparam int unsigned TopeiIdW = 11;  // identity field of a topei value (bits 26:16, 10:0)
   localparam int unsigned XlenW = Cfg.HartXlen;
   // eidelivery 0x40000000 (the APLIC's direct-mode hand-off) and the IdW bits of eithreshold.
@@ -589,9 +590,11 @@ module esk_csr_engine #(
     rsp_o.rdata = rsp_rdata;
   end
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_csr_engine %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_csr_engine %m: illegal configuration: %s", CfgError);
     end
     if (HartIdx >= Cfg.NumHarts) begin
       $fatal(1, "esk_csr_engine %m: HartIdx must be below NumHarts");
@@ -599,7 +602,7 @@ module esk_csr_engine #(
     if (IdW > TopeiIdW) begin
       $fatal(1, "esk_csr_engine %m: topei holds an identity of at most 11 bits");
     end
-    if (IdW != esk_pkg::row_pad_w(Cfg) + RowIdW) begin
+    if (IdW != RowPadW + RowIdW) begin
       $fatal(1, "esk_csr_engine %m: an identity must be {row, bit within the row}");
     end
   end

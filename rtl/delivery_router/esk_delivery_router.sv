@@ -217,9 +217,11 @@ module esk_delivery_router #(
     set_req_q <= set_req_d;
   end
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_delivery_router %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_delivery_router %m: illegal configuration: %s", CfgError);
     end
     if (SetTags < MsiInFlight) begin
       $fatal(1, "esk_delivery_router %m: the set tag space must cover the message tags");

@@ -378,9 +378,11 @@ module esk_file_bank #(
     rescan_skid_bank_q <= rescan_skid_bank_d;
   end
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_file_bank %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_file_bank %m: illegal configuration: %s", CfgError);
     end
     if ($bits(set0_req_i[0].id) != IdW || $bits(set0_req_i[0].tag) != TagW) begin
       $fatal(1, "esk_file_bank %m: set_req_t does not match the configuration");

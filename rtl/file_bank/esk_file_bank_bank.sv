@@ -408,9 +408,11 @@ module esk_file_bank_bank #(
     rsp_buf_q     <= rsp_buf_d;
   end
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_file_bank_bank %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_file_bank_bank %m: illegal configuration: %s", CfgError);
     end
     if (RowBits != 64 || ($bits(csr_hold_q.data) != 32 && $bits(csr_hold_q.data) != 64)) begin
       $fatal(1, "esk_file_bank_bank %m: bank_csr_req_t data must be 32 or 64 bits of a 64-bit row");

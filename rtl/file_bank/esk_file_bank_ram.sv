@@ -139,9 +139,11 @@ module esk_file_bank_ram #(
     end
   end
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_file_bank_ram %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_file_bank_ram %m: illegal configuration: %s", CfgError);
     end
     if (NumRams < 2 || (1 << OffsetW) != GroupRows || NumRams * GroupRows < UsedRows) begin
       $fatal(1, "esk_file_bank_ram %m: RAM layout does not cover the bank's rows");

@@ -493,9 +493,11 @@ module esk_file_bank_rmw #(
     s3_first_q    <= s3_first_d;
   end
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_file_bank_rmw %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_file_bank_rmw %m: illegal configuration: %s", CfgError);
     end
     if ($bits(row_evt_o.first) != BitW) begin
       $fatal(1, "esk_file_bank_rmw %m: row_evt_t.first must be %0d bits", BitW);

@@ -197,9 +197,11 @@ module esk_gateway #(
   assign rect_level_o = {fab_rect_level, 1'b0};
   assign rect_rise_o  = {fab_rect_rise, 1'b0};
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_gateway %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_gateway %m: illegal configuration: %s", CfgError);
     end
   end
 

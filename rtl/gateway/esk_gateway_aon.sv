@@ -196,9 +196,11 @@ module esk_gateway_aon #(
   assign armed_o         = armed_q;
   assign frozen_o        = frozen_q;
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_gateway_aon %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_gateway_aon %m: illegal configuration: %s", CfgError);
     end
   end
 

@@ -225,9 +225,11 @@ module esk_gateway_fab #(
   assign fab_resume_done_o = done_q;
   assign fab_wait_resume_o = state_q == StHeld;
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_gateway_fab %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_gateway_fab %m: illegal configuration: %s", CfgError);
     end
   end
 

@@ -368,9 +368,11 @@ module esk_idc #(
   assign idc_seip_o    = seip_q;
   assign idle_o        = idle_q;
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_idc %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_idc %m: illegal configuration: %s", CfgError);
     end
     if ($bits(idc_req_t) != DomW + IdcW + 3 + 1 + 32) begin
       $fatal(1, "esk_idc %m: idc_req_t must be esk_idc_req_t of Cfg");

@@ -521,9 +521,11 @@ module esk_idc_dom #(
   assign iforce_o = iforce_q;
   assign ithr_o   = ithr_q;
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_idc_dom %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_idc_dom %m: illegal configuration: %s", CfgError);
     end
     if (NumIdc < 1 || Dom >= Cfg.NumDomains || InDom == '0) begin
       $fatal(1, "esk_idc_dom %m: the domain must exist and have at least one IDC hart");

@@ -469,9 +469,11 @@ module esk_msi_ingress #(
       axi_req_i.aw.lock, axi_req_i.aw.cache, axi_req_i.aw.prot, axi_req_i.aw.qos, w_head.last
   };
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_msi_ingress %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_msi_ingress %m: illegal configuration: %s", CfgError);
     end
     if ($bits(set_req_t) != HartW + FileW + IdW + TagW) begin
       $fatal(1, "esk_msi_ingress %m: set_req_t is not esk_set_req_t of this configuration");

@@ -95,9 +95,11 @@ module esk_msi_ingress_addr_dec #(
   assign hart_o = s_region ? HartW'(s_hart_num) : HartW'(m_hart_num);
   assign file_o = s_region ? FileW'(esk_pkg::FileS + s_guest) : FileW'(esk_pkg::FileM);
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_msi_ingress_addr_dec %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_msi_ingress_addr_dec %m: illegal configuration: %s", CfgError);
     end
     if (HartIdxBits + GroupBits > 31) begin
       $fatal(1, "esk_msi_ingress_addr_dec %m: hart number wider than 31 bits");

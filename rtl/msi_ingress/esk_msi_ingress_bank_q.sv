@@ -102,9 +102,11 @@ module esk_msi_ingress_bank_q #(
     end
   end
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_msi_ingress_bank_q %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_msi_ingress_bank_q %m: illegal configuration: %s", CfgError);
     end
     if (Depth < 1) begin
       $fatal(1, "esk_msi_ingress_bank_q %m: BankQueueDepth must be at least 1");

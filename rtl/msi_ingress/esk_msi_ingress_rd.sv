@@ -156,9 +156,11 @@ module esk_msi_ingress_rd #(
   logic unused_ar;
   assign unused_ar = ^{ar_i.lock, ar_i.cache, ar_i.prot, ar_i.qos};
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_msi_ingress_rd %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_msi_ingress_rd %m: illegal configuration: %s", CfgError);
     end
   end
 

@@ -232,9 +232,11 @@ module esk_msi_ingress_wbuf #(
   assign b_o       = b_q;
   assign empty_o   = (valid_q == '0) && !b_valid_q;
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_msi_ingress_wbuf %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_msi_ingress_wbuf %m: illegal configuration: %s", CfgError);
     end
     if (Tags < Entries) begin
       $fatal(1, "esk_msi_ingress_wbuf %m: fewer set tags than write-buffer entries");

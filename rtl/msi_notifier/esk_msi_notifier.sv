@@ -548,9 +548,11 @@ module esk_msi_notifier #(
     end
   end
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_msi_notifier %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_msi_notifier %m: illegal configuration: %s", CfgError);
     end
     if ($bits(
             tgt_rd_req_o.src

@@ -88,9 +88,11 @@ module esk_msi_notifier_addr_dec #(
   assign hart_o = m_base_hit ? HartW'(m_hart) : HartW'(s_hart);
   assign file_o = m_base_hit ? FileW'(esk_pkg::FileM) : FileW'(esk_pkg::FileS + s_page);
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_msi_notifier_addr_dec %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_msi_notifier_addr_dec %m: illegal configuration: %s", CfgError);
     end
     if (Cfg.HartIdxBits + Cfg.GroupBits >= NumW) begin
       $fatal(1, "esk_msi_notifier_addr_dec %m: hart number wider than 31 bits");

@@ -249,9 +249,11 @@ module esk_msi_notifier_defer #(
   assign defer_o   = defer_q;
   assign release_o = release_now;
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_msi_notifier_defer %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_msi_notifier_defer %m: illegal configuration: %s", CfgError);
     end
     if (PadW < NumSources + 1 || (1 << SrcW) < PadW) begin
       $fatal(1, "esk_msi_notifier_defer %m: source words do not cover the sources");

@@ -233,9 +233,11 @@ module esk_msi_notifier_ext #(
   assign msi_repend_dom_o   = repend_dom_q;
   assign idle_o             = ~|busy_q & ~err_valid_q & ~repend_valid_q & ~|gm_wait_q;
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_msi_notifier_ext %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_msi_notifier_ext %m: illegal configuration: %s", CfgError);
     end
     if ($bits(
             msi_err_o.src

@@ -332,9 +332,11 @@ module esk_msi_notifier_form #(
   assign next_tag_o       = c_load ? f_tag_q : c_msg_q.tag;
   assign out_dom_onehot_o = c_dom_onehot_q;
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_msi_notifier_form %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_msi_notifier_form %m: illegal configuration: %s", CfgError);
     end
     if ($bits(
             out_msg_o.tag

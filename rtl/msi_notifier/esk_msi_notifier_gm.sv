@@ -147,9 +147,11 @@ module esk_msi_notifier_gm #(
   assign in_pipe_o           = in_pipe_q;
   assign idle_o              = ~|hold_valid_q & ~|in_pipe_q;
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_msi_notifier_gm %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_msi_notifier_gm %m: illegal configuration: %s", CfgError);
     end
     if ($bits(
             genmsi_req_i.dom

@@ -262,9 +262,11 @@ module esk_msi_notifier_issue #(
   assign route_err_valid_o = route_err_valid_q;
   assign route_err_o       = route_err_q;
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_msi_notifier_issue %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_msi_notifier_issue %m: illegal configuration: %s", CfgError);
     end
     if ($bits(
             msg_o.tag

@@ -226,9 +226,11 @@ module esk_msi_notifier_launch #(
       .out_eiid_o      (out_eiid_o)
   );
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_msi_notifier_launch %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_msi_notifier_launch %m: illegal configuration: %s", CfgError);
     end
     if ($bits(tgt_rd_req_o.src) != SrcW) begin
       $fatal(1, "esk_msi_notifier_launch %m: tgt_rd_req_t does not match the configuration");

@@ -158,9 +158,11 @@ module esk_msi_notifier_mask #(
   assign held_o        = held_q;
   assign release_due_o = |held_q | |defer_q;
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_msi_notifier_mask %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_msi_notifier_mask %m: illegal configuration: %s", CfgError);
     end
   end
 

@@ -123,9 +123,11 @@ module esk_msi_notifier_queue #(
     end
   end
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_msi_notifier_queue %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_msi_notifier_queue %m: illegal configuration: %s", CfgError);
     end
     if (Depth < 1) begin
       $fatal(1, "esk_msi_notifier_queue %m: Depth must be at least 1");

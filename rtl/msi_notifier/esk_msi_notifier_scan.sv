@@ -277,9 +277,11 @@ module esk_msi_notifier_scan #(
   assign choose_src_o = pick_src;
   assign drop_o       = cand_drop;
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_msi_notifier_scan %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_msi_notifier_scan %m: illegal configuration: %s", CfgError);
     end
     if (WordW + BitW < SrcW) begin
       $fatal(1, "esk_msi_notifier_scan %m: word and bit fields do not cover a source number");

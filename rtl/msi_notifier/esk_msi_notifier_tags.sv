@@ -189,9 +189,11 @@ module esk_msi_notifier_tags #(
   assign gm_armed_o  = gm_armed_q;
   assign in_use_o    = in_use_q;
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_msi_notifier_tags %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_msi_notifier_tags %m: illegal configuration: %s", CfgError);
     end
   end
 

@@ -626,7 +626,9 @@ package esk_pkg;
 
 
   // Configuration legality: an empty string when cfg is legal, else the first rule it breaks.
-  // Every unit calls it at elaboration.
+  // Every unit holds its result in a localparam (CfgError) that its parameter check reads: a
+  // simulator then evaluates it once at elaboration, where a call inside the check's initial
+  // block would be compiled and run once per instance.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic string cfg_error(esk_cfg_t cfg);
     if (cfg.NumHarts < 1 || cfg.NumHarts > MaxHarts) return "NumHarts must be 1..32";

@@ -119,9 +119,11 @@ module esk_power_cluster #(
   assign clr_req_o = clr_q;
   assign line_o    = line_q;
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_power_cluster %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_power_cluster %m: illegal configuration: %s", CfgError);
     end
   end
 

@@ -275,9 +275,11 @@ module esk_power_fab #(
   assign pwr_deny_cause_o      = status_q.cause;
   assign pwr_light_idle_o      = light_idle_q;
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_power_fab %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_power_fab %m: illegal configuration: %s", CfgError);
     end
     if (QuiesceSettle < 2) $fatal(1, "esk_power_fab %m: QuiesceSettle must be at least 2");
     if (QuiesceTimeout <= QuiesceSettle || (QuiesceTimeout & (QuiesceTimeout - 1)) != 0) begin

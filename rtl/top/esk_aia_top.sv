@@ -937,8 +937,10 @@ module esk_aia_top #(
   // ---------------------------------------------------------------------------------------------
   // Parameter checks
   // ---------------------------------------------------------------------------------------------
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_check_cfg
-    if (esk_pkg::cfg_error(Cfg) != "") $fatal(1, "%m: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") $fatal(1, "%m: %s", CfgError);
   end
 
 `ifndef SYNTHESIS

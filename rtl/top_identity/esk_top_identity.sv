@@ -285,9 +285,11 @@ module esk_top_identity #(
   assign ireg_rsp_valid_o = ireg_rsp_valid_q;
   assign idle_o           = idle_q;
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_top_identity %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_top_identity %m: illegal configuration: %s", CfgError);
     end
     if ($bits(row_evt_t) != HartW + FileW + RowW + 3 + FirstW) begin
       $fatal(1, "esk_top_identity %m: row_evt_t must be esk_row_evt_t of Cfg");

@@ -360,9 +360,11 @@ module esk_top_identity_file #(
   assign top_busy_o      = busy_q;
   assign line_o          = line_q;
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_top_identity_file %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_top_identity_file %m: illegal configuration: %s", CfgError);
     end
     if (IdW != RowPadW + FirstW) begin
       $fatal(1, "esk_top_identity_file %m: an identity must be {row, first} (id_w = row bits + 6)");

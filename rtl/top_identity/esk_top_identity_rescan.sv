@@ -204,9 +204,11 @@ module esk_top_identity_rescan #(
   assign rescan_valid_o = valid_q;
   assign rescan_req_o   = req_q;
 
+  localparam string CfgError = esk_pkg::cfg_error(Cfg);
+
   initial begin : p_param_check
-    if (esk_pkg::cfg_error(Cfg) != "") begin
-      $fatal(1, "esk_top_identity_rescan %m: illegal configuration: %s", esk_pkg::cfg_error(Cfg));
+    if (CfgError != "") begin
+      $fatal(1, "esk_top_identity_rescan %m: illegal configuration: %s", CfgError);
     end
     if ($bits(rescan_req_t) != HartW + FileW + RowW) begin
       $fatal(1, "esk_top_identity_rescan %m: rescan_req_t must be esk_rescan_req_t of Cfg");
