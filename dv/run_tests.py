@@ -18,26 +18,33 @@ Test list (dv/tests.list): one test per line, '#' starts a comment,
   Tests with the same top module, file list and Verilator arguments share one build.
 
 Build: once per distinct (top, file list, Verilator arguments) and configuration, in
-build/test/<first test's name>.<config>/, with
-    verilator --binary --timing --assert -Wall -Wno-fatal --x-initial unique --x-assign unique
-              -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
-              -j <n> --top-module <top> -f <filelist.f> +define+ESK_DEFAULT_CFG=<constant>
-where <constant> is the configuration's esk_pkg constant (none for "any"). Verilator's -j <n>
-sets its own threads, the make jobs and the number of C++ files the model is grouped into
-(--output-groups; --output-groups <g> sets it apart from -j, for builds that go through a
-compiler cache), so a larger <n> also splits the compilation of a large model finer. Paths
-are relative to the repository root, where every tool runs.
+build/test/<first test's name>.<config>/, in two steps:
+    verilator --cc --exe --main --timing --assert -Wall -Wno-fatal --x-initial unique
+              --x-assign unique --top-module <top> -f <filelist.f>
+              +define+ESK_DEFAULT_CFG=<constant>
+    make -C <build folder> -f V<top>.mk OPT_FAST=-O1 OPT_SLOW=-O0
+where <constant> is the configuration's esk_pkg constant (none for "any"). An extra argument
+pair -MAKEFLAGS <VAR=value> of the test list goes to the make step, after the defaults
+(so -MAKEFLAGS OPT_FAST=-O0 replaces -O1), as Verilator's own --build would pass it;
+--output-groups <g> groups the model's C++ into g files (for builds that go through a compiler
+cache). The make step is a client of the runner's job server (below), so the C++ compilations
+of every build together never run more jobs than there are CPU slots. Paths are relative to
+the repository root, where every tool runs. One time limit (--build-timeout) covers both steps.
 
 Run: every seed, from the repository root, as
     build/test/<name>.<config>/sim +seed=<n> +verilator+rand+reset+2 +verilator+seed+<n>
 with a time limit (--timeout, default 300 s); the output goes to run.<name>.<seed>.log beside it.
 
-Scheduling: builds and runs share one budget of CPU slots, --jobs (default nproc; "nproc"
-below means that budget). A run takes one slot and so does a build (most of its stages are
-serial; its C++ compilation runs -j jobs for a while). At most four builds (nproc/2) run at a
-time, and a build that waits for a slot holds back new runs. The tensor-array builds go first
-(they take longest), the build that most runs wait for first in each group; a tensor-array
-build, and a build that starts as the last one left, gets -j nproc, the others -j nproc/2.
+Scheduling: builds, runs and the builds' C++ compilations share one budget of CPU slots,
+--jobs (default nproc; "nproc" below means that budget), held as the tokens of a GNU make job
+server (a named pipe, <build dir>/jobserver.fifo, make 4.4 or later). A run takes one slot and
+so does a build (its verilation, then the first job of its make step); each further
+compilation job of a make step takes a slot from the same pool while it runs, so the machine
+runs at most nproc jobs and their memory however many builds overlap. At most four builds
+(nproc/2) run at a time, and a build that may start holds back new runs. The tensor-array
+builds go first (they take longest), the build that most runs wait for first in each group.
+After a build was killed at its time limit (its make may have died holding slots), the pool is
+refilled to nproc, less the slots in use, once no build is running.
 Runs start as soon as their build is done: tensor-array runs first, each group longest first
 by the seconds that an earlier runner in the same build folder recorded in build/test/times.txt
 (list order without a record). Whatever the order of execution, results are reported in list
@@ -67,7 +74,7 @@ reported XFAIL and does not make the runner fail; a listed run that passes is re
 and counts as passed, and when every run under a line passed the runner says that the line can
 go. Other lines of the section (targets, features) are not read here.
 
-Output, in list order: one line per build, "BUILD <name>.<config> (<seconds> s, -j <n>)"; one
+Output, in list order: one line per build, "BUILD <name>.<config> (<seconds> s)"; one
 line per run, "PASS|FAIL|XFAIL|XPASS <name>.<config>.<seed>" with its seconds, or with the
 reason and the log's last lines after a failure; the lines starting with "PERF " that the
 runs printed, also written to build/test/perf.txt; a line
@@ -99,11 +106,12 @@ CONFIGS = {"tensor": "esk_pkg::EskCfgTensorArray", "bringup": "esk_pkg::EskCfgBr
 ANY = "any"  # configuration label of a configuration-independent test
 
 MIN_VERILATOR = (5, 52)
-VERILATOR_FLAGS = ["--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
-                   "--x-initial", "unique", "--x-assign", "unique",
-                   # C++ optimization: -O1 for the code that runs every cycle, -O0 for the
-                   # code that runs once; the tensor-array builds take too long at -Os.
-                   "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0"]
+MIN_MAKE = (4, 4)  # the job server on a named pipe (--jobserver-auth=fifo:)
+VERILATOR_FLAGS = ["--cc", "--exe", "--main", "--timing", "--assert", "-Wall", "-Wno-fatal",
+                   "--x-initial", "unique", "--x-assign", "unique"]
+# C++ optimization of the make step: -O1 for the code that runs every cycle, -O0 for the code
+# that runs once; the tensor-array builds take too long at -Os.
+MAKE_VARS = ["OPT_FAST=-O1", "OPT_SLOW=-O0"]
 # A test built with either writes a coverage file per run.
 COVERAGE_FLAGS = ("--coverage-user", "--coverage-line")
 NAME_RE = re.compile(r"^[A-Za-z_][A-Za-z0-9_]*$")
@@ -133,6 +141,19 @@ def split_config(arg):
 
 def is_plusarg(arg):
     return arg.startswith("+") and not arg.startswith(("+define+", "+incdir+"))
+
+
+def split_make_vars(args):
+    """(Verilator arguments, make variables) of a build's extra arguments: each pair
+    -MAKEFLAGS <VAR=value> goes to the make step."""
+    vl_args, make_vars = [], []
+    it = iter(args)
+    for arg in it:
+        if arg == "-MAKEFLAGS":
+            make_vars.append(next(it, ""))
+        else:
+            vl_args.append(arg)
+    return vl_args, make_vars
 
 
 class Test:
@@ -238,12 +259,13 @@ def parse_known_issues(path):
     return known
 
 
-def run_logged(cmd, cwd, log_path, timeout):
-    """Run cmd with its output in log_path; return (exit status or None on time-out, seconds)."""
+def run_logged(cmd, cwd, log_path, timeout, env=None, append=False):
+    """Run cmd with its output in log_path (appended to it with append); return (exit status
+    or None on time-out, seconds)."""
     start = time.monotonic()
-    with open(log_path, "wb") as log:
+    with open(log_path, "ab" if append else "wb") as log:
         proc = subprocess.Popen(cmd, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
-                                stdin=subprocess.DEVNULL, start_new_session=True)
+                                stdin=subprocess.DEVNULL, start_new_session=True, env=env)
         with _active_lock:
             _active.add(proc.pid)
         try:
@@ -275,19 +297,19 @@ class Build:
         self.users = []  # (test, cfg) sharing the build, in list order
         self.done = concurrent.futures.Future()  # (error or None, seconds, log, folder)
         self.runs = {}  # (test name, cfg): [(seed, future of the run's result)]
-        self.jobs = 1  # -j of the build, chosen when it starts
 
 
 class Runner:
     """Runs the builds and the runs on one budget of CPU slots (--jobs, default nproc).
 
-    A run takes one slot and so does a build: most of a build's stages are serial, and only
-    its C++ compilation runs -j jobs at once for a while. At most four builds (nproc/2) run at
-    once and a queued build starts before any run. The tensor-array builds are queued first,
-    then the others, each group with the builds that most runs wait for first; a build gets
-    -j nproc when it is a tensor-array build or the last build left, else -j nproc/2.
-    Runs are started tensor-array first (they are the longest), each group longest first by the
-    seconds recorded in <build dir>/times.txt by an earlier run (list order without a record)."""
+    The slots are the tokens of a make job server that the builds' make steps share. The
+    dispatcher takes a token for each run and each build it starts, and the job gives it back
+    when it ends; a make step takes a token for each compilation job beyond its first. At most
+    four builds (nproc/2) run at once and a build that may start goes before any run. The
+    tensor-array builds are queued first, then the others, each group with the builds that
+    most runs wait for first. Runs are started tensor-array first (they are the longest), each
+    group longest first by the seconds recorded in <build dir>/times.txt by an earlier run
+    (list order without a record)."""
 
     def __init__(self, args, root):
         self.args, self.root = args, root
@@ -297,14 +319,54 @@ class Runner:
         self.cores = args.jobs or nproc
         self.max_builds = min(4, max(1, self.cores // 2))
         self.cv = threading.Condition()
-        self.used = 0  # CPU slots taken by the builds and runs in progress
+        self.held = 0  # slots (tokens) held by the builds and runs in progress
+        self.pool_suspect = False  # a make step was killed and may have taken tokens with it
         self.active_builds = 0
+        self.pool_path, self.pool = self.open_pool()
         self.build_q = []  # builds not started, in start order
         self.run_q = []  # heap of (priority, sequence, build, test, seed)
         self.open_jobs = 0  # builds and runs queued or in progress
         self.times = self.read_times()
         self.new_times = {}
         self.order = itertools.count()  # ties in the run queue go in queueing order
+
+    # -- job server -------------------------------------------------------------------------
+    def open_pool(self):
+        """Create the job server's named pipe holding one token per CPU slot."""
+        os.makedirs(self.build_dir, exist_ok=True)
+        path = os.path.join(self.build_dir, "jobserver.fifo")
+        if os.path.lexists(path):
+            os.remove(path)
+        os.mkfifo(path)
+        fd = os.open(path, os.O_RDWR)  # read and write ends: opening never blocks
+        os.write(fd, b"+" * self.cores)
+        return path, fd
+
+    def close_pool(self):
+        os.close(self.pool)
+        os.remove(self.pool_path)
+
+    def refill_pool(self):
+        """With no make step running, put back every token that is not held. Called locked."""
+        os.set_blocking(self.pool, False)
+        try:
+            while True:
+                try:
+                    if not os.read(self.pool, 64):
+                        break
+                except BlockingIOError:
+                    break
+        finally:
+            os.set_blocking(self.pool, True)
+        os.write(self.pool, b"+" * (self.cores - self.held))
+        self.pool_suspect = False
+
+    def make_env(self):
+        """Environment of a make step: a client of the job server, nothing of an outer make."""
+        env = {k: v for k, v in os.environ.items()
+               if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
+        env["MAKEFLAGS"] = f"-j --jobserver-auth=fifo:{self.pool_path}"
+        return env
 
     # -- timing record ----------------------------------------------------------------------
     def times_path(self):
@@ -359,45 +421,49 @@ class Runner:
     def start(self):
         threading.Thread(target=self.dispatch, daemon=True).start()
 
-    def dispatch(self):
-        """Start builds and runs as CPU slots free up, until every job has finished."""
-        with self.cv:
-            while self.open_jobs > 0:
-                started = True
-                while started:
-                    started = False
-                    if self.build_q and self.active_builds < self.max_builds:
-                        b = self.build_q[0]
-                        last = len(self.build_q) == 1 and self.active_builds == 0
-                        jobs = self.cores if (b.cfg == "tensor" or last) \
-                            else max(1, self.cores // 2)
-                        slots = 1
-                        if self.used + slots <= self.cores:
-                            self.build_q.pop(0)
-                            b.jobs = jobs
-                            self.used += slots
-                            self.active_builds += 1
-                            threading.Thread(target=self.do_build, args=(b, slots),
-                                             daemon=True).start()
-                            started = True
-                        continue  # a queued build that may start waits for slots: no run
-                    if self.run_q and self.used < self.cores:
-                        _prio, _seq, b, test, seed, fut = heapq.heappop(self.run_q)
-                        self.used += 1
-                        threading.Thread(target=self.do_run, args=(b, test, seed, fut),
-                                         daemon=True).start()
-                        started = True
-                self.cv.wait()
+    def next_job(self):
+        """The job to start next, or None: a build that may start before any run. Locked."""
+        if self.build_q and self.active_builds < self.max_builds:
+            return "build"
+        return "run" if self.run_q else None
 
-    def finish_job(self, slots):
+    def dispatch(self):
+        """Start builds and runs as tokens come free, until every job has finished."""
+        while True:
+            with self.cv:
+                while self.open_jobs > 0 and self.next_job() is None:
+                    self.cv.wait()
+                if self.open_jobs == 0:
+                    self.close_pool()
+                    return
+                if self.pool_suspect and self.active_builds == 0:
+                    self.refill_pool()
+            token = os.read(self.pool, 1)  # blocks until a slot is free
+            with self.cv:
+                kind = self.next_job()
+                if kind is None:  # the job was taken meanwhile: give the slot back
+                    os.write(self.pool, token)
+                    continue
+                self.held += 1
+                if kind == "build":
+                    b = self.build_q.pop(0)
+                    self.active_builds += 1
+                    threading.Thread(target=self.do_build, args=(b,), daemon=True).start()
+                else:
+                    _prio, _seq, b, test, seed, fut = heapq.heappop(self.run_q)
+                    threading.Thread(target=self.do_run, args=(b, test, seed, fut),
+                                     daemon=True).start()
+
+    def finish_job(self):
         with self.cv:
-            self.used -= slots
+            self.held -= 1
+            os.write(self.pool, b"+")
             self.open_jobs -= 1
             self.cv.notify_all()
 
-    def do_build(self, b, slots):
+    def do_build(self, b):
         try:
-            result = self.compile(b.test, b.cfg, b.jobs)
+            result = self.compile(b.test, b.cfg)
         except Exception as e:  # an unexpected failure must not hang the tests sharing it
             result = (f"build crashed: {e}", 0.0, None, None)
         error, secs, _log, work = result
@@ -405,6 +471,8 @@ class Runner:
             self.new_times[f"build:{b.test.name}.{b.cfg}"] = secs
         with self.cv:
             self.active_builds -= 1
+            if error and error.startswith(("build timed out", "build crashed")):
+                self.pool_suspect = True
             for t, c in b.users:
                 for seed, fut in b.runs[(t.name, c)]:
                     if error:
@@ -415,7 +483,7 @@ class Runner:
                         prio = (c != "tensor", -recorded, b.seq)
                         heapq.heappush(self.run_q, (prio, next(self.order), b, t, seed, fut))
         b.done.set_result(result)
-        self.finish_job(slots)
+        self.finish_job()
 
     def do_run(self, b, test, seed, fut):
         try:
@@ -425,9 +493,9 @@ class Runner:
         if result[0] is None:
             self.new_times[f"{test.name}.{b.cfg}.{seed}"] = result[1]
         fut.set_result(result)
-        self.finish_job(1)
+        self.finish_job()
 
-    def compile(self, test, cfg, jobs):
+    def compile(self, test, cfg):
         """Verilate and compile; return (error or None, seconds, log path, build folder)."""
         work = os.path.join(self.build_dir, f"{test.name}.{cfg}")
         os.makedirs(work, exist_ok=True)
@@ -439,17 +507,24 @@ class Runner:
             with open(log, "w") as f:
                 f.write(f"file list {test.filelist} not found\n")
             return f"file list {test.filelist} not found", 0.0, log, work
-        cmd = ["verilator"] + VERILATOR_FLAGS + [
-            "-j", str(jobs)] + (["--output-groups", str(self.args.output_groups)]
-                                if self.args.output_groups else []) + [
+        vl_args, make_vars = split_make_vars(test.args_for(cfg))
+        cmd = ["verilator"] + VERILATOR_FLAGS + (
+            ["--output-groups", str(self.args.output_groups)]
+            if self.args.output_groups else []) + [
             "--top-module", test.top,
             "--Mdir", work, "-o", "sim", "-f", test.filelist]
         if cfg != ANY:
             cmd.append(f"+define+ESK_DEFAULT_CFG={CONFIGS[cfg]}")
-        cmd += test.args_for(cfg)
-        status, secs = run_logged(cmd, self.root, log, self.args.build_timeout)
+        cmd += vl_args
+        limit = self.args.build_timeout
+        status, secs = run_logged(cmd, self.root, log, limit)
+        if status == 0:
+            make = ["make", "-C", work, "-f", f"V{test.top}.mk"] + MAKE_VARS + make_vars
+            status, make_secs = run_logged(make, self.root, log, max(1.0, limit - secs),
+                                           env=self.make_env(), append=True)
+            secs += make_secs
         if status is None:
-            return f"build timed out after {self.args.build_timeout} s", secs, log, work
+            return f"build timed out after {limit} s", secs, log, work
         if status != 0 or not os.path.isfile(os.path.join(work, "sim")):
             return f"build error (exit status {status})", secs, log, work
         return None, secs, log, work
@@ -519,6 +594,12 @@ def main():
         m = re.match(r"Verilator (\d+)\.(\d+)", version)
         if not m or (int(m.group(1)), int(m.group(2))) < MIN_VERILATOR:
             raise SetupError(f"{verilator} is '{version}'; Verilator 5.052 or later is needed")
+        make_version = subprocess.run(["make", "--version"], capture_output=True, text=True,
+                                      stdin=subprocess.DEVNULL).stdout if shutil.which("make") \
+            else ""
+        m = re.match(r"GNU Make (\d+)\.(\d+)", make_version)
+        if not m or (int(m.group(1)), int(m.group(2))) < MIN_MAKE:
+            raise SetupError("GNU make 4.4 or later is needed (its job server on a named pipe)")
         tests = parse_tests(args.list)
         known = parse_known_issues(args.readme)
         names = {t.name for t in tests}
@@ -555,9 +636,8 @@ def main():
     nbuilds = len({id(b) for b in by_pair.values()})
     print(version, flush=True)
     print(f"test: {nbuilds} builds, {sum(len(t.seeds) for t, _ in selected)} runs on "
-          f"{runner.cores} CPU slots; builds {runner.max_builds} at a time, tensor-array and "
-          f"last builds -j {runner.cores}, others -j {max(1, runner.cores // 2)}; "
-          f"CONFIG={args.config}", flush=True)
+          f"{runner.cores} CPU slots (job server {os.path.relpath(runner.pool_path, root)}); "
+          f"builds {runner.max_builds} at a time; CONFIG={args.config}", flush=True)
     runner.start()
     counts = {"PASS": 0, "FAIL": 0, "XFAIL": 0, "XPASS": 0}
     executed, perf_lines, cov_files, cov_runs = 0, [], [], []
@@ -591,7 +671,7 @@ def main():
         if id(b) not in reported_builds:
             reported_builds.add(id(b))
             build_secs += secs
-            print(f"BUILD {b.test.name}.{b.cfg} ({secs:.0f} s, -j {b.jobs})", flush=True)
+            print(f"BUILD {b.test.name}.{b.cfg} ({secs:.0f} s)", flush=True)
         for seed, rfut in b.runs[(test.name, cfg)]:
             reason, secs, rlog, (perf, sbc) = rfut.result()
             run_secs.append((secs, f"{ident}.{seed}"))

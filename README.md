@@ -185,10 +185,11 @@ into the coverage database `build/test/coverage.dat`. `make coverage` reads it: 
 coverage of the RTL per unit and in all against 90%, after the exclusions of
 `dv/coverage/exclusions.txt` (a reason each), every bin of the test plan's cover points, the
 largest uncovered areas per unit and the annotated sources in `build/coverage/annotate`; a
-missing database fails (test plan, section "Coverage"). Each distinct testbench is built once per configuration; builds and runs
-share one budget of CPU slots (`nproc`, or `JOBS=n`), the tensor-array builds first, each run
-as soon as its build is done, and every line gives the run's seconds (`dv/run_tests.py`
-header). The test plan is `doc/testplan.rst`. `make mutants` applies each of the 30
+missing database fails (test plan, section "Coverage"). Each distinct testbench is built once
+per configuration; builds, their C++ compilation jobs and runs share one budget of CPU slots
+(`nproc`, or `JOBS=n`; the builds' make steps are clients of the runner's make job server), the
+tensor-array builds first, each run as soon as its build is done, and every line gives the
+run's seconds (`dv/run_tests.py` header). The test plan is `doc/testplan.rst`. `make mutants` applies each of the 30
 deliberate test bugs of the mutant table `dv/mutants/mutants.tsv` (one-line faults on lines
 drawn at random from the RTL) to its own copy of the repository under `build/mutants/`, runs
 the row's test there, prints one line per row and last `N killed, M survived, K errors`, and
