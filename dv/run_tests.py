@@ -41,8 +41,11 @@ server (a named pipe, <build dir>/jobserver.fifo, make 4.4 or later). A run take
 so does a build (its verilation, then the first job of its make step); each further
 compilation job of a make step takes a slot from the same pool while it runs, so the machine
 runs at most nproc jobs and their memory however many builds overlap. At most four builds
-(nproc/2) run at a time, and a build that may start holds back new runs. The tensor-array
-builds go first (they take longest), the build that most runs wait for first in each group.
+(nproc/2) run at a time, which leaves their make steps the other slots. The tensor-array builds
+go first (they take longest), then the others, the build that most runs wait for first in each
+group; a build that may start goes before any run, and no run starts while a tensor-array
+build is queued or in progress, so those builds have the whole machine and their runs, the
+longest, start early.
 After a build was killed at its time limit (its make may have died holding slots), the pool is
 refilled to nproc, less the slots in use, once no build is running.
 Runs start as soon as their build is done: tensor-array runs first, each group longest first
@@ -305,9 +308,9 @@ class Runner:
     The slots are the tokens of a make job server that the builds' make steps share. The
     dispatcher takes a token for each run and each build it starts, and the job gives it back
     when it ends; a make step takes a token for each compilation job beyond its first. At most
-    four builds (nproc/2) run at once and a build that may start goes before any run. The
-    tensor-array builds are queued first, then the others, each group with the builds that
-    most runs wait for first. Runs are started tensor-array first (they are the longest), each
+    four builds (nproc/2) run at once. The tensor-array builds are queued first, then the
+    others, each group with the builds that most runs wait for first; a build that may start
+    goes before any run, and runs wait until every tensor-array build has ended. Runs are started tensor-array first (they are the longest), each
     group longest first by the seconds recorded in <build dir>/times.txt by an earlier run
     (list order without a record)."""
 
@@ -322,6 +325,7 @@ class Runner:
         self.held = 0  # slots (tokens) held by the builds and runs in progress
         self.pool_suspect = False  # a make step was killed and may have taken tokens with it
         self.active_builds = 0
+        self.tensor_builds = 0  # tensor-array builds queued or in progress
         self.pool_path, self.pool = self.open_pool()
         self.build_q = []  # builds not started, in start order
         self.run_q = []  # heap of (priority, sequence, build, test, seed)
@@ -415,6 +419,7 @@ class Runner:
 
         with self.cv:
             self.build_q = sorted(builds.values(), key=order)
+            self.tensor_builds = sum(b.cfg == "tensor" for b in self.build_q)
             self.open_jobs = len(self.build_q) + sum(len(t.seeds) for t, _ in selected)
         return by_pair
 
@@ -425,7 +430,7 @@ class Runner:
         """The job to start next, or None: a build that may start before any run. Locked."""
         if self.build_q and self.active_builds < self.max_builds:
             return "build"
-        return "run" if self.run_q else None
+        return "run" if self.run_q and self.tensor_builds == 0 else None
 
     def dispatch(self):
         """Start builds and runs as tokens come free, until every job has finished."""
@@ -471,6 +476,7 @@ class Runner:
             self.new_times[f"build:{b.test.name}.{b.cfg}"] = secs
         with self.cv:
             self.active_builds -= 1
+            self.tensor_builds -= b.cfg == "tensor"
             if error and error.startswith(("build timed out", "build crashed")):
                 self.pool_suspect = True
             for t, c in b.users:
