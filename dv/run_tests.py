@@ -43,9 +43,10 @@ compilation job of a make step takes a slot from the same pool while it runs, so
 runs at most nproc jobs and their memory however many builds overlap. At most four builds
 (nproc/2) run at a time, which leaves their make steps the other slots. The tensor-array builds
 go first (they take longest), then the others, the build that most runs wait for first in each
-group; a build that may start goes before any run, and no run starts while a tensor-array
-build is queued or in progress, so those builds have the whole machine and their runs, the
-longest, start early.
+group. Jobs start by rank, tensor-array builds, then the other builds, then runs: a job starts
+only while no job of a higher rank may start and no make step of a higher rank runs, so that
+a make step gets the slots that come free and no build waits behind runs (its time limit
+holds on a slower machine too); a run starts while builds only verilate.
 After a build was killed at its time limit (its make may have died holding slots), the pool is
 refilled to nproc, less the slots in use, once no build is running.
 Runs start as soon as their build is done: tensor-array runs first, each group longest first
@@ -58,7 +59,9 @@ also gets there
 and at the end every coverage file of the runs is merged by verilator_coverage into
 build/test/coverage.dat (the coverage database, read by make coverage), and the runs merged
 are listed, one "<name>.<config>.<seed>" a line, in build/test/coverage.runs; a merge that
-fails, and a run of such a test that wrote no coverage file, are failures.
+fails, and a run of such a test that wrote no coverage file, are failures. --no-coverage drops
+every --coverage* argument of the list (make mutants: no check of a run reads coverage, and the
+bring-up top-level model is 20 MB of C++ without its coverage points against 53 MB with them).
 A run passes only if it exits with status 0, prints a line that is exactly PASS, and prints no
 line that starts with FAIL, %Error or %Fatal, also after a time stamp "[<time>] " as Verilator
 prints assertion failures. A time-out is a failure. A build error is one
@@ -309,10 +312,11 @@ class Runner:
     dispatcher takes a token for each run and each build it starts, and the job gives it back
     when it ends; a make step takes a token for each compilation job beyond its first. At most
     four builds (nproc/2) run at once. The tensor-array builds are queued first, then the
-    others, each group with the builds that most runs wait for first; a build that may start
-    goes before any run, and runs wait until every tensor-array build has ended. Runs are started tensor-array first (they are the longest), each
-    group longest first by the seconds recorded in <build dir>/times.txt by an earlier run
-    (list order without a record)."""
+    others, each group with the builds that most runs wait for first. Ranks: tensor-array
+    builds, other builds, runs; a job starts only while no job of a higher rank may start and
+    no make step of a higher rank runs. Runs are started tensor-array first (they are the
+    longest), each group longest first by the seconds recorded in <build dir>/times.txt by an
+    earlier run (list order without a record)."""
 
     def __init__(self, args, root):
         self.args, self.root = args, root
@@ -325,7 +329,7 @@ class Runner:
         self.held = 0  # slots (tokens) held by the builds and runs in progress
         self.pool_suspect = False  # a make step was killed and may have taken tokens with it
         self.active_builds = 0
-        self.tensor_builds = 0  # tensor-array builds queued or in progress
+        self.makes = {"tensor": 0, "other": 0}  # make steps running, by rank of their build
         self.pool_path, self.pool = self.open_pool()
         self.build_q = []  # builds not started, in start order
         self.run_q = []  # heap of (priority, sequence, build, test, seed)
@@ -419,7 +423,6 @@ class Runner:
 
         with self.cv:
             self.build_q = sorted(builds.values(), key=order)
-            self.tensor_builds = sum(b.cfg == "tensor" for b in self.build_q)
             self.open_jobs = len(self.build_q) + sum(len(t.seeds) for t, _ in selected)
         return by_pair
 
@@ -427,10 +430,17 @@ class Runner:
         threading.Thread(target=self.dispatch, daemon=True).start()
 
     def next_job(self):
-        """The job to start next, or None: a build that may start before any run. Locked."""
+        """The job to start next by rank, or None. Locked."""
         if self.build_q and self.active_builds < self.max_builds:
-            return "build"
-        return "run" if self.run_q and self.tensor_builds == 0 else None
+            tensor = self.build_q[0].cfg == "tensor"
+            return "build" if tensor or self.makes["tensor"] == 0 else None
+        return "run" if self.run_q and not any(self.makes.values()) else None
+
+    def make_step(self, b, running):
+        """Count a build's make step in or out of the running ones (its rank waits on it)."""
+        with self.cv:
+            self.makes["tensor" if b.cfg == "tensor" else "other"] += 1 if running else -1
+            self.cv.notify_all()
 
     def dispatch(self):
         """Start builds and runs as tokens come free, until every job has finished."""
@@ -468,7 +478,7 @@ class Runner:
 
     def do_build(self, b):
         try:
-            result = self.compile(b.test, b.cfg)
+            result = self.compile(b)
         except Exception as e:  # an unexpected failure must not hang the tests sharing it
             result = (f"build crashed: {e}", 0.0, None, None)
         error, secs, _log, work = result
@@ -476,7 +486,6 @@ class Runner:
             self.new_times[f"build:{b.test.name}.{b.cfg}"] = secs
         with self.cv:
             self.active_builds -= 1
-            self.tensor_builds -= b.cfg == "tensor"
             if error and error.startswith(("build timed out", "build crashed")):
                 self.pool_suspect = True
             for t, c in b.users:
@@ -501,8 +510,9 @@ class Runner:
         fut.set_result(result)
         self.finish_job()
 
-    def compile(self, test, cfg):
+    def compile(self, b):
         """Verilate and compile; return (error or None, seconds, log path, build folder)."""
+        test, cfg = b.test, b.cfg
         work = os.path.join(self.build_dir, f"{test.name}.{cfg}")
         os.makedirs(work, exist_ok=True)
         for old in os.listdir(work):
@@ -526,8 +536,12 @@ class Runner:
         status, secs = run_logged(cmd, self.root, log, limit)
         if status == 0:
             make = ["make", "-C", work, "-f", f"V{test.top}.mk"] + MAKE_VARS + make_vars
-            status, make_secs = run_logged(make, self.root, log, max(1.0, limit - secs),
-                                           env=self.make_env(), append=True)
+            self.make_step(b, True)
+            try:
+                status, make_secs = run_logged(make, self.root, log, max(1.0, limit - secs),
+                                               env=self.make_env(), append=True)
+            finally:
+                self.make_step(b, False)
             secs += make_secs
         if status is None:
             return f"build timed out after {limit} s", secs, log, work
@@ -586,7 +600,9 @@ def main():
     ap.add_argument("--plusarg", action="append", default=[], help="extra run-time plusarg")
     ap.add_argument("--soak", action="store_true", help="sum the scoreboard counts of the runs")
     ap.add_argument("--output-groups", type=int, default=0,
-                    help="C++ files a model is grouped into (default: the build's -j)")
+                    help="C++ files a model is grouped into (default: Verilator's own)")
+    ap.add_argument("--no-coverage", action="store_true",
+                    help="build without the list's --coverage* arguments")
     args = ap.parse_args()
 
     try:
@@ -626,6 +642,9 @@ def main():
                 raise SetupError(f"--seeds must be <a>-<b> with 1 <= a <= b, not '{args.seeds}'")
             for t in tests:
                 t.seeds = list(range(int(m.group(1)), int(m.group(2)) + 1))
+        if args.no_coverage:
+            for t in tests:
+                t.extra = [a for a in t.extra if not split_config(a)[1].startswith("--coverage")]
         for arg in args.plusarg:
             if not is_plusarg(arg):
                 raise SetupError(f"--plusarg {arg} is not a run-time plusarg")
