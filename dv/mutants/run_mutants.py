@@ -8,7 +8,8 @@ For each row (the table's header describes the columns), the repository's rtl/, 
 and README.md are copied into <build dir>/<id>/ (default build/mutants), the old text, which
 must occur in exactly one line of the file, is replaced there by the new text, and
 dv/run_tests.py of the copy runs the row's test in the row's configuration and seeds, with its
-own build folder inside the copy. rtl/ of the repository is never written.
+own build folder inside the copy, built without coverage points (--no-coverage: no check reads
+them). rtl/ of the repository is never written.
 
 Result per row:
   KILLED      a run of the test failed by its own checks (an assertion, a model mismatch, a FAIL
@@ -142,7 +143,7 @@ def run_row(row, root, build_dir, timeout, slots):
     seeds = row["seeds"] if "-" in row["seeds"] else f"{row['seeds']}-{row['seeds']}"
     cmd = [sys.executable, "dv/run_tests.py", "--config", CONFIG_ARG[row["config"]],
            "--tests", row["test"], "--seeds", seeds, "--jobs", str(slots),
-           "--timeout", str(timeout), "--build-dir", "build/test"]
+           "--timeout", str(timeout), "--build-dir", "build/test", "--no-coverage"]
     if "OBJCACHE" in os.environ:
         cmd += ["--output-groups", str(OUTPUT_GROUPS)]
     log = os.path.join(work, "mutant.log")
