@@ -1235,7 +1235,8 @@ been made.
 
 Run. ``dv/mutants/run_mutants.py`` copies ``rtl/``, ``dv/``, ``lint/``, ``sw/`` and the README
 into the row's folder, replaces the old text (which must occur in exactly one line of its file)
-by the new one, and runs ``dv/run_tests.py`` there for the row's test, configuration and seeds.
+by the new one, and runs ``dv/run_tests.py`` there for the row's test, configuration and seeds,
+built without coverage points (``--no-coverage``: no check of a run reads coverage).
 A row is killed when a run fails by the test's own checks (an assertion, a model mismatch, a
 FAIL line, the testbench's cycle watchdog); a build error, a run that hits the runner's
 wall-clock limit or dies on a signal, or an old text that is missing or not unique is an error
@@ -1260,7 +1261,10 @@ waived), 0 errors, in 1,329 s wall and about 62 CPU minutes (user and system). T
 top-level bring-up build (m01) took 383 s at one slot, the later top-level copies 33 to 315 s
 (most under 50 s; a change that reaches many of the model's files recompiles more), the unit
 testbenches 7 to 167 s, and the tensor-array ``tb_esk_top_identity`` build of m10, the longest
-row, 665 s. The stage was not timed on eight free cores, nor inside ``.ci/run``.
+row, 665 s. In ``bash .ci/run`` of commit 393635e (a fresh clone on eight cores, four rows at a
+time and two CPU slots each, the tests built without coverage points): 26 killed, 2 proved
+equivalent (m04, m10), 2 waived (m01, m13), 0 errors, in 593 s wall; the longest row took
+210 s.
 
 Survivors of the first choice of tests, and what was done for each:
 

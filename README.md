@@ -208,8 +208,8 @@ transactions (the scoreboard's comparisons with the reference model) and the mis
 
 Cycle counts printed by `make test` (the `PERF` lines of the test `perf`, `dv/perf/tb_aia_perf.sv`,
 at tensor-array, worst case over its repetitions and seeds 1 to 3), against the requirements'
-targets. The rows of `perf` and `perf_loaded` are of the design before the quiesce
-acknowledge's flop (the last complete fresh-clone CI run); the other rows are of the design before this release's last changes
+targets. The rows of `perf`, `perf_loaded` and `pwr_edge` are of the design at commit 393635e
+(its fresh-clone CI run); the other rows are of the design before this release's last changes
 unless a row says otherwise. Fabric clock 2.0 ns, hart clock 2.22 ns in that test. The direct-delivery rows come
 from the top-level test idc_perf (worst of 8 repetitions per seed; the hart clock follows the
 seed) and from the IDC unit testbench tb_esk_idc (in fabric cycles at the IDC's ports), and have
@@ -267,11 +267,11 @@ hart's files, 17,996 CSR accesses judged by the strict line rule), on the design
 the previous release.
 
 Coverage (`make coverage` after `make test` of both configurations, in `bash .ci/run` of the
-design before the quiesce acknowledge's flop; test plan, section "Coverage"; line, branch and toggle coverage
+design at commit 393635e; test plan, section "Coverage"; line, branch and toggle coverage
 from the unit testbenches of both configurations and the top-level tests at bring-up,
 covergroups from the top-level tests of both, the state machines by covergroups over every state
 register): RTL lines 99.9% (1,053 of 1,054 points), branches 99.7% (963 of 966) and toggles 95.4%
-(82,056 of 85,990) against the requirements' 90% and the project's goal of 95%, after the
+(82,060 of 85,994) against the requirements' 90% and the project's goal of 95%, after the
 exclusions of `dv/coverage/exclusions.txt`; 1,099 of 1,107 cover bins hit; every state of the ten
 state machines hit, three transitions not (known issues); the port toggles of two units below
 95% (known issues).
@@ -413,18 +413,16 @@ fail on it.
   survives since the rescan issue offers reads only to banks that take them; it is proved
   equivalent under that rule at the bring-up configuration only (`make formal`; at
   tensor-array the proof had not finished after 10 minutes).
-- CI (`bash .ci/run` in a fresh clone of the design before the quiesce acknowledge's flop, 8 cores)
-  took 2,676 s (45 minutes) against the requirements' aim of half an hour: `make test` 2,056 s (505
-  runs, 39 builds; the builds 4,585 s and the runs 7,858 s in all; bring-up toggle coverage and the
-  tensor-array shards added this release), with `make lint` (88 s), `make elab` (79 s) and `make
-  formal` (28 s, 24 proofs) beside it, then `make mutants` 609 s (26 killed, 2 proved equivalent, 2
-  waived) and `make coverage` (11 s). Other work shared the machine during that run: the seven
-  tensor-array perf scenario tests failed their build there (the compiler killed out of memory) and
-  passed when run again alone (`make test CONFIG=tensor`, same seeds: 11 passed, the 5 runs of
-  perf_pat_bursts and perf_claim_all failing as listed); its coverage stage failed on the seven
-  misses now listed above. `make test` was not shortened: item by item the runner's time budget (-j
-  counted in the CPU slots, mutants overlapping the test runs, one tensor-array build for perf) is
-  not done.
+- CI (`bash .ci/run` in a fresh clone of commit 393635e, 8 cores, nothing else running) took
+  3,578 s (60 minutes) against the requirements' aim of half an hour: `make test` 2,974 s (505
+  runs, 40 builds; the runs 12,885 s and the builds 4,162 s in all; the longest build
+  smoke.tensor, 704 s, against the runner's limit of 1,800 s), with `make lint` (100 s), `make
+  elab` (112 s) and `make formal` (53 s, 24 proofs) beside it, then `make mutants` 593 s (26
+  killed, 2 proved equivalent, 2 waived) and `make coverage` (11 s). `make test` is bound by CPU
+  time: sampled every 15 s, the load average stayed between 6.4 and 9.8 from its second minute
+  to its last three, so only less work shortens it. Not done: one tensor-array build for both perf testbenches, testbench tasks that
+  Verilator copies into every call (18 MB of the C++ of tb_esk_idc, 16 MB of the perf
+  scenarios'), mutants overlapping the test runs.
 - A claim whose answer the hart took within about four fabric cycles before an asynchronous
   reset of its cluster (rst_hart_ni) is rolled back anyway: the identity is pending again and is
   delivered a second time, never lost (a stated limit: the hart is being reset and cannot have
