@@ -45,8 +45,8 @@ runs at most nproc jobs and their memory however many builds overlap. At most fo
 go first (they take longest), then the others, the build that most runs wait for first in each
 group. Jobs start by rank, tensor-array builds, then the other builds, then runs: a job starts
 only while no job of a higher rank may start and no make step of a higher rank runs, so that
-a make step gets the slots that come free and no build waits behind runs (its time limit
-holds on a slower machine too); a run starts while builds only verilate.
+a make step gets the slots that come free rather than the runs; a run starts while the
+builds only verilate (and may then hold its slot for a while after a make step begins).
 After a build was killed at its time limit (its make may have died holding slots), the pool is
 refilled to nproc, less the slots in use, once no build is running.
 Runs start as soon as their build is done: tensor-array runs first, each group longest first
