@@ -149,6 +149,17 @@ def is_plusarg(arg):
     return arg.startswith("+") and not arg.startswith(("+define+", "+incdir+"))
 
 
+def tool_version(tool, pattern):
+    """(what `tool --version` prints, its (major, minor) by pattern or (0, 0)); ("", (0, 0))
+    when the tool is not on PATH."""
+    if shutil.which(tool) is None:
+        return "", (0, 0)
+    text = subprocess.run([tool, "--version"], capture_output=True, text=True,
+                          stdin=subprocess.DEVNULL).stdout.strip()
+    m = re.match(pattern, text)
+    return text, ((int(m.group(1)), int(m.group(2))) if m else (0, 0))
+
+
 def split_make_vars(args):
     """(Verilator arguments, make variables) of a build's extra arguments: each pair
     -MAKEFLAGS <VAR=value> goes to the make step."""
@@ -611,16 +622,10 @@ def main():
         verilator = shutil.which("verilator")
         if verilator is None:
             raise SetupError("verilator is not on PATH")
-        version = subprocess.run(["verilator", "--version"], capture_output=True, text=True,
-                                 stdin=subprocess.DEVNULL).stdout.strip()
-        m = re.match(r"Verilator (\d+)\.(\d+)", version)
-        if not m or (int(m.group(1)), int(m.group(2))) < MIN_VERILATOR:
+        version, vl_release = tool_version("verilator", r"Verilator (\d+)\.(\d+)")
+        if vl_release < MIN_VERILATOR:
             raise SetupError(f"{verilator} is '{version}'; Verilator 5.052 or later is needed")
-        make_version = subprocess.run(["make", "--version"], capture_output=True, text=True,
-                                      stdin=subprocess.DEVNULL).stdout if shutil.which("make") \
-            else ""
-        m = re.match(r"GNU Make (\d+)\.(\d+)", make_version)
-        if not m or (int(m.group(1)), int(m.group(2))) < MIN_MAKE:
+        if tool_version("make", r"GNU Make (\d+)\.(\d+)")[1] < MIN_MAKE:
             raise SetupError("GNU make 4.4 or later is needed (its job server on a named pipe)")
         tests = parse_tests(args.list)
         known = parse_known_issues(args.readme)
