@@ -497,8 +497,15 @@ test               stimulus
                    ithreshold), iforce (line with topi 0, also under ithreshold 1, cleared by a
                    claimi that returns 0), topi order (lowest IPRIO, ties to the lowest
                    source, across source words) under ithreshold, the claimi loop, Level1
-                   (pending follows the input) and Detached sources, target IPRIO WARL; the line
-                   at the hart port and every value read also against the test's own values
+                   (pending follows the input) and Detached sources, target IPRIO WARL; per
+                   domain, a pending source aimed at hart indices that are not its IDC harts
+                   (NumIdcHarts, each IDC hart plus the power of two at or above NumIdcHarts,
+                   the last hart, 16383): the target reads back, no IDC shows the source and it
+                   stays pending, until it is aimed at an IDC hart and delivered there; the line
+                   at the hart port and every value read also against the test's own values.
+                   Only at tensor-array does an index of the first kind share the low bits of
+                   the IDC field with an IDC hart (4 with hart 0); at bring-up the index 1 is
+                   its own one-bit field value, which is no IDC hart
 ``idc_handoff``    eidelivery 0x40000000 kept only in the M and S files of IDC harts; meip/seip
                    from the file under 1, from the IDC under 0x40000000, low under 0, for all
                    four combinations of the two sides; eight switches between 1 and 0x40000000

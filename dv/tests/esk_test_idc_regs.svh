@@ -12,7 +12,12 @@
 // under ithreshold 0, 3, 2, 1 and the maximum; the claimi loop (lowest IPRIO first, ties to the
 // lowest source); a Level1 source (pending follows the input:
 // claimi, clripnum and setipnum do not change it); a Detached source (setipnum, claimi clears);
-// the target's IPRIO WARL (0 read as 1, IprioBits bits, bits 17:8 zero).
+// the target's IPRIO WARL (0 read as 1, IprioBits bits, bits 17:8 zero). Last, per domain, a
+// pending Detached source aimed in turn at hart indices that are not IDC harts of the domain:
+// NumIdcHarts, each IDC hart plus the power of two at or above NumIdcHarts (indices that share
+// their low bits with an IDC hart), the last hart and the largest Hart Index; the target reads
+// back as written, no IDC of the domain shows the source and the source stays pending, until
+// it is aimed at an IDC hart and that IDC delivers it.
 // Checks: every response and line level against the reference model (scoreboard); every value
 // read and every line level above also against the value the specification gives for this
 // stimulus (the test's own oracle).
@@ -35,6 +40,7 @@ class esk_test_idc_regs extends esk_test_idc_base;
       for (int unsigned h = 0; h < cfg.NumIdcHarts; h++) begin
         if (is_idc_hart(d, h)) one_idc(d, h);
       end
+      other_hart_targets(d);
     end
     if (checks_done == 0) env.sb.mismatch("idc_regs: no check of the test's own oracle ran");
     $display("idc_regs: %0d checks against the specification's values", checks_done);
@@ -215,6 +221,51 @@ class esk_test_idc_regs extends esk_test_idc_base;
     env.aplic_write(d, OffSourcecfg + 4 * (sdet - 1), 32'd0);
     idc_expect(d, h, IdcTopi, 32'd0, "sources inactive");
     line_expect(h, m, 1'b0, "end of the IDC's sequence");
+  endtask
+
+  // A pending source aimed at hart indices that are not IDC harts of d is stored and read back
+  // but never eligible for an IDC (section "target[i]"); aimed at an IDC hart, it is delivered.
+  task other_hart_targets(int unsigned d);
+    bit                 m;
+    int unsigned        src;
+    int unsigned        p2;
+    int unsigned        idcs[$];
+    int unsigned        hs  [$];
+    logic        [31:0] v;
+    m   = is_machine(d);
+    src = 1 + 8 * d + 6;  // not one of one_idc's sources
+    for (int unsigned h = 0; h < cfg.NumIdcHarts; h++) if (is_idc_hart(d, h)) idcs.push_back(h);
+    p2 = 1;
+    while (p2 < cfg.NumIdcHarts) p2 <<= 1;
+    hs.push_back(cfg.NumIdcHarts);
+    foreach (idcs[k]) if (idcs[k] + p2 != cfg.NumIdcHarts) hs.push_back(idcs[k] + p2);
+    if (!is_idc_hart(d, cfg.NumHarts - 1) && cfg.NumHarts - 1 > hs[$]) begin
+      hs.push_back(cfg.NumHarts - 1);
+    end
+    hs.push_back(16383);
+    $display("idc_regs: domain %0d, source %0d aimed at hart indices without an IDC here", d, src);
+    direct_init(d);
+    foreach (idcs[k]) eidelivery(idcs[k], m, EidelivAplic);
+    direct_source(d, src, esk_pkg::SmDetached, hs[0], 1);
+    env.aplic_write(d, OffSetipnum, 32'(src));
+    foreach (hs[j]) begin
+      env.aplic_write(d, OffTarget + 4 * (src - 1), direct_target(hs[j], 1));
+      reg_expect(d, OffTarget + 4 * (src - 1), direct_target(hs[j], 1), $sformatf(
+                 "target at hart index %0d, read back", hs[j]));
+      foreach (idcs[k]) begin
+        idc_expect(d, idcs[k], IdcTopi, 32'd0, $sformatf("source at hart index %0d", hs[j]));
+        line_expect(idcs[k], m, 1'b0, $sformatf("source at hart index %0d", hs[j]));
+      end
+      env.aplic_read(d, OffSetip + 4 * (src / 32), v);
+      expect_bit(v[src%32], 1'b1, $sformatf(
+                 "domain %0d setip of source %0d at hart index %0d", d, src, hs[j]));
+    end
+    env.aplic_write(d, OffTarget + 4 * (src - 1), direct_target(idcs[0], 1));
+    idc_expect(d, idcs[0], IdcTopi, topi_value(src, 1), "source aimed at an IDC hart again");
+    line_expect(idcs[0], m, 1'b1, "source aimed at an IDC hart again");
+    idc_expect(d, idcs[0], IdcClaimi, topi_value(src, 1), "claimi of that source");
+    line_expect(idcs[0], m, 1'b0, "that source claimed");
+    env.aplic_write(d, OffSourcecfg + 4 * (src - 1), 32'd0);
   endtask
 
   task target_warl(int unsigned d, int unsigned src, int unsigned h, int unsigned p_written,
