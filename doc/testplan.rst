@@ -503,9 +503,10 @@ test               stimulus
                    the last hart, 16383): the target reads back, no IDC shows the source and it
                    stays pending, until it is aimed at an IDC hart and delivered there; the line
                    at the hart port and every value read also against the test's own values.
-                   Only at tensor-array does an index of the first kind share the low bits of
-                   the IDC field with an IDC hart (4 with hart 0); at bring-up the index 1 is
-                   its own one-bit field value, which is no IDC hart
+                   At tensor-array hart index NumIdcHarts (4) has the two low bits of IDC hart
+                   0; at bring-up (NumIdcHarts 1, a one-bit IDC hart field) hart index 1 keeps
+                   its bit and is no IDC hart, so a fault that lets index NumIdcHarts through
+                   shows only at tensor-array
 ``idc_handoff``    eidelivery 0x40000000 kept only in the M and S files of IDC harts; meip/seip
                    from the file under 1, from the IDC under 0x40000000, low under 0, for all
                    four combinations of the two sides; eight switches between 1 and 0x40000000

@@ -249,9 +249,7 @@ class esk_test_idc_regs extends esk_test_idc_base;
     direct_source(d, src, esk_pkg::SmDetached, hs[0], 1);
     env.aplic_write(d, OffSetipnum, 32'(src));
     foreach (hs[j]) begin
-      env.aplic_write(d, OffTarget + 4 * (src - 1), direct_target(hs[j], 1));
-      reg_expect(d, OffTarget + 4 * (src - 1), direct_target(hs[j], 1), $sformatf(
-                 "target at hart index %0d, read back", hs[j]));
+      target_warl(d, src, hs[j], 1, 1, $sformatf("target at hart index %0d, read back", hs[j]));
       foreach (idcs[k]) begin
         idc_expect(d, idcs[k], IdcTopi, 32'd0, $sformatf("source at hart index %0d", hs[j]));
         line_expect(idcs[k], m, 1'b0, $sformatf("source at hart index %0d", hs[j]));
@@ -261,8 +259,8 @@ class esk_test_idc_regs extends esk_test_idc_base;
                  "domain %0d setip of source %0d at hart index %0d", d, src, hs[j]));
     end
     env.aplic_write(d, OffTarget + 4 * (src - 1), direct_target(idcs[0], 1));
-    idc_expect(d, idcs[0], IdcTopi, topi_value(src, 1), "source aimed at an IDC hart again");
-    line_expect(idcs[0], m, 1'b1, "source aimed at an IDC hart again");
+    idc_expect(d, idcs[0], IdcTopi, topi_value(src, 1), "source aimed at an IDC hart");
+    line_expect(idcs[0], m, 1'b1, "source aimed at an IDC hart");
     idc_expect(d, idcs[0], IdcClaimi, topi_value(src, 1), "claimi of that source");
     line_expect(idcs[0], m, 1'b0, "that source claimed");
     env.aplic_write(d, OffSourcecfg + 4 * (src - 1), 32'd0);
